@@ -85,13 +85,13 @@ package dfh_pkg;
 
   typedef enum logic [1:0] {
     RECOVERY_MARK_LOST = 2'd0,
-    RECOVERY_RETRANS = 2'd1,
-    RECOVERY_SNAPSHOT = 2'd2,
-    RECOVERY_RESERVED = 2'd3
+    RECOVERY_RETRANS   = 2'd1,
+    RECOVERY_SNAPSHOT  = 2'd2,
+    RECOVERY_RESERVED  = 2'd3
   } recovery_mode_e;
 
   typedef enum logic [1:0] {
-    FIELD_1_BYTE = 2'd0,
+    FIELD_1_BYTE  = 2'd0,
     FIELD_2_BYTES = 2'd1,
     FIELD_4_BYTES = 2'd2,
     FIELD_8_BYTES = 2'd3
@@ -189,7 +189,7 @@ package dfh_pkg;
 
   // lookup engine commands
   typedef enum logic [1:0] {
-    LKP_OP_NONE = 2'd0,
+    LKP_OP_NONE   = 2'd0,
     LKP_OP_INSERT = 2'd1,
     LKP_OP_DELETE = 2'd2,
     LKP_OP_SEARCH = 2'd3
@@ -208,74 +208,74 @@ package dfh_pkg;
 
   // channel table entry, eight words, word 0 in the low bits
   typedef struct packed {
-    logic [31:0] first_seq;               // word 7
-    logic [31:0] max_gap;                 // word 6
-    logic [7:0] reserved_5;               // word 5
-    logic [23:0] gap_bound_us;
-    logic [31:0] staleness_ns;            // word 4
-    logic [7:0] reserved_3;               // word 3
-    logic [23:0] line_wait_us;
-    logic [17:0] reserved_2;              // word 2
-    logic [13:0] quota_cells;
-    logic [9:0] reserved_1b;              // word 1
-    logic [DESC_W-1:0] snapshot_desc;
-    logic [1:0] reserved_1a;
-    logic [DESC_W-1:0] reply_desc;
-    logic [1:0] reserved_1;
-    logic [DESC_W-1:0] live_desc;
-    logic [11:0] reserved_0b;             // word 0
+    logic [31:0]          first_seq;         // word 7
+    logic [31:0]          max_gap;           // word 6
+    logic [7:0]           reserved_5;        // word 5
+    logic [23:0]          gap_bound_us;
+    logic [31:0]          staleness_ns;      // word 4
+    logic [7:0]           reserved_3;        // word 3
+    logic [23:0]          line_wait_us;
+    logic [17:0]          reserved_2;        // word 2
+    logic [13:0]          quota_cells;
+    logic [9:0]           reserved_1b;       // word 1
+    logic [DESC_W-1:0]    snapshot_desc;
+    logic [1:0]           reserved_1a;
+    logic [DESC_W-1:0]    reply_desc;
+    logic [1:0]           reserved_1;
+    logic [DESC_W-1:0]    live_desc;
+    logic [11:0]          reserved_0b;       // word 0
     logic [SESSION_W-1:0] recovery_session;
-    logic [RING_W-1:0] ring;
-    logic dest_ring;
-    logic dest_stream;
-    logic [CLASS_W-1:0] class_id;
-    logic reserved_0a;
-    logic join_on_first;
-    logic halt_on_session;
-    recovery_mode_e recovery_mode;
-    arb_mode_e arb_mode;
-    logic enable;
+    logic [RING_W-1:0]    ring;
+    logic                 dest_ring;
+    logic                 dest_stream;
+    logic [CLASS_W-1:0]   class_id;
+    logic                 reserved_0a;
+    logic                 join_on_first;
+    logic                 halt_on_session;
+    recovery_mode_e       recovery_mode;
+    arb_mode_e            arb_mode;
+    logic                 enable;
   } chan_cfg_t;
   localparam int CHAN_CFG_WORDS = 8;
 
   // framing descriptor entry, eight words, word 0 in the low bits
   typedef struct packed {
-    logic [31:0] reserved_7;              // word 7
-    logic [31:0] reserved_6;              // word 6
-    logic [31:0] reserved_5;              // word 5
-    logic [7:0] end_mask;                 // word 4
-    logic [7:0] begin_mask;
-    logic [1:0] reserved_4b;
+    logic [31:0]         reserved_7;           // word 7
+    logic [31:0]         reserved_6;           // word 6
+    logic [31:0]         reserved_5;           // word 5
+    logic [7:0]          end_mask;             // word 4
+    logic [7:0]          begin_mask;
+    logic [1:0]          reserved_4b;
     logic [OFFSET_W-1:0] flag_offset;
-    logic [1:0] reserved_4a;
+    logic [1:0]          reserved_4a;
     logic [OFFSET_W-1:0] last_applied_offset;
-    logic [7:0] len_adder;                // word 3
-    logic [4:0] reserved_3b;
-    logic len_big_endian;
-    field_width_e len_width;
-    logic [7:0] len_offset;
-    logic [7:0] first_msg_offset;
-    logic [18:0] reserved_2b;             // word 2
-    logic [4:0] session_len;
-    logic [1:0] reserved_2a;
+    logic [7:0]          len_adder;            // word 3
+    logic [4:0]          reserved_3b;
+    logic                len_big_endian;
+    field_width_e        len_width;
+    logic [7:0]          len_offset;
+    logic [7:0]          first_msg_offset;
+    logic [18:0]         reserved_2b;          // word 2
+    logic [4:0]          session_len;
+    logic [1:0]          reserved_2a;
     logic [OFFSET_W-1:0] session_offset;
-    logic [7:0] hb_mask;                  // word 1
-    logic [7:0] hb_value;
-    logic [1:0] reserved_1;
+    logic [7:0]          hb_mask;              // word 1
+    logic [7:0]          hb_value;
+    logic [1:0]          reserved_1;
     logic [OFFSET_W-1:0] hb_offset;
-    logic [5:0] reserved_1a;
-    logic hb_count_zero;
-    logic hb_match;
-    logic [4:0] reserved_0b;              // word 0
-    logic count_big_endian;
-    field_width_e count_width;
-    logic [1:0] reserved_0a;
+    logic [5:0]          reserved_1a;
+    logic                hb_count_zero;
+    logic                hb_match;
+    logic [4:0]          reserved_0b;          // word 0
+    logic                count_big_endian;
+    field_width_e        count_width;
+    logic [1:0]          reserved_0a;
     logic [OFFSET_W-1:0] count_offset;
-    logic [4:0] reserved_0;
-    logic per_message;
-    logic seq_big_endian;
-    logic seq_64;
-    logic [1:0] reserved_00;
+    logic [4:0]          reserved_0;
+    logic                per_message;
+    logic                seq_big_endian;
+    logic                seq_64;
+    logic [1:0]          reserved_00;
     logic [OFFSET_W-1:0] seq_offset;
   } desc_cfg_t;
   localparam int DESC_CFG_WORDS = 8;
@@ -337,11 +337,22 @@ package dfh_pkg;
   // engine reply, one per command
   typedef struct packed {
     lkp_status_e status;
-    lkp_value_t value;
+    lkp_value_t  value;
   } lkp_reply_t;
 
-  // dfh_hdr to dfh_seq
+  // non-packet event entering the channel pipeline
   typedef struct packed {
+    event_kind_e kind;
+    logic [CHANNEL_W-1:0] channel;
+    logic [GAP_REC_W-1:0] gap_record;
+    logic [31:0] arg;
+  } seq_event_t;
+
+  // dfh_hdr to dfh_seq, a packet (kind EVENT_NONE) or an event with its channel's configuration
+  typedef struct packed {
+    event_kind_e kind;
+    logic [GAP_REC_W-1:0] gap_record;
+    logic [31:0] event_arg;
     logic hit;
     logic malformed;
     logic [PORT_W-1:0] port;
@@ -360,14 +371,6 @@ package dfh_pkg;
     framing_t framing;
     chan_cfg_t cfg;
   } seq_pkt_t;
-
-  // non-packet event entering the channel pipeline
-  typedef struct packed {
-    event_kind_e kind;
-    logic [CHANNEL_W-1:0] channel;
-    logic [GAP_REC_W-1:0] gap_record;
-    logic [31:0] arg;
-  } seq_event_t;
 
   // ---------------------------------------------------------------------------
   // channel pipeline outputs

@@ -1,8 +1,8 @@
 module dfh_fifo #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 4,
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
     localparam int COUNT_W = $clog2(DEPTH + 1),
-    localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -37,7 +37,7 @@ module dfh_fifo #(
   always_comb begin
     wr_ptr_nxt = wr_ptr_r;
     rd_ptr_nxt = rd_ptr_r;
-    count_nxt = count_r;
+    count_nxt  = count_r;
     if (push) begin
       wr_ptr_nxt = (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
     end
@@ -57,11 +57,11 @@ module dfh_fifo #(
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
-      count_r <= '0;
+      count_r  <= '0;
     end else begin
       wr_ptr_r <= wr_ptr_nxt;
       rd_ptr_r <= rd_ptr_nxt;
-      count_r <= count_nxt;
+      count_r  <= count_nxt;
     end
   end
 
@@ -88,7 +88,9 @@ module dfh_fifo #(
   assert property (p_pop_data_stable);
 
   property p_count_tracks;
-    @(posedge i_clk) disable iff (!i_rst_n) (push && !pop) |=> (count_r == $past(count_r) + 1'b1);
+    @(posedge i_clk) disable iff (!i_rst_n) (push && !pop) |=> (count_r == $past(
+        count_r
+    ) + 1'b1);
   endproperty
   a_count_tracks :
   assert property (p_count_tracks);

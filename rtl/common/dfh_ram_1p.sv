@@ -1,7 +1,7 @@
 module dfh_ram_1p #(
-    parameter int DEPTH = 256,
-    parameter int WIDTH = 64,
-    parameter int LANES = 1,
+    parameter  int DEPTH  = 256,
+    parameter  int WIDTH  = 64,
+    parameter  int LANES  = 1,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
