@@ -135,10 +135,10 @@ package dfh_pkg;
 
   // delivery-order entry kinds
   typedef enum logic [1:0] {
-    ITEM_PACKET = 2'd0,
-    ITEM_MARKER = 2'd1,
-    ITEM_SESSION_START = 2'd2,
-    ITEM_QUIESCE = 2'd3
+    ITEM_PACKET   = 2'd0,
+    ITEM_MARKER   = 2'd1,
+    ITEM_RESERVED = 2'd2,
+    ITEM_QUIESCE  = 2'd3
   } item_kind_e;
 
   // per-port drop and event counters, index within a port's block
@@ -410,6 +410,9 @@ package dfh_pkg;
     logic [TAG_W-1:0] tag;
     line_e line;
     logic [7:0] flags;
+    logic session_start;
+    logic [SEQ_W-1:0] lost_before;
+    logic [7:0] lost_flags;
     logic [SEQ_W-1:0] seq;
     logic [SEQ_W-1:0] count;
     logic [COUNT_W-1:0] head_skip;

@@ -1,0 +1,174 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := ci
+
+UNITS = rx lkp hdr seq out dma csr
+MUTANT_UNITS =
+SEEDS ?= 1 2 3
+SIM_TIMEOUT ?= 300
+MODEL_TIMEOUT ?= 300
+MODELS = gap_recovery channel_pipeline
+
+TOP = dfh_top
+TOP_LIST = rtl/dfh_top.f
+WAIVERS = rtl/lint/verilator.vlt
+BUILD = build
+RESULTS = $(BUILD)/results
+
+VERILATOR ?= verilator
+YOSYS ?= yosys
+SLANG ?= slang
+RUMUR ?= rumur
+CC = cc
+MODEL_CFLAGS = -O2 -mcx16 -pthread
+
+SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
+
+UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
+
+.PHONY: ci lint lint-top lint-slang test test-top elab model mutants synth clean FORCE
+.PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
+
+define need_tool
+	@command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH"; exit 1; }
+endef
+
+# every target runs even when an earlier one fails, and the result is the worst
+ci:
+	@failed=""; \
+	for target in lint test elab mutants; do \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
+	echo "ci passed"
+
+# lint
+
+lint: lint-top lint-slang $(addprefix lint-,$(UNITS))
+	@echo "lint passed: $(TOP) and units $(UNITS)"
+
+lint-top:
+	$(call need_tool,$(VERILATOR))
+	$(VERILATOR) -Wall --lint-only $(WAIVERS) -f $(TOP_LIST) --top-module $(TOP)
+
+lint-slang:
+	@if command -v $(SLANG) > /dev/null; then \
+	  echo "$(SLANG) -Wextra -Werror --top $(TOP) -f $(TOP_LIST)"; \
+	  $(SLANG) -Wextra -Werror --top $(TOP) -f $(TOP_LIST); \
+	elif command -v $(YOSYS) > /dev/null; then \
+	  echo "$(YOSYS) read_slang -Wextra -Werror --top $(TOP) -f $(TOP_LIST)"; \
+	  $(YOSYS) -q -p "read_slang -Wextra -Werror --top $(TOP) -f $(TOP_LIST)"; \
+	else \
+	  echo "error: neither $(SLANG) nor $(YOSYS) found on PATH"; exit 1; \
+	fi
+
+# a unit is linted alone from the rtl lines of its testbench list
+$(addprefix lint-,$(UNITS)): lint-%:
+	$(call need_tool,$(VERILATOR))
+	@test -f dv/$*/tb.f || { echo "error: dv/$*/tb.f is missing, unit $* cannot be linted"; exit 1; }
+	@mkdir -p $(BUILD)/lint
+	@grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/$*/tb.f > $(BUILD)/lint/$*.f
+	$(VERILATOR) -Wall --lint-only $(WAIVERS) -f $(BUILD)/lint/$*.f --top-module dfh_$*
+
+# test
+
+# a build or a run writes one result line and never stops make, so every run is reported
+$(BUILD)/%/build.status: FORCE
+	@mkdir -p $(@D)
+	@if ! command -v $(VERILATOR) > /dev/null; then \
+	  echo "FAIL missing $(VERILATOR) not found on PATH" > $@; \
+	elif [ ! -f dv/$*/tb.f ]; then \
+	  echo "FAIL missing dv/$*/tb.f" > $@; \
+	elif $(VERILATOR) $(SIM_FLAGS) --top-module tb_dfh_$* -f dv/$*/tb.f \
+	    -Mdir $(BUILD)/$* -o sim > $(BUILD)/$*/build.log 2>&1; then \
+	  echo "PASS" > $@; \
+	else \
+	  echo "FAIL build see $(BUILD)/$*/build.log" > $@; \
+	fi
+
+# the build of a unit is shared by its seeds, so it is a prerequisite made once
+$(foreach unit,$(UNITS),$(eval \
+  $(foreach seed,$(SEEDS),$(RESULTS)/$(unit).$(seed).result): $(BUILD)/$(unit)/build.status))
+
+$(addprefix $(RESULTS)/,$(addsuffix .result,$(UNIT_RUNS))): $(RESULTS)/%.result: FORCE
+	@mkdir -p $(RESULTS)
+	@unit=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); \
+	log=$(RESULTS)/$*.log; \
+	read -r status kind detail < $(BUILD)/$$unit/build.status; \
+	if [ "$$status" != PASS ]; then \
+	  echo "FAIL $$kind $$detail" > $@; \
+	else \
+	  rc=0; \
+	  timeout $(SIM_TIMEOUT) $(BUILD)/$$unit/sim +seed=$$seed +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 124 ]; then echo "FAIL timeout after $(SIM_TIMEOUT) s, see $$log" > $@; \
+	  elif [ $$rc -ge 128 ]; then echo "FAIL crash signal $$((rc - 128)), see $$log" > $@; \
+	  elif [ $$rc -ne 0 ]; then echo "FAIL check exit $$rc, see $$log" > $@; \
+	  elif ! grep -q '^PASS' $$log; then echo "FAIL check no PASS line, see $$log" > $@; \
+	  else echo "PASS" > $@; fi; \
+	fi
+
+$(RESULTS)/top.result: FORCE
+	@mkdir -p $(RESULTS)
+	@log=$(RESULTS)/top.log; \
+	if [ ! -f dv/top/top.mk ]; then \
+	  echo "FAIL missing dv/top/top.mk" > $@; \
+	else \
+	  rc=0; \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk test-top > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -ne 0 ]; then echo "FAIL check exit $$rc, see $$log" > $@; \
+	  elif ! grep -qw PASS $$log; then echo "FAIL check no PASS line, see $$log" > $@; \
+	  else echo "PASS" > $@; fi; \
+	fi
+
+test: $(addprefix $(RESULTS)/,$(addsuffix .result,$(UNIT_RUNS) top))
+	@scripts/summary.sh $(RESULTS) $(UNIT_RUNS) top
+
+$(addprefix test-,$(UNITS)): test-%: FORCE
+	@$(MAKE) --no-print-directory $(foreach seed,$(SEEDS),$(RESULTS)/$*.$(seed).result)
+	@scripts/summary.sh $(RESULTS) $(foreach seed,$(SEEDS),$*.$(seed))
+
+test-top: $(RESULTS)/top.result
+	@scripts/summary.sh $(RESULTS) top
+
+# elaboration checks
+
+elab:
+	$(call need_tool,$(YOSYS))
+	@scripts/elab.sh $(TOP) $(TOP_LIST) $(BUILD)/elab
+
+# protocol models, outside ci
+
+model: $(addprefix model-,$(MODELS))
+
+$(addprefix model-,$(MODELS)): model-%:
+	$(call need_tool,$(RUMUR))
+	$(call need_tool,$(CC))
+	@test -f model/$*.m || { echo "error: model/$*.m is missing"; exit 1; }
+	@mkdir -p $(BUILD)/model
+	$(RUMUR) --output $(BUILD)/model/$*.c model/$*.m
+	$(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/$* $(BUILD)/model/$*.c
+	@start=$$(date +%s); rc=0; \
+	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || rc=$$?; \
+	tail -n 12 $(BUILD)/model/$*.log; \
+	echo "$*: $$(( $$(date +%s) - start )) s"; \
+	if [ $$rc -eq 124 ]; then echo "error: $* ran past $(MODEL_TIMEOUT) s"; exit 1; fi; \
+	if [ $$rc -ne 0 ] || ! grep -q 'No error found' $(BUILD)/model/$*.log; then \
+	  echo "error: $* failed, see $(BUILD)/model/$*.log"; exit 1; fi
+
+# mutants
+
+mutants:
+	$(call need_tool,python3)
+	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)"
+
+# synthesis and timing, outside ci
+
+synth:
+	$(call need_tool,$(YOSYS))
+	$(call need_tool,sta)
+	@scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD) obj_dir
+
+FORCE:

@@ -1,0 +1,862 @@
+Drabant-FH interface specification
+==================================
+
+Drabant-FH receives eight 25GbE MAC client streams, keeps the messages of 512
+market-data channels in sequence order and delivers each message once, as a
+32-byte record followed by the message bytes, to a 512-bit AXI4-Stream and to
+16 host DMA rings. This document specifies everything seen at the block's ports
+and registers. The type package ``rtl/dfh_pkg.sv`` carries the same layouts as
+SystemVerilog types, and ``sw/dfh_regs.h`` carries the register map for
+software.
+
+All ports are synchronous to ``i_clk`` (384 MHz). Multi-byte fields in
+records, registers and tables are little endian unless a field says otherwise.
+Byte 0 of a stream beat is bits 7:0 of its data.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Description
+   * - ``i_clk``
+     - 1
+     - in
+     - Core clock.
+   * - ``i_rst_n``
+     - 1
+     - in
+     - Synchronous active-low reset of all control state.
+   * - ``i_test_mode``
+     - 1
+     - in
+     - Forces every clock gate open.
+   * - ``i_ptp_time_ns``
+     - 64
+     - in
+     - PTP time in nanoseconds, sampled at the first beat of each frame.
+   * - ``i_rx_tvalid[p]``, ``i_rx_tdata[p]``, ``i_rx_tkeep[p]``, ``i_rx_tlast[p]``, ``i_rx_tuser[p]``
+     - 1, 128, 16, 1, 1 per port
+     - in
+     - MAC receive stream of port p (0 to 7), without tready.
+   * - ``o_out_tvalid``, ``i_out_tready``, ``o_out_tdata``, ``o_out_tkeep``, ``o_out_tlast``
+     - 1, 1, 512, 64, 1
+     - out/in
+     - Message stream, one record per AXI4-Stream packet.
+   * - ``o_req_tvalid``, ``i_req_tready``, ``o_req_tdata``, ``o_req_tkeep``, ``o_req_tlast``, ``o_req_tdest``
+     - 1, 1, 128, 16, 1, 3
+     - out/in
+     - Recovery request frames, complete Ethernet frames without FCS; tdest names the egress MAC.
+   * - ``o_axi_aw*``, ``o_axi_w*``, ``i_axi_b*``
+     - see below
+     - out/in
+     - AXI4 write master into host memory, 512-bit data, 64-bit address.
+   * - ``i_csr_*``, ``o_csr_*``
+     - 20-bit address, 32-bit data
+     - in/out
+     - AXI4-Lite register slave.
+   * - ``o_irq[15:0]``
+     - 16
+     - out
+     - Ring interrupts, level, one per ring.
+   * - ``o_irq[16]``
+     - 1
+     - out
+     - Block interrupt, level, ``IRQ_STATUS & IRQ_ENABLE`` not zero.
+
+MAC receive
+~~~~~~~~~~~
+
+A beat can arrive on every cycle of every port and is never refused. Frames
+arrive without FCS. ``i_rx_tkeep`` is contiguous from byte 0 and only the last
+beat of a frame may be partial. ``i_rx_tuser`` on the last beat marks a frame
+whose FCS was bad.
+
+A frame is accepted when it is Ethernet with zero, one or two VLAN tags (TPID
+0x8100 or 0x88A8) and ethertype 0x0800, IPv4 version 4 with IHL 5 to 15, a
+correct header checksum, MF clear, fragment offset zero and protocol 17, and UDP
+whose length equals the IPv4 total length less the IPv4 header. The frame must
+hold every byte of the IPv4 total length, and any bytes after it (Ethernet
+padding) are ignored. A nonzero UDP checksum must be correct over the IPv4
+pseudo-header, and a zero checksum is not checked. The UDP payload must be 1 to
+9,000 bytes.
+
+Each frame ends in exactly one of the port counters below, evaluated in this
+order, and every frame also counts in ``FRAMES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Counter
+     - Cause
+   * - 0
+     - ``FRAMES``
+     - Every frame, at its last beat.
+   * - 8
+     - ``INIT_DISCARD``
+     - First beat before initialization completed.
+   * - 1
+     - ``FCS``
+     - ``i_rx_tuser`` set on the last beat.
+   * - 4
+     - ``NOT_UDP``
+     - Ethertype not IPv4, IP version not 4, or protocol not UDP.
+   * - 6
+     - ``LENGTH``
+     - Runt, IHL below 5, inconsistent IPv4 or UDP length, payload empty or over 9,000 bytes.
+   * - 5
+     - ``FRAGMENT``
+     - MF set or fragment offset nonzero.
+   * - 2
+     - ``IP_CHECKSUM``
+     - Wrong IPv4 header checksum.
+   * - 3
+     - ``UDP_CHECKSUM``
+     - Wrong nonzero UDP checksum.
+   * - 7
+     - ``OVERFLOW``
+     - The port's 16 KiB payload FIFO or its 256-entry packet queue was full.
+   * - 9
+     - ``LOOKUP_MISS``
+     - No lookup entry for the packet's key.
+   * - 10
+     - ``DISABLED``
+     - The channel is disabled or halted.
+   * - 11
+     - ``MALFORMED``
+     - A framing field lies outside the payload or the first 64 bytes.
+   * - 12
+     - ``DELIVERED``
+     - Delivered directly.
+   * - 13
+     - ``HELD``
+     - Held in the reorder buffer.
+   * - 14
+     - ``DROPPED``
+     - Dropped by sequencing (duplicate, stale session, line policy, no room, heartbeat).
+
+A packet's timestamp is ``i_ptp_time_ns`` at the first beat of its frame.
+
+Message stream
+~~~~~~~~~~~~~~
+
+Every record leaves as one AXI4-Stream packet. Its first beat holds the 32-byte
+record in bytes 0 to 31 and the first 32 message bytes in bytes 32 to 63. Later
+beats carry 64 message bytes each. ``o_out_tkeep`` is contiguous from byte 0
+and only the last beat may be partial. A marker or session-start record is one
+beat with ``o_out_tkeep`` = 0x0000_0000_FFFF_FFFF. ``o_out_tvalid`` stays high
+and the beat stays unchanged until ``i_out_tready``. Backpressure on the stream
+never drops a record. It stalls the block's output and, once the port FIFOs are
+full, frames are dropped as ``OVERFLOW``.
+
+Record format
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0
+     - type
+     - 0x01 message, 0x02 lost range, 0x03 session start.
+   * - 1
+     - flags
+     - Bit 0 snapshot, 1 recovered, 2 snapshot-covered, 3 malformed, 4 ring overflow, 5 gap bound, 6 session end, 7 reserved.
+   * - 2 to 3
+     - channel
+     - Channel number, 0 to 511.
+   * - 4
+     - line, port
+     - Bits 1:0 line (0 A, 1 B, 2 retransmission, 3 snapshot), bits 4:2 ingress port.
+   * - 5
+     - reserved
+     - Zero.
+   * - 6 to 7
+     - length
+     - Message length in bytes. Zero for lost-range and session-start records.
+   * - 8 to 15
+     - sequence
+     - Sequence of the message, first lost sequence, or the new session's first sequence.
+   * - 16 to 23
+     - timestamp
+     - Arrival time of the packet that carried the message or revealed the loss.
+   * - 24 to 31
+     - count
+     - Sequences covered: 1 for a message, the lost count for a lost range, 0 for a session start.
+
+Per channel, the records ``[sequence, sequence + count)`` of messages and lost
+ranges tile the sequence space from the session's first sequence in strictly
+increasing order, without overlap or hole. A session-start record precedes the
+first record of every session, including the first after channel reset.
+
+Request frames
+~~~~~~~~~~~~~~
+
+Request frames are complete Ethernet frames built from a recovery session's
+template, with the IPv4 total length, header checksum, UDP length and UDP
+checksum filled in. This build contains no recovery engine and never asserts
+``o_req_tvalid``.
+
+Host memory
+~~~~~~~~~~~
+
+The AXI4 write master uses ``awsize`` 6, ``awburst`` INCR, ``awcache`` 0b0011,
+``awprot`` 0, and ``awid`` 0, so responses return in order. At most 64 bursts
+are outstanding, no burst is longer than 64 beats, and no burst crosses a 4 KiB
+boundary or the end of a ring. Write data follows the order of the addresses.
+Only ``bresp`` OKAY counts as written.
+
+Each ring is ``2^SIZE`` bytes at ``BASE`` (aligned to its size, ``SIZE`` 12 to
+30) divided into 64-byte slots. A record with its message takes
+``ceil((32 + length) / 64)`` consecutive slots starting at slot ``PRODUCER mod
+(2^SIZE / 64)``, wrapping at the ring's end. Bytes of the last slot past the
+record are written as zero. ``PRODUCER`` and ``CONSUMER`` are free-running
+32-bit slot counts. A record is written only when all its slots fit in
+``2^SIZE / 64 - (reserved - CONSUMER)``, where reserved counts the slots of
+records already accepted. The check is made once per record, with the
+``CONSUMER`` value of that cycle.
+
+When every write up to a producer value has completed with OKAY, that value is
+written as a 32-bit word at ``WRITEBACK`` (4-byte aligned), and ``PRODUCER``
+shows it. A write-back never passes data that has not been acknowledged.
+
+A record that does not fit is dropped and counted in ``DROPPED``. The block
+remembers, per channel, the range of sequences dropped (a message covers its
+sequence, a lost range its own range, and a session start nothing). Once the
+ring has room, it writes one lost-range record with the ring-overflow flag for
+each such channel, always before that channel's next record in that ring. A
+full ring never stalls the stream or the other rings.
+
+A disabled ring discards its records, counting them in ``DROPPED``, and
+writes no lost-range record for them. Enabling a ring restarts ``PRODUCER`` and
+the reserved count at zero. A write response other than OKAY stops the ring
+(``STATUS.stopped``), sets ``IRQ_STATUS.dma_error``, and from then on the ring
+behaves as disabled until software clears and sets its enable.
+
+A ring's interrupt rises when, since its last acknowledgement, the number of
+records whose writes completed reaches ``IRQ_COUNT`` (if not zero), or
+``IRQ_TIME`` microseconds (384 cycles each, if not zero) have passed since the
+first such record. Writing 1 to ``STATUS`` bit 1 acknowledges it and restarts
+the count and the timer.
+
+Registers
+---------
+
+The AXI4-Lite slave takes one write and one read at a time. Only full-word
+writes (``wstrb`` 0xF) take effect. A partial write, a write to a read-only
+register and an access to an unmapped address answer SLVERR and change nothing.
+``arprot`` and ``awprot`` are ignored. Registers are 32 bits wide and reset to
+zero unless the table says otherwise.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x00000
+     - ``ID``
+     - RO
+     - 0x4446_4831.
+   * - 0x00004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000.
+   * - 0x00008
+     - ``CAPABILITY``
+     - RO
+     - 8:0 gap records available, 9 reorder buffer present, 10 recovery engine present, 11 power manager present, 23:16 ports (8), 31:24 rings (16).
+   * - 0x0000C
+     - ``CONTROL``
+     - RW
+     - Reserved, reads zero.
+   * - 0x00010
+     - ``STATUS``
+     - RO
+     - 0 initialization complete, 1 lookup command busy, 2 channel command busy.
+   * - 0x00014
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0 DMA write error, 1 channel halted on a session change, 2 lookup command done.
+   * - 0x00018
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``.
+   * - 0x0001C
+     - ``CLASS_SHARE``
+     - RW
+     - Byte c is the minimum share of priority class c, in stream beats per 256. Reset 0x0808_0808.
+   * - 0x00020
+     - ``WATERMARK``
+     - RW
+     - 13:0 global held-cell watermark. Reset 7,936.
+   * - 0x00024
+     - ``HALTED_CHANNEL``
+     - RO
+     - 8:0 last channel halted, 31 valid. Cleared by writing 1 to ``IRQ_STATUS`` bit 1.
+   * - 0x00040
+     - ``LKP_KEY_SRC``
+     - RW
+     - Source IPv4 address of the key.
+   * - 0x00044
+     - ``LKP_KEY_DST``
+     - RW
+     - Destination (group) IPv4 address of the key.
+   * - 0x00048
+     - ``LKP_KEY_PORT``
+     - RW
+     - 15:0 UDP destination port, 18:16 ingress port.
+   * - 0x0004C
+     - ``LKP_VALUE``
+     - RW
+     - 8:0 channel, 17:16 line.
+   * - 0x00050
+     - ``LKP_COMMAND``
+     - RW
+     - Writing 1:0 starts a command: 1 insert, 2 delete, 3 search. Reads 0 busy.
+   * - 0x00054
+     - ``LKP_RESULT``
+     - RO
+     - 1:0 status of the last command (0 done, 1 table full, 2 key exists, 3 not found), 8 valid, 24:16 channel, 27:26 line (search).
+   * - 0x00058
+     - ``LKP_ENTRIES``
+     - RO
+     - 11:0 keys in the table.
+   * - 0x00060
+     - ``CH_COMMAND``
+     - RW
+     - 8:0 channel, 17:16 command (1 quiesce, 2 reset state). Writing starts it.
+   * - 0x00064
+     - ``CH_COMMAND_STATUS``
+     - RO
+     - 0 busy, 1 done.
+   * - 0x00080
+     - ``PMU_CONTROL``
+     - RW
+     - Power manager control. Reads zero without a power manager.
+   * - 0x00084
+     - ``PMU_STATUS``
+     - RO
+     - Power manager status. Reads zero without a power manager.
+
+A command register written while its command is busy answers SLVERR.
+
+Port counters
+~~~~~~~~~~~~~
+
+Port p's counter k is the read-only 32-bit wrapping count at ``0x01000 + 0x40 p
++ 4 k``, with k as in the port counter table above. They reset to zero.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Ring r's registers are at ``0x02000 + 0x40 r`` plus the offset below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x00
+     - ``BASE_LO``
+     - RW
+     - Ring base, bits 31:0. Bits 11:0 must be zero.
+   * - 0x04
+     - ``BASE_HI``
+     - RW
+     - Ring base, bits 63:32.
+   * - 0x08
+     - ``SIZE``
+     - RW
+     - 4:0 log2 of the ring size in bytes, 12 to 30.
+   * - 0x0C
+     - ``CONTROL``
+     - RW
+     - 0 enable.
+   * - 0x10
+     - ``PRODUCER``
+     - RO
+     - Acknowledged producer slot count.
+   * - 0x14
+     - ``CONSUMER``
+     - RW
+     - Consumer slot count, written by software.
+   * - 0x18
+     - ``WRITEBACK_LO``
+     - RW
+     - Producer write-back address, bits 31:0, 4-byte aligned.
+   * - 0x1C
+     - ``WRITEBACK_HI``
+     - RW
+     - Producer write-back address, bits 63:32.
+   * - 0x20
+     - ``IRQ_COUNT``
+     - RW
+     - 15:0 records per interrupt, zero disables.
+   * - 0x24
+     - ``IRQ_TIME``
+     - RW
+     - 23:0 microseconds per interrupt, zero disables.
+   * - 0x28
+     - ``STATUS``
+     - RO, bit 1 W1C
+     - 0 stopped, 1 interrupt pending.
+   * - 0x2C
+     - ``DROPPED``
+     - RO
+     - Records dropped, wrapping.
+
+Recovery sessions and templates
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Recovery session s is at ``0x03000 + 0x20 s`` and its 64-byte request template
+at ``0x04000 + 0x40 s``. Without a recovery engine (``CAPABILITY`` bit 10
+clear) both ranges read zero and ignore writes, answering OKAY.
+
+Descriptor table
+~~~~~~~~~~~~~~~~
+
+Descriptor d (0 to 63) is eight words at ``0x08000 + 0x20 d``. A field at byte
+offset ``o`` of the packet means byte ``o`` of the UDP payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 5:0
+     - ``seq_offset``
+     - Byte offset of the sequence field.
+   * - 0
+     - 8
+     - ``seq_64``
+     - Sequence field is 8 bytes, else 4.
+   * - 0
+     - 9
+     - ``seq_big_endian``
+     - Sequence field byte order.
+   * - 0
+     - 10
+     - ``per_message``
+     - Per-message numbering, else per-packet.
+   * - 0
+     - 21:16
+     - ``count_offset``
+     - Byte offset of the message count.
+   * - 0
+     - 25:24
+     - ``count_width``
+     - 0 one byte, 1 two bytes. Other values make every packet malformed.
+   * - 0
+     - 26
+     - ``count_big_endian``
+     - Count field byte order.
+   * - 1
+     - 0
+     - ``hb_match``
+     - Recognize heartbeats by a byte pattern.
+   * - 1
+     - 1
+     - ``hb_count_zero``
+     - Recognize a per-message packet with count zero as a heartbeat.
+   * - 1
+     - 13:8
+     - ``hb_offset``
+     - Byte offset of the heartbeat pattern byte.
+   * - 1
+     - 23:16
+     - ``hb_value``
+     - Pattern value.
+   * - 1
+     - 31:24
+     - ``hb_mask``
+     - Pattern mask.
+   * - 2
+     - 5:0
+     - ``session_offset``
+     - Byte offset of the session ID.
+   * - 2
+     - 12:8
+     - ``session_len``
+     - Session ID length in bytes, 0 to 16.
+   * - 3
+     - 7:0
+     - ``first_msg_offset``
+     - Byte offset of the first message.
+   * - 3
+     - 15:8
+     - ``len_offset``
+     - Offset of the length field within a message.
+   * - 3
+     - 17:16
+     - ``len_width``
+     - 0 one byte, 1 two bytes.
+   * - 3
+     - 18
+     - ``len_big_endian``
+     - Length field byte order.
+   * - 3
+     - 31:24
+     - ``len_adder``
+     - Added to the length field to give the message's whole length.
+   * - 4
+     - 5:0
+     - ``last_applied_offset``
+     - Snapshot line: offset of the last-applied sequence (width and order as the sequence).
+   * - 4
+     - 13:8
+     - ``flag_offset``
+     - Snapshot line: offset of the flag byte.
+   * - 4
+     - 23:16
+     - ``begin_mask``
+     - Snapshot line: begin flag mask.
+   * - 4
+     - 31:24
+     - ``end_mask``
+     - Snapshot line: end flag mask.
+
+A packet is a heartbeat when ``per_message`` and ``hb_count_zero`` are set and
+its count is zero, or when ``hb_match`` is set and ``(byte[hb_offset] &
+hb_mask) == hb_value``. A heartbeat carries no message and its sequence field is
+the next expected sequence. A per-message packet with count zero that is not a
+heartbeat is malformed.
+
+A packet is malformed when a field that its descriptor uses (sequence, count,
+session ID, heartbeat byte, and on the snapshot line the last-applied sequence
+and flag byte) reaches past the 64th byte or past the payload, when
+``session_len`` exceeds 16, or when ``first_msg_offset`` exceeds the payload
+length.
+
+With per-packet numbering a packet is one message from ``first_msg_offset`` to
+the end of the payload and covers one sequence. With per-message numbering it
+covers ``count`` sequences, and message i starts where message i - 1 ended, the
+first at ``first_msg_offset``. Its length is its length field plus
+``len_adder``. A message whose length is zero, shorter than the end of its
+length field, or that reaches past the payload ends the walk, and the messages
+of the packet that were not found are covered by one lost-range record with the
+malformed flag.
+
+Channel table
+~~~~~~~~~~~~~
+
+Channel c is eight words at ``0x10000 + 0x20 c``. The table reads zero after
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 0
+     - ``enable``
+     - Channel enabled.
+   * - 0
+     - 2:1
+     - ``arb_mode``
+     - 0 first arrival, 1 A primary with B failover, 2 single line (A only).
+   * - 0
+     - 4:3
+     - ``recovery_mode``
+     - 0 mark lost, 1 retransmission, 2 snapshot.
+   * - 0
+     - 5
+     - ``halt_on_session``
+     - Session change halts the channel, else restarts it.
+   * - 0
+     - 6
+     - ``join_on_first``
+     - A new session starts at its first packet's sequence, else at ``first_seq``.
+   * - 0
+     - 9:8
+     - ``class``
+     - Priority class, 0 highest.
+   * - 0
+     - 10
+     - ``dest_stream``
+     - Deliver to the message stream.
+   * - 0
+     - 11
+     - ``dest_ring``
+     - Deliver to ring ``ring``.
+   * - 0
+     - 15:12
+     - ``ring``
+     - DMA ring.
+   * - 0
+     - 19:16
+     - ``recovery_session``
+     - Recovery session.
+   * - 1
+     - 5:0
+     - ``live_desc``
+     - Descriptor of lines A and B.
+   * - 1
+     - 13:8
+     - ``reply_desc``
+     - Descriptor of the retransmission line.
+   * - 1
+     - 21:16
+     - ``snapshot_desc``
+     - Descriptor of the snapshot line.
+   * - 2
+     - 13:0
+     - ``quota_cells``
+     - Reorder-buffer cells the channel may hold.
+   * - 3
+     - 23:0
+     - ``line_wait_us``
+     - Wait for the other line before recovery, microseconds.
+   * - 4
+     - 31:0
+     - ``staleness_ns``
+     - A-primary mode: A is stale after this many nanoseconds without an A packet.
+   * - 5
+     - 23:0
+     - ``gap_bound_us``
+     - Time after which an open gap becomes a lost range, microseconds.
+   * - 6
+     - 31:0
+     - ``max_gap``
+     - A missing range of more sequences than this is marked lost at once.
+   * - 7
+     - 31:0
+     - ``first_seq``
+     - First sequence of a new session.
+
+Channel status
+~~~~~~~~~~~~~~
+
+Channel c's status is eight read-only words at ``0x20000 + 0x20 c``. Reading
+word 0 takes a snapshot of the channel's state through the channel pipeline,
+and words 1 to 7 then return that snapshot. A read of words 1 to 7 of a channel
+other than the last snapshot's takes a new snapshot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Field
+   * - 0, 1
+     - Release frontier E, low and high word.
+   * - 2, 3
+     - High mark H, low and high word.
+   * - 4
+     - Last sampled A-B skew, signed nanoseconds (B arrival minus A arrival).
+   * - 5
+     - Last A arrival, low 32 bits of the timestamp.
+   * - 6
+     - Last B arrival, low 32 bits of the timestamp.
+   * - 7
+     - 2:0 open gaps, 3 session established, 4 quiesced, 5 halted, 6 A stale.
+
+Channel counters
+~~~~~~~~~~~~~~~~
+
+Channel c's counter k is 64 bits at ``0x40000 + 0x40 c + 8 k`` (low word) and
+``+ 4`` (high word). Reading a low word returns it and latches the high word of
+the same counter, which the next read of that high word returns. Reading a
+high word without a preceding low read of the same counter returns the current
+high word. The counters reset to zero during initialization.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - Counter
+     - Counts
+   * - 0 to 3
+     - ``PACKETS_A`` .. ``PACKETS_SNAPSHOT``
+     - Packets of the channel that reached sequencing on each line, heartbeats and duplicates included, disabled and malformed excluded.
+   * - 4
+     - ``DUPLICATES``
+     - Packets dropped because every sequence they cover was already delivered or lost.
+   * - 5
+     - ``GAPS``
+     - Missing ranges detected.
+   * - 6
+     - ``RECOVERED``
+     - Messages delivered from the retransmission or snapshot line.
+   * - 7
+     - ``LOST``
+     - Sequences covered by lost-range records that the channel pipeline created.
+
+Sequencing
+----------
+
+Every packet that reaches the channel pipeline is decided in its channel's
+order of arrival at the pipeline, which is each port's arrival order merged by
+a round-robin arbiter. A decision delivers, holds or drops the packet, and it
+can put a session start and one lost range ahead of the packet.
+
+Checks before sequencing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In this order, a packet is dropped as a lookup miss when its key has no entry,
+as disabled when its channel's ``enable`` is clear or the channel is halted,
+and as malformed by the descriptor rules.
+
+Sessions
+~~~~~~~~
+
+The channel state keeps the current and the previous session ID. A channel
+after reset or a reset-state command has no session. The first packet or
+heartbeat of a channel without a session establishes its session ID, with E
+and H at ``first_seq``, or at the packet's own sequence when ``join_on_first``
+is set, and a session-start record is emitted before anything else of the
+channel. A packet that carries the previous session's ID is dropped as stale.
+A packet that carries neither ID is a session change:
+
+* With ``halt_on_session`` clear, every open gap of the old session becomes a
+  lost range with the session-end flag, in order, and the held data behind them
+  is released. Then a session-start record follows, the previous ID becomes the
+  current one, the packet's ID becomes current, E and H restart as for the first
+  session, and the packet is then sequenced against the new state.
+* With ``halt_on_session`` set, the packet is dropped, the channel is halted,
+  ``HALTED_CHANNEL`` records it and ``IRQ_STATUS`` bit 1 is set. A halted
+  channel drops every packet as disabled until a reset-state command.
+
+With ``session_len`` zero every packet carries the same, empty, ID.
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+Sequences are 64-bit. A 4-byte sequence field (and a 4-byte last-applied
+field) is widened to the non-negative 64-bit value nearest to E with the same
+low 32 bits, the larger on a tie. After a session change the packet is widened
+against the new session's E. A packet with first sequence s covers ``[s, e)``
+with ``e = s + count`` (per-message numbering) or ``e = s + 1`` (per-packet).
+
+Decisions
+~~~~~~~~~
+
+E is the release frontier and H the high mark, as in the architecture. Without
+an open gap E equals H. The decision for a packet ``[s, e)`` on a line that the
+arbitration mode accepts is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``e <= E`` and no open gap covers any of it
+     - Dropped as duplicate.
+   * - ``s <= E < e``, no open gap
+     - Delivered from E with its first ``E - s`` messages trimmed. E = H = e.
+   * - ``s > H``, ``s - H <= max_gap`` and a gap record available
+     - A gap ``[H, s)`` opens, the packet is held. H = e.
+   * - ``s > H`` otherwise
+     - The range ``[H, s)`` is marked lost at once and the packet is delivered (or queued) behind it. E = H = e when no gap is open.
+   * - heartbeat with next expected N above H
+     - The range ``[H, N)`` is missing and is treated as for a packet starting at N. H = N.
+   * - heartbeat with N at or below H
+     - Dropped, no effect but the line's arrival time.
+
+The gap records, the held segments, the release queue and the recovery engine
+follow the architecture's rules. The gap-record pool size is given by
+``CAPABILITY`` bits 8:0. With no record available, every missing range is
+marked lost at once, so E always equals H and every packet that is not a
+duplicate is delivered directly.
+
+A lost range that cannot leave at once because the channel's release queue is
+not empty or a gap is open is a control element behind the last open gap's
+held segment, or at the release queue's tail. A queued lost range is never
+extended by a later one.
+
+Trimming works at message granularity. A packet that straddles E is delivered
+from the first message at or above E, and the skipped messages are not walked
+out. Messages of a delivered packet carry sequences ``s + i``.
+
+Arbitration
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Rule
+   * - First arrival
+     - Lines A and B are sequenced alike; the first copy of a sequence wins.
+   * - A primary
+     - While A is fresh, a B packet is dropped by line policy unless it falls inside an open gap. A is fresh when an A packet or heartbeat of the channel arrived less than ``staleness_ns`` before the B packet's timestamp. Once A is stale, B is sequenced as in first-arrival mode.
+   * - Single line
+     - B packets are dropped by line policy.
+
+Retransmission-line packets are sequenced like live packets and their messages
+carry the recovered flag. Snapshot-line packets are sequenced only by a channel
+in snapshot recovery, as the architecture describes; otherwise they are dropped
+by line policy.
+
+Skew. When a packet's first sequence equals the first sequence of the last
+packet of the other line, the skew ``B arrival - A arrival`` is sampled into
+the channel status.
+
+Quiesce and reset-state
+~~~~~~~~~~~~~~~~~~~~~~~
+
+To change a channel's modes while others run, software clears ``enable``,
+writes the quiesce command, and waits for ``CH_COMMAND_STATUS`` done. The
+quiesce turns the channel's open gaps into lost ranges, releases what it
+holds, and completes once every record of the channel decided before it has
+left the block. The modes can then be changed, and setting ``enable`` resumes
+the channel with its sequence state. The reset-state command clears the
+channel's sequence state, including a halt, so that its next packet starts a
+session. Packets of the channel that reach the pipeline while ``enable`` is
+clear are dropped as disabled, and a reset-state command of an enabled channel
+takes effect between two of its packets.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Channel or descriptor table write while the pipeline reads the entry
+     - Each packet sees the whole entry before or after the write. Which packets see the new value is free, so software quiesces a channel before changing anything but ``enable``.
+   * - Lookup insert or delete under traffic
+     - A key present before the command and not deleted by it is found by every lookup during the command. A key being inserted or deleted may or may not be found until the command completes.
+   * - Counter read during its update
+     - The low word read is the value before or after the update. The latched high word matches it.
+   * - Ring ``CONSUMER`` write during DMA writes
+     - A record's fit is decided with the consumer value of that cycle. A later write only adds space.
+   * - Quiesce during recovery
+     - The open gaps become lost ranges at once. Later replies for them are dropped as duplicates or disabled.
+   * - Status read during traffic
+     - The snapshot is the channel state between two pipeline slots.
+   * - Lookup command and channel command at once
+     - Independent; they complete in any order.
+
+Reset and initialization
+------------------------
+
+``i_rst_n`` resets every control state of the block in one cycle. RAM contents
+are not reset. While ``i_rst_n`` is low, the AXI4-Lite slave accepts nothing,
+the stream and the AXI4 master start nothing, and MAC beats are ignored.
+
+After reset the block clears the lookup valid bits, the channel and descriptor
+tables, the channel state and the counters. ``STATUS`` bit 0 rises when this
+initialization completes, after at most 8,200 cycles. Until then frames whose
+first beat arrives are discarded and counted as ``INIT_DISCARD``, accesses to
+the tables, channel status and counters are held off until it completes, and
+every other register answers from the first cycle after reset.
