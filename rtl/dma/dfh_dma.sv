@@ -1,6 +1,9 @@
 module dfh_dma
   import dfh_pkg::*;
-(
+  import dfh_dma_pkg::*;
+#(
+    parameter int CYCLES_PER_US = 384
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -35,5 +38,168 @@ module dfh_dma
     input  logic [  AXI_ID_W-1:0] i_axi_bid,
     input  logic [           1:0] i_axi_bresp
 );
+
+  // ring life cycle
+  logic [NUM_RINGS-1:0] enabled_r;
+  logic [NUM_RINGS-1:0] restart;
+  logic [NUM_RINGS-1:0] active;
+  logic [NUM_RINGS-1:0] stopped_r;
+  logic [NUM_RINGS-1:0][GEN_W-1:0] gen_r;
+  logic write_error_r;
+  logic error_valid;
+  logic [RING_W-1:0] error_ring;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      restart[r] = i_ring_cfg[r].enable && !enabled_r[r];
+      active[r]  = i_ring_cfg[r].enable && enabled_r[r] && !stopped_r[r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enabled_r     <= '0;
+      stopped_r     <= '0;
+      gen_r         <= '0;
+      write_error_r <= 1'b0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        enabled_r[r] <= i_ring_cfg[r].enable;
+        if (restart[r]) begin
+          stopped_r[r] <= 1'b0;
+          gen_r[r]     <= gen_r[r] + 1'b1;
+        end else if (error_valid && (error_ring == RING_W'(r))) begin
+          stopped_r[r] <= 1'b1;
+        end
+      end
+      write_error_r <= error_valid;
+    end
+  end
+
+  assign o_write_error = write_error_r;
+
+  // admission
+  logic [1:0] row_valid;
+  logic [1:0][OUT_DATA_W-1:0] row_data;
+  row_meta_t [1:0] row_meta;
+  logic [STAGE_PTR_W-1:0] stage_free;
+  logic [NUM_RINGS-1:0][31:0] dropped;
+
+  dfh_dma_admit u_admit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_beat_valid  (i_beat_valid),
+      .o_beat_ready  (o_beat_ready),
+      .i_beat        (i_beat),
+      .i_ring_cfg    (i_ring_cfg),
+      .i_ring_active (active),
+      .i_ring_restart(restart),
+      .i_ring_gen    (gen_r),
+      .i_stage_free  (stage_free),
+      .o_row_valid   (row_valid),
+      .o_row_data    (row_data),
+      .o_row_meta    (row_meta),
+      .o_dropped     (dropped)
+  );
+
+  // staging
+  logic burst_valid;
+  logic burst_pop;
+  burst_t burst;
+  logic data_valid;
+  logic data_pop;
+  logic [AXI_DATA_W-1:0] data;
+
+  dfh_dma_stage u_stage (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_row_valid  (row_valid),
+      .i_row_data   (row_data),
+      .i_row_meta   (row_meta),
+      .o_free       (stage_free),
+      .o_burst_valid(burst_valid),
+      .i_burst_pop  (burst_pop),
+      .o_burst      (burst),
+      .o_data_valid (data_valid),
+      .i_data_pop   (data_pop),
+      .o_data       (data)
+  );
+
+  // host writes
+  logic [NUM_RINGS-1:0][31:0] producer;
+  logic done_valid;
+  logic [RING_W-1:0] done_ring;
+  logic [ITEMS_W-1:0] done_records;
+
+  dfh_dma_axi u_axi (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_burst_valid (burst_valid),
+      .o_burst_pop   (burst_pop),
+      .i_burst       (burst),
+      .i_data_valid  (data_valid),
+      .o_data_pop    (data_pop),
+      .i_data        (data),
+      .i_ring_cfg    (i_ring_cfg),
+      .i_ring_restart(restart),
+      .i_ring_stopped(stopped_r),
+      .i_ring_gen    (gen_r),
+      .o_producer    (producer),
+      .o_done_valid  (done_valid),
+      .o_done_ring   (done_ring),
+      .o_done_records(done_records),
+      .o_error_valid (error_valid),
+      .o_error_ring  (error_ring),
+      .o_axi_awvalid (o_axi_awvalid),
+      .i_axi_awready (i_axi_awready),
+      .o_axi_awid    (o_axi_awid),
+      .o_axi_awaddr  (o_axi_awaddr),
+      .o_axi_awlen   (o_axi_awlen),
+      .o_axi_awsize  (o_axi_awsize),
+      .o_axi_awburst (o_axi_awburst),
+      .o_axi_awcache (o_axi_awcache),
+      .o_axi_awprot  (o_axi_awprot),
+      .o_axi_wvalid  (o_axi_wvalid),
+      .i_axi_wready  (i_axi_wready),
+      .o_axi_wdata   (o_axi_wdata),
+      .o_axi_wstrb   (o_axi_wstrb),
+      .o_axi_wlast   (o_axi_wlast),
+      .i_axi_bvalid  (i_axi_bvalid),
+      .o_axi_bready  (o_axi_bready),
+      .i_axi_bid     (i_axi_bid),
+      .i_axi_bresp   (i_axi_bresp)
+  );
+
+  // interrupts and status
+  logic [NUM_RINGS-1:0] irq;
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    dfh_dma_irq #(
+        .CYCLES_PER_US(CYCLES_PER_US)
+    ) u_irq (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_restart     (restart[r]),
+        .i_ack         (i_irq_ack[r]),
+        .i_irq_count   (i_ring_cfg[r].irq_count),
+        .i_irq_time_us (i_ring_cfg[r].irq_time_us),
+        .i_done_valid  (done_valid && (done_ring == RING_W'(r))),
+        .i_done_records(done_records),
+        .o_irq         (irq[r])
+    );
+
+    assign o_ring_status[r].producer = producer[r];
+    assign o_ring_status[r].dropped  = dropped[r];
+    assign o_ring_status[r].stopped  = stopped_r[r];
+    assign o_ring_status[r].irq      = irq[r];
+  end
+
+`ifndef SYNTHESIS
+  property p_error_stops;
+    @(posedge i_clk) disable iff (!i_rst_n) error_valid |-> !stopped_r[error_ring];
+  endproperty
+  a_error_stops :
+  assert property (p_error_stops);
+`endif
 
 endmodule

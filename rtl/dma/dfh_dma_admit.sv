@@ -1,0 +1,501 @@
+module dfh_dma_admit
+  import dfh_pkg::*;
+  import dfh_dma_pkg::*;
+#(
+    parameter int READY_FREE = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic      i_beat_valid,
+    output logic      o_beat_ready,
+    input  dma_beat_t i_beat,
+
+    input ring_cfg_t [NUM_RINGS-1:0]            i_ring_cfg,
+    input logic      [NUM_RINGS-1:0]            i_ring_active,
+    input logic      [NUM_RINGS-1:0]            i_ring_restart,
+    input logic      [NUM_RINGS-1:0][GEN_W-1:0] i_ring_gen,
+
+    input logic [STAGE_PTR_W-1:0] i_stage_free,
+
+    output logic      [1:0]                 o_row_valid,
+    output logic      [1:0][OUT_DATA_W-1:0] o_row_data,
+    output row_meta_t [1:0]                 o_row_meta,
+
+    output logic [NUM_RINGS-1:0][31:0] o_dropped
+);
+
+  function automatic logic fits(input logic [31:0] space, input logic [THRESHOLD_W-1:0] threshold);
+    return (space[31:THRESHOLD_W] != '0) || (space[THRESHOLD_W-1:0] >= threshold);
+  endfunction
+
+  // input beat
+  logic ready_r;
+  logic accept;
+  logic in_message_r;
+  logic first_beat;
+  // only a few record fields are needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  record_t in_record;
+  record_t d_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CHANNEL_W-1:0] in_channel;
+  logic [OUT_DATA_W-1:0] in_data;
+  logic [OUT_KEEP_W-1:0] in_keep;
+  logic [OUT_DATA_W-1:0] in_beat_data;
+  logic [16:0] in_bytes;
+  logic [SEQ_W-1:0] in_end;
+
+  assign o_beat_ready = ready_r;
+  assign in_keep = i_beat.keep;
+  assign in_beat_data = i_beat.data;
+  assign accept = i_beat_valid && ready_r;
+  assign first_beat = !in_message_r;
+  assign in_record = record_t'(i_beat.data[RECORD_BYTES*8-1:0]);
+  assign in_channel = in_record.channel[CHANNEL_W-1:0];
+  assign in_bytes = 17'(in_record.msg_len) + 17'(RECORD_BYTES + SLOT_BYTES - 1);
+  assign in_end = in_record.seq + ((in_record.rec_type == REC_LOST) ? in_record.count : SEQ_W'(1));
+
+  // bytes past keep are written as zero
+  always_comb begin
+    for (int b = 0; b < OUT_KEEP_W; b++) begin
+      in_data[b*8+:8] = in_keep[b] ? in_beat_data[b*8+:8] : 8'h00;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_message_r <= 1'b0;
+      ready_r      <= 1'b1;
+    end else begin
+      if (accept) begin
+        in_message_r <= !i_beat.last;
+      end
+      ready_r <= (i_stage_free >= STAGE_PTR_W'(READY_FREE));
+    end
+  end
+
+  // flush queue of channels with a dropped range
+  logic queue_push;
+  logic queue_push_ready;
+  logic queue_valid;
+  logic [CHANNEL_W-1:0] queue_channel;
+  logic flush_go;
+
+  // a flush borrows the lookup port in a cycle without a first beat
+  assign flush_go = queue_valid && ready_r && !(i_beat_valid && first_beat);
+
+  // channel lookup
+  logic lookup;
+  logic [CHANNEL_W-1:0] lookup_channel;
+  logic [NUM_CHANNELS-1:0] range_valid_r;
+  logic [NUM_CHANNELS-1:0] range_queued_r;
+  range_t range_rd_data;
+
+  assign lookup = (accept && first_beat) || flush_go;
+  assign lookup_channel = flush_go ? queue_channel : in_channel;
+
+  // decision stage registers
+  logic d_valid_r;
+  logic d_first_r;
+  logic d_last_r;
+  logic d_flush_r;
+  logic d_forward_r;
+  logic [RING_W-1:0] d_ring_r;
+  logic [OUT_DATA_W-1:0] d_data_r;
+  logic [NEED_W-1:0] d_need_r;
+  logic [SEQ_W-1:0] d_end_r;
+  logic [CHANNEL_W-1:0] d_channel_r;
+  logic d_flag_valid_r;
+  logic d_flag_queued_r;
+  range_entry_t forward_entry_r;
+  logic decide;
+
+  assign decide = (d_valid_r && d_first_r) || d_flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d_valid_r   <= 1'b0;
+      d_flush_r   <= 1'b0;
+      d_forward_r <= 1'b0;
+    end else begin
+      d_valid_r   <= accept;
+      d_flush_r   <= flush_go;
+      d_forward_r <= lookup && decide && (d_channel_r == lookup_channel);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      d_first_r <= first_beat;
+      d_last_r  <= i_beat.last;
+      d_ring_r  <= i_beat.ring;
+      d_data_r  <= in_data;
+      d_need_r  <= NEED_W'(in_bytes >> SLOT_SHIFT);
+      d_end_r   <= in_end;
+    end
+    if (lookup) begin
+      d_channel_r     <= lookup_channel;
+      d_flag_valid_r  <= range_valid_r[lookup_channel];
+      d_flag_queued_r <= range_queued_r[lookup_channel];
+    end
+  end
+
+  // ring reservation state
+  logic [NUM_RINGS-1:0][31:0] reserved_r;
+  logic [NUM_RINGS-1:0][31:0] reserved_nxt;
+  logic [NUM_RINGS-1:0][31:0] space_r;
+  logic [NUM_RINGS-1:0][31:0] dropped_r;
+  logic taken_a_valid_r;
+  logic [RING_W-1:0] taken_a_ring_r;
+  logic [THRESHOLD_W-1:0] taken_a_amount_r;
+  logic taken_b_valid_r;
+  logic [RING_W-1:0] taken_b_ring_r;
+
+  // open message
+  logic keep_r;
+  logic [RING_W-1:0] open_ring_r;
+  logic [GEN_W-1:0] open_gen_r;
+  logic [31:0] next_slot_r;
+
+  // decision
+  range_entry_t entry;
+  range_entry_t entry_nxt;
+  logic covers;
+  logic [RING_W-1:0] ring;
+  logic [RING_W-1:0] old_ring;
+  logic [THRESHOLD_W-1:0] taken_ring;
+  logic [THRESHOLD_W-1:0] taken_old;
+  logic fits_message;
+  logic fits_both;
+  logic fits_old;
+  logic [31:0] reserved_ring;
+  logic [31:0] reserved_old;
+  logic [31:0] sum_message;
+  logic [31:0] sum_both;
+  logic [31:0] sum_marker;
+  logic [31:0] message_slot;
+  logic [31:0] message_next;
+  logic marker_take;
+  logic marker_same;
+  logic message_take;
+  logic drop;
+  logic flush_blocked;
+
+  assign entry = d_forward_r ? forward_entry_r : {d_flag_queued_r, d_flag_valid_r, range_rd_data};
+
+  assign d_record = record_t'(d_data_r[RECORD_BYTES*8-1:0]);
+  assign covers = (d_record.rec_type != REC_SESSION_START);
+
+  assign ring = d_ring_r;
+  assign old_ring = entry.range.ring;
+
+  // the space registers lag one decision, so its reservation is added to the need
+  always_comb begin
+    taken_ring = '0;
+    if (taken_a_valid_r && (taken_a_ring_r == ring)) begin
+      taken_ring = taken_a_amount_r;
+    end else if (taken_b_valid_r && (taken_b_ring_r == ring)) begin
+      taken_ring = THRESHOLD_W'(1);
+    end
+    taken_old = '0;
+    if (taken_a_valid_r && (taken_a_ring_r == old_ring)) begin
+      taken_old = taken_a_amount_r;
+    end else if (taken_b_valid_r && (taken_b_ring_r == old_ring)) begin
+      taken_old = THRESHOLD_W'(1);
+    end
+  end
+
+  assign fits_message = fits(space_r[ring], THRESHOLD_W'(d_need_r) + taken_ring);
+  assign fits_both = fits(space_r[ring], THRESHOLD_W'(d_need_r) + taken_ring + 1'b1);
+  assign fits_old = fits(space_r[old_ring], taken_old + 1'b1);
+
+  assign reserved_ring = reserved_r[ring];
+  assign reserved_old = reserved_r[old_ring];
+  assign sum_message = reserved_ring + 32'(d_need_r);
+  assign sum_both = reserved_ring + 32'(d_need_r) + 32'd1;
+  assign sum_marker = reserved_old + 32'd1;
+  assign message_slot = marker_same ? reserved_ring + 32'd1 : reserved_ring;
+  assign message_next = marker_same ? reserved_ring + 32'd2 : reserved_ring + 32'd1;
+
+  // a flush marker must not land between the rows of an open message of its ring
+  assign flush_blocked = keep_r && (open_ring_r == old_ring);
+
+  always_comb begin
+    entry_nxt    = entry;
+    marker_take  = 1'b0;
+    marker_same  = 1'b0;
+    message_take = 1'b0;
+    drop         = 1'b0;
+    queue_push   = 1'b0;
+
+    if (d_valid_r && d_first_r) begin
+      if (!i_ring_active[ring]) begin
+        drop = 1'b1;
+      end else if (entry.valid && (old_ring == ring)) begin
+        if (fits_both) begin
+          marker_take     = 1'b1;
+          marker_same     = 1'b1;
+          message_take    = 1'b1;
+          entry_nxt.valid = 1'b0;
+        end else begin
+          drop = 1'b1;
+          if (covers) begin
+            entry_nxt.range.last_end = d_end_r;
+          end
+        end
+      end else if (entry.valid && i_ring_active[old_ring] && !fits_old) begin
+        drop = 1'b1;
+        if (covers) begin
+          entry_nxt.range.last_end = d_end_r;
+        end
+      end else begin
+        marker_take     = entry.valid && i_ring_active[old_ring];
+        entry_nxt.valid = 1'b0;
+        if (fits_message) begin
+          message_take = 1'b1;
+        end else begin
+          drop = 1'b1;
+          if (covers) begin
+            entry_nxt.valid          = 1'b1;
+            entry_nxt.range.ring     = ring;
+            entry_nxt.range.first    = d_record.seq;
+            entry_nxt.range.last_end = d_end_r;
+          end
+        end
+      end
+      if (entry_nxt.valid && !entry_nxt.queued) begin
+        queue_push       = 1'b1;
+        entry_nxt.queued = 1'b1;
+      end
+    end else if (d_flush_r) begin
+      if (!entry.valid || !i_ring_active[old_ring]) begin
+        entry_nxt.valid  = 1'b0;
+        entry_nxt.queued = 1'b0;
+      end else if (fits_old && !flush_blocked) begin
+        marker_take      = 1'b1;
+        entry_nxt.valid  = 1'b0;
+        entry_nxt.queued = 1'b0;
+      end else begin
+        queue_push = 1'b1;
+      end
+    end
+  end
+
+  // range table, flag bits in flops so that reset clears them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      range_valid_r  <= '0;
+      range_queued_r <= '0;
+    end else if (decide) begin
+      range_valid_r[d_channel_r]  <= entry_nxt.valid;
+      range_queued_r[d_channel_r] <= entry_nxt.queued;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decide) begin
+      forward_entry_r <= entry_nxt;
+    end
+  end
+
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(range_t)),
+      .LANES(1)
+  ) u_range_ram (
+      .i_clk     (i_clk),
+      .i_wr_en   (decide),
+      .i_wr_addr (d_channel_r),
+      .i_wr_data (entry_nxt.range),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (lookup),
+      .i_rd_addr (lookup_channel),
+      .o_rd_data (range_rd_data)
+  );
+
+  dfh_dma_queue #(
+      .WIDTH(CHANNEL_W),
+      .DEPTH(NUM_CHANNELS)
+  ) u_flush_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(queue_push),
+      .o_push_ready(queue_push_ready),
+      .i_push_data (d_channel_r),
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (flush_go),
+      .o_pop_data  (queue_channel)
+  );
+
+  // reservations and space
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      reserved_nxt[r] = reserved_r[r];
+      if (message_take && (ring == RING_W'(r))) begin
+        reserved_nxt[r] = marker_same ? sum_both : sum_message;
+      end
+      if (marker_take && !marker_same && (old_ring == RING_W'(r))) begin
+        reserved_nxt[r] = sum_marker;
+      end
+      if (i_ring_restart[r]) begin
+        reserved_nxt[r] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r      <= '0;
+      space_r         <= '0;
+      dropped_r       <= '0;
+      taken_a_valid_r <= 1'b0;
+      taken_b_valid_r <= 1'b0;
+    end else begin
+      reserved_r <= reserved_nxt;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        space_r[r] <= (32'd1 << (i_ring_cfg[r].size_log2 - 5'(SLOT_SHIFT)))
+            - (i_ring_restart[r] ? 32'd0 : reserved_r[r]) + i_ring_cfg[r].consumer;
+      end
+      if (drop) begin
+        dropped_r[ring] <= dropped_r[ring] + 32'd1;
+      end
+      taken_a_valid_r <= message_take;
+      taken_b_valid_r <= marker_take && !marker_same;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    taken_a_ring_r   <= ring;
+    taken_a_amount_r <= THRESHOLD_W'(d_need_r) + THRESHOLD_W'(marker_same);
+    taken_b_ring_r   <= old_ring;
+  end
+
+  assign o_dropped = dropped_r;
+
+  // open message
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_r <= 1'b0;
+    end else if (d_valid_r) begin
+      if (d_first_r) begin
+        keep_r <= message_take && !d_last_r;
+      end else if (d_last_r) begin
+        keep_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_valid_r) begin
+      if (d_first_r) begin
+        open_ring_r <= ring;
+        open_gen_r  <= i_ring_gen[ring];
+        next_slot_r <= message_next;
+      end else begin
+        next_slot_r <= next_slot_r + 32'd1;
+      end
+    end
+  end
+
+  // rows for staging, marker first except behind a continuation beat
+  logic data_row;
+  logic [OUT_DATA_W-1:0] marker_data;
+  record_t marker;
+  row_meta_t data_meta;
+  row_meta_t marker_meta;
+
+  assign data_row = d_valid_r && (d_first_r ? message_take : keep_r);
+
+  always_comb begin
+    marker                 = '0;
+    marker.rec_type        = REC_LOST;
+    marker.flags           = 8'(1 << FLAG_RING_OVERFLOW);
+    marker.channel         = 16'(d_channel_r);
+    marker.seq             = entry.range.first;
+    marker.count           = entry.range.last_end - entry.range.first;
+    marker_data            = OUT_DATA_W'(marker);
+
+    data_meta.ring         = ring;
+    data_meta.gen          = d_first_r ? i_ring_gen[ring] : open_gen_r;
+    data_meta.slot         = d_first_r ? message_slot : next_slot_r;
+    data_meta.record_end   = d_last_r;
+
+    marker_meta.ring       = old_ring;
+    marker_meta.gen        = i_ring_gen[old_ring];
+    marker_meta.slot       = reserved_old;
+    marker_meta.record_end = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_row_valid <= '0;
+    end else if (d_flush_r) begin
+      o_row_valid <= {marker_take, data_row};
+    end else begin
+      o_row_valid <= {data_row, marker_take};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d_flush_r) begin
+      o_row_data[0] <= d_data_r;
+      o_row_meta[0] <= data_meta;
+      o_row_data[1] <= marker_data;
+      o_row_meta[1] <= marker_meta;
+    end else begin
+      o_row_data[0] <= marker_data;
+      o_row_meta[0] <= marker_meta;
+      o_row_data[1] <= d_data_r;
+      o_row_meta[1] <= data_meta;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [NEED_W-1:0] beats_r;
+  logic [NEED_W-1:0] need_r;
+
+  always_ff @(posedge i_clk) begin
+    if (data_row) begin
+      beats_r <= d_first_r ? NEED_W'(1) : beats_r + 1'b1;
+      if (d_first_r) begin
+        need_r <= d_need_r;
+      end
+    end
+  end
+
+  property p_one_decision;
+    @(posedge i_clk) disable iff (!i_rst_n) !(d_valid_r && d_first_r && d_flush_r);
+  endproperty
+  a_one_decision :
+  assert property (p_one_decision);
+
+  property p_queue_room;
+    @(posedge i_clk) disable iff (!i_rst_n) queue_push |-> queue_push_ready;
+  endproperty
+  a_queue_room :
+  assert property (p_queue_room);
+
+  // a kept message fills exactly the slots reserved from its length
+  property p_single_beat_length;
+    @(posedge i_clk) disable iff (!i_rst_n) (data_row && d_first_r && d_last_r) |-> (d_need_r == 1);
+  endproperty
+  a_single_beat_length :
+  assert property (p_single_beat_length);
+
+  property p_message_length;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (data_row && !d_first_r && d_last_r) |-> (beats_r + 1'b1 == need_r);
+  endproperty
+  a_message_length :
+  assert property (p_message_length);
+
+  property p_beat_within_message;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (data_row && !d_first_r && !d_last_r) |-> (beats_r + 1'b1 < need_r);
+  endproperty
+  a_beat_within_message :
+  assert property (p_beat_within_message);
+`endif
+
+endmodule

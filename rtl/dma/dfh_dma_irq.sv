@@ -1,0 +1,80 @@
+module dfh_dma_irq
+  import dfh_dma_pkg::*;
+#(
+    parameter int CYCLES_PER_US = 384
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_restart,
+    input  logic               i_ack,
+    input  logic [       15:0] i_irq_count,
+    input  logic [       23:0] i_irq_time_us,
+    input  logic               i_done_valid,
+    input  logic [ITEMS_W-1:0] i_done_records,
+    output logic               o_irq
+);
+
+  localparam int CYCLE_W = $clog2(CYCLES_PER_US);
+
+  logic [IRQ_COUNT_W-1:0] count_r;
+  logic [IRQ_COUNT_W-1:0] count_base;
+  logic [IRQ_COUNT_W:0] count_sum;
+  logic running_r;
+  logic [CYCLE_W-1:0] cycle_r;
+  logic [23:0] elapsed_us_r;
+  logic irq_r;
+  logic arrived;
+  logic count_reached;
+  logic time_reached;
+
+  assign arrived = i_done_valid && (i_done_records != '0);
+  assign count_base = i_ack ? '0 : count_r;
+  assign count_sum = {1'b0, count_base} + (IRQ_COUNT_W + 1)'(arrived ? i_done_records : '0);
+  assign count_reached = (i_irq_count != '0) && (count_r >= IRQ_COUNT_W'(i_irq_count));
+  assign time_reached = (i_irq_time_us != '0) && running_r && (elapsed_us_r >= i_irq_time_us);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      count_r      <= '0;
+      running_r    <= 1'b0;
+      cycle_r      <= '0;
+      elapsed_us_r <= '0;
+      irq_r        <= 1'b0;
+    end else begin
+      count_r <= count_sum[IRQ_COUNT_W] ? '1 : count_sum[IRQ_COUNT_W-1:0];
+
+      // the timer starts with the first record after an acknowledgement
+      if (running_r && !i_ack) begin
+        if (32'(cycle_r) == CYCLES_PER_US - 1) begin
+          cycle_r <= '0;
+          if (elapsed_us_r != '1) begin
+            elapsed_us_r <= elapsed_us_r + 1'b1;
+          end
+        end else begin
+          cycle_r <= cycle_r + 1'b1;
+        end
+      end else begin
+        cycle_r      <= '0;
+        elapsed_us_r <= '0;
+        running_r    <= arrived;
+      end
+
+      if (i_ack) begin
+        irq_r <= 1'b0;
+      end else if (count_reached || time_reached) begin
+        irq_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_irq = irq_r;
+
+`ifndef SYNTHESIS
+  property p_timer_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !running_r |-> (elapsed_us_r == '0);
+  endproperty
+  a_timer_idle :
+  assert property (p_timer_idle);
+`endif
+
+endmodule
