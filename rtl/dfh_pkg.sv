@@ -360,6 +360,7 @@ package dfh_pkg;
     logic [CHANNEL_W-1:0] channel;
     line_e line;
     logic [SEQ_W-1:0] seq;
+    logic seq_64;
     logic [COUNT_W-1:0] count;
     logic heartbeat;
     logic [SESSION_ID_W-1:0] session_id;

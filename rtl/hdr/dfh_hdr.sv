@@ -212,6 +212,7 @@ module dfh_hdr
   chan_cfg_t s4_cfg_r;
 
   logic [SEQ_W-1:0] seq;
+  logic seq_64;
   logic [COUNT_W-1:0] count;
   logic heartbeat;
   logic [SESSION_ID_W-1:0] session_id;
@@ -230,6 +231,7 @@ module dfh_hdr
       .i_line        (s2_r.line),
       .i_desc        (desc_cfg_t'(desc_rd_data)),
       .o_seq         (seq),
+      .o_seq_64      (seq_64),
       .o_count       (count),
       .o_heartbeat   (heartbeat),
       .o_session_id  (session_id),
@@ -314,6 +316,7 @@ module dfh_hdr
         channel: s4_r.channel,
         line: s4_r.line,
         seq: seq,
+        seq_64: seq_64,
         count: count,
         heartbeat: is_packet && heartbeat,
         session_id: session_id,

@@ -16,6 +16,7 @@ module dfh_hdr_extract
 
     // two cycles later
     output logic     [       SEQ_W-1:0] o_seq,
+    output logic                        o_seq_64,
     output logic     [     COUNT_W-1:0] o_count,
     output logic                        o_heartbeat,
     output logic     [SESSION_ID_W-1:0] o_session_id,
@@ -247,6 +248,7 @@ module dfh_hdr_extract
   always_ff @(posedge i_clk) begin
     if (i_late_valid) begin
       o_seq <= assemble_seq(seq_field, cfg_r.seq_64, cfg_r.seq_big_endian);
+      o_seq_64 <= cfg_r.seq_64;
       o_count <= count;
       o_heartbeat <= heartbeat;
       o_session_id <= session_id;
