@@ -1,0 +1,1765 @@
+#include <verilated.h>
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <fstream>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vdfh_top.h"
+#include "model.h"
+#include "pcap.h"
+
+using namespace dfh;
+
+namespace {
+
+constexpr uint64_t PTP_BASE_NS = 1700000000000000000ull;
+constexpr uint64_t INIT_LIMIT = 8200;
+constexpr uint64_t CSR_TIMEOUT = 10000;
+constexpr uint64_t QUIET_CYCLES = 3000;
+constexpr int SLOT = 64;
+
+uint64_t ptp_time(uint64_t cycle) { return PTP_BASE_NS + cycle * 1000 / 384; }
+
+struct Failure {
+  std::string text;
+};
+
+// scenario
+
+struct Scenario {
+  std::string name;
+  std::vector<std::pair<int, std::array<uint32_t, 8>>> descriptors;
+  std::vector<std::pair<int, std::array<uint32_t, 8>>> channels;
+  struct Key {
+    uint32_t src, dst, dport, port, channel, line;
+  };
+  std::vector<Key> keys;
+  struct Ring {
+    int index;
+    uint64_t base;
+    unsigned size_log2;
+    uint64_t writeback;
+    uint32_t irq_count, irq_time;
+  };
+  std::vector<Ring> rings;
+  std::map<int, std::string> feeds;
+  std::set<std::pair<int, int>> fcs;
+  std::map<std::pair<int, int>, std::string> causes;
+  std::map<std::string, std::string> params;
+  std::vector<std::pair<uint64_t, std::vector<std::string>>> events;
+
+  std::string param(const std::string& key, const std::string& fallback = "") const {
+    auto it = params.find(key);
+    return it == params.end() ? fallback : it->second;
+  }
+  long param_int(const std::string& key, long fallback) const {
+    auto it = params.find(key);
+    return it == params.end() ? fallback : strtol(it->second.c_str(), nullptr, 0);
+  }
+};
+
+Scenario load_scenario(const std::string& dir) {
+  Scenario s;
+  std::ifstream in(dir + "/scenario.txt");
+  if (!in) throw Failure{"missing " + dir + "/scenario.txt"};
+  std::string line;
+  while (std::getline(in, line)) {
+    std::istringstream words(line);
+    std::string kind;
+    words >> kind;
+    if (kind == "test") {
+      words >> s.name;
+    } else if (kind == "desc" || kind == "chan") {
+      int index;
+      std::array<uint32_t, 8> w{};
+      words >> index;
+      for (auto& x : w) {
+        std::string hex;
+        words >> hex;
+        x = uint32_t(strtoul(hex.c_str(), nullptr, 16));
+      }
+      (kind == "desc" ? s.descriptors : s.channels).push_back({index, w});
+    } else if (kind == "key") {
+      std::string src, dst;
+      Scenario::Key k{};
+      words >> src >> dst >> k.dport >> k.port >> k.channel >> k.line;
+      k.src = uint32_t(strtoul(src.c_str(), nullptr, 16));
+      k.dst = uint32_t(strtoul(dst.c_str(), nullptr, 16));
+      s.keys.push_back(k);
+    } else if (kind == "ring") {
+      Scenario::Ring r{};
+      std::string base, writeback;
+      words >> r.index >> base >> r.size_log2 >> writeback >> r.irq_count >> r.irq_time;
+      r.base = strtoull(base.c_str(), nullptr, 16);
+      r.writeback = strtoull(writeback.c_str(), nullptr, 16);
+      s.rings.push_back(r);
+    } else if (kind == "feed") {
+      int port;
+      std::string file;
+      words >> port >> file;
+      s.feeds[port] = dir + "/" + file;
+    } else if (kind == "fcs") {
+      int port, index;
+      words >> port >> index;
+      s.fcs.insert({port, index});
+    } else if (kind == "cause") {
+      int port, index;
+      std::string cause;
+      words >> port >> index >> cause;
+      s.causes[{port, index}] = cause;
+    } else if (kind == "param") {
+      std::string key, value, more;
+      words >> key >> value;
+      while (words >> more) value += " " + more;
+      s.params[key] = value;
+    } else if (kind == "event") {
+      uint64_t cycle;
+      words >> cycle;
+      std::vector<std::string> args;
+      std::string arg;
+      while (words >> arg) args.push_back(arg);
+      s.events.push_back({cycle, args});
+    }
+  }
+  std::stable_sort(s.events.begin(), s.events.end(),
+                   [](const auto& a, const auto& b) { return a.first < b.first; });
+  return s;
+}
+
+// mac driver
+
+struct MacFrame {
+  uint64_t cycle;
+  int index;
+  std::vector<uint8_t> bytes;
+  bool fcs_bad;
+};
+
+struct MacDriver {
+  int port = 0;
+  std::deque<MacFrame> queue;
+  bool active = false;
+  MacFrame frame;
+  size_t offset = 0;
+  uint64_t first_cycle = 0;
+  bool presenting = false;
+  int bubble_pct = 0;
+  uint64_t sent = 0;
+  uint64_t skipped = 0;
+
+  bool idle() const { return !active && queue.empty(); }
+};
+
+// host memory
+
+struct Burst {
+  uint64_t addr;
+  unsigned beats;
+  int ring;
+  bool writeback;
+  uint64_t aw_cycle;
+  bool error;
+};
+
+struct RingSoft {
+  bool configured = false;
+  uint64_t base = 0;
+  unsigned size_log2 = 12;
+  uint64_t writeback = 0;
+  uint32_t irq_count = 0;
+  uint32_t irq_time = 0;
+  bool enabled = false;
+  bool follow = true;
+  uint32_t consumed = 0;
+  uint32_t last_writeback = 0;
+  bool writeback_seen = false;
+  uint32_t acked_slots = 0;
+  uint32_t issued_slots = 0;
+  unsigned data_bursts = 0;
+  int error_burst = 0;
+  bool error_seen = false;
+  bool had_error = false;
+  uint64_t first_done = 0;
+  uint64_t first_done_late = 0;
+  int64_t irq_delay_min = INT64_MAX;
+  int64_t irq_delay_max = 0;
+  unsigned irq_rises = 0;
+  bool irq_level = false;
+  uint64_t records = 0;
+
+  uint64_t bytes() const { return 1ull << size_log2; }
+  uint32_t slots() const { return uint32_t(bytes() / SLOT); }
+};
+
+struct PendingEvent {
+  enum Kind { FRAME, WRITE } kind;
+  int port = 0;
+  int index = 0;
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle = 0;
+  uint64_t timestamp = 0;
+  std::vector<uint8_t> bytes;
+  bool fcs_bad = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+};
+
+struct Observed {
+  std::map<int, std::vector<Record>> stream;
+  std::map<int, std::map<int, std::vector<Record>>> ring;
+};
+
+class Bench {
+ public:
+  Bench(const std::string& test, uint64_t seed, const std::string& case_dir, int argc,
+        char** argv);
+  ~Bench();
+  int run();
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vdfh_top> top_;
+  std::string test_;
+  Scenario scenario_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_ = 0;
+  bool in_reset_ = false;
+  uint64_t reset_cycles_ = 0;
+
+  std::vector<std::string> errors_;
+  std::vector<std::string> notes_;
+  std::map<std::string, int> note_counts_;
+  std::map<std::string, uint64_t> cover_;
+  void error(const char* format, ...);
+  void note(const std::string& kind, const std::string& text);
+  bool chance(int pct) { return int(rng_() % 100) < pct; }
+
+  // drivers and monitors
+  MacDriver mac_[NUM_PORTS];
+  bool traffic_paused_ = true;
+  bool skip_due_ = false;
+  uint64_t traffic_start_ = 0;
+  int tready_pct_ = 100;
+  uint64_t stall_len_ = 0;
+  uint64_t stall_until_ = 0;
+  bool tready_ = true;
+  bool out_hold_valid_ = false;
+  std::vector<uint8_t> out_hold_data_;
+  uint64_t out_hold_keep_ = 0;
+  bool out_hold_last_ = false;
+  std::vector<uint8_t> out_packet_;
+  uint64_t out_packet_cycle_ = 0;
+  bool out_in_packet_ = false;
+  uint64_t last_out_cycle_ = 0;
+  uint64_t last_in_cycle_ = 0;
+  uint64_t stream_beats_ = 0;
+
+  int aw_ready_pct_ = 100;
+  int w_ready_pct_ = 100;
+  unsigned b_latency_min_ = 1;
+  unsigned b_latency_max_ = 4;
+  bool awready_ = false;
+  bool wready_ = false;
+  std::deque<Burst> aw_queue_;
+  struct WBeat {
+    std::vector<uint8_t> data;
+    uint64_t strb;
+    bool last;
+  };
+  std::deque<WBeat> w_queue_;
+  struct BEntry {
+    uint64_t ready;
+    bool error;
+    Burst burst;
+  };
+  std::deque<BEntry> b_queue_;
+  bool bvalid_ = false;
+  unsigned outstanding_ = 0;
+  uint64_t last_axi_cycle_ = 0;
+  std::map<uint64_t, std::array<uint8_t, SLOT>> memory_;
+  RingSoft ring_[NUM_RINGS];
+
+  // csr port
+  struct CsrOp {
+    bool active = false;
+    bool addr_done = false;
+    bool data_done = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    unsigned strb = 0xF;
+    bool done = false;
+    uint32_t rdata = 0;
+    unsigned resp = 0;
+  } csr_write_op_, csr_read_op_;
+
+  // reference model
+  std::unique_ptr<Model> model_;
+  bool order_free_ = false;
+  bool trace_axi_ = false;
+  bool test_mode_ = false;
+  bool model_free_ = false;
+  int64_t order_free_delivered_ = 0;
+  std::map<std::pair<int, uint64_t>, std::vector<std::pair<uint8_t, uint64_t>>>* copies_ = nullptr;
+  int epoch_ = 0;
+  std::vector<std::unique_ptr<Model>> finished_models_;
+  std::vector<Observed> observed_;
+  std::deque<PendingEvent> pending_;
+  uint64_t init_zero_cycle_ = 0;
+  bool init_zero_seen_ = false;
+  uint64_t init_done_cycle_ = ~0ull;
+  std::vector<std::pair<uint64_t, uint64_t>> latency_;
+  std::map<int, std::deque<std::pair<uint64_t, uint64_t>>> ingress_cycles_;
+  uint32_t gap_records_ = 0;
+
+  // clocking
+  void tick();
+  void drive();
+  void sample();
+  void wait(uint64_t cycles);
+
+  // csr
+  void csr_start_write(uint32_t addr, uint32_t data, unsigned strb = 0xF);
+  void csr_start_read(uint32_t addr);
+  unsigned csr_write(uint32_t addr, uint32_t data, unsigned strb = 0xF, bool log = true);
+  uint32_t csr_read(uint32_t addr, unsigned* resp = nullptr);
+  void csr_expect(uint32_t addr, uint32_t expect, uint32_t mask, const char* what);
+  bool poll(uint32_t addr, uint32_t mask, uint32_t value, uint64_t timeout);
+
+  // flow
+  void reset(uint64_t cycles, bool first_cycle_access);
+  void wait_init();
+  void program();
+  void load_feeds();
+  void run_traffic();
+  void run_event(const std::vector<std::string>& args);
+  void service_rings();
+  void process_pending();
+  void frame_done(MacDriver& mac);
+  void model_write(uint32_t addr, uint32_t data);
+  bool quiet() const;
+
+  // checks
+  void on_record(const Record& record, const std::vector<uint8_t>& message, uint64_t cycle);
+  void on_write_burst(const Burst& burst, const std::vector<WBeat>& beats);
+  void on_b(const BEntry& entry);
+  void consume_ring(int ring, bool final = false);
+  void final_checks();
+  void compare(const std::string& where, const std::vector<Record>& expected,
+               const std::vector<Record>& observed, bool prefix, bool subsequence);
+  void compare_content(const std::string& where, const std::vector<Record>& expected,
+                       const std::vector<Record>& observed);
+  void check_tiling(const std::string& where, const std::vector<Record>& records,
+                    bool overflow_allowed);
+  void check_counters();
+  void csr_checks();
+  void latency_check();
+};
+
+Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir, int argc,
+             char** argv)
+    : context_(new VerilatedContext), test_(test), rng_(seed * 0x9E3779B97F4A7C15ull + 1) {
+  context_->commandArgs(argc, argv);
+  context_->randSeed(int(seed));
+  top_.reset(new Vdfh_top(context_.get()));
+  scenario_ = load_scenario(case_dir);
+  for (int p = 0; p < NUM_PORTS; p++) mac_[p].port = p;
+  tready_pct_ = int(scenario_.param_int("tready_pct", 100));
+  stall_len_ = scenario_.param_int("tready_stall", 0);
+  aw_ready_pct_ = int(scenario_.param_int("aw_ready_pct", 100));
+  w_ready_pct_ = int(scenario_.param_int("w_ready_pct", 100));
+  std::istringstream latency(scenario_.param("b_latency", "1 4"));
+  latency >> b_latency_min_ >> b_latency_max_;
+  for (int p = 0; p < NUM_PORTS; p++) mac_[p].bubble_pct = int(scenario_.param_int("bubble_pct", 0));
+  watchdog_ = scenario_.param_int("watchdog", 400000);
+  test_mode_ = scenario_.param_int("test_mode", 0) != 0;
+  model_free_ = scenario_.param_int("overflow", 0) != 0;
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]) == "+trace_axi") trace_axi_ = true;
+  observed_.resize(1);
+}
+
+Bench::~Bench() { top_->final(); }
+
+void Bench::error(const char* format, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, format);
+  vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  if (errors_.size() < 40) printf("error @%" PRIu64 ": %s\n", cycle_, text);
+  errors_.push_back(text);
+  if (errors_.size() >= 200) throw Failure{"too many errors"};
+}
+
+void Bench::note(const std::string& kind, const std::string& text) {
+  if (note_counts_[kind]++ < 3) printf("note: %s: %s\n", kind.c_str(), text.c_str());
+}
+
+// clocking
+
+void Bench::drive() {
+  Vdfh_top& t = *top_;
+  t.i_ptp_time_ns = ptp_time(cycle_);
+  t.i_test_mode = test_mode_;
+
+  // mac receive
+  uint8_t valid = 0, last = 0, user = 0;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    MacDriver& mac = mac_[p];
+    mac.presenting = false;
+    if (!mac.active && !mac.queue.empty()) {
+      MacFrame& next = mac.queue.front();
+      if (traffic_paused_) {
+        // frames due while the block is in reset are lost on the wire
+        while (skip_due_ && !mac.queue.empty() && mac.queue.front().cycle + traffic_start_ <= cycle_) {
+          mac.queue.pop_front();
+          mac.skipped++;
+        }
+      } else if (next.cycle + traffic_start_ <= cycle_) {
+        mac.frame = std::move(next);
+        mac.queue.pop_front();
+        mac.active = true;
+        mac.offset = 0;
+      }
+    }
+    for (int w = 0; w < 4; w++) t.i_rx_tdata[p * 4 + w] = uint32_t(rng_());
+    uint32_t keep = 0;
+    if (mac.active && !(mac.offset > 0 && mac.bubble_pct && chance(mac.bubble_pct))) {
+      size_t remaining = mac.frame.bytes.size() - mac.offset;
+      size_t count = std::min<size_t>(16, remaining);
+      for (size_t b = 0; b < 16; b++) {
+        uint32_t byte = b < count ? mac.frame.bytes[mac.offset + b] : uint32_t(rng_() & 0xFF);
+        uint32_t& word = t.i_rx_tdata[p * 4 + b / 4];
+        word = (word & ~(0xFFu << (8 * (b % 4)))) | (byte << (8 * (b % 4)));
+      }
+      keep = count == 16 ? 0xFFFF : (1u << count) - 1;
+      valid |= 1 << p;
+      if (remaining <= 16) {
+        last |= 1 << p;
+        if (mac.frame.fcs_bad) user |= 1 << p;
+      }
+      mac.presenting = true;
+    }
+    uint32_t& keep_word = t.i_rx_tkeep[p / 2];
+    keep_word = (keep_word & ~(0xFFFFu << (16 * (p % 2)))) | (keep << (16 * (p % 2)));
+  }
+  t.i_rx_tvalid = valid;
+  t.i_rx_tlast = last;
+  t.i_rx_tuser = user;
+
+  // stream sink
+  if (stall_len_ && cycle_ >= stall_until_ + 4 * stall_len_ && chance(1)) {
+    stall_until_ = cycle_ + stall_len_;
+  }
+  tready_ = cycle_ >= stall_until_ && chance(tready_pct_);
+  t.i_out_tready = tready_;
+  t.i_req_tready = chance(50);
+
+  // host memory
+  awready_ = chance(aw_ready_pct_);
+  wready_ = chance(w_ready_pct_);
+  t.i_axi_awready = awready_;
+  t.i_axi_wready = wready_;
+  bvalid_ = !b_queue_.empty() && b_queue_.front().ready <= cycle_;
+  t.i_axi_bvalid = bvalid_;
+  t.i_axi_bid = bvalid_ ? 0 : uint8_t(rng_() & 0x3F);
+  t.i_axi_bresp = bvalid_ ? (b_queue_.front().error ? 2 : 0) : uint8_t(rng_() & 3);
+
+  // csr
+  t.i_csr_awvalid = csr_write_op_.active && !csr_write_op_.addr_done;
+  t.i_csr_awaddr = csr_write_op_.addr;
+  t.i_csr_awprot = uint8_t(rng_() & 7);
+  t.i_csr_wvalid = csr_write_op_.active && !csr_write_op_.data_done;
+  t.i_csr_wdata = csr_write_op_.data;
+  t.i_csr_wstrb = csr_write_op_.strb;
+  t.i_csr_bready = 1;
+  t.i_csr_arvalid = csr_read_op_.active && !csr_read_op_.addr_done;
+  t.i_csr_araddr = csr_read_op_.addr;
+  t.i_csr_arprot = uint8_t(rng_() & 7);
+  t.i_csr_rready = 1;
+}
+
+void Bench::sample() {
+  Vdfh_top& t = *top_;
+  bool checking = !in_reset_ || reset_cycles_ > 1;
+
+  // nothing starts while in reset, and the request port stays idle in this build
+  if (in_reset_ && reset_cycles_ > 1) {
+    if (t.o_out_tvalid) error("o_out_tvalid asserted during reset");
+    if (t.o_axi_awvalid || t.o_axi_wvalid) error("AXI4 master active during reset");
+    if (t.o_csr_awready || t.o_csr_wready || t.o_csr_arready)
+      error("AXI4-Lite slave ready during reset");
+    if (t.o_csr_bvalid || t.o_csr_rvalid) error("AXI4-Lite response during reset");
+  }
+  if (t.o_req_tvalid && checking) error("o_req_tvalid asserted without a recovery engine");
+
+  // mac beats
+  for (int p = 0; p < NUM_PORTS; p++) {
+    MacDriver& mac = mac_[p];
+    if (!mac.presenting) continue;
+    if (mac.offset == 0) mac.first_cycle = cycle_;
+    mac.offset += 16;
+    if (mac.offset >= mac.frame.bytes.size()) frame_done(mac);
+  }
+
+  if (in_reset_) {
+    out_hold_valid_ = false;
+    return;
+  }
+
+  // stream sink
+  bool valid = t.o_out_tvalid;
+  std::vector<uint8_t> data(64);
+  for (int b = 0; b < 64; b++) data[b] = uint8_t(t.o_out_tdata[b / 4] >> (8 * (b % 4)));
+  uint64_t keep = t.o_out_tkeep;
+  bool last = t.o_out_tlast;
+  if (out_hold_valid_) {
+    if (!valid)
+      error("o_out_tvalid dropped before i_out_tready");
+    else if (data != out_hold_data_ || keep != out_hold_keep_ || last != out_hold_last_)
+      error("o_out beat changed before i_out_tready");
+  }
+  out_hold_valid_ = valid && !tready_;
+  if (out_hold_valid_) cover_["stream_stall"]++;
+  if (valid) {
+    out_hold_data_ = data;
+    out_hold_keep_ = keep;
+    out_hold_last_ = last;
+  }
+  if (valid && !out_in_packet_ && out_packet_cycle_ == 0) out_packet_cycle_ = cycle_;
+  if (valid && tready_) {
+    stream_beats_++;
+    last_out_cycle_ = cycle_;
+    unsigned count = unsigned(__builtin_popcountll(keep));
+    bool contiguous = keep == (count == 64 ? ~0ull : ((1ull << count) - 1));
+    if (!contiguous || count == 0) error("o_out_tkeep 0x%016" PRIx64 " not contiguous", keep);
+    if (!last && count != 64) error("o_out_tkeep partial on a beat without tlast");
+    out_packet_.insert(out_packet_.end(), data.begin(), data.begin() + count);
+    out_in_packet_ = true;
+    if (last) {
+      if (out_packet_.size() < 32) {
+        error("stream packet of %zu bytes", out_packet_.size());
+      } else {
+        Record record = decode_record(out_packet_.data());
+        if (out_packet_[5]) error("record byte 5 is 0x%02x, reserved", out_packet_[5]);
+        std::vector<uint8_t> message(out_packet_.begin() + 32, out_packet_.end());
+        if (record.type != REC_MESSAGE && out_packet_.size() != 32)
+          error("marker packet of %zu bytes, tkeep must be 0xFFFFFFFF", out_packet_.size());
+        on_record(record, message, out_packet_cycle_);
+      }
+      out_packet_.clear();
+      out_in_packet_ = false;
+      out_packet_cycle_ = 0;
+    }
+  }
+
+  // host memory, address channel
+  if (trace_axi_ && (t.o_axi_awvalid || t.o_axi_wvalid || bvalid_))
+    printf("axi @%" PRIu64 ": aw %d/%d 0x%" PRIx64 " len %u, w %d/%d last %d, b %d/%d, o_out %d/%d\n",
+           cycle_, t.o_axi_awvalid, awready_, uint64_t(t.o_axi_awaddr), unsigned(t.o_axi_awlen),
+           t.o_axi_wvalid, wready_, t.o_axi_wlast, bvalid_, t.o_axi_bready, t.o_out_tvalid, tready_);
+  if (t.o_axi_awvalid && awready_) {
+    last_axi_cycle_ = cycle_;
+    Burst burst{t.o_axi_awaddr, unsigned(t.o_axi_awlen) + 1, -1, false, cycle_, false};
+    if (t.o_axi_awsize != 6) error("awsize %u", t.o_axi_awsize);
+    if (t.o_axi_awburst != 1) error("awburst %u", t.o_axi_awburst);
+    if (t.o_axi_awcache != 3) error("awcache %u", t.o_axi_awcache);
+    if (t.o_axi_awprot != 0) error("awprot %u", t.o_axi_awprot);
+    if (t.o_axi_awid != 0) error("awid %u", t.o_axi_awid);
+    if (burst.beats > 64) error("burst of %u beats", burst.beats);
+    uint64_t end = (burst.addr & ~uint64_t(SLOT - 1)) + uint64_t(burst.beats) * SLOT;
+    if (((burst.addr & 0xFFF) + uint64_t(burst.beats) * SLOT) > 0x1000 && (burst.addr & 63) == 0)
+      error("burst at 0x%" PRIx64 " crosses 4 KiB", burst.addr);
+    for (int r = 0; r < NUM_RINGS; r++) {
+      RingSoft& ring = ring_[r];
+      if (!ring.configured) continue;
+      if (burst.addr >= ring.base && burst.addr < ring.base + ring.bytes()) {
+        burst.ring = r;
+        if (end > ring.base + ring.bytes()) error("burst crosses the end of ring %d", r);
+        if (end == ring.base + ring.bytes()) cover_["burst_to_ring_end"]++;
+        if (((burst.addr + uint64_t(burst.beats) * SLOT) & 0xFFF) == 0) cover_["burst_to_4k"]++;
+        if (burst.addr & 63) error("ring burst at unaligned 0x%" PRIx64, burst.addr);
+        ring.data_bursts++;
+        ring.issued_slots += burst.beats;
+        if (ring.error_burst && int(ring.data_bursts) == ring.error_burst) burst.error = true;
+      } else if (ring.writeback >= (burst.addr & ~uint64_t(SLOT - 1)) && ring.writeback < end) {
+        burst.ring = r;
+        burst.writeback = true;
+      }
+    }
+    if (burst.ring < 0) error("write to 0x%" PRIx64 " outside every ring and write-back", burst.addr);
+    aw_queue_.push_back(burst);
+    outstanding_++;
+    if (outstanding_ > 64) error("%u bursts outstanding", outstanding_);
+  }
+
+  // host memory, data channel
+  if (t.o_axi_wvalid && wready_) {
+    last_axi_cycle_ = cycle_;
+    WBeat beat;
+    beat.data.resize(64);
+    for (int b = 0; b < 64; b++) beat.data[b] = uint8_t(t.o_axi_wdata[b / 4] >> (8 * (b % 4)));
+    beat.strb = t.o_axi_wstrb;
+    beat.last = t.o_axi_wlast;
+    w_queue_.push_back(beat);
+  }
+  while (!aw_queue_.empty() && !w_queue_.empty()) {
+    Burst& burst = aw_queue_.front();
+    if (w_queue_.size() < burst.beats) {
+      for (size_t i = 0; i < w_queue_.size(); i++)
+        if (w_queue_[i].last) {
+          error("wlast after %zu beats of a %u-beat burst", i + 1, burst.beats);
+          w_queue_.clear();
+          break;
+        }
+      break;
+    }
+    std::vector<WBeat> beats(w_queue_.begin(), w_queue_.begin() + burst.beats);
+    w_queue_.erase(w_queue_.begin(), w_queue_.begin() + burst.beats);
+    for (unsigned i = 0; i < burst.beats; i++)
+      if (beats[i].last != (i + 1 == burst.beats)) error("wlast on beat %u of %u", i + 1, burst.beats);
+    on_write_burst(burst, beats);
+    unsigned latency = b_latency_min_ + unsigned(rng_() % (b_latency_max_ - b_latency_min_ + 1));
+    b_queue_.push_back({cycle_ + latency, burst.error, burst});
+    aw_queue_.pop_front();
+  }
+
+  // host memory, response channel
+  if (bvalid_ && t.o_axi_bready) {
+    last_axi_cycle_ = cycle_;
+    on_b(b_queue_.front());
+    b_queue_.pop_front();
+    outstanding_--;
+  }
+
+  // interrupts
+  for (int r = 0; r < NUM_RINGS; r++) {
+    bool level = (t.o_irq >> r) & 1;
+    if (level && !ring_[r].irq_level) {
+      RingSoft& ring = ring_[r];
+      ring.irq_rises++;
+      // a time-moderated ring interrupts IRQ_TIME after its first completed record
+      if (ring.irq_time && !ring.irq_count && ring.first_done) {
+        // a record completing during the acknowledgement write may fall on either side of it
+        int64_t due = int64_t(ring.irq_time) * 384;
+        int64_t delay = int64_t(cycle_) - int64_t(ring.first_done);
+        int64_t late = ring.first_done_late ? int64_t(cycle_) - int64_t(ring.first_done_late) : delay;
+        if (std::abs(late - due) < std::abs(delay - due)) delay = late;
+        ring.irq_delay_min = std::min(ring.irq_delay_min, delay);
+        ring.irq_delay_max = std::max(ring.irq_delay_max, delay);
+        if (delay < due - 4 || delay > due + 100)
+          error("ring %d interrupted %" PRId64 " cycles after its first completed record, IRQ_TIME is %" PRId64,
+                r, delay, due);
+      }
+    }
+    if (level && !ring_[r].configured) error("o_irq[%d] of an unused ring", r);
+    ring_[r].irq_level = level;
+  }
+
+  // csr
+  CsrOp& w = csr_write_op_;
+  if (w.active) {
+    if (!w.addr_done && t.o_csr_awready) w.addr_done = true;
+    if (!w.data_done && t.o_csr_wready) w.data_done = true;
+    if (t.o_csr_bvalid) {
+      if (!w.addr_done || !w.data_done) error("bvalid before the write was accepted");
+      w.resp = t.o_csr_bresp;
+      w.done = true;
+      w.active = false;
+    }
+  } else if (t.o_csr_bvalid) {
+    error("unexpected AXI4-Lite write response");
+  }
+  CsrOp& r = csr_read_op_;
+  if (r.active) {
+    if (!r.addr_done && t.o_csr_arready) r.addr_done = true;
+    if (t.o_csr_rvalid) {
+      if (!r.addr_done) error("rvalid before the read was accepted");
+      r.rdata = t.o_csr_rdata;
+      r.resp = t.o_csr_rresp;
+      r.done = true;
+      r.active = false;
+    }
+  } else if (t.o_csr_rvalid) {
+    error("unexpected AXI4-Lite read response");
+  }
+}
+
+void Bench::tick() {
+  drive();
+  top_->i_clk = 0;
+  top_->eval();
+  sample();
+  context_->timeInc(1);
+  top_->i_clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  cycle_++;
+  if (in_reset_) reset_cycles_++;
+  if (cycle_ > watchdog_) throw Failure{"watchdog expired at cycle " + std::to_string(cycle_)};
+  process_pending();
+}
+
+void Bench::wait(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) tick();
+}
+
+// csr
+
+void Bench::csr_start_write(uint32_t addr, uint32_t data, unsigned strb) {
+  csr_write_op_ = CsrOp{};
+  csr_write_op_.active = true;
+  csr_write_op_.addr = addr;
+  csr_write_op_.data = data;
+  csr_write_op_.strb = strb;
+}
+
+void Bench::csr_start_read(uint32_t addr) {
+  csr_read_op_ = CsrOp{};
+  csr_read_op_.active = true;
+  csr_read_op_.addr = addr;
+}
+
+unsigned Bench::csr_write(uint32_t addr, uint32_t data, unsigned strb, bool log) {
+  csr_start_write(addr, data, strb);
+  uint64_t start = cycle_;
+  while (!csr_write_op_.done) {
+    if (cycle_ - start > CSR_TIMEOUT) throw Failure{"AXI4-Lite write timed out"};
+    tick();
+  }
+  if (log && strb == 0xF && csr_write_op_.resp == 0) model_write(addr, data);
+  return csr_write_op_.resp;
+}
+
+uint32_t Bench::csr_read(uint32_t addr, unsigned* resp) {
+  csr_start_read(addr);
+  uint64_t start = cycle_;
+  uint64_t issued = cycle_;
+  while (!csr_read_op_.done) {
+    if (cycle_ - start > CSR_TIMEOUT) {
+      char text[80];
+      snprintf(text, sizeof text, "AXI4-Lite read of 0x%05x timed out", addr);
+      throw Failure{text};
+    }
+    if (!csr_read_op_.addr_done) issued = cycle_;
+    tick();
+  }
+  if (addr == 0x10) {
+    if (csr_read_op_.rdata & 1) {
+      init_done_cycle_ = std::min(init_done_cycle_, cycle_);
+    } else {
+      init_zero_seen_ = true;
+      init_zero_cycle_ = std::max(init_zero_cycle_, issued);
+    }
+  }
+  if (resp) *resp = csr_read_op_.resp;
+  else if (csr_read_op_.resp != 0) error("read of 0x%05x answered %u", addr, csr_read_op_.resp);
+  return csr_read_op_.rdata;
+}
+
+void Bench::csr_expect(uint32_t addr, uint32_t expect, uint32_t mask, const char* what) {
+  uint32_t value = csr_read(addr);
+  if ((value & mask) != (expect & mask))
+    error("%s (0x%05x) read 0x%08x, expected 0x%08x under mask 0x%08x", what, addr, value, expect,
+          mask);
+}
+
+bool Bench::poll(uint32_t addr, uint32_t mask, uint32_t value, uint64_t timeout) {
+  uint64_t start = cycle_;
+  while (cycle_ - start < timeout) {
+    if ((csr_read(addr) & mask) == value) return true;
+    wait(4);
+  }
+  return false;
+}
+
+// model interface
+
+void Bench::model_write(uint32_t addr, uint32_t data) {
+  PendingEvent event;
+  event.kind = PendingEvent::WRITE;
+  event.addr = addr;
+  event.data = data;
+  pending_.push_back(event);
+  process_pending();
+}
+
+void Bench::frame_done(MacDriver& mac) {
+  mac.active = false;
+  mac.sent++;
+  last_in_cycle_ = cycle_;
+  if (in_reset_ || !model_) return;
+  PendingEvent event;
+  event.kind = PendingEvent::FRAME;
+  event.port = mac.port;
+  event.index = mac.frame.index;
+  event.first_cycle = mac.first_cycle;
+  event.last_cycle = cycle_;
+  event.timestamp = ptp_time(mac.first_cycle);
+  event.bytes = std::move(mac.frame.bytes);
+  event.fcs_bad = mac.frame.fcs_bad;
+  pending_.push_back(std::move(event));
+}
+
+void Bench::process_pending() {
+  while (!pending_.empty() && model_) {
+    PendingEvent& event = pending_.front();
+    if (event.kind == PendingEvent::WRITE) {
+      model_->csr_write(event.addr, event.data);
+      pending_.pop_front();
+      continue;
+    }
+    bool init_done;
+    if (init_zero_seen_ && event.first_cycle <= init_zero_cycle_)
+      init_done = false;
+    else if (event.first_cycle >= init_done_cycle_)
+      init_done = true;
+    else
+      return;
+    auto counters_before = model_->port_counter[event.port][CNT_DELIVERED];
+    int outcome = model_->frame(event.port, event.bytes, event.fcs_bad, init_done, event.timestamp);
+    if (model_->port_counter[event.port][CNT_DELIVERED] != counters_before)
+      ingress_cycles_[event.port].push_back({event.last_cycle, event.timestamp});
+    auto cause = scenario_.causes.find({event.port, event.index});
+    if (cause != scenario_.causes.end() && cause->second != port_counter_name(outcome))
+      error("model classifies port %d frame %d as %s, the generator as %s", event.port,
+            event.index, port_counter_name(outcome), cause->second.c_str());
+    pending_.pop_front();
+  }
+}
+
+// observation
+
+void Bench::on_record(const Record& header, const std::vector<uint8_t>& message, uint64_t cycle) {
+  Record record = header;
+  record.message = message;
+  if (record.type == REC_MESSAGE && record.length != message.size())
+    error("record length %u with %zu message bytes: %s", record.length, message.size(),
+          record.str().c_str());
+  if (record.channel >= NUM_CHANNELS) error("record of channel %u", record.channel);
+  observed_[epoch_].stream[record.channel].push_back(record);
+  long latency_channel = scenario_.param_int("latency_channel", -1);
+  if (record.channel == latency_channel && record.type == REC_MESSAGE)
+    latency_.push_back({record.timestamp, cycle});
+}
+
+void Bench::on_write_burst(const Burst& burst, const std::vector<WBeat>& beats) {
+  for (unsigned i = 0; i < beats.size(); i++) {
+    uint64_t line = (burst.addr & ~uint64_t(SLOT - 1)) + uint64_t(i) * SLOT;
+    auto& stored = memory_[line];
+    for (int b = 0; b < SLOT; b++)
+      if ((beats[i].strb >> b) & 1) stored[b] = beats[i].data[b];
+  }
+  if (burst.ring >= 0 && burst.writeback) {
+    RingSoft& ring = ring_[burst.ring];
+    uint64_t offset = ring.writeback & (SLOT - 1);
+    if (((beats[0].strb >> offset) & 0xF) != 0xF)
+      error("write-back of ring %d without its four strobes", burst.ring);
+    uint32_t value = 0;
+    for (int b = 3; b >= 0; b--) value = (value << 8) | beats[0].data[offset + b];
+    if (int32_t(value - ring.acked_slots) > 0)
+      error("ring %d write-back %u passes the %u slots acknowledged", burst.ring, value,
+            ring.acked_slots);
+    if (ring.writeback_seen && int32_t(value - ring.last_writeback) < 0)
+      error("ring %d write-back went back from %u to %u", burst.ring, ring.last_writeback, value);
+    ring.last_writeback = value;
+    ring.writeback_seen = true;
+  }
+}
+
+void Bench::on_b(const BEntry& entry) {
+  if (entry.burst.ring < 0 || entry.burst.writeback) return;
+  RingSoft& ring = ring_[entry.burst.ring];
+  if (entry.error) {
+    ring.had_error = true;
+    printf("slverr @%" PRIu64 ": ring %d burst at 0x%" PRIx64 "\n", cycle_, entry.burst.ring,
+           entry.burst.addr);
+    cover_["slverr"]++;
+    ring.error_seen = true;
+    if (model_) model_->ring_stop(entry.burst.ring);
+    return;
+  }
+  if (!ring.error_seen) ring.acked_slots += entry.burst.beats;
+  if (!ring.first_done) ring.first_done = cycle_;
+  if (!ring.first_done_late) ring.first_done_late = cycle_;
+}
+
+void Bench::consume_ring(int index, bool final) {
+  RingSoft& ring = ring_[index];
+  if (!ring.configured || !ring.enabled || !(ring.follow || final) || !ring.writeback_seen) return;
+  if (ring.consumed == ring.last_writeback) return;
+  while (ring.consumed != ring.last_writeback) {
+    uint32_t slot = ring.consumed % ring.slots();
+    auto slot_bytes = [&](uint32_t s) -> std::array<uint8_t, SLOT>& {
+      return memory_[ring.base + uint64_t(s % ring.slots()) * SLOT];
+    };
+    Record record = decode_record(slot_bytes(slot).data());
+    if (slot_bytes(slot)[5]) error("ring %d record byte 5 is not zero", index);
+    uint32_t need = (32 + record.length + SLOT - 1) / SLOT;
+    if (record.type < 1 || record.type > 3 || int32_t(ring.consumed + need - ring.last_writeback) > 0) {
+      error("ring %d slot %u holds no valid record (type %u, length %u, producer %u)", index,
+            ring.consumed, record.type, record.length, ring.last_writeback);
+      ring.consumed = ring.last_writeback;
+      break;
+    }
+    std::vector<uint8_t> bytes;
+    for (uint32_t s = 0; s < need; s++) {
+      auto& b = slot_bytes(slot + s);
+      bytes.insert(bytes.end(), b.begin(), b.end());
+    }
+    for (size_t i = 32 + record.length; i < bytes.size(); i++)
+      if (bytes[i]) {
+        error("ring %d record at slot %u not zero past its end", index, ring.consumed);
+        break;
+      }
+    record.message.assign(bytes.begin() + 32, bytes.begin() + 32 + record.length);
+    if (record.type != REC_MESSAGE && record.length != 0)
+      error("ring %d marker with length %u", index, record.length);
+    observed_[epoch_].ring[index][record.channel].push_back(record);
+    if (record.flags & FLAG_RING_OVERFLOW) cover_["overflow_marker"]++;
+    ring.records++;
+    ring.consumed += need;
+  }
+  if (!final) csr_write(0x2000 + 0x40 * index + 0x14, ring.consumed);
+}
+
+void Bench::service_rings() {
+  for (int r = 0; r < NUM_RINGS; r++) {
+    consume_ring(r);
+    if (ring_[r].irq_level && ring_[r].configured) {
+      ring_[r].first_done = 0;
+      csr_write(0x2000 + 0x40 * r + 0x28, 2, 0xF, false);
+      ring_[r].first_done_late = 0;
+    }
+  }
+}
+
+// flow
+
+void Bench::reset(uint64_t cycles, bool first_cycle_access) {
+  in_reset_ = true;
+  reset_cycles_ = 0;
+  csr_write_op_ = CsrOp{};
+  csr_read_op_ = CsrOp{};
+  aw_queue_.clear();
+  w_queue_.clear();
+  b_queue_.clear();
+  outstanding_ = 0;
+  out_packet_.clear();
+  out_in_packet_ = false;
+  out_packet_cycle_ = 0;
+  top_->i_rst_n = 0;
+  for (uint64_t i = 0; i < cycles; i++) {
+    // valid requests during the last reset cycles must not be taken
+    if (first_cycle_access && i + 3 >= cycles) {
+      csr_start_read(0x0);
+      csr_start_write(0x18, 0x3);
+    }
+    tick();
+  }
+  in_reset_ = false;
+  top_->i_rst_n = 1;
+  if (first_cycle_access) {
+    if (!csr_read_op_.active) csr_start_read(0x0);
+    if (!csr_write_op_.active) csr_start_write(0x18, 0x3);
+    uint64_t start = cycle_;
+    while (!csr_read_op_.done || !csr_write_op_.done) {
+      if (cycle_ - start > CSR_TIMEOUT) throw Failure{"AXI4-Lite access after reset timed out"};
+      tick();
+    }
+    if (csr_read_op_.rdata != 0x44464831 || csr_read_op_.resp != 0)
+      error("ID read in the first cycle after reset gave 0x%08x resp %u", csr_read_op_.rdata,
+            csr_read_op_.resp);
+    if (csr_write_op_.resp != 0) error("IRQ_ENABLE write after reset answered %u", csr_write_op_.resp);
+    csr_expect(0x18, 0x3, 0xFFFFFFFF, "IRQ_ENABLE after the first-cycle write");
+  }
+}
+
+void Bench::wait_init() {
+  uint64_t start = cycle_;
+  while (true) {
+    uint32_t status = csr_read(0x10);
+    if (status & 1) break;
+    if (cycle_ - start > INIT_LIMIT + 200)
+      throw Failure{"STATUS.init did not rise within 8,200 cycles"};
+  }
+  if (cycle_ - start > INIT_LIMIT + 40) error("initialization took %" PRIu64 " cycles", cycle_ - start);
+}
+
+void Bench::program() {
+  unsigned resp;
+  uint32_t capability = csr_read(0x8, &resp);
+  gap_records_ = capability & 0x1FF;
+  if (((capability >> 16) & 0xFF) != 8 || ((capability >> 24) & 0xFF) != 16)
+    error("CAPABILITY 0x%08x does not report 8 ports and 16 rings", capability);
+  if (!model_) model_.reset(new Model(gap_records_));
+  for (auto& reason : model_->unsupported) error("%s", reason.c_str());
+
+  csr_write(0x18, 0x3);
+  for (auto& [index, words] : scenario_.descriptors)
+    for (int w = 0; w < 8; w++) csr_write(0x8000 + 0x20 * index + 4 * w, words[w]);
+  for (auto& [index, words] : scenario_.channels)
+    for (int w = 7; w >= 0; w--) csr_write(0x10000 + 0x20 * index + 4 * w, words[w]);
+  for (auto& key : scenario_.keys) {
+    csr_write(0x40, key.src);
+    csr_write(0x44, key.dst);
+    csr_write(0x48, key.dport | (key.port << 16));
+    csr_write(0x4C, key.channel | (key.line << 16));
+    csr_write(0x50, 1);
+    if (!poll(0x10, 0x2, 0x0, 3000)) throw Failure{"lookup insert stayed busy"};
+    csr_expect(0x54, model_->lookup_result, 0x103, "LKP_RESULT after insert");
+  }
+  csr_write(0x14, 0x4);
+  for (auto& r : scenario_.rings) {
+    RingSoft& ring = ring_[r.index];
+    ring.configured = true;
+    ring.base = r.base;
+    ring.size_log2 = r.size_log2;
+    ring.writeback = r.writeback;
+    ring.irq_count = r.irq_count;
+    ring.irq_time = r.irq_time;
+    ring.follow = scenario_.param("consumer_" + std::to_string(r.index), "follow") == "follow";
+    ring.consumed = 0;
+    ring.acked_slots = 0;
+    ring.writeback_seen = false;
+    ring.error_seen = false;
+    uint32_t base = 0x2000 + 0x40 * r.index;
+    csr_write(base + 0x00, uint32_t(r.base));
+    csr_write(base + 0x04, uint32_t(r.base >> 32));
+    csr_write(base + 0x08, r.size_log2);
+    csr_write(base + 0x18, uint32_t(r.writeback));
+    csr_write(base + 0x1C, uint32_t(r.writeback >> 32));
+    csr_write(base + 0x20, r.irq_count);
+    csr_write(base + 0x24, r.irq_time);
+    csr_write(base + 0x14, 0);
+    csr_write(base + 0x0C, 1);
+    ring.enabled = true;
+  }
+  std::istringstream error_burst(scenario_.param("error_burst", ""));
+  int ring_index, burst;
+  if (error_burst >> ring_index >> burst) ring_[ring_index].error_burst = burst;
+}
+
+void Bench::load_feeds() {
+  for (auto& [port, path] : scenario_.feeds) {
+    auto frames = read_pcap(path);
+    int index = 0;
+    for (auto& f : frames) {
+      uint64_t cycle = f.time_ns * 384 / 1000;
+      mac_[port].queue.push_back(
+          {cycle, index, std::move(f.bytes), scenario_.fcs.count({port, index}) > 0});
+      index++;
+    }
+  }
+}
+
+bool Bench::quiet() const {
+  for (auto& mac : mac_)
+    if (!mac.idle()) return false;
+  if (!pending_.empty() || outstanding_ || !aw_queue_.empty() || !w_queue_.empty()) return false;
+  if (cycle_ - last_out_cycle_ < QUIET_CYCLES || cycle_ - last_axi_cycle_ < QUIET_CYCLES ||
+      cycle_ - last_in_cycle_ < QUIET_CYCLES)
+    return false;
+  for (auto& ring : ring_)
+    if (ring.configured && ring.enabled && ring.follow && ring.consumed != ring.last_writeback)
+      return false;
+  return true;
+}
+
+void Bench::run_event(const std::vector<std::string>& args) {
+  auto number = [&](size_t i) { return uint32_t(strtoul(args.at(i).c_str(), nullptr, 0)); };
+  const std::string& op = args.at(0);
+  printf("event @%" PRIu64 ": %s\n", cycle_ - traffic_start_, op.c_str());
+  if (op == "write") {
+    csr_write(number(1), number(2));
+  } else if (op == "read") {
+    printf("read 0x%05x: 0x%08x\n", number(1), csr_read(number(1)));
+  } else if (op == "expect") {
+    csr_expect(number(1), number(2), 0xFFFFFFFF, "event read");
+  } else if (op == "expect_mask") {
+    csr_expect(number(1), number(2), number(3), "event read");
+  } else if (op == "expect_irq") {
+    bool level = (top_->o_irq >> number(1)) & 1;
+    if (level != bool(number(2))) error("o_irq[%u] is %d", number(1), level);
+  } else if (op == "skew") {
+    // the pipeline may be one packet ahead of the model, and skews differ by a nanosecond
+    int channel = int(number(1));
+    const ChannelState& st = model_->state[channel];
+    csr_read(0x20000 + 0x20 * channel);
+    int32_t skew = int32_t(csr_read(0x20000 + 0x20 * channel + 16));
+    if (!st.skew_valid)
+      error("channel %d has no skew sample in the model", channel);
+    else if (std::abs(int64_t(skew) - st.skew_ns) > 4)
+      error("channel %d skew %d ns, expected %" PRId64 " ns", channel, skew, st.skew_ns);
+  } else if (op == "status_bit") {
+    uint32_t base = 0x20000 + 0x20 * number(1);
+    csr_read(base);
+    uint32_t flags = csr_read(base + 28);
+    if (((flags >> number(2)) & 1) != number(3))
+      error("channel %u status word 7 is 0x%08x, bit %u should be %u", number(1), flags, number(2),
+            number(3));
+  } else if (op == "lookup") {
+    csr_write(0x40, number(2));
+    csr_write(0x44, number(3));
+    csr_write(0x48, number(4));
+    csr_write(0x4C, number(5));
+    csr_write(0x50, number(1));
+    if (!poll(0x10, 0x2, 0x0, 3000)) error("lookup command %u stayed busy", number(1));
+    csr_expect(0x54, model_->lookup_result, 0x0FFF0103, "LKP_RESULT");
+  } else if (op == "chcmd") {
+    csr_write(0x60, number(1) | (number(2) << 16));
+    if (!poll(0x64, 0x3, 0x2, 20000)) error("channel command %u of channel %u did not complete",
+                                          number(2), number(1));
+  } else if (op == "consumer") {
+    ring_[number(1)].follow = args.at(2) != "hold";
+  } else if (op == "ring_reenable") {
+    int r = int(number(1));
+    uint32_t base = 0x2000 + 0x40 * r;
+    csr_write(base + 0x0C, 0);
+    csr_write(base + 0x14, 0);
+    csr_write(base + 0x0C, 1);
+    ring_[r].consumed = 0;
+    ring_[r].acked_slots = 0;
+    ring_[r].writeback_seen = false;
+    ring_[r].error_seen = false;
+    ring_[r].error_burst = 0;
+  } else if (op == "reset") {
+    traffic_paused_ = true;
+    skip_due_ = true;
+    while (!pending_.empty()) {
+      process_pending();
+      if (!pending_.empty()) throw Failure{"model events unresolved at reset"};
+    }
+    finished_models_.push_back(std::move(model_));
+    epoch_++;
+    observed_.resize(epoch_ + 1);
+    init_zero_seen_ = false;
+    init_done_cycle_ = ~0ull;
+    for (auto& ring : ring_) ring = RingSoft{};
+    reset(number(1), true);
+    wait_init();
+    program();
+    traffic_paused_ = false;
+    skip_due_ = false;
+  } else {
+    error("unknown event %s", op.c_str());
+  }
+}
+
+void Bench::run_traffic() {
+  if (!traffic_start_) traffic_start_ = cycle_;
+  traffic_paused_ = false;
+  size_t next_event = 0;
+  uint64_t last_service = 0;
+  while (true) {
+    while (next_event < scenario_.events.size() &&
+           scenario_.events[next_event].first + traffic_start_ <= cycle_) {
+      run_event(scenario_.events[next_event].second);
+      next_event++;
+    }
+    if (cycle_ - last_service >= 16) {
+      service_rings();
+      last_service = cycle_;
+    }
+    if (next_event == scenario_.events.size() && quiet()) break;
+    tick();
+  }
+}
+
+// checks
+
+void Bench::compare(const std::string& where, const std::vector<Record>& expected,
+                    const std::vector<Record>& observed, bool prefix, bool subsequence) {
+  size_t e = 0;
+  for (size_t o = 0; o < observed.size(); o++) {
+    const Record& got = observed[o];
+    if (subsequence) {
+      while (e < expected.size() &&
+             !(expected[e].type == got.type && expected[e].seq == got.seq &&
+               expected[e].count == got.count && expected[e].flags == got.flags))
+        e++;
+    }
+    if (e >= expected.size()) {
+      error("%s: unexpected record %zu: %s", where.c_str(), o, got.str().c_str());
+      return;
+    }
+    const Record& want = expected[e++];
+    bool marker = want.type != REC_MESSAGE;
+    bool hard = got.type != want.type || got.flags != want.flags || got.channel != want.channel ||
+                got.length != want.length || got.seq != want.seq || got.count != want.count ||
+                got.message != want.message;
+    if (!marker && (got.line_port != want.line_port || got.timestamp != want.timestamp)) {
+      bool other_copy = false;
+      if (order_free_ && copies_)
+        for (auto& [line_port, stamp] : (*copies_)[{want.channel, want.seq}])
+          if (line_port == got.line_port && stamp == got.timestamp &&
+              std::max(stamp, want.timestamp) - std::min(stamp, want.timestamp) < 100)
+            other_copy = true;
+      if (other_copy) cover_["copy_order"]++;
+      if (other_copy)
+        note("copy order", where + ": " + got.str() + " is the other copy of " + want.str());
+      else
+        hard = true;
+    }
+    if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && got.timestamp != want.timestamp)
+      hard = true;
+    if (hard) {
+      error("%s: record %zu\n  expected %s\n  observed %s%s", where.c_str(), o, want.str().c_str(),
+            got.str().c_str(), got.message != want.message ? " (message bytes differ)" : "");
+      return;
+    }
+    if (marker && (got.line_port != want.line_port || got.timestamp != want.timestamp))
+      note("marker line, port or timestamp",
+           where + ": expected " + want.str() + ", observed " + got.str());
+  }
+  if (!prefix && e < expected.size())
+    error("%s: %zu records missing, first %s", where.c_str(), expected.size() - e,
+          expected[e].str().c_str());
+}
+
+// frames lost to a full port FIFO change the records, so each message is only matched by
+// its sequence against the message the model delivered for it
+void Bench::compare_content(const std::string& where, const std::vector<Record>& expected,
+                            const std::vector<Record>& observed) {
+  std::map<uint64_t, const Record*> by_seq;
+  for (auto& record : expected)
+    if (record.type == REC_MESSAGE) by_seq[record.seq] = &record;
+  for (auto& got : observed) {
+    if (got.type != REC_MESSAGE) continue;
+    auto it = by_seq.find(got.seq);
+    if (it == by_seq.end()) {
+      error("%s: %s was never sent", where.c_str(), got.str().c_str());
+      return;
+    }
+    if (got.message != it->second->message || got.flags != it->second->flags) {
+      error("%s: %s differs from the message sent", where.c_str(), got.str().c_str());
+      return;
+    }
+  }
+}
+
+void Bench::check_tiling(const std::string& where, const std::vector<Record>& records,
+                         bool overflow_allowed) {
+  bool started = false;
+  uint64_t next = 0;
+  for (size_t i = 0; i < records.size(); i++) {
+    const Record& r = records[i];
+    if (r.type == REC_SESSION_START) {
+      started = true;
+      next = r.seq;
+      continue;
+    }
+    if (!started) {
+      error("%s: %s before any session start", where.c_str(), r.str().c_str());
+      return;
+    }
+    if (r.seq != next) {
+      error("%s: %s does not continue at %" PRIu64, where.c_str(), r.str().c_str(), next);
+      return;
+    }
+    if (r.type == REC_LOST && r.count == 0) error("%s: empty lost range", where.c_str());
+    if ((r.flags & FLAG_RING_OVERFLOW) && !overflow_allowed)
+      error("%s: ring-overflow marker on the stream", where.c_str());
+    next = r.end();
+  }
+}
+
+void Bench::check_counters() {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint32_t sum = 0;
+    uint32_t values[NUM_PORT_COUNTERS];
+    for (int k = 0; k < 15; k++) {
+      values[k] = csr_read(0x1000 + 0x40 * p + 4 * k);
+      if (k) sum += values[k];
+    }
+    if (sum != values[CNT_FRAMES])
+      error("port %d: FRAMES %u but the causes add up to %u (FRAMES reads %u again)", p,
+            values[CNT_FRAMES], sum, csr_read(0x1000 + 0x40 * p));
+    if (model_free_) {
+      cover_["overflow"] += values[CNT_OVERFLOW];
+      if (values[CNT_FRAMES] != model_->port_counter[p][CNT_FRAMES])
+        error("port %d counter FRAMES is %u, expected %u", p, values[CNT_FRAMES],
+              model_->port_counter[p][CNT_FRAMES]);
+      continue;
+    }
+    for (int k = 0; k < 15; k++) {
+      uint32_t want = model_->port_counter[p][k];
+      if (order_free_ && (k == CNT_DELIVERED || k == CNT_DROPPED)) {
+        // a copy that won by a cycle moves one count between two ports
+        order_free_delivered_ += int64_t(values[k]) - int64_t(want);
+        continue;
+      }
+      if (values[k] != want)
+        error("port %d counter %s is %u, expected %u", p, port_counter_name(k), values[k], want);
+    }
+  }
+  if (order_free_delivered_ != 0)
+    error("DELIVERED and DROPPED over all ports differ by %" PRId64 " from the model",
+          order_free_delivered_);
+  for (auto& [index, words] : scenario_.channels) {
+    if (model_free_) continue;
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
+      uint32_t addr = 0x40000 + 0x40 * index + 8 * k;
+      uint64_t low = csr_read(addr);
+      uint64_t high = csr_read(addr + 4);
+      uint64_t value = low | (high << 32);
+      uint64_t want = model_->channel_counter[index][k];
+      static const char* names[] = {"PACKETS_A", "PACKETS_B", "PACKETS_RETRANS",
+                                    "PACKETS_SNAPSHOT", "DUPLICATES", "GAPS", "RECOVERED",
+                                    "LOST"};
+      if (value != want)
+        error("channel %d counter %s is %" PRIu64 ", expected %" PRIu64, index, names[k], value,
+              want);
+    }
+    const ChannelState& st = model_->state[index];
+    uint32_t base = 0x20000 + 0x20 * index;
+    uint64_t frontier = csr_read(base);
+    frontier |= uint64_t(csr_read(base + 4)) << 32;
+    uint64_t high = csr_read(base + 8);
+    high |= uint64_t(csr_read(base + 12)) << 32;
+    uint32_t flags = csr_read(base + 28);
+    if (st.session && (frontier != st.frontier || high != st.high_mark)) {
+      error("channel %d status E %" PRIu64 " H %" PRIu64 ", expected %" PRIu64, index, frontier,
+            high, st.frontier);
+      for (int w = 0; w < 8; w++) printf("  status word %d: 0x%08x\n", w, csr_read(base + 4 * w));
+    }
+    if (((flags >> 3) & 1) != st.session || ((flags >> 5) & 1) != st.halted || (flags & 7))
+      error("channel %d status word 7 is 0x%08x (session %d, halted %d expected)", index, flags,
+            st.session, st.halted);
+    if (scenario_.param_int("check_skew", 0)) {
+      if (st.skew_valid && int32_t(csr_read(base + 16)) != int32_t(st.skew_ns))
+        error("channel %d skew %d ns, expected %" PRId64, index, int32_t(csr_read(base + 16)),
+              st.skew_ns);
+      if (st.a_seen && csr_read(base + 20) != uint32_t(st.last_a_ns))
+        error("channel %d last A arrival differs", index);
+      if (st.b_seen && csr_read(base + 24) != uint32_t(st.last_b_ns))
+        error("channel %d last B arrival differs", index);
+    }
+  }
+  for (int r = 0; r < NUM_RINGS; r++) {
+    RingSoft& ring = ring_[r];
+    if (!ring.configured) continue;
+    uint32_t base = 0x2000 + 0x40 * r;
+    uint32_t producer = csr_read(base + 0x10);
+    if (ring.writeback_seen && producer != ring.last_writeback)
+      error("ring %d PRODUCER %u, last write-back %u", r, producer, ring.last_writeback);
+    if (!ring.error_burst && !ring.had_error) {
+      uint32_t dropped = csr_read(base + 0x2C);
+      if (dropped != model_->rings[r].dropped)
+        error("ring %d DROPPED %u, expected %u", r, dropped, model_->rings[r].dropped);
+    }
+  }
+  uint32_t irq_status = csr_read(0x14);
+  if ((irq_status & 3) != (model_->irq_status & 3))
+    error("IRQ_STATUS 0x%x, expected 0x%x in bits 1:0", irq_status, model_->irq_status);
+  bool block_irq = (top_->o_irq >> 16) & 1;
+  if (block_irq != bool(irq_status & csr_read(0x18) & 7))
+    error("o_irq[16] is %d with IRQ_STATUS 0x%x", block_irq, irq_status);
+}
+
+void Bench::latency_check() {
+  long channel = scenario_.param_int("latency_channel", -1);
+  if (channel < 0) return;
+  long limit = scenario_.param_int("latency_limit", 40);
+  std::map<uint64_t, uint64_t> ingress;
+  for (auto& [port, list] : ingress_cycles_)
+    for (auto& [last, stamp] : list) ingress[stamp] = last;
+  uint64_t worst = 0, best = ~0ull, count = 0;
+  for (auto& [stamp, out_cycle] : latency_) {
+    auto it = ingress.find(stamp);
+    if (it == ingress.end()) continue;
+    uint64_t latency = out_cycle - it->second;
+    worst = std::max(worst, latency);
+    best = std::min(best, latency);
+    count++;
+  }
+  if (!count) {
+    error("no latency sample");
+    return;
+  }
+  printf("measure latency: %" PRIu64 " packets, %" PRIu64 " to %" PRIu64
+         " cycles from last ingress beat to first o_out beat (limit %ld)\n",
+         count, best, worst, limit);
+  if (long(worst) > limit) error("latency %" PRIu64 " cycles exceeds %ld", worst, limit);
+}
+
+void Bench::csr_checks() {
+  unsigned resp;
+  csr_expect(0x00, 0x44464831, ~0u, "ID");
+  csr_expect(0x04, 0x00010000, ~0u, "VERSION");
+  csr_expect(0x0C, 0, ~0u, "CONTROL");
+  csr_expect(0x1C, 0x08080808, ~0u, "CLASS_SHARE reset");
+  csr_expect(0x20, 7936, ~0u, "WATERMARK reset");
+  csr_expect(0x10, 1, 1, "STATUS init");
+  uint32_t capability = csr_read(0x08);
+  if (capability & (1u << 11)) note("capability", "power manager present");
+  csr_expect(0x80, 0, ~0u, "PMU_CONTROL without a power manager");
+  csr_expect(0x84, 0, ~0u, "PMU_STATUS without a power manager");
+
+  if (csr_write(0x0C, 0x12345678) != 0) error("CONTROL write not OKAY");
+  csr_expect(0x0C, 0, ~0u, "CONTROL reads zero");
+  if (csr_write(0x1C, 0x01020304) != 0) error("CLASS_SHARE write not OKAY");
+  csr_expect(0x1C, 0x01020304, ~0u, "CLASS_SHARE");
+  if (csr_write(0x18, 0x7, 0x3) != 2) error("partial write did not answer SLVERR");
+  csr_expect(0x18, 0x3, ~0u, "IRQ_ENABLE after a partial write");
+  if (csr_write(0x00, 0x1) != 2) error("write to ID did not answer SLVERR");
+  if (csr_write(0x10, 0x0) != 2) error("write to STATUS did not answer SLVERR");
+  if (csr_write(0x1000, 0x5) != 2) error("write to a port counter did not answer SLVERR");
+  csr_read(0x00100, &resp);
+  if (resp != 2) error("read of unmapped 0x00100 answered %u", resp);
+  csr_read(0x0F000, &resp);
+  if (resp != 2) error("read of unmapped 0x0F000 answered %u", resp);
+  if (csr_write(0x00104, 1) != 2) error("write to unmapped 0x00104 did not answer SLVERR");
+
+  // recovery sessions and templates without the engine
+  if (!(capability & (1u << 10))) {
+    if (csr_write(0x3000 + 0x20 * 3, 0xFFFFFFFF) != 0) error("session write not OKAY");
+    csr_expect(0x3000 + 0x20 * 3, 0, ~0u, "recovery session without the engine");
+    if (csr_write(0x4000 + 0x40 * 2 + 8, 0xFFFFFFFF) != 0) error("template write not OKAY");
+    csr_expect(0x4000 + 0x40 * 2 + 8, 0, ~0u, "template without the engine");
+  }
+
+  // table read-back
+  uint32_t channel_base = 0x10000 + 0x20 * 300;
+  uint32_t channel_words[8] = {0x000FFF7E, 0x003F3F3F, 0x3FFF, 0xFFFFFF, 0xFFFFFFFF, 0xFFFFFF,
+                               0xFFFFFFFF, 0xFFFFFFFF};
+  for (int w = 0; w < 8; w++) csr_write(channel_base + 4 * w, channel_words[w]);
+  for (int w = 0; w < 8; w++) csr_expect(channel_base + 4 * w, channel_words[w], ~0u, "channel table");
+  uint32_t desc_base = 0x8000 + 0x20 * 63;
+  uint32_t desc_words[5] = {0x073F073F, 0xFFFF3F03, 0x1F3F, 0xFF07FFFF, 0xFFFF3F3F};
+  for (int w = 0; w < 5; w++) csr_write(desc_base + 4 * w, desc_words[w]);
+  for (int w = 0; w < 5; w++) csr_expect(desc_base + 4 * w, desc_words[w], ~0u, "descriptor table");
+  uint32_t ring_base = 0x2000 + 0x40 * 13;
+  csr_write(ring_base + 0x00, 0xABCDE000);
+  csr_write(ring_base + 0x04, 0x12345678);
+  csr_write(ring_base + 0x08, 20);
+  csr_write(ring_base + 0x18, 0x00000104);
+  csr_write(ring_base + 0x20, 0xBEEF);
+  csr_write(ring_base + 0x24, 0xABCDEF);
+  csr_expect(ring_base + 0x00, 0xABCDE000, ~0u, "ring BASE_LO");
+  csr_expect(ring_base + 0x04, 0x12345678, ~0u, "ring BASE_HI");
+  csr_expect(ring_base + 0x08, 20, 0x1F, "ring SIZE");
+  csr_expect(ring_base + 0x18, 0x104, ~0u, "ring WRITEBACK_LO");
+  csr_expect(ring_base + 0x20, 0xBEEF, 0xFFFF, "ring IRQ_COUNT");
+  csr_expect(ring_base + 0x24, 0xABCDEF, 0xFFFFFF, "ring IRQ_TIME");
+  csr_expect(ring_base + 0x10, 0, ~0u, "ring PRODUCER");
+
+  // lookup commands
+  auto lookup = [&](uint32_t src, uint32_t dst, uint32_t port, uint32_t value, uint32_t op) {
+    csr_write(0x40, src);
+    csr_write(0x44, dst);
+    csr_write(0x48, port);
+    csr_write(0x4C, value);
+    csr_write(0x50, op);
+    if (!poll(0x10, 0x2, 0, 3000)) error("lookup command %u stayed busy", op);
+    return csr_read(0x54);
+  };
+  uint32_t entries = csr_read(0x58) & 0xFFF;
+  uint32_t result = lookup(0x0A000001, 0xE9003D01, 20061 | (0 << 16), 0, 1);
+  if ((result & 0x103) != 0x102) error("insert of an existing key gave LKP_RESULT 0x%x", result);
+  result = lookup(0x0B0B0B0B, 0xEF010203, 5555 | (6 << 16), 0, 3);
+  if ((result & 0x103) != 0x103) error("search of a missing key gave 0x%x", result);
+  result = lookup(0x0B0B0B0B, 0xEF010203, 5555 | (6 << 16), 0, 2);
+  if ((result & 0x103) != 0x103) error("delete of a missing key gave 0x%x", result);
+  result = lookup(0x0B0B0B0B, 0xEF010203, 5555 | (6 << 16), 0x2017B, 1);
+  if ((result & 0x103) != 0x100) error("insert gave 0x%x", result);
+  csr_expect(0x58, entries + 1, 0xFFF, "LKP_ENTRIES after insert");
+  result = lookup(0x0B0B0B0B, 0xEF010203, 5555 | (6 << 16), 0, 3);
+  if ((result & 0x0FFF0103) != (0x100 | (0x17B << 16) | (2u << 26)))
+    error("search gave 0x%08x", result);
+  result = lookup(0x0B0B0B0B, 0xEF010203, 5555 | (6 << 16), 0, 2);
+  if ((result & 0x103) != 0x100) error("delete gave 0x%x", result);
+  csr_expect(0x58, entries, 0xFFF, "LKP_ENTRIES after delete");
+  csr_expect(0x14, 0x4, 0x4, "IRQ_STATUS lookup done");
+  csr_write(0x14, 0x4);
+  csr_expect(0x14, 0x0, 0x4, "IRQ_STATUS lookup done cleared");
+
+  // counter latch
+  csr_read(0x40000 + 0x40 * 61 + 8 * 0);
+  csr_expect(0x40000 + 0x40 * 61 + 4, 0, ~0u, "PACKETS_A high word");
+}
+
+void Bench::final_checks() {
+  if (!pending_.empty()) error("%zu model events unresolved", pending_.size());
+  for (int r = 0; r < NUM_RINGS; r++) consume_ring(r, true);
+  std::vector<Model*> models;
+  for (auto& m : finished_models_) models.push_back(m.get());
+  models.push_back(model_.get());
+  order_free_ = scenario_.param_int("order_free", 0) != 0;
+  for (size_t epoch = 0; epoch < models.size(); epoch++) {
+    Model& model = *models[epoch];
+    copies_ = &model.copies;
+    Observed& seen = observed_[epoch];
+    bool last = epoch + 1 == models.size();
+    std::string tag = models.size() > 1 ? " (epoch " + std::to_string(epoch) + ")" : "";
+    std::set<int> channels;
+    for (auto& [c, l] : model.stream) channels.insert(c);
+    for (auto& [c, l] : seen.stream) channels.insert(c);
+    for (int c : channels) {
+      std::string where = "stream channel " + std::to_string(c) + tag;
+      check_tiling(where, seen.stream[c], false);
+      if (model_free_)
+        compare_content(where, model.stream[c], seen.stream[c]);
+      else
+        compare(where, model.stream[c], seen.stream[c], !last, false);
+    }
+    std::set<int> rings;
+    for (auto& [r, l] : model.ring_records) rings.insert(r);
+    for (auto& [r, l] : seen.ring) rings.insert(r);
+    for (int r : rings) {
+      bool errors = last ? ring_[r].error_burst > 0 || scenario_.param("error_burst", "") != "" : true;
+      std::set<int> ring_channels;
+      for (auto& [c, l] : model.ring_records[r]) ring_channels.insert(c);
+      for (auto& [c, l] : seen.ring[r]) ring_channels.insert(c);
+      for (int c : ring_channels) {
+        std::string where = "ring " + std::to_string(r) + " channel " + std::to_string(c) + tag;
+        if (!errors) check_tiling(where, seen.ring[r][c], true);
+        compare(where, model.ring_records[r][c], seen.ring[r][c], !last || errors, errors);
+      }
+    }
+    for (auto& reason : model.unsupported) error("model: %s", reason.c_str());
+  }
+  check_counters();
+  if (scenario_.param_int("check_irq", 0)) {
+    for (int r = 0; r < NUM_RINGS; r++) {
+      RingSoft& ring = ring_[r];
+      if (!ring.configured) continue;
+      if (ring.irq_count && ring.records >= ring.irq_count && ring.irq_rises == 0)
+        error("ring %d wrote %" PRIu64 " records with IRQ_COUNT %u and never interrupted", r,
+              ring.records, ring.irq_count);
+      if (ring.irq_count && ring.irq_rises > ring.records / ring.irq_count + 1)
+        error("ring %d interrupted %u times for %" PRIu64 " records", r, ring.irq_rises,
+              ring.records);
+      if (ring.irq_time && ring.records && ring.irq_rises == 0)
+        error("ring %d with IRQ_TIME never interrupted", r);
+      if (!ring.irq_count && !ring.irq_time && ring.irq_rises)
+        error("ring %d interrupted without moderation settings", r);
+      printf("ring %d: %" PRIu64 " records, %u interrupts\n", r, ring.records, ring.irq_rises);
+      if (ring.irq_time && ring.irq_delay_max)
+        printf("measure ring %d interrupt: %" PRId64 " to %" PRId64
+               " cycles after the first completed record, IRQ_TIME %u us\n",
+               r, ring.irq_delay_min, ring.irq_delay_max, ring.irq_time);
+    }
+  }
+  latency_check();
+
+  // cover points that the scenario asks for
+  for (Model* model : models)
+    for (auto& [name, count] : model->cover) cover_[name] += count;
+  std::string line;
+  for (auto& [name, count] : cover_) line += " " + name + "=" + std::to_string(count);
+  printf("cover:%s\n", line.c_str());
+  std::istringstream wanted(scenario_.param("cover", ""));
+  std::string name;
+  while (wanted >> name)
+    if (!cover_[name]) error("cover point %s not reached", name.c_str());
+}
+
+int Bench::run() {
+  try {
+    top_->i_clk = 0;
+    top_->i_rst_n = 0;
+    top_->eval();
+    reset(16, scenario_.param_int("early_frames", -1) < 0);
+    load_feeds();
+
+    std::istringstream early(scenario_.param("early_frames", ""));
+    int early_port, early_count;
+    if (early >> early_port >> early_count) {
+      // frames ahead of initialization, then a status read after their first beats
+      model_.reset(new Model(csr_read(0x8) & 0x1FF));
+      uint64_t start = cycle_;
+      csr_expect(0x1C, 0x08080808, ~0u, "CLASS_SHARE during initialization");
+      if (cycle_ - start > 40) error("a global register took %" PRIu64 " cycles during initialization",
+                                     cycle_ - start);
+      traffic_start_ = cycle_;
+      traffic_paused_ = false;
+      while (mac_[early_port].sent < uint64_t(early_count)) tick();
+      traffic_paused_ = true;
+      if (csr_read(0x10) & 1) error("initialization finished before the early frames, check cannot run");
+
+      // table and counter reads wait for initialization and then read zero
+      csr_expect(0x10000 + 0x20 * 5 + 4, 0, ~0u, "channel table during initialization");
+      csr_expect(0x10, 1, 1, "STATUS right after a held-off table read");
+      csr_expect(0x40000 + 0x40 * 7, 0, ~0u, "channel counter after initialization");
+      wait_init();
+      program();
+    } else {
+      wait_init();
+      program();
+    }
+    if (scenario_.param_int("csr_checks", 0)) csr_checks();
+    run_traffic();
+    for (auto& mac : mac_)
+      if (mac.skipped && !epoch_) error("port %d skipped %" PRIu64 " frames", mac.port, mac.skipped);
+    final_checks();
+    if (scenario_.param_int("no_overflow", 0)) {
+      uint64_t first = ~0ull, last_in = 0;
+      for (auto& [port, list] : ingress_cycles_)
+        for (auto& [cycle, stamp] : list) {
+          first = std::min(first, cycle);
+          last_in = std::max(last_in, cycle);
+        }
+      printf("measure throughput: %" PRIu64 " stream beats, last ingress at %" PRIu64
+             ", last o_out beat %" PRId64 " cycles later\n",
+             stream_beats_, last_in, int64_t(last_out_cycle_) - int64_t(last_in));
+      long limit = scenario_.param_int("drain_limit", 0);
+      if (limit && int64_t(last_out_cycle_) - int64_t(last_in) > limit)
+        error("output finished %" PRId64 " cycles after the last frame, the block fell behind",
+              int64_t(last_out_cycle_) - int64_t(last_in));
+    }
+  } catch (Failure& failure) {
+    errors_.push_back(failure.text);
+    printf("error @%" PRIu64 ": %s\n", cycle_, failure.text.c_str());
+  } catch (std::exception& exception) {
+    errors_.push_back(exception.what());
+    printf("error @%" PRIu64 ": %s\n", cycle_, exception.what());
+  }
+  uint64_t frames = 0;
+  for (auto& mac : mac_) frames += mac.sent;
+  printf("%s: %" PRIu64 " cycles, %" PRIu64 " frames, %" PRIu64 " stream beats, %zu errors\n",
+         test_.c_str(), cycle_, frames, stream_beats_, errors_.size());
+  for (auto& [kind, count] : note_counts_) printf("notes: %s x%d\n", kind.c_str(), count);
+  printf("%s %s\n", errors_.empty() ? "PASS" : "FAIL", test_.c_str());
+  return errors_.empty() ? 0 : 1;
+}
+
+// the model alone on the scenario, to check generator and model against each other
+int model_only(const std::string& test, const std::string& case_dir) {
+  Scenario scenario = load_scenario(case_dir);
+  Model model(0);
+  for (auto& [index, words] : scenario.descriptors)
+    for (int w = 0; w < 8; w++) model.csr_write(0x8000 + 0x20 * index + 4 * w, words[w]);
+  for (auto& [index, words] : scenario.channels)
+    for (int w = 7; w >= 0; w--) model.csr_write(0x10000 + 0x20 * index + 4 * w, words[w]);
+  for (auto& key : scenario.keys) {
+    model.csr_write(0x40, key.src);
+    model.csr_write(0x44, key.dst);
+    model.csr_write(0x48, key.dport | (key.port << 16));
+    model.csr_write(0x4C, key.channel | (key.line << 16));
+    model.csr_write(0x50, 1);
+  }
+  for (auto& r : scenario.rings) {
+    model.csr_write(0x2000 + 0x40 * r.index + 0x08, r.size_log2);
+    model.csr_write(0x2000 + 0x40 * r.index + 0x0C, 1);
+  }
+  struct Item {
+    uint64_t last;
+    int port, index;
+    std::vector<uint8_t> bytes;
+  };
+  std::vector<Item> items;
+  for (auto& [port, path] : scenario.feeds) {
+    uint64_t free_cycle = 0;
+    int index = 0;
+    for (auto& f : read_pcap(path)) {
+      uint64_t start = std::max<uint64_t>(f.time_ns * 384 / 1000, free_cycle);
+      uint64_t beats = (f.bytes.size() + 15) / 16;
+      free_cycle = start + beats;
+      items.push_back({start + beats - 1, port, index++, std::move(f.bytes)});
+    }
+  }
+  std::stable_sort(items.begin(), items.end(), [](const Item& a, const Item& b) {
+    return a.last != b.last ? a.last < b.last : a.port < b.port;
+  });
+  int errors = 0;
+  for (auto& item : items) {
+    int outcome = model.frame(item.port, item.bytes, scenario.fcs.count({item.port, item.index}) > 0,
+                              true, ptp_time(item.last));
+    auto cause = scenario.causes.find({item.port, item.index});
+    if (cause != scenario.causes.end() && cause->second != port_counter_name(outcome)) {
+      printf("error: port %d frame %d is %s, generator says %s\n", item.port, item.index,
+             port_counter_name(outcome), cause->second.c_str());
+      errors++;
+    }
+  }
+  auto tiling = [&](const std::string& where, const std::vector<Record>& records) {
+    uint64_t next = 0;
+    bool started = false;
+    for (auto& r : records) {
+      if (r.type == REC_SESSION_START) {
+        started = true;
+        next = r.seq;
+      } else if (!started || r.seq != next) {
+        printf("error: %s: %s breaks the tiling at %" PRIu64 "\n", where.c_str(), r.str().c_str(),
+               next);
+        errors++;
+        return;
+      } else {
+        next = r.end();
+      }
+    }
+  };
+  uint64_t records = 0;
+  for (auto& [channel, list] : model.stream) {
+    tiling("stream channel " + std::to_string(channel), list);
+    records += list.size();
+    uint64_t messages = 0, lost = 0, starts = 0;
+    for (auto& r : list) {
+      if (r.type == REC_MESSAGE) messages++;
+      if (r.type == REC_LOST) lost += r.count;
+      if (r.type == REC_SESSION_START) starts++;
+    }
+    printf("channel %d: %" PRIu64 " messages, %" PRIu64 " lost, %" PRIu64 " sessions\n", channel,
+           messages, lost, starts);
+  }
+  for (auto& [ring, channels] : model.ring_records)
+    for (auto& [channel, list] : channels) {
+      tiling("ring " + std::to_string(ring) + " channel " + std::to_string(channel), list);
+      records += list.size();
+    }
+  for (int p = 0; p < NUM_PORTS; p++) {
+    std::string line;
+    for (int k = 0; k < 15; k++)
+      if (model.port_counter[p][k])
+        line += std::string(" ") + port_counter_name(k) + "=" + std::to_string(model.port_counter[p][k]);
+    if (!line.empty()) printf("port %d:%s\n", p, line.c_str());
+  }
+  printf("%s: %zu frames, %" PRIu64 " records\n%s %s\n", test.c_str(), items.size(), records,
+         errors ? "FAIL" : "PASS", test.c_str());
+  return errors ? 1 : 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string test, case_dir;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
+    if (arg.rfind("+seed=", 0) == 0) seed = strtoull(arg.c_str() + 6, nullptr, 0);
+    if (arg.rfind("+case=", 0) == 0) case_dir = arg.substr(6);
+  }
+  bool only_model = false;
+  for (int i = 1; i < argc; i++)
+    if (std::string(argv[i]) == "+model_only") only_model = true;
+  if (test.empty() || case_dir.empty()) {
+    fprintf(stderr, "usage: %s +test=NAME +case=DIR [+seed=N]\n", argv[0]);
+    return 2;
+  }
+  try {
+    if (only_model) return model_only(test, case_dir);
+    Bench bench(test, seed, case_dir, argc, argv);
+    return bench.run();
+  } catch (Failure& failure) {
+    printf("error: %s\nFAIL %s\n", failure.text.c_str(), test.c_str());
+    return 1;
+  } catch (std::exception& exception) {
+    printf("error: %s\nFAIL %s\n", exception.what(), test.c_str());
+    return 1;
+  }
+}

@@ -1,0 +1,694 @@
+#include "model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+namespace dfh {
+
+namespace {
+
+uint32_t read_be(const std::vector<uint8_t>& bytes, size_t offset, unsigned width) {
+  uint32_t value = 0;
+  for (unsigned i = 0; i < width; i++) value = (value << 8) | bytes[offset + i];
+  return value;
+}
+
+uint64_t read_field(const std::vector<uint8_t>& bytes, size_t offset, unsigned width,
+                    bool big_endian) {
+  uint64_t value = 0;
+  for (unsigned i = 0; i < width; i++) {
+    uint64_t byte = bytes[offset + i];
+    if (big_endian)
+      value = (value << 8) | byte;
+    else
+      value |= byte << (8 * i);
+  }
+  return value;
+}
+
+uint32_t ones_sum(const std::vector<uint8_t>& bytes, size_t offset, size_t length,
+                  uint32_t sum) {
+  for (size_t i = 0; i + 1 < length; i += 2)
+    sum += (uint32_t(bytes[offset + i]) << 8) | bytes[offset + i + 1];
+  if (length & 1) sum += uint32_t(bytes[offset + length - 1]) << 8;
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  return sum;
+}
+
+constexpr uint16_t TPID_CTAG = 0x8100;
+constexpr uint16_t TPID_STAG = 0x88A8;
+constexpr uint16_t ETHERTYPE_IPV4 = 0x0800;
+constexpr unsigned MAX_PAYLOAD = 9000;
+constexpr unsigned WINDOW = 64;
+constexpr unsigned RECORD_BYTES = 32;
+constexpr unsigned SLOT_BYTES = 64;
+
+}  // namespace
+
+uint64_t Record::end() const {
+  if (type == REC_MESSAGE) return seq + 1;
+  if (type == REC_LOST) return seq + count;
+  return seq;
+}
+
+std::string Record::str() const {
+  char text[200];
+  static const char* names[] = {"?", "msg", "lost", "start"};
+  snprintf(text, sizeof text,
+           "%s ch %u seq %llu count %llu flags 0x%02x line %u port %u len %u ts %llu",
+           type <= 3 ? names[type] : "?", channel, (unsigned long long)seq,
+           (unsigned long long)count, flags, line_port & 3, (line_port >> 2) & 7, length,
+           (unsigned long long)timestamp);
+  return text;
+}
+
+Record decode_record(const uint8_t* header) {
+  auto le = [&](int offset, int width) {
+    uint64_t value = 0;
+    for (int i = width - 1; i >= 0; i--) value = (value << 8) | header[offset + i];
+    return value;
+  };
+  Record record;
+  record.type = header[0];
+  record.flags = header[1];
+  record.channel = uint16_t(le(2, 2));
+  record.line_port = header[4];
+  record.length = uint16_t(le(6, 2));
+  record.seq = le(8, 8);
+  record.timestamp = le(16, 8);
+  record.count = le(24, 8);
+  return record;
+}
+
+const char* port_counter_name(int index) {
+  static const char* names[NUM_PORT_COUNTERS] = {
+      "FRAMES",  "FCS",    "IP_CHECKSUM", "UDP_CHECKSUM", "NOT_UDP",     "FRAGMENT",
+      "LENGTH",  "OVERFLOW", "INIT_DISCARD", "LOOKUP_MISS", "DISABLED",   "MALFORMED",
+      "DELIVERED", "HELD", "DROPPED",     "RESERVED"};
+  return index >= 0 && index < NUM_PORT_COUNTERS ? names[index] : "?";
+}
+
+ParsedFrame parse_frame(const std::vector<uint8_t>& bytes, bool fcs_bad) {
+  ParsedFrame result;
+  size_t length = bytes.size();
+  if (fcs_bad) {
+    result.cause = CNT_FCS;
+    return result;
+  }
+  if (length < 14) {
+    result.cause = CNT_LENGTH;
+    return result;
+  }
+
+  // ethernet and up to two tags
+  size_t type_offset = 12;
+  uint32_t ethertype = read_be(bytes, type_offset, 2);
+  for (int tag = 0; tag < 2 && (ethertype == TPID_CTAG || ethertype == TPID_STAG); tag++) {
+    type_offset += 4;
+    if (length < type_offset + 2) {
+      result.cause = CNT_LENGTH;
+      return result;
+    }
+    ethertype = read_be(bytes, type_offset, 2);
+  }
+  if (ethertype != ETHERTYPE_IPV4) {
+    result.cause = CNT_NOT_UDP;
+    return result;
+  }
+
+  // ipv4
+  size_t ip = type_offset + 2;
+  if (length < ip + 10) {
+    result.cause = length > ip && (bytes[ip] >> 4) != 4 ? CNT_NOT_UDP : CNT_LENGTH;
+    return result;
+  }
+  if ((bytes[ip] >> 4) != 4 || bytes[ip + 9] != 17) {
+    result.cause = CNT_NOT_UDP;
+    return result;
+  }
+  unsigned header_len = (bytes[ip] & 0xF) * 4;
+  if (header_len < 20 || length < ip + 20) {
+    result.cause = CNT_LENGTH;
+    return result;
+  }
+  unsigned total_len = read_be(bytes, ip + 2, 2);
+  if (length - ip < total_len || total_len < header_len + 8) {
+    result.cause = CNT_LENGTH;
+    return result;
+  }
+  size_t udp = ip + header_len;
+  unsigned udp_len = read_be(bytes, udp + 4, 2);
+  if (udp_len != total_len - header_len || udp_len - 8 == 0 || udp_len - 8 > MAX_PAYLOAD) {
+    result.cause = CNT_LENGTH;
+    return result;
+  }
+  uint32_t fragment = read_be(bytes, ip + 6, 2);
+  if ((fragment & 0x2000) || (fragment & 0x1FFF)) {
+    result.cause = CNT_FRAGMENT;
+    return result;
+  }
+  if (ones_sum(bytes, ip, header_len, 0) != 0xFFFF) {
+    result.cause = CNT_IP_CHECKSUM;
+    return result;
+  }
+
+  // udp checksum over the pseudo-header
+  if (read_be(bytes, udp + 6, 2) != 0) {
+    uint32_t sum = ones_sum(bytes, ip + 12, 8, 0);
+    sum += 17 + udp_len;
+    sum = ones_sum(bytes, udp, udp_len, sum);
+    if (sum != 0xFFFF) {
+      result.cause = CNT_UDP_CHECKSUM;
+      return result;
+    }
+  }
+
+  result.src_ip = read_be(bytes, ip + 12, 4);
+  result.dst_ip = read_be(bytes, ip + 16, 4);
+  result.dst_port = uint16_t(read_be(bytes, udp + 2, 2));
+  result.payload.assign(bytes.begin() + udp + 8, bytes.begin() + udp + udp_len);
+  return result;
+}
+
+uint64_t widen32(uint32_t low, uint64_t frontier) {
+  const __int128 span = __int128(1) << 32;
+  __int128 target = frontier;
+  __int128 base = (__int128(frontier) & ~(span - 1)) | low;
+  __int128 best = -1;
+  for (__int128 candidate : {base - span, base, base + span}) {
+    if (candidate < 0) continue;
+    if (best < 0) {
+      best = candidate;
+      continue;
+    }
+    __int128 distance = candidate > target ? candidate - target : target - candidate;
+    __int128 best_distance = best > target ? best - target : target - best;
+    if (distance < best_distance || (distance == best_distance && candidate > best))
+      best = candidate;
+  }
+  return uint64_t(best);
+}
+
+Descriptor Descriptor::decode(const std::array<uint32_t, 8>& w) {
+  Descriptor d{};
+  d.seq_offset = w[0] & 0x3F;
+  d.seq_64 = (w[0] >> 8) & 1;
+  d.seq_big_endian = (w[0] >> 9) & 1;
+  d.per_message = (w[0] >> 10) & 1;
+  d.count_offset = (w[0] >> 16) & 0x3F;
+  d.count_width = (w[0] >> 24) & 3;
+  d.count_big_endian = (w[0] >> 26) & 1;
+  d.hb_match = w[1] & 1;
+  d.hb_count_zero = (w[1] >> 1) & 1;
+  d.hb_offset = (w[1] >> 8) & 0x3F;
+  d.hb_value = (w[1] >> 16) & 0xFF;
+  d.hb_mask = (w[1] >> 24) & 0xFF;
+  d.session_offset = w[2] & 0x3F;
+  d.session_len = (w[2] >> 8) & 0x1F;
+  d.first_msg_offset = w[3] & 0xFF;
+  d.len_offset = (w[3] >> 8) & 0xFF;
+  d.len_width = (w[3] >> 16) & 3;
+  d.len_big_endian = (w[3] >> 18) & 1;
+  d.len_adder = (w[3] >> 24) & 0xFF;
+  d.last_applied_offset = w[4] & 0x3F;
+  d.flag_offset = (w[4] >> 8) & 0x3F;
+  return d;
+}
+
+ChannelConfig ChannelConfig::decode(const std::array<uint32_t, 8>& w) {
+  ChannelConfig c{};
+  c.enable = w[0] & 1;
+  c.arb_mode = (w[0] >> 1) & 3;
+  c.recovery_mode = (w[0] >> 3) & 3;
+  c.halt_on_session = (w[0] >> 5) & 1;
+  c.join_on_first = (w[0] >> 6) & 1;
+  c.class_id = (w[0] >> 8) & 3;
+  c.dest_stream = (w[0] >> 10) & 1;
+  c.dest_ring = (w[0] >> 11) & 1;
+  c.ring = (w[0] >> 12) & 0xF;
+  c.recovery_session = (w[0] >> 16) & 0xF;
+  c.live_desc = w[1] & 0x3F;
+  c.reply_desc = (w[1] >> 8) & 0x3F;
+  c.snapshot_desc = (w[1] >> 16) & 0x3F;
+  c.quota_cells = w[2] & 0x3FFF;
+  c.line_wait_us = w[3] & 0xFFFFFF;
+  c.staleness_ns = w[4];
+  c.gap_bound_us = w[5] & 0xFFFFFF;
+  c.max_gap = w[6];
+  c.first_seq = w[7];
+  return c;
+}
+
+bool LookupKey::operator<(const LookupKey& other) const {
+  if (src_ip != other.src_ip) return src_ip < other.src_ip;
+  if (dst_ip != other.dst_ip) return dst_ip < other.dst_ip;
+  if (dst_port != other.dst_port) return dst_port < other.dst_port;
+  return port < other.port;
+}
+
+Model::Model(unsigned gap_records) : gap_records_(gap_records) {
+  if (gap_records_ != 0)
+    unsupported.push_back("the model covers a gap pool of zero records, the block reports " +
+                          std::to_string(gap_records_));
+}
+
+// register effects
+
+void Model::csr_write(uint32_t addr, uint32_t data) {
+  if (addr == 0x14) {
+    irq_status &= ~data;
+    if (data & 2) halted_channel = 0;
+    return;
+  }
+  if (addr >= 0x40 && addr <= 0x4C) {
+    lookup_key[(addr - 0x40) / 4] = data;
+    return;
+  }
+  if (addr == 0x50) {
+    LookupKey key{lookup_key[0], lookup_key[1], uint16_t(lookup_key[2] & 0xFFFF),
+                  uint8_t((lookup_key[2] >> 16) & 7)};
+    uint32_t value = lookup_key[3] & 0x301FF;
+    unsigned op = data & 3;
+    unsigned status = 0;
+    auto found = lookup.find(key);
+    if (op == 1) {
+      if (found != lookup.end())
+        status = 2;
+      else if (lookup.size() >= 2048 + 8)
+        status = 1;
+      else
+        lookup[key] = value;
+    } else if (op == 2) {
+      if (found == lookup.end())
+        status = 3;
+      else
+        lookup.erase(found);
+    } else if (op == 3) {
+      if (found == lookup.end()) {
+        status = 3;
+      } else {
+        value = found->second;
+      }
+    }
+    lookup_result = status | (1u << 8);
+    if (op == 3 && status == 0)
+      lookup_result |= ((value & 0x1FF) << 16) | (((value >> 16) & 3) << 26);
+    irq_status |= 4;
+    return;
+  }
+  if (addr == 0x60) {
+    int channel = data & 0x1FF;
+    unsigned command = (data >> 16) & 3;
+    if (command == 2) {
+      ChannelState fresh;
+      fresh.a_seen = state[channel].a_seen;
+      fresh.b_seen = state[channel].b_seen;
+      fresh.last_a_ns = state[channel].last_a_ns;
+      fresh.last_b_ns = state[channel].last_b_ns;
+      state[channel] = fresh;
+    }
+    return;
+  }
+  if (addr >= 0x2000 && addr < 0x2000 + 0x40 * NUM_RINGS) {
+    RingState& ring = rings[(addr - 0x2000) / 0x40];
+    int ring_index = (addr - 0x2000) / 0x40;
+    switch (addr & 0x3F) {
+      case 0x08:
+        ring.size_log2 = data & 0x1F;
+        break;
+      case 0x0C: {
+        bool enable = data & 1;
+        if (enable && !ring.enable) {
+          ring.reserved = 0;
+          ring.stopped = false;
+          ring.pending.clear();
+        }
+        ring.enable = enable;
+        break;
+      }
+      case 0x14:
+        ring.consumer = data;
+        ring_flush(ring_index);
+        break;
+      default:
+        break;
+    }
+    return;
+  }
+  if (addr >= 0x8000 && addr < 0x8000 + 0x20 * NUM_DESCRIPTORS) {
+    descriptor_words[(addr - 0x8000) / 0x20][(addr & 0x1F) / 4] = data;
+    return;
+  }
+  if (addr >= 0x10000 && addr < 0x10000 + 0x20 * NUM_CHANNELS) {
+    channel_words[(addr - 0x10000) / 0x20][(addr & 0x1F) / 4] = data;
+    return;
+  }
+}
+
+void Model::ring_stop(int ring) {
+  rings[ring].stopped = true;
+  rings[ring].pending.clear();
+  irq_status |= 1;
+}
+
+// ingress
+
+int Model::frame(int port, const std::vector<uint8_t>& bytes, bool fcs_bad, bool init_done,
+                 uint64_t timestamp) {
+  port_counter[port][CNT_FRAMES]++;
+  int outcome;
+  if (!init_done) {
+    outcome = CNT_INIT_DISCARD;
+    port_counter[port][outcome]++;
+    return outcome;
+  }
+  ParsedFrame parsed = parse_frame(bytes, fcs_bad);
+  if (parsed.cause >= 0) {
+    port_counter[port][parsed.cause]++;
+    return parsed.cause;
+  }
+
+  // lookup
+  LookupKey key{parsed.src_ip, parsed.dst_ip, parsed.dst_port, uint8_t(port)};
+  auto found = lookup.find(key);
+  if (found == lookup.end()) {
+    port_counter[port][CNT_LOOKUP_MISS]++;
+    return CNT_LOOKUP_MISS;
+  }
+  Packet packet;
+  packet.port = port;
+  packet.channel = found->second & 0x1FF;
+  packet.line = (found->second >> 16) & 3;
+  packet.timestamp = timestamp;
+  packet.payload = std::move(parsed.payload);
+  ChannelConfig config = ChannelConfig::decode(channel_words[packet.channel]);
+  if (!config.enable || state[packet.channel].halted) {
+    port_counter[port][CNT_DISABLED]++;
+    return CNT_DISABLED;
+  }
+
+  // descriptor
+  unsigned desc_index = packet.line == LINE_RETRANS    ? config.reply_desc
+                        : packet.line == LINE_SNAPSHOT ? config.snapshot_desc
+                                                       : config.live_desc;
+  Descriptor desc = Descriptor::decode(descriptor_words[desc_index]);
+  const std::vector<uint8_t>& payload = packet.payload;
+  size_t limit = std::min<size_t>(payload.size(), WINDOW);
+  unsigned seq_width = desc.seq_64 ? 8 : 4;
+  bool malformed = false;
+  if (desc.seq_offset + seq_width > limit) malformed = true;
+  if (desc.count_width > 1) malformed = true;
+  unsigned count_width = desc.count_width + 1;
+  if (desc.per_message && desc.count_offset + count_width > limit) malformed = true;
+  if (desc.session_len > 16) malformed = true;
+  if (desc.session_len > 0 && desc.session_offset + desc.session_len > limit) malformed = true;
+  if (desc.hb_match && desc.hb_offset + 1 > limit) malformed = true;
+  if (packet.line == LINE_SNAPSHOT) {
+    if (desc.last_applied_offset + seq_width > limit) malformed = true;
+    if (desc.flag_offset + 1 > limit) malformed = true;
+  }
+  if (desc.first_msg_offset > payload.size()) malformed = true;
+  uint64_t seq_raw = 0;
+  uint64_t count = 1;
+  bool heartbeat = false;
+  std::vector<uint8_t> session_id;
+  if (!malformed) {
+    seq_raw = read_field(payload, desc.seq_offset, seq_width, desc.seq_big_endian);
+    if (desc.per_message)
+      count = read_field(payload, desc.count_offset, count_width, desc.count_big_endian);
+    heartbeat = (desc.per_message && desc.hb_count_zero && count == 0) ||
+                (desc.hb_match && (payload[desc.hb_offset] & desc.hb_mask) == desc.hb_value);
+    if (desc.per_message && count == 0 && !heartbeat) malformed = true;
+    session_id.assign(payload.begin() + desc.session_offset,
+                      payload.begin() + desc.session_offset + desc.session_len);
+  }
+  if (malformed) {
+    port_counter[port][CNT_MALFORMED]++;
+    return CNT_MALFORMED;
+  }
+
+  int outcome_sequenced = sequence(packet, config, desc, seq_raw, count, heartbeat, session_id);
+  port_counter[port][outcome_sequenced]++;
+  return outcome_sequenced;
+}
+
+// sequencing
+
+uint64_t Model::widen(const Descriptor& desc, uint64_t seq_raw, uint64_t frontier) const {
+  return desc.seq_64 ? seq_raw : widen32(uint32_t(seq_raw), frontier);
+}
+
+void Model::start_session(int channel, const ChannelConfig& config, const Descriptor& desc,
+                          const Packet& packet, uint64_t seq_raw,
+                          const std::vector<uint8_t>& session_id) {
+  ChannelState& st = state[channel];
+  if (st.session) {
+    st.previous_id = st.current_id;
+    st.prev_valid = true;
+  }
+  st.session = true;
+  st.current_id = session_id;
+  uint64_t first = config.first_seq;
+  if (config.join_on_first) first = widen(desc, seq_raw, first);
+  cover[st.prev_valid ? "restart" : "session"]++;
+  st.frontier = first;
+  st.high_mark = first;
+
+  Record record;
+  record.type = REC_SESSION_START;
+  record.channel = uint16_t(channel);
+  record.line_port = uint8_t(packet.line | (packet.port << 2));
+  record.seq = first;
+  record.timestamp = packet.timestamp;
+  record.count = 0;
+  emit(config, record);
+}
+
+int Model::sequence(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                    uint64_t seq_raw, uint64_t count, bool heartbeat,
+                    const std::vector<uint8_t>& session_id) {
+  int channel = packet.channel;
+  ChannelState& st = state[channel];
+  uint64_t* counters = channel_counter[channel];
+  counters[CH_PACKETS_A + packet.line]++;
+
+  // arrival times and skew
+  bool a_fresh = st.a_seen && int64_t(packet.timestamp - st.last_a_ns) < int64_t(config.staleness_ns);
+  if (packet.line == LINE_A || packet.line == LINE_B) {
+    uint64_t first = widen(desc, seq_raw, st.frontier);
+    bool is_a = packet.line == LINE_A;
+    if (is_a && st.b_first_valid && st.b_first_seq == first) {
+      st.skew_valid = true;
+      st.skew_ns = int64_t(st.last_b_ns - packet.timestamp);
+    } else if (!is_a && st.a_first_valid && st.a_first_seq == first) {
+      st.skew_valid = true;
+      st.skew_ns = int64_t(packet.timestamp - st.last_a_ns);
+    }
+    if (is_a) {
+      st.a_seen = true;
+      st.last_a_ns = packet.timestamp;
+      st.a_first_valid = true;
+      st.a_first_seq = first;
+    } else {
+      st.b_seen = true;
+      st.last_b_ns = packet.timestamp;
+      st.b_first_valid = true;
+      st.b_first_seq = first;
+    }
+  }
+
+  // line policy, ahead of the session check so that a refused line never restarts the channel
+  bool refused = (packet.line == LINE_B && config.arb_mode == 2) ||
+                 (packet.line == LINE_B && config.arb_mode == 1 && a_fresh) ||
+                 packet.line == LINE_SNAPSHOT;
+  if (packet.line == LINE_B && config.arb_mode == 1 && !a_fresh) cover["failover"]++;
+  if (refused) {
+    if (packet.line == LINE_SNAPSHOT && config.recovery_mode == 2)
+      unsupported.push_back("snapshot line sequencing needs the recovery engine");
+    cover["line_policy"]++;
+    return CNT_DROPPED;
+  }
+
+  // sessions
+  if (!st.session) {
+    start_session(channel, config, desc, packet, seq_raw, session_id);
+  } else if (session_id != st.current_id) {
+    if (st.prev_valid && session_id == st.previous_id) {
+      cover["stale"]++;
+      return CNT_DROPPED;
+    }
+    if (config.halt_on_session) {
+      cover["halt"]++;
+      st.halted = true;
+      halted_channel = uint32_t(channel) | 0x80000000u;
+      irq_status |= 2;
+      return CNT_DISABLED;
+    }
+    start_session(channel, config, desc, packet, seq_raw, session_id);
+  }
+
+  uint64_t first = widen(desc, seq_raw, st.frontier);
+  uint64_t end = desc.per_message ? first + count : first + 1;
+  if (heartbeat) end = first;
+  if (!desc.seq_64 && first >> 32) cover["widened_above_2^32"]++;
+  if (!desc.seq_64 && (first >> 32) != (st.frontier >> 32)) cover["wrap"]++;
+
+  // a missing range below the packet or the heartbeat
+  if (first > st.high_mark) {
+    uint64_t missing = first - st.high_mark;
+    bool gap_record = gap_records_ > 0;
+    counters[CH_GAPS]++;
+    if (missing <= config.max_gap && gap_record) {
+      unsupported.push_back("open gaps need the gap pool");
+      return CNT_HELD;
+    }
+    mark_lost(packet, config, st.high_mark, first, 0);
+    cover[heartbeat ? "heartbeat_gap" : "lost"]++;
+    counters[CH_LOST] += missing;
+    st.high_mark = first;
+    st.frontier = first;
+  }
+  if (heartbeat) {
+    cover["heartbeat"]++;
+    return CNT_DROPPED;
+  }
+
+  for (uint64_t seq = first; seq < end && seq - first < 4096; seq++)
+    copies[{channel, seq}].push_back({uint8_t(packet.line | (packet.port << 2)), packet.timestamp});
+  if (end <= st.frontier) {
+    cover["duplicate"]++;
+    counters[CH_DUPLICATES]++;
+    return CNT_DROPPED;
+  }
+  uint64_t skip = st.frontier > first ? st.frontier - first : 0;
+  if (skip) cover["trim"]++;
+  if (packet.line == LINE_RETRANS) cover["recovered"]++;
+  deliver(packet, config, desc, first, end - first, skip);
+  if (packet.line == LINE_RETRANS) counters[CH_RECOVERED] += end - first - skip;
+  st.frontier = end;
+  st.high_mark = end;
+  return CNT_DELIVERED;
+}
+
+void Model::mark_lost(const Packet& packet, const ChannelConfig& config, uint64_t first,
+                      uint64_t end, uint8_t flags) {
+  Record record;
+  record.type = REC_LOST;
+  record.flags = flags;
+  record.channel = uint16_t(packet.channel);
+  record.line_port = uint8_t(packet.line | (packet.port << 2));
+  record.seq = first;
+  record.timestamp = packet.timestamp;
+  record.count = end - first;
+  emit(config, record);
+}
+
+// message walk
+
+void Model::deliver(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                    uint64_t first, uint64_t count, uint64_t skip) {
+  const std::vector<uint8_t>& payload = packet.payload;
+  uint8_t flags = packet.line == LINE_RETRANS ? FLAG_RECOVERED : 0;
+  auto message = [&](uint64_t seq, size_t offset, size_t length) {
+    Record record;
+    record.type = REC_MESSAGE;
+    record.flags = flags;
+    record.channel = uint16_t(packet.channel);
+    record.line_port = uint8_t(packet.line | (packet.port << 2));
+    record.length = uint16_t(length);
+    record.seq = seq;
+    record.timestamp = packet.timestamp;
+    record.count = 1;
+    record.message.assign(payload.begin() + offset, payload.begin() + offset + length);
+    emit(config, record);
+  };
+
+  if (!desc.per_message) {
+    message(first, desc.first_msg_offset, payload.size() - desc.first_msg_offset);
+    return;
+  }
+  size_t position = desc.first_msg_offset;
+  unsigned len_width = 1u << desc.len_width;
+  for (uint64_t index = 0; index < count; index++) {
+    bool ok = position + desc.len_offset + len_width <= payload.size();
+    uint64_t length = 0;
+    if (ok) {
+      length = read_field(payload, position + desc.len_offset, len_width, desc.len_big_endian) +
+               desc.len_adder;
+      ok = length != 0 && length >= desc.len_offset + len_width &&
+           position + length <= payload.size();
+    }
+    if (!ok) {
+      uint64_t missing = std::max(index, skip);
+      if (missing < count) mark_lost(packet, config, first + missing, first + count, FLAG_MALFORMED);
+      cover["walk_overrun"]++;
+      return;
+    }
+    if (index >= skip) message(first + index, position, size_t(length));
+    position += length;
+  }
+}
+
+// destinations
+
+void Model::emit(const ChannelConfig& config, const Record& record) {
+  if (config.dest_stream) stream[record.channel].push_back(record);
+  if (config.dest_ring) ring_accept(config.ring, record);
+}
+
+bool Model::ring_fits(const RingState& ring, uint32_t slots) const {
+  uint32_t capacity = (1u << ring.size_log2) / SLOT_BYTES;
+  uint32_t used = ring.reserved - ring.consumer;
+  return used <= capacity && slots <= capacity - used;
+}
+
+void Model::ring_accept(int ring_index, const Record& record) {
+  RingState& ring = rings[ring_index];
+  if (!ring.enable || ring.stopped) {
+    ring.dropped++;
+    return;
+  }
+  // an overflow marker goes out as soon as one slot is free, so before the record and
+  // again after a dropped record that needed more than the slot left
+  ring_flush(ring_index);
+  uint32_t slots = (RECORD_BYTES + record.length + SLOT_BYTES - 1) / SLOT_BYTES;
+  RingState::Pending& pending = ring.pending[record.channel];
+  if (!pending.valid && ring_fits(ring, slots)) {
+    ring_records[ring_index][record.channel].push_back(record);
+    ring.reserved += slots;
+    return;
+  }
+  ring.dropped++;
+  cover["ring_full"]++;
+  if (record.type == REC_SESSION_START) return;
+  if (!pending.valid) {
+    pending.valid = true;
+    pending.first = record.seq;
+    pending.timestamp = record.timestamp;
+    pending.line_port = record.line_port;
+  }
+  pending.end = record.end();
+  ring_flush(ring_index);
+}
+
+void Model::ring_flush(int ring_index) {
+  RingState& ring = rings[ring_index];
+  if (!ring.enable || ring.stopped) return;
+  for (auto& [channel, pending] : ring.pending) {
+    if (!pending.valid || !ring_fits(ring, 1)) continue;
+    Record marker;
+    marker.type = REC_LOST;
+    marker.flags = FLAG_RING_OVERFLOW;
+    marker.channel = uint16_t(channel);
+    marker.line_port = pending.line_port;
+    marker.seq = pending.first;
+    marker.timestamp = pending.timestamp;
+    marker.count = pending.end - pending.first;
+    ring_records[ring_index][channel].push_back(marker);
+    ring.reserved += 1;
+    pending.valid = false;
+  }
+}
+
+}  // namespace dfh

@@ -1,0 +1,209 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace dfh {
+
+constexpr int NUM_PORTS = 8;
+constexpr int NUM_CHANNELS = 512;
+constexpr int NUM_RINGS = 16;
+constexpr int NUM_DESCRIPTORS = 64;
+
+enum PortCounter {
+  CNT_FRAMES = 0,
+  CNT_FCS = 1,
+  CNT_IP_CHECKSUM = 2,
+  CNT_UDP_CHECKSUM = 3,
+  CNT_NOT_UDP = 4,
+  CNT_FRAGMENT = 5,
+  CNT_LENGTH = 6,
+  CNT_OVERFLOW = 7,
+  CNT_INIT_DISCARD = 8,
+  CNT_LOOKUP_MISS = 9,
+  CNT_DISABLED = 10,
+  CNT_MALFORMED = 11,
+  CNT_DELIVERED = 12,
+  CNT_HELD = 13,
+  CNT_DROPPED = 14,
+  NUM_PORT_COUNTERS = 16
+};
+
+enum ChannelCounter {
+  CH_PACKETS_A = 0,
+  CH_PACKETS_B = 1,
+  CH_PACKETS_RETRANS = 2,
+  CH_PACKETS_SNAPSHOT = 3,
+  CH_DUPLICATES = 4,
+  CH_GAPS = 5,
+  CH_RECOVERED = 6,
+  CH_LOST = 7,
+  NUM_CHANNEL_COUNTERS = 8
+};
+
+enum RecordType { REC_MESSAGE = 1, REC_LOST = 2, REC_SESSION_START = 3 };
+
+enum RecordFlag {
+  FLAG_SNAPSHOT = 0x01,
+  FLAG_RECOVERED = 0x02,
+  FLAG_SNAPSHOT_COVERED = 0x04,
+  FLAG_MALFORMED = 0x08,
+  FLAG_RING_OVERFLOW = 0x10,
+  FLAG_GAP_BOUND = 0x20,
+  FLAG_SESSION_END = 0x40
+};
+
+enum Line { LINE_A = 0, LINE_B = 1, LINE_RETRANS = 2, LINE_SNAPSHOT = 3 };
+
+struct Record {
+  uint8_t type = 0;
+  uint8_t flags = 0;
+  uint16_t channel = 0;
+  uint8_t line_port = 0;
+  uint16_t length = 0;
+  uint64_t seq = 0;
+  uint64_t timestamp = 0;
+  uint64_t count = 0;
+  std::vector<uint8_t> message;
+
+  uint64_t end() const;
+  std::string str() const;
+};
+
+Record decode_record(const uint8_t* header);
+
+struct ParsedFrame {
+  int cause = -1;
+  uint32_t src_ip = 0;
+  uint32_t dst_ip = 0;
+  uint16_t dst_port = 0;
+  std::vector<uint8_t> payload;
+};
+
+ParsedFrame parse_frame(const std::vector<uint8_t>& bytes, bool fcs_bad);
+const char* port_counter_name(int index);
+
+uint64_t widen32(uint32_t low, uint64_t frontier);
+
+struct Descriptor {
+  unsigned seq_offset, count_offset, count_width, hb_offset, hb_value, hb_mask;
+  unsigned session_offset, session_len, first_msg_offset, len_offset, len_width;
+  unsigned len_adder, last_applied_offset, flag_offset;
+  bool seq_64, seq_big_endian, per_message, count_big_endian, hb_match, hb_count_zero;
+  bool len_big_endian;
+  static Descriptor decode(const std::array<uint32_t, 8>& words);
+};
+
+struct ChannelConfig {
+  bool enable, halt_on_session, join_on_first, dest_stream, dest_ring;
+  unsigned arb_mode, recovery_mode, class_id, ring, recovery_session;
+  unsigned live_desc, reply_desc, snapshot_desc;
+  uint32_t quota_cells, line_wait_us, staleness_ns, gap_bound_us, max_gap, first_seq;
+  static ChannelConfig decode(const std::array<uint32_t, 8>& words);
+};
+
+struct ChannelState {
+  bool session = false;
+  bool prev_valid = false;
+  bool halted = false;
+  std::vector<uint8_t> current_id;
+  std::vector<uint8_t> previous_id;
+  uint64_t frontier = 0;
+  uint64_t high_mark = 0;
+  bool a_seen = false;
+  bool b_seen = false;
+  uint64_t last_a_ns = 0;
+  uint64_t last_b_ns = 0;
+  bool a_first_valid = false;
+  bool b_first_valid = false;
+  uint64_t a_first_seq = 0;
+  uint64_t b_first_seq = 0;
+  bool skew_valid = false;
+  int64_t skew_ns = 0;
+};
+
+struct LookupKey {
+  uint32_t src_ip, dst_ip;
+  uint16_t dst_port;
+  uint8_t port;
+  bool operator<(const LookupKey& other) const;
+};
+
+struct RingState {
+  bool enable = false;
+  bool stopped = false;
+  unsigned size_log2 = 12;
+  uint32_t consumer = 0;
+  uint32_t reserved = 0;
+  uint32_t dropped = 0;
+  struct Pending {
+    bool valid = false;
+    uint64_t first = 0;
+    uint64_t end = 0;
+    uint64_t timestamp = 0;
+    uint8_t line_port = 0;
+  };
+  std::map<int, Pending> pending;
+};
+
+struct Packet {
+  int port;
+  int line;
+  int channel;
+  uint64_t timestamp;
+  std::vector<uint8_t> payload;
+};
+
+class Model {
+ public:
+  explicit Model(unsigned gap_records);
+
+  void csr_write(uint32_t addr, uint32_t data);
+  int frame(int port, const std::vector<uint8_t>& bytes, bool fcs_bad, bool init_done,
+            uint64_t timestamp);
+  void ring_stop(int ring);
+
+  uint32_t port_counter[NUM_PORTS][NUM_PORT_COUNTERS] = {};
+  uint64_t channel_counter[NUM_CHANNELS][NUM_CHANNEL_COUNTERS] = {};
+  ChannelState state[NUM_CHANNELS];
+  std::array<uint32_t, 8> channel_words[NUM_CHANNELS] = {};
+  std::array<uint32_t, 8> descriptor_words[NUM_DESCRIPTORS] = {};
+  RingState rings[NUM_RINGS];
+  std::map<LookupKey, uint32_t> lookup;
+  uint32_t lookup_key[4] = {};
+  uint32_t lookup_result = 0;
+  uint32_t irq_status = 0;
+  uint32_t halted_channel = 0;
+
+  // every copy that reached sequencing, by channel and sequence
+  std::map<std::pair<int, uint64_t>, std::vector<std::pair<uint8_t, uint64_t>>> copies;
+
+  std::map<int, std::vector<Record>> stream;
+  std::map<int, std::map<int, std::vector<Record>>> ring_records;
+  std::vector<std::string> unsupported;
+  std::map<std::string, uint64_t> cover;
+
+ private:
+  unsigned gap_records_;
+
+  int sequence(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+               uint64_t seq_raw, uint64_t count, bool heartbeat,
+               const std::vector<uint8_t>& session_id);
+  void start_session(int channel, const ChannelConfig& config, const Descriptor& desc,
+                     const Packet& packet, uint64_t seq_raw,
+                     const std::vector<uint8_t>& session_id);
+  uint64_t widen(const Descriptor& desc, uint64_t seq_raw, uint64_t frontier) const;
+  void mark_lost(const Packet& packet, const ChannelConfig& config, uint64_t first,
+                 uint64_t end, uint8_t flags);
+  void deliver(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+               uint64_t first, uint64_t count, uint64_t skip);
+  void emit(const ChannelConfig& config, const Record& record);
+  void ring_accept(int ring, const Record& record);
+  void ring_flush(int ring);
+  bool ring_fits(const RingState& ring, uint32_t slots) const;
+};
+
+}  // namespace dfh

@@ -1,0 +1,85 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+
+VERILATOR ?= verilator
+PYTHON ?= python3
+TOP_BUILD ?= build/top
+TOP_OBJ = $(TOP_BUILD)/obj
+TOP_CASES = $(TOP_BUILD)/cases
+TOP_LOGS = $(TOP_BUILD)/logs
+TOP_SIM = $(TOP_OBJ)/Vdfh_top
+TOP_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)
+TOP_TIMEOUT ?= 600
+TOP_JOBS ?= 2
+KNOWN_FAILURES = dv/known_failures.txt
+
+HARNESS_SOURCES = $(abspath dv/top/harness.cpp dv/top/model.cpp)
+HARNESS_HEADERS = dv/top/model.h dv/top/pcap.h
+TOP_LIST ?= rtl/dfh_top.f
+RTL_SOURCES = $(shell cat $(TOP_LIST))
+
+VERILATOR_FLAGS = --cc --build --exe --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style -j $(TOP_JOBS) \
+  -CFLAGS "-O1 -std=c++17 -I$(abspath dv/top)" \
+  --top-module dfh_top -Mdir $(TOP_OBJ) -o Vdfh_top
+
+.PHONY: test-top top-build top-cases
+
+$(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(HARNESS_SOURCES) $(HARNESS_HEADERS)
+	@mkdir -p $(TOP_OBJ)
+	$(VERILATOR) $(VERILATOR_FLAGS) -f $(TOP_LIST) $(HARNESS_SOURCES) > $(TOP_BUILD)/build.log 2>&1 \
+	  || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
+
+top-build: $(TOP_SIM)
+
+top-cases:
+	@rm -rf $(TOP_CASES)
+	@mkdir -p $(TOP_CASES)
+	$(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) \
+	  $(foreach t,$(TOP_TESTS),$(t):$(shell awk '$$1 == "$(t)" {print $$2}' dv/top/tests.txt))
+
+# every test runs and reports, a build or generation failure fails them all
+test-top:
+	@mkdir -p $(TOP_LOGS); \
+	setup=""; \
+	$(MAKE) --no-print-directory -f dv/top/top.mk top-build || setup="build failed, see $(TOP_BUILD)/build.log"; \
+	if [ -z "$$setup" ]; then \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk top-cases > $(TOP_BUILD)/cases.log 2>&1 \
+	    || setup="test generation failed, see $(TOP_BUILD)/cases.log"; \
+	fi; \
+	run_one() { \
+	  name=$$1; seed=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
+	  log=$(TOP_LOGS)/$$name.log; rc=0; \
+	  timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
+	  if [ $$rc -eq 124 ]; then echo "FAIL $$name timeout after $(TOP_TIMEOUT) s"; \
+	  elif [ $$rc -ge 128 ]; then echo "FAIL $$name crash signal $$((rc - 128))"; \
+	  elif [ $$rc -ne 0 ] || ! grep -qx "PASS $$name" $$log; then \
+	    echo "FAIL $$name $$(grep -m1 -E '^error|%Error' $$log || tail -n 1 $$log)"; \
+	  else echo "PASS $$name"; fi; \
+	}; \
+	export -f run_one; \
+	if [ -n "$$setup" ]; then \
+	  for name in $(TOP_TESTS); do echo "FAIL $$name $$setup"; done; \
+	else \
+	  printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I{} bash -c 'run_one {}'; \
+	fi > $(TOP_BUILD)/results.txt; \
+	passed=0; failed=0; unexpected=0; \
+	for name in $(TOP_TESTS); do \
+	  line=$$(grep -m1 -E "^(PASS|FAIL) $$name( |$$)" $(TOP_BUILD)/results.txt || echo "FAIL $$name no result"); \
+	  echo "$$line"; \
+	  known=0; \
+	  if [ -f $(KNOWN_FAILURES) ] && awk -v n="$$name" '$$1 == n || $$1 == "top." n || $$1 == "top" {f = 1} END {exit !f}' $(KNOWN_FAILURES); then \
+	    known=1; \
+	  fi; \
+	  if [ "$${line%% *}" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    [ $$known -eq 0 ] || echo "  listed as a known failure"; \
+	    continue; \
+	  fi; \
+	  failed=$$((failed + 1)); \
+	  if [ $$known -eq 1 ]; then echo "  listed as a known failure"; \
+	  else unexpected=$$((unexpected + 1)); fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$unexpected -eq 0 ]
