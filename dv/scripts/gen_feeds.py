@@ -872,7 +872,7 @@ def t_axi_error(case):
     case.param("error_burst", "4 6")
     case.param("b_latency", "2 40")
     case.event(6000, "write", "0x18", "0x1")
-    case.event(6000, "expect_mask", "0x2028", "0x1", "0x1")
+    case.event(6000, "expect_mask", hex(0x2000 + 0x40 * 4 + 0x28), "0x1", "0x1")
     case.event(6100, "expect_mask", "0x14", "0x1", "0x1")
     case.event(6150, "expect_irq", 16, 1)
     case.event(6200, "ring_reenable", 4)
