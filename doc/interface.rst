@@ -141,9 +141,14 @@ order, and every frame also counts in ``FRAMES``.
      - Dropped by sequencing (duplicate, stale session, line policy, no room, heartbeat).
 
 A packet's timestamp is ``i_ptp_time_ns`` at the first beat of its frame.
+Bytes past the payload in a packet's last FIFO row are not defined and never
+leave the block.
 
 Message stream
 ~~~~~~~~~~~~~~
+
+A lost-range record made by the channel pipeline and a session-start record
+take line, port and timestamp from the packet that caused them.
 
 Every record leaves as one AXI4-Stream packet. Its first beat holds the 32-byte
 record in bytes 0 to 31 and the first 32 message bytes in bytes 32 to 63. Later
@@ -234,14 +239,21 @@ ring has room, it writes one lost-range record with the ring-overflow flag for
 each such channel, always before that channel's next record in that ring. A
 full ring never stalls the stream or the other rings.
 
+A lost-range record for a full ring is written as soon as one slot is free,
+with line, port and timestamp zero. While a channel has a pending range in one
+ring and sends a record to another, the pending lost-range record goes into the
+old ring first. If the old ring is still full, the record is dropped into the
+range and counted in ``DROPPED`` of the ring it was sent to.
+
 A disabled ring discards its records, counting them in ``DROPPED``, and
-writes no lost-range record for them. Enabling a ring restarts ``PRODUCER`` and
+writes no lost-range record for them. A pending range of a disabled or stopped
+ring is discarded. Enabling a ring restarts ``PRODUCER`` and
 the reserved count at zero. A write response other than OKAY stops the ring
 (``STATUS.stopped``), sets ``IRQ_STATUS.dma_error``, and from then on the ring
 behaves as disabled until software clears and sets its enable.
 
 A ring's interrupt rises when, since its last acknowledgement, the number of
-records whose writes completed reaches ``IRQ_COUNT`` (if not zero), or
+records (lost-range records included) whose writes completed reaches ``IRQ_COUNT`` (if not zero), or
 ``IRQ_TIME`` microseconds (384 cycles each, if not zero) have passed since the
 first such record. Writing 1 to ``STATUS`` bit 1 acknowledges it and restarts
 the count and the timer.
@@ -249,7 +261,9 @@ the count and the timer.
 Registers
 ---------
 
-The AXI4-Lite slave takes one write and one read at a time. Only full-word
+The AXI4-Lite slave takes one write and one read at a time, each independently
+of the other, so the order of a write and a read in flight together is free.
+Address bits 1:0 are ignored, and reserved bits read zero. Only full-word
 writes (``wstrb`` 0xF) take effect. A partial write, a write to a read-only
 register and an access to an unmapped address answer SLVERR and change nothing.
 ``arprot`` and ``awprot`` are ignored. Registers are 32 bits wide and reset to
@@ -324,11 +338,11 @@ Global registers
    * - 0x00050
      - ``LKP_COMMAND``
      - RW
-     - Writing 1:0 starts a command: 1 insert, 2 delete, 3 search. Reads 0 busy.
+     - Writing 1:0 starts a command: 1 insert, 2 delete, 3 search. Reads bit 0 busy. The command uses the key and value registers as they are at this write.
    * - 0x00054
      - ``LKP_RESULT``
      - RO
-     - 1:0 status of the last command (0 done, 1 table full, 2 key exists, 3 not found), 8 valid, 24:16 channel, 27:26 line (search).
+     - 1:0 status of the last command (0 done, 1 table full, 2 key exists, 3 not found), 8 valid, 24:16 channel, 27:26 line. Cleared when a command starts. Channel and line are set by a successful search.
    * - 0x00058
      - ``LKP_ENTRIES``
      - RO
@@ -336,11 +350,11 @@ Global registers
    * - 0x00060
      - ``CH_COMMAND``
      - RW
-     - 8:0 channel, 17:16 command (1 quiesce, 2 reset state). Writing starts it.
+     - 8:0 channel, 17:16 command (1 quiesce, 2 reset state). Writing starts it. Codes 0 and 3 start nothing.
    * - 0x00064
      - ``CH_COMMAND_STATUS``
      - RO
-     - 0 busy, 1 done.
+     - 0 busy, 1 done. Done clears when a command starts. A reset-state command is done when it has entered the channel pipeline.
    * - 0x00080
      - ``PMU_CONTROL``
      - RW
@@ -674,9 +688,10 @@ Channel counters
 
 Channel c's counter k is 64 bits at ``0x40000 + 0x40 c + 8 k`` (low word) and
 ``+ 4`` (high word). Reading a low word returns it and latches the high word of
-the same counter, which the next read of that high word returns. Reading a
-high word without a preceding low read of the same counter returns the current
-high word. The counters reset to zero during initialization.
+the same counter in the block's one high-word latch, which the next read of
+that high word returns and releases. Reading a high word that is not latched
+returns the current high word. A read sees every counter update of the packets
+decided before the read was accepted. The counters reset to zero during initialization.
 
 .. list-table::
    :header-rows: 1
@@ -686,7 +701,7 @@ high word. The counters reset to zero during initialization.
      - Counts
    * - 0 to 3
      - ``PACKETS_A`` .. ``PACKETS_SNAPSHOT``
-     - Packets of the channel that reached sequencing on each line, heartbeats and duplicates included, disabled and malformed excluded.
+     - Packets of the channel on each line that passed the lookup, enable and malformed checks, including heartbeats, duplicates, stale and line-policy drops and a packet that halts the channel.
    * - 4
      - ``DUPLICATES``
      - Packets dropped because every sequence they cover was already delivered or lost.
@@ -695,10 +710,21 @@ high word. The counters reset to zero during initialization.
      - Missing ranges detected.
    * - 6
      - ``RECOVERED``
-     - Messages delivered from the retransmission or snapshot line.
+     - Messages delivered from the retransmission or snapshot line, after trimming.
    * - 7
      - ``LOST``
-     - Sequences covered by lost-range records that the channel pipeline created.
+     - Sequences covered by lost-range records that the channel pipeline created. Ranges lost to a malformed message walk or to a full ring are not counted here.
+
+Lookup
+------
+
+The key of a packet is its source IPv4 address, destination IPv4 address, UDP
+destination port and ingress port, and the value is its channel and line. An
+insert of a present key answers key exists and a delete of an absent key
+answers not found, both changing nothing. The table takes the A, B and reply
+keys of all 512 channels (1,536 keys). An insert that finds no place answers
+table full and leaves the table unchanged. A key stays findable while other
+keys are moved during an insert.
 
 Sequencing
 ----------
@@ -713,7 +739,9 @@ Checks before sequencing
 
 In this order, a packet is dropped as a lookup miss when its key has no entry,
 as disabled when its channel's ``enable`` is clear or the channel is halted,
-and as malformed by the descriptor rules.
+as malformed by the descriptor rules, and by line policy (see Arbitration).
+These packets never establish or change a session, and only line-policy drops
+count in the channel's packet counters.
 
 Sessions
 ~~~~~~~~
@@ -731,11 +759,14 @@ A packet that carries neither ID is a session change:
   is released. Then a session-start record follows, the previous ID becomes the
   current one, the packet's ID becomes current, E and H restart as for the first
   session, and the packet is then sequenced against the new state.
-* With ``halt_on_session`` set, the packet is dropped, the channel is halted,
+* With ``halt_on_session`` set, the packet is dropped as disabled, the channel is halted,
   ``HALTED_CHANNEL`` records it and ``IRQ_STATUS`` bit 1 is set. A halted
   channel drops every packet as disabled until a reset-state command.
 
-With ``session_len`` zero every packet carries the same, empty, ID.
+With ``session_len`` zero every packet carries the same, empty, ID. A packet
+that establishes or restarts a session and is then a duplicate still emits the
+session-start record. A 4-byte sequence taken as a session's first sequence
+(``join_on_first``) is zero-extended.
 
 Sequence numbers
 ~~~~~~~~~~~~~~~~
@@ -808,7 +839,10 @@ by line policy.
 
 Skew. When a packet's first sequence equals the first sequence of the last
 packet of the other line, the skew ``B arrival - A arrival`` is sampled into
-the channel status.
+the channel status. Arrival times and skew are updated by every A or B packet
+that passes the lookup, enable and malformed checks, whatever its decision.
+Status bit ``A stale`` shows whether the last B packet found A stale, and an
+A packet clears it.
 
 Quiesce and reset-state
 ~~~~~~~~~~~~~~~~~~~~~~~
