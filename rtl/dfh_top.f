@@ -3,11 +3,41 @@ rtl/common/dfh_ram_1r1w.sv
 rtl/common/dfh_ram_1p.sv
 rtl/common/dfh_fifo.sv
 rtl/common/dfh_clk_gate.sv
+rtl/rx/dfh_rx_pkg.sv
+rtl/rx/dfh_rx_parse.sv
+rtl/rx/dfh_rx_check.sv
+rtl/rx/dfh_rx_store.sv
+rtl/rx/dfh_rx_sum.sv
+rtl/rx/dfh_rx_drain.sv
 rtl/rx/dfh_rx.sv
+rtl/lkp/dfh_lkp_pkg.sv
+rtl/lkp/dfh_lkp_engine.sv
 rtl/lkp/dfh_lkp.sv
+rtl/hdr/dfh_hdr_field.sv
+rtl/hdr/dfh_hdr_extract.sv
 rtl/hdr/dfh_hdr.sv
+rtl/seq/dfh_seq_pkg.sv
+rtl/seq/dfh_seq_compare.sv
+rtl/seq/dfh_seq_decide.sv
 rtl/seq/dfh_seq.sv
+rtl/out/dfh_out_pkg.sv
+rtl/out/dfh_out_queue.sv
+rtl/out/dfh_out_sched.sv
+rtl/out/dfh_out_rows.sv
+rtl/out/dfh_out_walk.sv
+rtl/out/dfh_out_emit.sv
 rtl/out/dfh_out.sv
+rtl/dma/dfh_dma_pkg.sv
+rtl/dma/dfh_dma_queue.sv
+rtl/dma/dfh_dma_admit.sv
+rtl/dma/dfh_dma_stage.sv
+rtl/dma/dfh_dma_axi.sv
+rtl/dma/dfh_dma_irq.sv
 rtl/dma/dfh_dma.sv
+rtl/csr/dfh_csr_pkg.sv
+rtl/csr/dfh_csr_chan_cnt.sv
+rtl/csr/dfh_csr_port_cnt.sv
+rtl/csr/dfh_csr_rings.sv
+rtl/csr/dfh_csr_global.sv
 rtl/csr/dfh_csr.sv
 rtl/dfh_top.sv
