@@ -1,0 +1,11 @@
+rtl/dfh_pkg.sv
+rtl/common/dfh_ram_1r1w.sv
+rtl/common/dfh_fifo.sv
+rtl/out/dfh_out_pkg.sv
+rtl/out/dfh_out_queue.sv
+rtl/out/dfh_out_sched.sv
+rtl/out/dfh_out_rows.sv
+rtl/out/dfh_out_walk.sv
+rtl/out/dfh_out_emit.sv
+rtl/out/dfh_out.sv
+dv/out/tb_dfh_out.sv

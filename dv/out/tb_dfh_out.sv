@@ -1,0 +1,1332 @@
+module tb_dfh_out;
+
+  import dfh_pkg::*;
+
+  localparam int CHANNELS = 10;
+  localparam int OUTPUTS = 2;
+  localparam int STREAM = 0;
+  localparam int RING = 1;
+  localparam int SKID_MAX = 24;
+  localparam int STALL_LEVEL = 32;
+  // entries the unit can hold between its class queues and its outputs
+  localparam int PIPE_ENTRIES = 14;
+  localparam int LATENCY_MAX = 6;
+  localparam int SHARE_SPAN = 512;
+  localparam int SHARE_SLACK = 4;
+  localparam int BACKLOG_LEVEL = 20;
+  localparam int BACKLOG_TARGET = 28;
+  localparam int IDLE_LIMIT = 20000;
+  localparam longint CYCLE_LIMIT = 3000000;
+  localparam int HALF_BEAT = OUT_KEEP_W - RECORD_BYTES;
+  localparam int QUIESCE_OPEN_MAX = 4;
+  localparam int MIN_RATE_PCT = 90;
+
+  // payload shapes
+  localparam int SHAPE_MIXED = 0;
+  localparam int SHAPE_TINY = 1;
+  localparam int SHAPE_BURST = 2;
+  localparam int SHAPE_SINGLE = 3;
+
+  // expected record, or a quiesce token, as it must leave one output
+  class expect_c;
+    bit token;
+    int channel;
+    int ring;
+    int class_id;
+    bit entry_last;
+    longint order;
+    byte unsigned data[$];
+  endclass
+
+  // payload a port presents for one delivered packet
+  class packet_c;
+    logic [TAG_W-1:0] tag;
+    byte unsigned payload[$];
+    longint ready_cycle;
+  endclass
+
+  logic clk;
+  logic rst_n = 1'b0;
+
+  logic dlv_valid = 1'b0;
+  dlv_entry_t dlv;
+  logic dlv_stall;
+  logic [NUM_PORTS-1:0] port_valid = '0;
+  logic [NUM_PORTS-1:0] port_ready;
+  logic [NUM_PORTS-1:0][TAG_W-1:0] port_tag;
+  logic [NUM_PORTS-1:0][ROW_W-1:0] port_data;
+  logic [NUM_PORTS-1:0] port_last;
+  logic [NUM_CLASSES-1:0][7:0] class_share;
+  logic out_tvalid;
+  logic out_tready = 1'b0;
+  logic [OUT_DATA_W-1:0] out_tdata;
+  logic [OUT_KEEP_W-1:0] out_tkeep;
+  logic out_tlast;
+  logic dma_valid;
+  logic dma_ready = 1'b0;
+  dma_beat_t dma;
+  logic quiesced_valid;
+  logic [CHANNEL_W-1:0] quiesced_channel;
+
+  dfh_out u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_dlv_valid       (dlv_valid),
+      .i_dlv             (dlv),
+      .o_dlv_stall       (dlv_stall),
+      .i_port_valid      (port_valid),
+      .o_port_ready      (port_ready),
+      .i_port_tag        (port_tag),
+      .i_port_data       (port_data),
+      .i_port_last       (port_last),
+      .i_class_share     (class_share),
+      .o_out_tvalid      (out_tvalid),
+      .i_out_tready      (out_tready),
+      .o_out_tdata       (out_tdata),
+      .o_out_tkeep       (out_tkeep),
+      .o_out_tlast       (out_tlast),
+      .o_dma_valid       (dma_valid),
+      .i_dma_ready       (dma_ready),
+      .o_dma             (dma),
+      .o_quiesced_valid  (quiesced_valid),
+      .o_quiesced_channel(quiesced_channel)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // channel model
+  int channel_number[CHANNELS];
+  int channel_class[CHANNELS];
+  bit channel_stream[CHANNELS];
+  bit channel_ring_en[CHANNELS];
+  int channel_ring[CHANNELS];
+  longint unsigned channel_next[CHANNELS];
+  bit channel_session[CHANNELS];
+  bit channel_quiescing[CHANNELS];
+  int channel_index[int];
+
+  // stimulus and expectations
+  dlv_entry_t send_queue[$];
+  packet_c port_queue[NUM_PORTS][$];
+  int port_row[NUM_PORTS];
+  logic [TAG_W-1:0] port_next_tag[NUM_PORTS];
+  expect_c expect_queue[OUTPUTS][NUM_CLASSES][$];
+  expect_c current[OUTPUTS];
+  int current_beat[OUTPUTS];
+  int pending[NUM_CLASSES];
+  longint entry_order;
+
+  // knobs
+  int port_valid_pct;
+  int tready_pct;
+  int dma_ready_pct;
+  int send_pct;
+  bit outputs_blocked;
+  int skid_budget;
+  bit stall_seen;
+  bit skid_full;
+  bit rate_phase;
+  int reset_cycles;
+  bit reset_entry;
+  int forced_port;
+  longint rate_first;
+  longint rate_last;
+  longint rate_beats;
+  bit stall_phase;
+  int stall_cycles;
+
+  // measurements
+  longint cycle;
+  longint last_progress;
+  longint sent_total;
+  longint sent_history[$];
+  bit latency_armed;
+  longint latency_start;
+  int latency_worst;
+  int latency_runs;
+  longint stream_beats;
+  longint ring_beats;
+  longint records_checked;
+  longint messages_checked;
+  longint malformed_checked;
+  longint quiesces_checked;
+  int stall_rises;
+
+  // share windows over stream beats
+  bit share_phase;
+  int share_class_ring[SHARE_SPAN];
+  bit [NUM_CLASSES-1:0] share_backlog_ring[SHARE_SPAN];
+  int share_fill;
+  int share_head;
+  int share_count[NUM_CLASSES];
+  int share_missing[NUM_CLASSES];
+  longint share_windows_checked;
+
+  bit previous_tvalid;
+  bit previous_tready;
+  logic [OUT_DATA_W-1:0] previous_tdata;
+  logic [OUT_KEEP_W-1:0] previous_tkeep;
+  logic previous_tlast;
+
+  function automatic int pick(int low, int high);
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  function automatic longint unsigned random64();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // record bytes as the record format lays them out
+  function automatic void put_field(expect_c item, longint unsigned value, int bytes);
+    for (int i = 0; i < bytes; i++) begin
+      item.data.push_back(byte'(value >> (8 * i)));
+    end
+  endfunction
+
+  function automatic void put_record(expect_c item, int rec_type, int flags, int channel,
+                                     int line_port, int msg_len, longint unsigned seq,
+                                     longint unsigned timestamp, longint unsigned count);
+    put_field(item, rec_type, 1);
+    put_field(item, flags, 1);
+    put_field(item, channel, 2);
+    put_field(item, line_port, 1);
+    put_field(item, 0, 1);
+    put_field(item, msg_len, 2);
+    put_field(item, seq, 8);
+    put_field(item, timestamp, 8);
+    put_field(item, count, 8);
+  endfunction
+
+  function automatic expect_c copy_item(expect_c item);
+    expect_c result = new();
+    result.token = item.token;
+    result.channel = item.channel;
+    result.ring = item.ring;
+    result.class_id = item.class_id;
+    result.entry_last = 1'b0;
+    result.order = item.order;
+    result.data = item.data;
+    return result;
+  endfunction
+
+  // hand the records of one entry to the outputs its channel names
+  function automatic void expect_records(int index, expect_c records[$], bit quiesce);
+    int class_id = channel_class[index];
+    int finisher;
+    entry_order++;
+    foreach (records[i]) records[i].order = entry_order;
+    if (quiesce) begin
+      for (int out = 0; out < OUTPUTS; out++) begin
+        expect_c token = new();
+        token.token = 1'b1;
+        token.channel = channel_number[index];
+        token.class_id = class_id;
+        token.order = entry_order;
+        expect_queue[out][class_id].push_back(token);
+      end
+      pending[class_id]++;
+      return;
+    end
+    if (records.size() == 0 || !(channel_stream[index] || channel_ring_en[index])) begin
+      return;
+    end
+    finisher = channel_stream[index] ? STREAM : RING;
+    for (int out = 0; out < OUTPUTS; out++) begin
+      if ((out == STREAM) ? channel_stream[index] : channel_ring_en[index]) begin
+        foreach (records[i]) begin
+          expect_c item = copy_item(records[i]);
+          item.entry_last = (out == finisher) && (i == records.size() - 1);
+          expect_queue[out][class_id].push_back(item);
+        end
+      end
+    end
+    pending[class_id]++;
+  endfunction
+
+  function automatic expect_c new_record(int index);
+    expect_c item = new();
+    item.channel = channel_number[index];
+    item.ring = channel_ring[index];
+    item.class_id = channel_class[index];
+    return item;
+  endfunction
+
+  function automatic void start_session(int index, ref dlv_entry_t entry);
+    int choice = pick(0, 3);
+    entry.session_start = 1'b1;
+    channel_session[index] = 1'b1;
+    case (choice)
+      0: channel_next[index] = longint'(pick(0, 1000));
+      1: channel_next[index] = 64'h0000_0000_FFFF_FF00 + longint'(pick(0, 255));
+      default: channel_next[index] = random64() >> 2;
+    endcase
+  endfunction
+
+  function automatic void fill_common(int index, ref dlv_entry_t entry);
+    entry = '0;
+    entry.channel = CHANNEL_W'(channel_number[index]);
+    entry.class_id = CLASS_W'(channel_class[index]);
+    entry.dest_stream = channel_stream[index];
+    entry.dest_ring = channel_ring_en[index];
+    entry.ring = RING_W'(channel_ring[index]);
+    entry.timestamp = random64();
+    entry.line = line_e'(pick(0, 3));
+    entry.port = (forced_port >= 0) ? PORT_W'(forced_port) : PORT_W'(pick(0, NUM_PORTS - 1));
+    entry.flags = chance(70) ? 8'h00 : 8'(1 << pick(0, 2));
+  endfunction
+
+  // payload of one packet, its framing, and the number of messages it really holds
+  function automatic void make_payload(ref byte unsigned payload[$], ref framing_t framing,
+                                       output int messages, input int shape);
+    bit tiny = (shape != SHAPE_MIXED);
+    int first_offset;
+    int width;
+    int len_offset;
+    int min_len;
+    int max_len;
+    int adder;
+    int wanted;
+    int starts[$];
+    payload = {};
+    framing = '0;
+    messages = 0;
+    framing.per_message = (shape == SHAPE_BURST || shape == SHAPE_SINGLE) ? 1'b1 : !chance(25);
+    if (tiny) begin
+      first_offset = pick(0, 12);
+    end else if (chance(60)) begin
+      first_offset = pick(0, 20);
+    end else if (chance(75)) begin
+      first_offset = pick(21, 80);
+    end else begin
+      first_offset = pick(81, 255);
+    end
+    framing.first_msg_offset = 8'(first_offset);
+    for (int i = 0; i < first_offset; i++) begin
+      payload.push_back(byte'($urandom));
+    end
+    width = pick(1, 2);
+    framing.len_width = (width == 1) ? FIELD_1_BYTE : FIELD_2_BYTES;
+    framing.len_big_endian = 1'($urandom);
+    if (tiny || chance(60)) begin
+      len_offset = pick(0, 3);
+    end else if (chance(80)) begin
+      len_offset = pick(4, 40);
+    end else begin
+      len_offset = pick(41, 255);
+    end
+    framing.len_offset = 8'(len_offset);
+    min_len = len_offset + width;
+    adder = chance(50) ? 0 : pick(0, min_len);
+    framing.len_adder = 8'(adder);
+    if (!framing.per_message) begin
+      int length;
+      if (chance(3)) begin
+        length = 0;
+      end else if (tiny) begin
+        length = pick(1, 20);
+      end else begin
+        length = chance(80) ? pick(1, 60) : pick(61, 1500);
+      end
+      for (int i = 0; i < length; i++) begin
+        payload.push_back(byte'($urandom));
+      end
+      if (payload.size() == 0) begin
+        payload.push_back(byte'($urandom));
+      end
+      messages = (payload.size() > first_offset) ? 1 : 0;
+      return;
+    end
+    if (shape == SHAPE_BURST || shape == SHAPE_SINGLE) begin
+      max_len = HALF_BEAT;
+    end else if (tiny) begin
+      max_len = min_len + 12;
+    end else if (chance(70)) begin
+      max_len = min_len + 30;
+    end else if (chance(85)) begin
+      max_len = min_len + 200;
+    end else begin
+      max_len = min_len + 1500;
+    end
+    if (width == 1 && max_len > adder + 255) begin
+      max_len = adder + 255;
+    end
+    unique case (shape)
+      SHAPE_BURST:  wanted = pick(16, 40);
+      SHAPE_SINGLE: wanted = 1;
+      SHAPE_TINY:   wanted = pick(1, 2);
+      default:      wanted = chance(80) ? pick(1, 4) : pick(5, 20);
+    endcase
+    for (int k = 0; k < wanted && max_len >= min_len; k++) begin
+      int length = pick(min_len, max_len);
+      int start = payload.size();
+      int field = length - adder;
+      if (start + length > 8900) begin
+        break;
+      end
+      for (int i = 0; i < length; i++) begin
+        payload.push_back(byte'($urandom));
+      end
+      if (width == 1) begin
+        payload[start+len_offset] = byte'(field);
+      end else if (framing.len_big_endian) begin
+        payload[start+len_offset]   = byte'(field >> 8);
+        payload[start+len_offset+1] = byte'(field);
+      end else begin
+        payload[start+len_offset]   = byte'(field);
+        payload[start+len_offset+1] = byte'(field >> 8);
+      end
+      starts.push_back(start);
+      messages++;
+    end
+
+    // a broken length field somewhere in the walk
+    if (!tiny && messages > 0 && chance(8)) begin
+      int victim = starts[pick(0, messages-1)];
+      payload[victim+len_offset] = chance(50) ? 8'd0 : byte'($urandom);
+      if (width == 2) begin
+        payload[victim+len_offset+1] = chance(50) ? 8'd0 : byte'($urandom);
+      end
+    end
+    if (!tiny && chance(50)) begin
+      int trailer = pick(1, 100);
+      for (int i = 0; i < trailer; i++) begin
+        payload.push_back(byte'($urandom));
+      end
+    end
+    if (payload.size() == 0) begin
+      payload.push_back(byte'($urandom));
+    end
+  endfunction
+
+  // the walk as the specification states it
+  function automatic void model_packet(int index, dlv_entry_t entry, byte unsigned payload[$],
+                                       ref expect_c records[$]);
+    int length = payload.size();
+    int offset = entry.framing.first_msg_offset;
+    int width = (entry.framing.len_width == FIELD_1_BYTE) ? 1 : 2;
+    int len_offset = entry.framing.len_offset;
+    int found = 0;
+    int emitted = 0;
+    int need = int'(entry.head_skip) + int'(entry.count);
+    bit broken = 1'b0;
+    int line_port = {entry.port, entry.line};
+    while (found < need) begin
+      int msg_len;
+      if (entry.framing.per_message) begin
+        int field_at = offset + len_offset;
+        int field;
+        if (field_at + width > length) begin
+          broken = 1'b1;
+          break;
+        end
+        if (width == 1) begin
+          field = payload[field_at];
+        end else if (entry.framing.len_big_endian) begin
+          field = {payload[field_at], payload[field_at+1]};
+        end else begin
+          field = {payload[field_at+1], payload[field_at]};
+        end
+        msg_len = field + int'(entry.framing.len_adder);
+        if (msg_len == 0 || msg_len < len_offset + width || offset + msg_len > length) begin
+          broken = 1'b1;
+          break;
+        end
+      end else begin
+        msg_len = length - offset;
+        if (msg_len <= 0) begin
+          broken = 1'b1;
+          break;
+        end
+      end
+      if (found >= int'(entry.head_skip)) begin
+        expect_c item = new_record(index);
+        put_record(item, REC_MESSAGE, entry.flags, channel_number[index], line_port, msg_len,
+                   entry.seq + longint'(emitted), entry.timestamp, 1);
+        for (int i = 0; i < msg_len; i++) begin
+          item.data.push_back(payload[offset+i]);
+        end
+        records.push_back(item);
+        emitted++;
+      end
+      offset += msg_len;
+      found++;
+    end
+    if (broken) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_LOST, 8'(1 << FLAG_MALFORMED), channel_number[index], line_port, 0,
+                 entry.seq + longint'(emitted), entry.timestamp,
+                 longint'(int'(entry.count) - emitted));
+      records.push_back(item);
+    end
+  endfunction
+
+  // a packet entry, its payload at its port and its records
+  function automatic dlv_entry_t make_packet(int index, int shape, int delay, int lost_pct,
+                                             int trim_pct);
+    dlv_entry_t entry;
+    packet_c packet = new();
+    expect_c records[$];
+    framing_t framing;
+    int messages;
+    int skip;
+    int count;
+    int line_port;
+    fill_common(index, entry);
+    entry.kind = ITEM_PACKET;
+    if (!channel_session[index] || chance(2)) begin
+      start_session(index, entry);
+    end
+    make_payload(packet.payload, framing, messages, shape);
+    entry.framing = framing;
+    entry.payload_len = LEN_W'(packet.payload.size());
+    skip = (messages > 1 && chance(trim_pct)) ? pick(0, messages - 1) : 0;
+    count = messages - skip;
+    if (count == 0 || (shape == SHAPE_MIXED && chance(6))) begin
+      count += pick(1, 3);
+    end
+    if (shape == SHAPE_MIXED && chance(2)) begin
+      count = 0;
+    end
+    entry.head_skip = COUNT_W'(skip);
+    entry.count = SEQ_W'(count);
+    if (chance(lost_pct)) begin
+      entry.lost_before = chance(70) ? SEQ_W'(pick(1, 100)) : (random64() >> 24);
+      entry.lost_flags  = chance(50) ? 8'h00 : 8'($urandom);
+    end
+    entry.seq = channel_next[index] + entry.lost_before;
+    channel_next[index] = entry.seq + SEQ_W'(count);
+
+    line_port = {entry.port, entry.line};
+    if (entry.session_start) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_SESSION_START, 0, channel_number[index], line_port, 0,
+                 entry.seq - entry.lost_before, entry.timestamp, 0);
+      records.push_back(item);
+    end
+    if (entry.lost_before != 0) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_LOST, entry.lost_flags, channel_number[index], line_port, 0,
+                 entry.seq - entry.lost_before, entry.timestamp, entry.lost_before);
+      records.push_back(item);
+    end
+    if (count != 0) begin
+      model_packet(index, entry, packet.payload, records);
+    end
+
+    entry.tag = port_next_tag[entry.port];
+    port_next_tag[entry.port] += chance(10) ? TAG_W'(pick(2, 4)) : TAG_W'(1);
+    packet.tag = entry.tag;
+    packet.ready_cycle = cycle + longint'(delay);
+    port_queue[entry.port].push_back(packet);
+    expect_records(index, records, 1'b0);
+    return entry;
+  endfunction
+
+  // a lost range or session start without payload
+  function automatic dlv_entry_t make_marker(int index, int empty_pct);
+    dlv_entry_t entry;
+    expect_c records[$];
+    int line_port;
+    fill_common(index, entry);
+    entry.kind = ITEM_MARKER;
+    if (!channel_session[index] || chance(3)) begin
+      start_session(index, entry);
+    end
+    if (entry.session_start && chance(30)) begin
+      entry.count = '0;
+    end else if (!entry.session_start && chance(empty_pct)) begin
+      entry.count = '0;
+    end else begin
+      entry.count = chance(85) ? SEQ_W'(pick(1, 50)) : (random64() >> 20);
+    end
+    entry.seq = channel_next[index];
+    channel_next[index] = entry.seq + entry.count;
+    line_port = {entry.port, entry.line};
+    if (entry.session_start) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_SESSION_START, 0, channel_number[index], line_port, 0, entry.seq,
+                 entry.timestamp, 0);
+      records.push_back(item);
+    end
+    if (entry.count != 0) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_LOST, entry.flags, channel_number[index], line_port, 0, entry.seq,
+                 entry.timestamp, entry.count);
+      records.push_back(item);
+    end
+    expect_records(index, records, 1'b0);
+    return entry;
+  endfunction
+
+  function automatic dlv_entry_t make_quiesce(int index);
+    dlv_entry_t entry;
+    expect_c records[$];
+    fill_common(index, entry);
+    entry.kind = ITEM_QUIESCE;
+    channel_quiescing[index] = 1'b1;
+    expect_records(index, records, 1'b1);
+    return entry;
+  endfunction
+
+  function automatic void configure_channel(int index);
+    int choice = pick(0, 9);
+    channel_class[index] = pick(0, NUM_CLASSES - 1);
+    case (choice)
+      0: begin
+        channel_stream[index]  = 1'b0;
+        channel_ring_en[index] = 1'b0;
+      end
+      1, 2: begin
+        channel_stream[index]  = 1'b0;
+        channel_ring_en[index] = 1'b1;
+      end
+      3, 4, 5: begin
+        channel_stream[index]  = 1'b1;
+        channel_ring_en[index] = 1'b0;
+      end
+      default: begin
+        channel_stream[index]  = 1'b1;
+        channel_ring_en[index] = 1'b1;
+      end
+    endcase
+    channel_ring[index] = pick(0, NUM_RINGS - 1);
+  endfunction
+
+  // model state after a reset of the unit
+  function automatic void clear_model();
+    send_queue.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_queue[p].delete();
+      port_row[p] = 0;
+    end
+    for (int out = 0; out < OUTPUTS; out++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        expect_queue[out][c].delete();
+      end
+      current[out] = null;
+      current_beat[out] = 0;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      pending[c] = 0;
+    end
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_session[i]   = 1'b0;
+      channel_quiescing[i] = 1'b0;
+    end
+    latency_armed = 1'b0;
+    sent_history.delete();
+    sent_total = 0;
+    share_fill = 0;
+    share_head = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      share_count[c]   = 0;
+      share_missing[c] = 0;
+    end
+  endfunction
+
+  function automatic bit all_done();
+    if (send_queue.size() != 0) return 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_queue[p].size() != 0) return 1'b0;
+    end
+    for (int out = 0; out < OUTPUTS; out++) begin
+      if (current[out] != null) return 1'b0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (expect_queue[out][c].size() != 0) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // one beat taken by an output
+  function automatic void check_beat(int out, logic [OUT_DATA_W-1:0] data,
+                                     logic [OUT_KEEP_W-1:0] keep, logic last, int ring);
+    expect_c item;
+    int offset;
+    int bytes;
+    logic [OUT_KEEP_W-1:0] want_keep;
+    if (current[out] == null) begin
+      int channel = int'(data[31:16]);
+      int class_id;
+      if (!channel_index.exists(channel)) begin
+        $fatal(1, "output %0d: record of unknown channel %0d", out, channel);
+      end
+      class_id = channel_class[channel_index[channel]];
+      if (expect_queue[out][class_id].size() == 0) begin
+        $fatal(1, "output %0d: unexpected record of channel %0d", out, channel);
+      end
+      item = expect_queue[out][class_id][0];
+      if (item.token) begin
+        $fatal(1, "output %0d: record of channel %0d passed a quiesce of channel %0d", out,
+               channel, item.channel);
+      end
+      if (item.channel != channel) begin
+        $fatal(1, "output %0d class %0d: channel %0d out of order, expected channel %0d", out,
+               class_id, channel, item.channel);
+      end
+      current[out] = item;
+      current_beat[out] = 0;
+    end
+    item   = current[out];
+    offset = 64 * current_beat[out];
+    bytes  = item.data.size() - offset;
+    if (bytes > 64) bytes = 64;
+    want_keep = (bytes == 64) ? '1 : ((64'd1 << bytes) - 1);
+    if (keep !== want_keep) begin
+      $fatal(1, "output %0d channel %0d beat %0d: keep %h, expected %h", out, item.channel,
+             current_beat[out], keep, want_keep);
+    end
+    for (int i = 0; i < bytes; i++) begin
+      if (data[8*i+:8] !== item.data[offset+i]) begin
+        $fatal(1, "output %0d channel %0d beat %0d byte %0d: %h, expected %h (type %0d)", out,
+               item.channel, current_beat[out], i, data[8*i+:8], item.data[offset+i], item.data[0]);
+      end
+    end
+    if (last !== (offset + 64 >= item.data.size())) begin
+      $fatal(1, "output %0d channel %0d beat %0d: last %b", out, item.channel, current_beat[out],
+             last);
+    end
+    if (out == RING && ring != item.ring) begin
+      $fatal(1, "ring output channel %0d: ring %0d, expected %0d", item.channel, ring, item.ring);
+    end
+    current_beat[out]++;
+    if (last) begin
+      void'(expect_queue[out][item.class_id].pop_front());
+      current[out] = null;
+      if (item.entry_last) begin
+        pending[item.class_id]--;
+      end
+      if (out == STREAM) begin
+        records_checked++;
+        if (item.data[0] == REC_MESSAGE) messages_checked++;
+        if (item.data[0] == REC_LOST && item.data[1] == 8'(1 << FLAG_MALFORMED))
+          malformed_checked++;
+      end
+    end
+  endfunction
+
+  function automatic void check_quiesce(int channel);
+    int index;
+    int class_id;
+    if (!channel_index.exists(channel)) begin
+      $fatal(1, "quiesce of unknown channel %0d", channel);
+    end
+    index = channel_index[channel];
+    class_id = channel_class[index];
+    for (int out = 0; out < OUTPUTS; out++) begin
+      longint order;
+      if (current[out] != null && current[out].class_id == class_id) begin
+        $fatal(1, "quiesce of channel %0d inside a record", channel);
+      end
+      if (expect_queue[out][class_id].size() != 0) begin
+        order = expect_queue[out][class_id][0].order;
+        if (current[out] != null && current[out].order < order) begin
+          $fatal(1, "quiesce of channel %0d before an earlier record left output %0d", channel,
+                 out);
+        end
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          if (expect_queue[out][c].size() != 0 && expect_queue[out][c][0].order < order) begin
+            $fatal(1, "quiesce of channel %0d before an earlier entry of class %0d left output %0d",
+                   channel, c, out);
+          end
+        end
+      end
+      if (expect_queue[out][class_id].size() == 0 || !expect_queue[out][class_id][0].token
+          || expect_queue[out][class_id][0].channel != channel) begin
+        $fatal(1, "quiesce of channel %0d before its earlier records left output %0d", channel,
+               out);
+      end
+      void'(expect_queue[out][class_id].pop_front());
+    end
+    pending[class_id]--;
+    channel_quiescing[index] = 1'b0;
+    configure_channel(index);
+    quiesces_checked++;
+  endfunction
+
+  // a class keeps its minimum share while it stays backlogged
+  function automatic void share_account(int class_id);
+    bit [NUM_CLASSES-1:0] backlog;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      backlog[c] = (pending[c] >= BACKLOG_LEVEL);
+    end
+    if (share_fill == SHARE_SPAN) begin
+      share_count[share_class_ring[share_head]]--;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!share_backlog_ring[share_head][c]) share_missing[c]--;
+      end
+    end else begin
+      share_fill++;
+    end
+    share_class_ring[share_head]   = class_id;
+    share_backlog_ring[share_head] = backlog;
+    share_count[class_id]++;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (!backlog[c]) share_missing[c]++;
+    end
+    share_head = (share_head + 1) % SHARE_SPAN;
+    if (share_fill == SHARE_SPAN) begin
+      int others = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (share_missing[c] == 0 && share_count[c] + SHARE_SLACK < int'(class_share[c])) begin
+          $fatal(1, "class %0d got %0d of %0d beats with a share of %0d per 256", c,
+                 share_count[c], SHARE_SPAN, class_share[c]);
+        end
+        if (c > 0) others += 3 * (int'(class_share[c]) + PIPE_ENTRIES);
+      end
+      if (share_missing[0] == 0 && share_count[0] + others < SHARE_SPAN) begin
+        $fatal(1, "class 0 got only %0d of %0d beats while backlogged", share_count[0], SHARE_SPAN);
+      end
+      share_windows_checked++;
+    end
+  endfunction
+
+  function automatic void dump_state();
+    $display("send queue %0d", send_queue.size());
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_queue[p].size() != 0)
+        $display(
+            "port %0d: %0d packets, head tag %0d row %0d len %0d ready %0d, valid %b tag %0d",
+            p,
+            port_queue[p].size(),
+            port_queue[p][0].tag,
+            port_row[p],
+            port_queue[p][0].payload.size(),
+            port_queue[p][0].ready_cycle,
+            port_valid[p],
+            port_tag[p]
+        );
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      $display("class %0d: pending %0d, stream %0d ring %0d, dut head %b kind %0d port %0d tag %0d",
+               c, pending[c], expect_queue[0][c].size(), expect_queue[1][c].size(),
+               u_dut.head_valid[c], u_dut.head[c].kind, u_dut.head[c].port, u_dut.head[c].tag);
+    end
+    $display(
+        "entry fifo %b, read fifo %b port %0d tag %0d len %0d, walk busy %b item %0d, cmd %b, beats %0d",
+        u_dut.entry_valid, u_dut.read_valid, u_dut.read_req.port, u_dut.read_req.tag,
+        u_dut.read_req.payload_len, u_dut.u_walk.busy_r, u_dut.u_walk.item, u_dut.cmd_valid,
+        u_dut.beat_count);
+    $display("wr_row %0d release %0d full %b, walk base %0d start %0d field_last %0d",
+             u_dut.wr_row, u_dut.release_row, u_dut.window_full, u_dut.u_walk.base_r,
+             u_dut.u_walk.start_r, u_dut.u_walk.field_last_r);
+  endfunction
+
+  // internal events the random traffic should reach
+  longint cover_unblock;
+  longint cover_trimmed;
+  longint cover_window_full;
+  longint cover_boost;
+  longint cover_ram_path;
+  longint cover_no_destination;
+  longint cover_quiesce_wait;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_walk.push && u_dut.u_walk.item == u_dut.u_walk.ITEM_UNBLOCK) cover_unblock++;
+      if (u_dut.u_walk.skip) cover_trimmed++;
+      if (u_dut.window_full) cover_window_full++;
+      if (u_dut.u_sched.boosted != '0 && (u_dut.u_sched.boosted != u_dut.u_sched.eligible))
+        cover_boost++;
+      if (u_dut.g_class[0].u_queue.ram_read) cover_ram_path++;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (u_dut.head_valid[c] && u_dut.head[c].kind == ITEM_QUIESCE && u_dut.u_sched.older_left[c])
+          cover_quiesce_wait++;
+      end
+      if (u_dut.u_emit.beat && !u_dut.cmd.dest_stream && !u_dut.cmd.dest_ring)
+        cover_no_destination++;
+    end
+  end
+
+  // the sequence below waits for the edge work to finish, so its own drives come last
+  event edge_done;
+
+  always @(posedge clk) begin
+    clock_edge();
+    ->edge_done;
+  end
+
+  task automatic step();
+    @(edge_done);
+  endtask
+
+  // one clock edge: check what left, then drive the next inputs
+  function automatic void clock_edge();
+    cycle++;
+    if (cycle > CYCLE_LIMIT) begin
+      $fatal(1, "watchdog: cycle limit reached");
+    end
+    if (!rst_n) begin
+      if (out_tvalid || dma_valid || port_ready != '0) begin
+        $fatal(1, "transfer offered during reset");
+      end
+      clear_model();
+      previous_tvalid = 1'b0;
+      last_progress   = cycle;
+    end else begin
+      if (latency_armed && out_tvalid) begin
+        int latency = int'(cycle - latency_start);
+        latency_armed = 1'b0;
+        latency_runs++;
+        if (latency > latency_worst) latency_worst = latency;
+        if (latency > LATENCY_MAX) begin
+          $fatal(1, "latency %0d cycles, limit %0d", latency, LATENCY_MAX);
+        end
+      end
+
+      // stream protocol
+      if (previous_tvalid && !previous_tready) begin
+        if (!out_tvalid || out_tdata !== previous_tdata || out_tkeep !== previous_tkeep
+            || out_tlast !== previous_tlast) begin
+          $fatal(1, "stream beat changed before tready");
+        end
+      end
+      previous_tvalid = out_tvalid;
+      previous_tready = out_tready;
+      previous_tdata  = out_tdata;
+      previous_tkeep  = out_tkeep;
+      previous_tlast  = out_tlast;
+
+      if (quiesced_valid) begin
+        check_quiesce(int'(quiesced_channel));
+        last_progress = cycle;
+      end
+      if (out_tvalid && out_tready) begin
+        if (rate_phase) begin
+          if (rate_beats == 0) rate_first = cycle;
+          rate_last = cycle;
+          rate_beats++;
+        end
+        if (share_phase) begin
+          share_account(
+              channel_class[channel_index[current[STREAM] == null ? int'(out_tdata[31:16])
+              : current[STREAM].channel]]);
+        end
+        check_beat(STREAM, out_tdata, out_tkeep, out_tlast, 0);
+        stream_beats++;
+        last_progress = cycle;
+      end
+      if (dma_valid && dma_ready) begin
+        check_beat(RING, dma.data, dma.keep, dma.last, int'(dma.ring));
+        ring_beats++;
+        last_progress = cycle;
+      end
+
+      // stall against the entries sent two edges ago
+      sent_history.push_back(sent_total);
+      if (sent_history.size() > 3) void'(sent_history.pop_front());
+      if (dlv_stall && !stall_seen) stall_rises++;
+      stall_seen = dlv_stall;
+
+      // the stall seen at an edge follows the entries taken up to two edges before
+      if (stall_phase && sent_history.size() == 3) begin
+        if (dlv_stall && sent_history[1] <= STALL_LEVEL) begin
+          $fatal(1, "stall with only %0d entries sent", sent_history[1]);
+        end
+        if (!dlv_stall && sent_history[0] > STALL_LEVEL + PIPE_ENTRIES) begin
+          $fatal(1, "no stall after %0d entries", sent_history[0]);
+        end
+      end
+      if (stall_phase && dlv_stall) stall_cycles++;
+
+      // port rows
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (port_valid[p] && port_ready[p]) begin
+          if (port_last[p]) begin
+            void'(port_queue[p].pop_front());
+            port_row[p] = 0;
+          end else begin
+            port_row[p]++;
+          end
+        end
+      end
+      if (dlv_valid) begin
+        sent_total++;
+        if (latency_armed && latency_start < 0) begin
+          latency_start = cycle;
+        end
+      end
+      if (!all_done() && !outputs_blocked && cycle - last_progress > IDLE_LIMIT) begin
+        dump_state();
+        $fatal(1, "watchdog: no output for %0d cycles", IDLE_LIMIT);
+      end
+    end
+
+    // next entry
+    if (!dlv_stall) begin
+      skid_budget = skid_full ? SKID_MAX : pick(0, SKID_MAX);
+    end
+    if (send_queue.size() != 0 && chance(
+            send_pct
+        ) && rst_n && (!dlv_stall || skid_budget > 0)) begin
+      if (dlv_stall) skid_budget--;
+      dlv_valid <= 1'b1;
+      dlv <= send_queue.pop_front();
+    end else begin
+      dlv_valid <= 1'b0;
+      dlv <= dlv_entry_t'({$urandom, $urandom, $urandom});
+    end
+
+    // ports keep valid and data until they are taken
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bit hold = port_valid[p] && !port_ready[p] && rst_n;
+      if (!hold) begin
+        if (rst_n && port_queue[p].size() != 0 && port_queue[p][0].ready_cycle <= cycle && chance(
+                port_valid_pct
+            )) begin
+          packet_c packet = port_queue[p][0];
+          logic [ROW_W-1:0] row;
+          int rows = (packet.payload.size() + 63) / 64;
+          for (int i = 0; i < ROW_BYTES; i++) begin
+            int at = 64 * port_row[p] + i;
+            row[8*i+:8] = (at < packet.payload.size()) ? packet.payload[at] : 8'($urandom);
+          end
+          port_valid[p] <= 1'b1;
+          port_tag[p]   <= packet.tag;
+          port_data[p]  <= row;
+          port_last[p]  <= (port_row[p] == rows - 1);
+        end else begin
+          port_valid[p] <= 1'b0;
+          port_tag[p] <= (rst_n && port_queue[p].size() != 0) ? port_queue[p][0].tag : TAG_W'($urandom);
+          port_last[p] <= 1'($urandom);
+        end
+      end
+    end
+
+    // reset, released together with a new entry so that it arrives in the first cycle
+    if (reset_cycles > 1) begin
+      rst_n <= 1'b0;
+      reset_cycles--;
+    end else if (reset_cycles == 1) begin
+      rst_n <= 1'b1;
+      reset_cycles = 0;
+      if (reset_entry) begin
+        int index = pick(0, CHANNELS - 1);
+        channel_stream[index] = 1'b1;
+        dlv_valid <= 1'b1;
+        dlv <= make_packet(index, SHAPE_TINY, 0, 0, 25);
+      end
+    end
+
+    out_tready <= outputs_blocked ? 1'b0 : chance(tready_pct);
+    dma_ready  <= outputs_blocked ? 1'b0 : chance(dma_ready_pct);
+  endfunction
+
+  task automatic run(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    while (!all_done()) begin
+      step();
+      guard++;
+      if (guard > 200000) begin
+        $fatal(1, "drain did not finish");
+      end
+    end
+    run(20);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (pending[c] != 0) begin
+        $fatal(1, "class %0d: %0d entries never finished", c, pending[c]);
+      end
+    end
+  endtask
+
+  function automatic int idle_channel();
+    int index;
+    for (int tries = 0; tries < 50; tries++) begin
+      index = pick(0, CHANNELS - 1);
+      if (!channel_quiescing[index]) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int quiesces_open();
+    int open = 0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      if (channel_quiescing[i]) open++;
+    end
+    return open;
+  endfunction
+
+  // mixed traffic on every channel
+  task automatic random_traffic(int entries, int lost_pct);
+    int made = 0;
+    while (made < entries) begin
+      if (send_queue.size() < 3 && chance(60)) begin
+        int index = idle_channel();
+        if (index >= 0) begin
+          int kind = pick(0, 99);
+          int delay = chance(50) ? 0 : pick(0, 30);
+          if (kind < 78) begin
+            send_queue.push_back(
+                make_packet(index, chance(40) ? SHAPE_TINY : SHAPE_MIXED, delay, lost_pct, 25));
+          end else if (kind < 95) begin
+            send_queue.push_back(make_marker(index, 5));
+          end else if (quiesces_open() < QUIESCE_OPEN_MAX) begin
+            send_queue.push_back(make_quiesce(index));
+          end else begin
+            send_queue.push_back(make_marker(index, 5));
+          end
+          made++;
+        end
+      end
+      step();
+    end
+  endtask
+
+  // entry arrival to first stream beat with the port already presenting
+  task automatic latency_trials(int trials);
+    tready_pct = 100;
+    dma_ready_pct = 100;
+    port_valid_pct = 100;
+    for (int t = 0; t < trials; t++) begin
+      int index = pick(0, CHANNELS - 1);
+      dlv_entry_t entry;
+      drain();
+      channel_stream[index] = 1'b1;
+      if (t % 3 == 0) begin
+        entry = make_marker(index, 0);
+      end else begin
+        entry = make_packet(index, SHAPE_TINY, 0, 0, 0);
+      end
+      run(4);
+      latency_armed = 1'b1;
+      latency_start = -1;
+      send_queue.push_back(entry);
+      drain();
+      if (latency_armed) begin
+        $fatal(1, "latency trial saw no beat");
+      end
+    end
+  endtask
+
+  // small messages leave at one per cycle when nothing pushes back
+  task automatic rate_trial(int shape, int packets);
+    int rate_pct;
+    drain();
+    tready_pct = 100;
+    dma_ready_pct = 100;
+    port_valid_pct = 100;
+    send_pct = 100;
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_stream[i] = 1'b1;
+    end
+    rate_phase = 1'b1;
+    rate_beats = 0;
+    for (int n = 0; n < packets; n++) begin
+      int index = idle_channel();
+      while (send_queue.size() > 8) step();
+      if (index >= 0) begin
+        forced_port = n % NUM_PORTS;
+        send_queue.push_back(make_packet(index, shape, 0, 0, 0));
+        forced_port = -1;
+      end
+    end
+    drain();
+    rate_phase = 1'b0;
+    rate_pct   = int'(100 * rate_beats / (rate_last - rate_first + 1));
+    $display("tb_dfh_out: shape %0d, %0d stream beats at %0d%% of cycles", shape, rate_beats,
+             rate_pct);
+    if (rate_pct < MIN_RATE_PCT) begin
+      $fatal(1, "stream rate %0d%% for shape %0d, expected at least %0d%%", rate_pct, shape,
+             MIN_RATE_PCT);
+    end
+  endtask
+
+  // every class backlogged with one-beat markers
+  task automatic share_trial(int cycles, bit strict);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_share[c] <= strict ? 8'd0 : 8'(pick(1, 60));
+    end
+    for (int i = 0; i < NUM_CLASSES; i++) begin
+      channel_class[i]   = i;
+      channel_stream[i]  = 1'b1;
+      channel_ring_en[i] = 1'b0;
+    end
+    run(2);
+    tready_pct  = pick(60, 100);
+    share_phase = 1'b1;
+    share_fill  = 0;
+    share_head  = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      share_count[c]   = 0;
+      share_missing[c] = 0;
+    end
+    for (int n = 0; n < cycles; n++) begin
+      if (send_queue.size() < 2) begin
+        int lowest = 0;
+        for (int c = 1; c < NUM_CLASSES; c++) begin
+          if (pending[c] < pending[lowest]) lowest = c;
+        end
+        if (pending[lowest] < BACKLOG_TARGET) begin
+          send_queue.push_back(make_marker(lowest, 0));
+        end
+      end
+      step();
+    end
+    share_phase = 1'b0;
+    drain();
+  endtask
+
+  // the stall rises before the queue runs out of room for the skid
+  task automatic stall_trial();
+    int index = pick(0, CHANNELS - 1);
+    drain();
+    channel_stream[index] = 1'b1;
+    channel_ring_en[index] = 1'b0;
+    outputs_blocked = 1'b1;
+    skid_full = 1'b1;
+    send_pct = 100;
+    run(4);
+    sent_total = 0;
+    sent_history.delete();
+    stall_cycles = 0;
+    stall_phase  = 1'b1;
+    while (stall_cycles < 40) begin
+      if (send_queue.size() < 2) begin
+        send_queue.push_back(make_marker(index, 0));
+      end
+      step();
+    end
+    stall_phase = 1'b0;
+    if (sent_total > 64 + PIPE_ENTRIES + SKID_MAX) begin
+      $fatal(1, "stall let %0d entries in", sent_total);
+    end
+    skid_full = 1'b0;
+    run(50);
+    outputs_blocked = 1'b0;
+    drain();
+  endtask
+
+  // reset in the middle of traffic, then an entry in the first cycle out of reset
+  task automatic reset_trial();
+    random_traffic(pick(20, 120), 20);
+    reset_cycles = pick(2, 7);
+    reset_entry  = 1'b1;
+    while (reset_cycles != 0) step();
+    step();
+    if (sent_total != 1) begin
+      $fatal(1, "entry not taken in the first cycle after reset");
+    end
+    drain();
+  endtask
+
+  initial begin
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    $display("tb_dfh_out: seed %0d", seed);
+
+    for (int i = 0; i < CHANNELS; i++) begin
+      int number;
+      do begin
+        number = pick(0, NUM_CHANNELS - 1);
+      end while (channel_index.exists(
+          number
+      ));
+      channel_number[i] = number;
+      channel_index[number] = i;
+      configure_channel(i);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_next_tag[p] = TAG_W'($urandom);
+    end
+    cycle = 0;
+    latency_worst = 0;
+    skid_budget = 0;
+    outputs_blocked = 1'b0;
+    skid_full = 1'b0;
+    forced_port = -1;
+    stall_phase = 1'b0;
+    share_phase = 1'b0;
+    clear_model();
+
+    class_share = {8'd8, 8'd8, 8'd8, 8'd8};
+    tready_pct = 100;
+    dma_ready_pct = 100;
+    port_valid_pct = 100;
+    send_pct = 100;
+    reset_cycles = 5;
+    reset_entry = 1'b0;
+    while (reset_cycles != 0) step();
+    run(2);
+
+    // smooth traffic first, then backpressure everywhere
+    random_traffic(300, 10);
+    drain();
+    $display("tb_dfh_out: smooth traffic done at cycle %0d", cycle);
+
+    for (int round = 0; round < 12; round++) begin
+      tready_pct = pick(20, 100);
+      dma_ready_pct = pick(20, 100);
+      port_valid_pct = pick(30, 100);
+      send_pct = pick(30, 100);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_share[c] <= 8'(pick(0, 40));
+      end
+      random_traffic(1200, 20);
+    end
+    drain();
+    $display("tb_dfh_out: random traffic done at cycle %0d", cycle);
+
+    latency_trials(30);
+    $display("tb_dfh_out: latency worst %0d cycles over %0d trials", latency_worst, latency_runs);
+
+    rate_trial(SHAPE_SINGLE, 400);
+    rate_trial(SHAPE_BURST, 40);
+
+    for (int round = 0; round < 2; round++) begin
+      stall_trial();
+    end
+    $display("tb_dfh_out: stall trials done, %0d rises", stall_rises);
+
+    tready_pct = 80;
+    dma_ready_pct = 80;
+    port_valid_pct = 90;
+    send_pct = 100;
+    share_trial(20000, 1'b0);
+    share_trial(8000, 1'b1);
+    class_share = {8'd8, 8'd8, 8'd8, 8'd8};
+    $display("tb_dfh_out: %0d share windows checked", share_windows_checked);
+
+    for (int round = 0; round < 6; round++) begin
+      tready_pct = pick(30, 100);
+      dma_ready_pct = pick(30, 100);
+      port_valid_pct = pick(50, 100);
+      send_pct = pick(30, 100);
+      reset_trial();
+    end
+    $display("tb_dfh_out: reset trials done at cycle %0d", cycle);
+
+    random_traffic(200, 20);
+    drain();
+
+    if (latency_runs == 0 || share_windows_checked == 0 || stall_rises == 0 || quiesces_checked == 0
+        || malformed_checked == 0) begin
+      $fatal(1, "coverage hole: latency %0d, share %0d, stall %0d, quiesce %0d, malformed %0d",
+             latency_runs, share_windows_checked, stall_rises, quiesces_checked, malformed_checked);
+    end
+    $display(
+        "tb_dfh_out: %0d records (%0d messages, %0d malformed), %0d stream beats, %0d ring beats, %0d quiesces",
+        records_checked, messages_checked, malformed_checked, stream_beats, ring_beats,
+        quiesces_checked);
+    $display(
+        "tb_dfh_out: cover unblock %0d, trimmed %0d, window full %0d, boost %0d, ram path %0d, no destination %0d, quiesce wait %0d",
+        cover_unblock, cover_trimmed, cover_window_full, cover_boost, cover_ram_path,
+        cover_no_destination, cover_quiesce_wait);
+    if (cover_unblock == 0 || cover_trimmed == 0 || cover_window_full == 0 || cover_boost == 0
+        || cover_ram_path == 0 || cover_no_destination == 0 || cover_quiesce_wait == 0) begin
+      $fatal(1, "coverage hole in the unit's internal events");
+    end
+    $display("PASS tb_dfh_out");
+    $finish;
+  end
+
+endmodule

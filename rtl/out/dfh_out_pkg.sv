@@ -1,0 +1,87 @@
+package dfh_out_pkg;
+
+  import dfh_pkg::*;
+
+  // class queues
+  localparam int QUEUE_DEPTH = 64;
+  localparam int DLV_SKID = 32;
+
+  // row window between the port reader and the walk
+  localparam int WINDOW_ROWS = 8;
+  localparam int WINDOW_SLOT_W = $clog2(WINDOW_ROWS);
+  localparam int WINDOW_BYTES_TOTAL = WINDOW_ROWS * ROW_BYTES;
+  localparam int WINDOW_ADDR_W = $clog2(WINDOW_BYTES_TOTAL);
+  localparam int ROW_INDEX_W = 16;
+  localparam int BYTE_INDEX_W = ROW_INDEX_W + 6;
+  localparam int PACKET_ROWS_W = 8;
+
+  // beat shifter, coarse step in granules then fine step in bytes
+  localparam int GRANULE_BYTES = 8;
+  localparam int GRANULE_W = 8 * GRANULE_BYTES;
+  localparam int WINDOW_GRANULES = WINDOW_BYTES_TOTAL / GRANULE_BYTES;
+  localparam int GRANULE_INDEX_W = $clog2(WINDOW_GRANULES);
+  localparam int BEAT_GRANULES = ROW_BYTES / GRANULE_BYTES + 1;
+
+  // fifos between the stages
+  localparam int ENTRY_FIFO_DEPTH = 4;
+  localparam int READ_FIFO_DEPTH = 4;
+  localparam int CMD_FIFO_DEPTH = 4;
+  localparam int BEAT_FIFO_DEPTH = 4;
+
+  // message walk widths
+  localparam int WALK_LEN_W = 17;
+  localparam int WALK_COUNT_W = 17;
+  localparam int REL_OFFSET_W = 15;
+  localparam int MIN_LEN_W = 9;
+
+  // quiesce trackers, each counting the older entries still queued in every class
+  localparam int QUIESCE_TRACKERS = 4;
+  localparam int TRACKER_W = $clog2(QUIESCE_TRACKERS);
+  localparam int HELD_W = $clog2(QUEUE_DEPTH + 8);
+
+  typedef struct packed {
+    logic tracked;
+    logic [TRACKER_W-1:0] index;
+  } quiesce_mark_t;
+
+  // share accounting
+  localparam int SHARE_WINDOW_W = 8;
+
+  typedef enum logic [1:0] {
+    CMD_RECORD  = 2'd0,
+    CMD_MESSAGE = 2'd1,
+    CMD_FREE    = 2'd2,
+    CMD_QUIESCE = 2'd3
+  } cmd_kind_e;
+
+  // one record, a message or a bookkeeping step, from the walk to the beat builder
+  typedef struct packed {
+    cmd_kind_e kind;
+    record_t record;
+    logic [BYTE_INDEX_W-1:0] start;
+    logic free_valid;
+    logic [ROW_INDEX_W-1:0] free_row;
+    logic dest_stream;
+    logic dest_ring;
+    logic [RING_W-1:0] ring;
+    logic [CLASS_W-1:0] class_id;
+  } out_cmd_t;
+
+  // port read request, one per selected packet
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [TAG_W-1:0]  tag;
+    logic [LEN_W-1:0]  payload_len;
+  } read_req_t;
+
+  // finished beat on its way to the outputs
+  typedef struct packed {
+    logic quiesce;
+    logic [CHANNEL_W-1:0] channel;
+    logic to_stream;
+    logic to_ring;
+    logic [CLASS_W-1:0] class_id;
+    dma_beat_t beat;
+  } out_beat_t;
+
+endpackage
