@@ -148,7 +148,9 @@ Message stream
 ~~~~~~~~~~~~~~
 
 A lost-range record made by the channel pipeline and a session-start record
-take line, port and timestamp from the packet that caused them.
+take line, port and timestamp from the packet that caused them. A session-start record has
+flags zero. The lost-range record of a malformed message walk carries the
+malformed flag alone. Bytes of a beat outside ``o_out_tkeep`` are zero.
 
 Every record leaves as one AXI4-Stream packet. Its first beat holds the 32-byte
 record in bytes 0 to 31 and the first 32 message bytes in bytes 32 to 63. Later
@@ -310,7 +312,7 @@ Global registers
    * - 0x0001C
      - ``CLASS_SHARE``
      - RW
-     - Byte c is the minimum share of priority class c, in stream beats per 256. Reset 0x0808_0808.
+     - Byte c is the minimum share of priority class c, in output beats per window of 256 (stream and ring beats alike). Reset 0x0808_0808.
    * - 0x00020
      - ``WATERMARK``
      - RW
