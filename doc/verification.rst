@@ -373,3 +373,41 @@ Not yet tested
   The ring-full test fills the ring with the consumer held.
 * The line, port and timestamp of session-start and ring-overflow records are
   logged, not checked.
+
+Planned tests
+-------------
+
+The cases below concern units that are not in this build. Their rules are in
+the specification or the architecture, and the protocol models of
+``make model`` check them at small sizes. Each becomes a top-level or unit
+test when its unit lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Planned test
+   * - Anchor node reuse
+     - Channel X drains its release queue to a last element in cell 40, the cell is freed and reused by channel Y's held packet, then X splices a segment onto its queue. Y's records must be Y's, and X's segment must follow X's anchor.
+   * - Snapshot end after the gap closed
+     - E = 100, gap [100, 110), 110 to 199 held, a snapshot begins with L = 149, the gap is filled before the end flag. At the end flag nothing changes, no coverage record is written, and live packet 200 is delivered.
+   * - Marker popped while a later range is lost
+     - A release queue holding only a lost range is popped in the cycle a heartbeat reveals a range wider than the maximum gap. Both ranges must leave as separate records.
+   * - Wide range behind an open gap
+     - E = 100, gap [100, 110), 110 to 119 held, packet 5,000 with a maximum gap of 1,000. The lost range [120, 5000) must leave after 119, once the reply fills the gap.
+   * - Every packet held at line rate
+     - Eight single-line ports at minimum size with a gap on each channel for 50 us, then full release, with no frame dropped.
+   * - Release behind a backed-up port
+     - The packet that fills the first gap waits in a port FIFO behind other channels' deliveries; its payload must be released only after it is copied.
+   * - Low-class wait beside high-class recovery
+     - A low-share channel with a gap next to a high-class channel in recovery; the second must not drop.
+   * - Return to direct delivery
+     - A single reorder on a line-rate channel, after which its packets stop entering the reorder buffer within a bounded time.
+   * - Quota with the first gap open
+     - A channel at its quota with gap 1 open receives the reply; it is delivered and no lost range is written.
+   * - Control-element pool exhausted
+     - Lost ranges on many channels with busy release queues until no control element is free; the dropped packet's range is covered by a later record.
+   * - Sustained single-line loss
+     - Loss of 1 in 10,000 on one line, filled by the other, with a one-second gap bound; the gap-record pool never empties.
+   * - Shared retransmission server
+     - Two channels on one recovery session with overlapping gap ranges; each channel's replies reach only that channel.
