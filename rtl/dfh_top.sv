@@ -89,10 +89,13 @@ module dfh_top
   logic           [  NUM_PORTS-1:0][            TAG_W-1:0] dlv_tag;
   logic           [  NUM_PORTS-1:0][            ROW_W-1:0] dlv_data;
   logic           [  NUM_PORTS-1:0]                        dlv_last;
+  // held payload goes to the reorder buffer, which this build does not contain
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [  NUM_PORTS-1:0]                        hold_valid;
   logic           [  NUM_PORTS-1:0][            TAG_W-1:0] hold_tag;
   logic           [  NUM_PORTS-1:0][            ROW_W-1:0] hold_data;
   logic           [  NUM_PORTS-1:0]                        hold_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [  NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0] port_cnt_inc;
 
   logic                                                    res_valid;
@@ -355,11 +358,14 @@ module dfh_top
       .o_irq             (o_irq)
   );
 
-  // request frames come from the recovery engine, which this build does not contain
-  assign o_req_tvalid = 1'b0;
-  assign o_req_tdata  = '0;
-  assign o_req_tkeep  = '0;
-  assign o_req_tlast  = 1'b0;
-  assign o_req_tdest  = '0;
+  // request frames come from the recovery engine and clock gates from the power
+  // manager, neither of which this build contains
+  logic unused_inputs;
+  assign unused_inputs = i_test_mode ^ i_req_tready;
+  assign o_req_tvalid  = 1'b0;
+  assign o_req_tdata   = '0;
+  assign o_req_tkeep   = '0;
+  assign o_req_tlast   = 1'b0;
+  assign o_req_tdest   = '0;
 
 endmodule

@@ -70,8 +70,8 @@ module dfh_hdr_extract
 
   // field end against the usable part of the window
   function automatic logic past_end(input logic [OFFSET_W-1:0] offset, input logic [4:0] bytes,
-                                    input logic [FIELD_END_W-1:0] limit);
-    return (FIELD_END_W'(offset) + FIELD_END_W'(bytes)) > limit;
+                                    input logic [FIELD_END_W-1:0] bound);
+    return (FIELD_END_W'(offset) + FIELD_END_W'(bytes)) > bound;
   endfunction
 
   // stage 1, coarse shift and bounds
