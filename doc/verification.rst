@@ -136,7 +136,11 @@ expected, and the records after it must match a fresh model exactly.
 
 Independently of the model, the records of each channel must tile the
 sequence space: a session start first, then messages and lost ranges that
-continue exactly where the previous record ended.
+continue exactly where the previous record ended. A destination added to a
+running channel starts at the model's first record for it instead.
+
+When a quiesce command reports done, every stream record that the model
+expects of the channel must already have left the block.
 
 Every test also counts cover points: model events (trims, duplicates, lost
 ranges, heartbeat gaps, stale packets, restarts, halts, line-policy drops,
@@ -306,6 +310,58 @@ Tests
        set.
      - 96 lookup keys, all ports active
      - exactly-once order at scale
+   * - latency_deep
+     - One packet every 400 cycles with two VLAN tags and IHL 15, messages of
+       4 to 300 bytes, to the stream and a ring.
+     - latency with the deepest headers
+     - latency target with a ring-and-stream destination
+   * - lookup_rate
+     - Eight ports at line rate while 60 lookup commands on other keys run,
+       searches and repeated inserts of the live keys, and a delete and
+       insert of port 7's key between its packets.
+     - ``LOOKUP_MISS`` on the deleted key, no miss on the others
+     - lookup commands at line rate
+   * - quiesce_rate
+     - Seven ports at line rate while channel 59 is disabled, quiesced, given
+       a big-endian descriptor and re-enabled with a ring added. The stream
+       stalls at random.
+     - quiesce done only after the channel's records left, ``DISABLED``
+       during the window
+     - run-time descriptor and destination change
+   * - counters_live
+     - Four A/B channels up to channel 511 with counters and status read 60
+       times during traffic. Low words of two channels are read before both
+       high words, and one channel's status words are read across another
+       channel's snapshot.
+     - every read between the model before the previous read and the model
+       at the read, high words zero, E never above the later H
+     - counter latch and status snapshot under traffic
+   * - dual_backpressure
+     - Four A/B channels to the stream and three rings with ``i_out_tready``
+       at 60 %, 800-cycle stalls, ``awready`` at 40 % and ``wready`` at 50 %.
+     - stream stalls, bursts to the ring end
+     - stream and AXI backpressure together
+   * - ring_hold_stream
+     - Two channels to the stream and a held 4 KiB ring, drained later, and a
+       ring-only channel beside them.
+     - full ring, overflow markers, the stream copy complete
+     - full ring beside the stream
+   * - class_share
+     - Eight ports, two per class, with ``CLASS_SHARE`` 0x0410_30A0 and
+       ``i_out_tready`` at 10 %.
+     - ``OVERFLOW``, class beats while every port is backlogged
+     - class shares under overload
+   * - all_channels
+     - All 512 channels with random descriptors, arbitration, classes, join
+       and destinations, and A, B and reply keys (1,536 lookup entries).
+     - full lookup table, session on every channel
+     - every channel at once
+   * - reset_commands
+     - Two resets in mid-traffic, two cycles after a lookup insert starts and
+       three cycles after a quiesce starts, each followed by an access in the
+       first cycle after reset.
+     - no output during reset, first-cycle access
+     - reset during commands
    * - random_1 to random_3
      - Six channels of random descriptors, arbitration, classes and
        destinations, loss, reordering and duplication, random backpressure.
@@ -335,6 +391,12 @@ The measurements are printed by the tests as lines starting with ``measure``.
    * - Stream ready on 3 % of cycles, eight ports
      - frames dropped whole, records never
      - 911 of 1,200 frames dropped as ``OVERFLOW``, every record intact
+   * - Latency with two VLAN tags and IHL 15, stream and ring
+     - at most 40 cycles
+     - 27 to 28 cycles
+   * - Class beats at ``CLASS_SHARE`` 0x0410_30A0, stream ready on 10 %
+     - loose
+     - 664, 677, 650 and 511 beats for classes 0 to 3
    * - Ring interrupt with ``IRQ_TIME`` 2 us
      - 768 cycles after the first completed record
      - 770 to 771 cycles
@@ -365,9 +427,12 @@ Not yet tested
   does not follow. The overflow test therefore checks the tiling, the bytes of
   every message against the one sent with its sequence, and ``FRAMES``, and
   not the record list or the other counters.
-* The order of records across channels and classes, and the class shares, are
-  not checked. Only per-channel order is compared.
-* Lookup table fill is left to the unit testbench of ``dfh_lkp``.
+* The order of records across channels and classes is not checked. Only
+  per-channel order is compared. Class shares are checked loosely, each class
+  getting at least half its share capped at a quarter of the beats, because a
+  nearly full class queue stops the port arbiter for every class.
+* Lookup table fill beyond the 1,536 keys of the specification is left to the
+  unit testbench of ``dfh_lkp``.
 * A ring whose consumer is written while it is nearly full is not compared
   exactly, because the model and the block reserve slots at different times.
   The ring-full test fills the ring with the consumer held.

@@ -1070,6 +1070,245 @@ def t_many(case):
     case.param("test_mode", 1)
 
 
+def t_latency_deep(case):
+    # two tags and a 60-byte IPv4 header ahead of the payload, to the stream and a ring
+    case.descriptor(0, "pp32le")
+    case.channel(90, "pp32le", 0, arb=ARB_SINGLE, to_ring=1, ring=7, stream=1)
+    case.ring(7, 0x900000000, 14, 0x7000300)
+    case.key(90, LINE_A, 5)
+    options = [b"\x01" * 39 + b"\x00"]
+    for i in range(60):
+        tags = ((0x88A8, 0x8100), (0x8100, 0x8100))[i % 2]
+        sizes = (4, 40) if i % 3 else (200, 300)
+        case.packet(5, 100 + 400 * i, 90, LINE_A, 1 + i, sizes=sizes, tags=tags, options=options)
+    case.param("latency_channel", 90)
+    case.param("latency_limit", 40)
+
+
+def rate_feed(case, port, channel, first, count, start, period_x100, pauses=()):
+    seq = first
+    for k in range(count):
+        cycle = start + (k * period_x100) // 100
+        for at, length in pauses:
+            if cycle >= at:
+                cycle += length
+        case.packet(port, cycle, channel, LINE_A, seq, sizes=(13, 13))
+        seq += 1
+    return seq
+
+
+def lookup_args(channel, line, port):
+    src, dst, dport = endpoint(channel, line, port)
+    return ["0x%08x" % ip_value(src), "0x%08x" % ip_value(dst), "0x%x" % (dport | port << 16),
+            "0x%x" % (channel | line << 16)]
+
+
+def t_lookup_rate(case):
+    case.param("cover", "lost")
+    case.descriptor(0, "pp32le")
+    for port in range(8):
+        case.channel(56 + port, "pp32le", 0, arb=ARB_SINGLE)
+        case.key(56 + port, LINE_A, port)
+    # port 7 pauses around each command on its own key, so no packet races the command
+    pauses = ((4000, 700), (7000, 700))
+    for port in range(7):
+        rate_feed(case, port, 56 + port, 1, 1100, 100 + port, 1032)
+    rate_feed(case, 7, 63, 1, 1000, 107, 1032, pauses=pauses)
+    case.event(4150, "lookup", 2, *lookup_args(63, LINE_A, 7))
+    case.event(7850, "lookup", 1, *lookup_args(63, LINE_A, 7))
+    rng = case.rng
+    keys = []
+    for k in range(70):
+        cycle = 300 + 150 * k
+        if any(at - 100 <= cycle < at + length + 100 for at, length in pauses):
+            continue
+        if keys and rng.random() < 0.4:
+            old = keys.pop(rng.randrange(len(keys)))
+            case.event(cycle, "lookup", rng.choice([2, 3]), *old[:3], "0")
+        else:
+            new_key = ["0x%08x" % rng.getrandbits(32), "0x%08x" % rng.getrandbits(32),
+                       "0x%x" % (rng.getrandbits(16) | rng.randrange(8) << 16),
+                       "0x%x" % (rng.randrange(512) | rng.randrange(3) << 16)]
+            keys.append(new_key)
+            case.event(cycle, "lookup", 1, *new_key)
+    # the other ports' own keys, searched and inserted again while their packets flow
+    for k, port in enumerate(range(7)):
+        case.event(5000 + 150 * k, "lookup", 3, *lookup_args(56 + port, LINE_A, port))
+        case.event(9000 + 150 * k, "lookup", 1, *lookup_args(56 + port, LINE_A, port))
+
+
+def t_quiesce_rate(case):
+    case.param("cover", "lost")
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "pp32le")
+    for port in range(8):
+        case.channel(56 + port, "pp32le", 1 if port == 3 else 0, arb=ARB_SINGLE, klass=port % 4)
+        case.key(56 + port, LINE_A, port)
+    for port in range(8):
+        if port != 3:
+            rate_feed(case, port, 56 + port, 1, 1000, 100 + port, 1032)
+    # channel 59 pauses around the enable writes, runs disabled, then changes its descriptor
+    seq = rate_feed(case, 3, 59, 1, 300, 103, 1032)
+    seq = rate_feed(case, 3, 59, seq, 100, 4000, 1032)
+    case.formats[59] = Format("pp32be")
+    seq = rate_feed(case, 3, 59, seq + 5, 400, 7000, 1032)
+    word0 = channel_words(arb=ARB_SINGLE, klass=3)[0]
+    address = 0x10000 + 0x20 * 59
+    case.event(3500, "write", "0x%x" % address, "0x%x" % (word0 & ~1))
+    case.event(3550, "chcmd", 59, 1)
+    case.event(3600, "status_bit", 59, 4, 1)
+    fields = dict(FORMATS["pp32be"])
+    for w, value in enumerate(descriptor_words(fields)):
+        case.event(5500, "write", "0x%x" % (0x8000 + 0x20 * 1 + 4 * w), "0x%x" % value)
+    # the channel comes back with a ring as a second destination
+    case.ring(8, 0xC00000000, 14, 0x7000600)
+    case.event(6500, "write", "0x%x" % address,
+               "0x%x" % channel_words(arb=ARB_SINGLE, klass=3, to_ring=1, ring=8)[0])
+    case.param("tready_pct", 97)
+    case.param("tready_stall", 300)
+
+
+def t_counters_live(case):
+    case.param("cover", "duplicate lost")
+    case.descriptor(0, "mold")
+    case.descriptor(1, "pp32le")
+    chans = (92, 93, 300, 511)
+    for i, ch in enumerate(chans):
+        fmt = "mold" if i % 2 == 0 else "pp32le"
+        case.channel(ch, fmt, i % 2, klass=i)
+        case.key(ch, LINE_A, 2 * i)
+        case.key(ch, LINE_B, 2 * i + 1)
+        ab_feed(case, ch, (2 * i, 2 * i + 1), 400, 100 + 11 * i, 40, 120, loss=(0.05, 0.05),
+                reorder=0.03, duplicate=0.05, msgs=(1, 3), session=b"CNT")
+    for k in range(60):
+        case.event(300 + 270 * k, "counters", chans[k % 4], chans[(k + 1) % 4])
+
+
+def t_dual_backpressure(case):
+    case.param("cover", "stream_stall burst_to_ring_end")
+    case.descriptor(0, "mold")
+    case.descriptor(1, "pm64le")
+    rings = (9, 9, 10, 11)
+    for i, ch in enumerate((94, 95, 96, 97)):
+        fmt = "mold" if i % 2 == 0 else "pm64le"
+        case.channel(ch, fmt, i % 2, klass=i, to_ring=1, ring=rings[i], stream=int(i != 3))
+        case.key(ch, LINE_A, 2 * i)
+        case.key(ch, LINE_B, 2 * i + 1)
+    case.ring(9, 0xA00000000, 14, 0x7000400)
+    case.ring(10, 0xA00100000, 13, 0x7000440)
+    case.ring(11, 0xA00200000, 15, 0x7000480, irq_count=4)
+    case.sizes = (4, 200)
+    for i, ch in enumerate((94, 95, 96, 97)):
+        ab_feed(case, ch, (2 * i, 2 * i + 1), 250, 100 + 17 * i, 150, 60 + 20 * i,
+                loss=(0.05, 0.05), reorder=0.02, msgs=(1, 4), session=b"DUAL" if i % 2 == 0 else b"")
+    case.param("tready_pct", 60)
+    case.param("tready_stall", 800)
+    case.param("bubble_pct", 5)
+    case.param("aw_ready_pct", 40)
+    case.param("w_ready_pct", 50)
+    case.param("b_latency", "5 150")
+
+
+def t_ring_hold_stream(case):
+    # a full ring must not hold back the stream copy of the same records
+    case.param("cover", "ring_full overflow_marker")
+    case.param("consumer_12", "hold")
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    case.channel(110, "pp32le", 0, arb=ARB_SINGLE, to_ring=1, ring=12, stream=1)
+    case.channel(111, "mold", 1, to_ring=1, ring=12, stream=1, klass=1)
+    case.channel(112, "pp32le", 0, arb=ARB_SINGLE, to_ring=1, ring=13, stream=0, klass=2)
+    case.ring(12, 0xD00000000, 12, 0x7000700)
+    case.ring(13, 0xD00100000, 12, 0x7000740)
+    case.key(110, LINE_A, 0)
+    case.key(111, LINE_A, 1)
+    case.key(111, LINE_B, 2)
+    case.key(112, LINE_A, 3)
+    case.sizes = (4, 100)
+    # ring 12 traffic pauses around the drain, when the block and the model decide fits apart
+    pause = ((8600, 1000),)
+    ab_feed(case, 110, (0, None), 250, 100, 50, 0, loss=(0.03, 0), pauses=pause)
+    ab_feed(case, 111, (1, 2), 200, 120, 60, 90, loss=(0.05, 0.05), msgs=(1, 3), session=b"HOLD",
+            pauses=pause)
+    ab_feed(case, 112, (3, None), 250, 140, 50, 0)
+    case.event(9000, "consumer", 12, "drain")
+    case.event(9200, "consumer", 12, "follow")
+    case.param("tready_pct", 90)
+    case.param("aw_ready_pct", 50)
+    case.param("w_ready_pct", 60)
+    case.param("b_latency", "5 100")
+
+
+def t_class_share(case):
+    case.param("cover", "overflow stream_stall")
+    case.param("overflow", 1)
+    case.param("tready_pct", 10)
+    case.param("share_check", "0x041030a0")
+    case.descriptor(0, "mold")
+    case.event(0, "write", "0x1c", "0x041030a0")
+    case.sizes = (60, 200)
+    for port in range(8):
+        ch = 100 + port
+        case.channel(ch, "mold", 0, arb=ARB_SINGLE, klass=port % 4)
+        case.key(ch, LINE_A, port)
+        ab_feed(case, ch, (port, None), 800, 100 + 3 * port, 40, 0, msgs=(1, 4), session=b"SHR")
+
+
+def t_all_channels(case):
+    case.param("cover", "duplicate lost")
+    case.param("watchdog", 900000)
+    rng = case.rng
+    fmts = ["pp32le", "mold", "pm32be", "pm64le", "pp32be", "pp64le"]
+    for d, fmt in enumerate(fmts):
+        case.descriptor(d, fmt)
+    for r in range(12, 16):
+        case.ring(r, 0xB00000000 + ((r - 12) << 20), 15, 0x7000500 + 0x40 * (r - 12))
+    for ch in range(512):
+        d = rng.randrange(len(fmts))
+        to_ring = int(rng.random() < 0.25)
+        case.channel(ch, fmts[d], d, arb=rng.choice([ARB_FIRST, ARB_A_PRIMARY, ARB_SINGLE]),
+                     staleness=4000, klass=rng.randrange(4), to_ring=to_ring,
+                     ring=12 + rng.randrange(4), stream=1 if not to_ring or rng.random() < 0.5 else 0,
+                     join=int(rng.random() < 0.3))
+        pa = rng.randrange(8)
+        pb = (pa + 1 + rng.randrange(7)) % 8
+        case.key(ch, LINE_A, pa)
+        case.key(ch, LINE_B, pb)
+        case.key(ch, LINE_RETRANS, rng.randrange(8))
+        ab_feed(case, ch, (pa, pb), 5, 200 + 41 * ch, 2500, rng.choice([100, 300, -100]),
+                loss=(0.1, 0.1), duplicate=0.05, msgs=(1, 3),
+                session=b"ALL" if fmts[d] in ("mold", "pm32be", "pp64le") else b"")
+    case.param("tready_pct", 85)
+
+
+def t_reset_commands(case):
+    case.descriptor(0, "mold")
+    case.descriptor(1, "pp32le")
+    case.channel(98, "mold", 0)
+    case.channel(99, "pp32le", 1, to_ring=1, ring=6, stream=1)
+    case.channel(300, "pp32le", 1, arb=ARB_SINGLE, klass=2)
+    case.ring(6, 0x700000000, 14, 0x70001C0)
+    case.key(98, LINE_A, 0)
+    case.key(98, LINE_B, 1)
+    case.key(99, LINE_A, 2)
+    case.key(300, LINE_A, 3)
+    ab_feed(case, 98, (0, 1), 600, 100, 48, 300, loss=(0.05, 0.05), msgs=(1, 3), session=b"RST")
+    ab_feed(case, 99, (2, None), 700, 120, 40, 0, loss=(0.03, 0))
+    ab_feed(case, 300, (3, None), 700, 130, 40, 0)
+    # a reset two cycles after a lookup insert starts, and another during a quiesce
+    new_key = ["0x0a636301", "0xe9016301", "0x%x" % (4242 | 5 << 16), "0x%x" % (299 | 1 << 16)]
+    case.event(6000, "lookup_start", 1, *new_key)
+    case.event(6002, "reset", 30)
+    word0 = channel_words(arb=ARB_SINGLE, klass=2)[0]
+    case.event(18000, "write", "0x%x" % (0x10000 + 0x20 * 300), "0x%x" % (word0 & ~1))
+    case.event(18010, "chcmd_start", 300, 1)
+    case.event(18013, "reset", 20)
+    case.param("tready_pct", 70)
+    case.param("aw_ready_pct", 70)
+    case.param("w_ready_pct", 70)
+    case.param("b_latency", "5 80")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -1078,7 +1317,11 @@ TESTS = {
     "ring_full": t_ring_full, "dma": t_dma, "axi_error": t_axi_error, "reset": t_reset,
     "quiesce": t_quiesce, "latency": t_latency, "line_rate": t_line_rate, "burst": t_burst,
     "init_discard": t_init_discard, "csr": t_csr, "random": t_random, "many": t_many,
-    "lookup_live": t_lookup_live, "overflow": t_overflow,
+    "lookup_live": t_lookup_live, "overflow": t_overflow, "latency_deep": t_latency_deep,
+    "lookup_rate": t_lookup_rate, "quiesce_rate": t_quiesce_rate,
+    "counters_live": t_counters_live, "dual_backpressure": t_dual_backpressure,
+    "class_share": t_class_share, "all_channels": t_all_channels,
+    "reset_commands": t_reset_commands, "ring_hold_stream": t_ring_hold_stream,
 }
 
 

@@ -323,6 +323,11 @@ class Bench {
   std::vector<std::pair<uint64_t, uint64_t>> latency_;
   std::map<int, std::deque<std::pair<uint64_t, uint64_t>>> ingress_cycles_;
   uint32_t gap_records_ = 0;
+  std::map<std::pair<int, int>, uint64_t> counter_seen_;
+  std::map<std::pair<int, int>, uint64_t> counter_floor_;
+  std::map<int, uint64_t> frontier_seen_;
+  std::map<int, uint64_t> frontier_floor_;
+  uint64_t class_beats_[4] = {};
 
   // clocking
   void tick();
@@ -362,10 +367,12 @@ class Bench {
   void compare_content(const std::string& where, const std::vector<Record>& expected,
                        const std::vector<Record>& observed);
   void check_tiling(const std::string& where, const std::vector<Record>& records,
-                    bool overflow_allowed);
+                    bool overflow_allowed, const std::vector<Record>& expected);
   void check_counters();
   void csr_checks();
   void latency_check();
+  void counters_live(int first, int second);
+  void share_check();
 };
 
 Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir, int argc,
@@ -854,6 +861,16 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
   long latency_channel = scenario_.param_int("latency_channel", -1);
   if (record.channel == latency_channel && record.type == REC_MESSAGE)
     latency_.push_back({record.timestamp, cycle});
+
+  // class beats only while every port still has frames to send
+  bool backlogged = scenario_.params.count("share_check") > 0;
+  for (auto& mac : mac_)
+    if (mac.idle()) backlogged = false;
+  if (backlogged && cycle_ - traffic_start_ > 2000) {
+    for (auto& [index, words] : scenario_.channels)
+      if (index == int(record.channel))
+        class_beats_[(words[0] >> 8) & 3] += 1 + (record.length > 32 ? (record.length - 1) / 64 : 0);
+  }
 }
 
 void Bench::on_write_burst(const Burst& burst, const std::vector<WBeat>& beats) {
@@ -1119,10 +1136,27 @@ void Bench::run_event(const std::vector<std::string>& args) {
     csr_write(0x50, number(1));
     if (!poll(0x10, 0x2, 0x0, 3000)) error("lookup command %u stayed busy", number(1));
     csr_expect(0x54, model_->lookup_result, 0x0FFF0103, "LKP_RESULT");
+  } else if (op == "lookup_start") {
+    csr_write(0x40, number(2));
+    csr_write(0x44, number(3));
+    csr_write(0x48, number(4));
+    csr_write(0x4C, number(5));
+    csr_write(0x50, number(1));
+  } else if (op == "chcmd_start") {
+    csr_write(0x60, number(1) | (number(2) << 16));
+  } else if (op == "counters") {
+    counters_live(int(number(1)), int(number(2)));
   } else if (op == "chcmd") {
     csr_write(0x60, number(1) | (number(2) << 16));
     if (!poll(0x64, 0x3, 0x2, 20000)) error("channel command %u of channel %u did not complete",
                                           number(2), number(1));
+
+    // a quiesce is done only after the channel's decided records have left on the stream
+    int channel = int(number(1));
+    size_t expected = model_->stream.count(channel) ? model_->stream[channel].size() : 0;
+    size_t seen = observed_[epoch_].stream[channel].size();
+    if (number(2) == 1 && seen != expected)
+      error("quiesce of channel %d done with %zu of %zu stream records out", channel, seen, expected);
   } else if (op == "consumer") {
     ring_[number(1)].follow = args.at(2) != "hold";
   } else if (op == "ring_reenable") {
@@ -1252,9 +1286,10 @@ void Bench::compare_content(const std::string& where, const std::vector<Record>&
 }
 
 void Bench::check_tiling(const std::string& where, const std::vector<Record>& records,
-                         bool overflow_allowed) {
-  bool started = false;
-  uint64_t next = 0;
+                         bool overflow_allowed, const std::vector<Record>& expected) {
+  // a destination added to a running channel sees it from the middle of its session
+  bool started = !expected.empty() && expected.front().type != REC_SESSION_START;
+  uint64_t next = started ? expected.front().seq : 0;
   for (size_t i = 0; i < records.size(); i++) {
     const Record& r = records[i];
     if (r.type == REC_SESSION_START) {
@@ -1396,6 +1431,102 @@ void Bench::latency_check() {
   if (long(worst) > limit) error("latency %" PRIu64 " cycles exceeds %ld", worst, limit);
 }
 
+void Bench::counters_live(int first, int second) {
+  // a read lies between the model at the start of the previous call and the model now, because
+  // the model decides a packet at its last beat and the block some cycles later, and calls start
+  // at least 270 cycles apart
+  const int channels[2] = {first, second};
+  std::map<std::pair<int, int>, uint64_t> next_floor;
+  std::map<int, uint64_t> next_frontier_floor;
+  for (int channel : channels) {
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++)
+      next_floor[{channel, k}] = model_->channel_counter[channel][k];
+    if (model_->state[channel].session) next_frontier_floor[channel] = model_->state[channel].frontier;
+  }
+
+  for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
+    uint32_t low[2], high[2];
+    low[0] = csr_read(0x40000 + 0x40 * first + 8 * k);
+    low[1] = csr_read(0x40000 + 0x40 * second + 8 * k);
+    high[0] = csr_read(0x40000 + 0x40 * first + 8 * k + 4);
+    high[1] = csr_read(0x40000 + 0x40 * second + 8 * k + 4);
+    for (int i = 0; i < 2; i++) {
+      int channel = channels[i];
+      uint64_t value = low[i] | uint64_t(high[i]) << 32;
+      uint64_t ceiling = model_->channel_counter[channel][k];
+      auto key = std::make_pair(channel, k);
+      uint64_t floor = counter_floor_.count(key) ? counter_floor_[key] : 0;
+      if (counter_seen_.count(key) && value < counter_seen_[key])
+        error("channel %d counter %d went back from %" PRIu64 " to %" PRIu64, channel, k,
+              counter_seen_[key], value);
+      if (value > ceiling || value < floor)
+        error("channel %d counter %d read %" PRIu64 " during traffic, model between %" PRIu64
+              " and %" PRIu64, channel, k, value, floor, ceiling);
+      counter_seen_[key] = value;
+    }
+  }
+
+  // word 0 of one channel, then words 1 to 3 of the other, then the rest of the first
+  for (int i = 0; i < 2; i++) {
+    int channel = channels[i];
+    int other = channels[1 - i];
+    uint32_t base = 0x20000 + 0x20 * channel;
+    uint32_t other_base = 0x20000 + 0x20 * other;
+    uint32_t frontier_low = csr_read(base);
+    uint32_t other_high_low = csr_read(other_base + 8);
+    uint32_t other_high_high = csr_read(other_base + 12);
+    uint32_t frontier_high = csr_read(base + 4);
+    uint32_t high_low = csr_read(base + 8);
+    uint32_t high_high = csr_read(base + 12);
+    uint64_t frontier = frontier_low | uint64_t(frontier_high) << 32;
+    uint64_t high = high_low | uint64_t(high_high) << 32;
+    uint64_t other_high = other_high_low | uint64_t(other_high_high) << 32;
+    const ChannelState& st = model_->state[channel];
+    // word 1 after the other channel's snapshot takes a new one, so H may be ahead of E
+    if (frontier > high)
+      error("channel %d status E %" PRIu64 " from the first snapshot above H %" PRIu64
+            " from the second", channel, frontier, high);
+    if (st.session) {
+      uint64_t floor = frontier_floor_.count(channel) ? frontier_floor_[channel] : 0;
+      if (frontier > st.frontier || frontier < floor)
+        error("channel %d status E %" PRIu64 " during traffic, model between %" PRIu64
+              " and %" PRIu64, channel, frontier, floor, st.frontier);
+      if (frontier_seen_.count(channel) && frontier < frontier_seen_[channel])
+        error("channel %d status E went back from %" PRIu64 " to %" PRIu64, channel,
+              frontier_seen_[channel], frontier);
+      frontier_seen_[channel] = frontier;
+    }
+    if (model_->state[other].session && other_high > model_->state[other].high_mark)
+      error("channel %d status H %" PRIu64 " read behind another snapshot, model %" PRIu64, other,
+            other_high, model_->state[other].high_mark);
+  }
+
+  for (auto& [key, value] : next_floor) counter_floor_[key] = value;
+  for (auto& [channel, value] : next_frontier_floor) frontier_floor_[channel] = value;
+}
+
+void Bench::share_check() {
+  std::string text = scenario_.param("share_check", "");
+  if (text.empty()) return;
+  uint32_t shares = uint32_t(strtoul(text.c_str(), nullptr, 0));
+  uint64_t total = 0;
+  for (uint64_t beats : class_beats_) total += beats;
+  printf("measure class beats while every port is backlogged: %" PRIu64 " %" PRIu64 " %" PRIu64
+         " %" PRIu64 "\n", class_beats_[0], class_beats_[1], class_beats_[2], class_beats_[3]);
+  if (total < 512) {
+    error("only %" PRIu64 " beats while every port is backlogged, share not measured", total);
+    return;
+  }
+  // loose bound, half the programmed minimum capped at an equal split, because a nearly full
+  // class queue stops the port arbiter for every class and so evens out the intake
+  for (int c = 0; c < 4; c++) {
+    uint32_t share = std::min((shares >> (8 * c)) & 0xFF, 64u);
+    if (class_beats_[c] * 512 < total * share)
+      error("class %d took %" PRIu64 " of %" PRIu64 " beats with a minimum share of %u/256", c,
+            class_beats_[c], total, share);
+  }
+}
+
 void Bench::csr_checks() {
   unsigned resp;
   csr_expect(0x00, 0x44464831, ~0u, "ID");
@@ -1510,7 +1641,7 @@ void Bench::final_checks() {
     for (auto& [c, l] : seen.stream) channels.insert(c);
     for (int c : channels) {
       std::string where = "stream channel " + std::to_string(c) + tag;
-      check_tiling(where, seen.stream[c], false);
+      check_tiling(where, seen.stream[c], false, model.stream[c]);
       if (model_free_)
         compare_content(where, model.stream[c], seen.stream[c]);
       else
@@ -1526,7 +1657,7 @@ void Bench::final_checks() {
       for (auto& [c, l] : seen.ring[r]) ring_channels.insert(c);
       for (int c : ring_channels) {
         std::string where = "ring " + std::to_string(r) + " channel " + std::to_string(c) + tag;
-        if (!errors) check_tiling(where, seen.ring[r][c], true);
+        if (!errors) check_tiling(where, seen.ring[r][c], true, model.ring_records[r][c]);
         compare(where, model.ring_records[r][c], seen.ring[r][c], !last || errors, errors);
       }
     }
@@ -1606,6 +1737,7 @@ int Bench::run() {
     for (auto& mac : mac_)
       if (mac.skipped && !epoch_) error("port %d skipped %" PRIu64 " frames", mac.port, mac.skipped);
     final_checks();
+    share_check();
     if (scenario_.param_int("no_overflow", 0)) {
       uint64_t first = ~0ull, last_in = 0;
       for (auto& [port, list] : ingress_cycles_)
