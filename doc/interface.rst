@@ -159,7 +159,9 @@ and only the last beat may be partial. A marker or session-start record is one
 beat with ``o_out_tkeep`` = 0x0000_0000_FFFF_FFFF. ``o_out_tvalid`` stays high
 and the beat stays unchanged until ``i_out_tready``. Backpressure on the stream
 never drops a record. It stalls the block's output and, once the port FIFOs are
-full, frames are dropped as ``OVERFLOW``.
+full, frames are dropped as ``OVERFLOW``. Under such overload the port arbiter
+admits packets in port round-robin order, so the class priority and the minimum
+shares order only the records already admitted to the output queues.
 
 Record format
 ~~~~~~~~~~~~~
