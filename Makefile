@@ -4,6 +4,7 @@ SHELL := bash
 
 UNITS = rx lkp hdr seq out dma csr
 MUTANT_UNITS =
+MUTANT_JOBS ?= 2
 SEEDS ?= 1 2 3
 SIM_TIMEOUT ?= 300
 MODEL_TIMEOUT ?= 300
@@ -37,7 +38,7 @@ endef
 ci:
 	@failed=""; \
 	for target in lint test elab mutants; do \
-	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	  $(MAKE) -k --no-print-directory $$target || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
 	echo "ci passed"
@@ -145,7 +146,7 @@ $(addprefix model-,$(MODELS)): model-%:
 	$(call need_tool,$(CC))
 	@test -f model/$*.m || { echo "error: model/$*.m is missing"; exit 1; }
 	@mkdir -p $(BUILD)/model
-	$(RUMUR) --output $(BUILD)/model/$*.c model/$*.m
+	$(RUMUR) --deadlock-detection stuck --output $(BUILD)/model/$*.c model/$*.m
 	$(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/$* $(BUILD)/model/$*.c
 	@start=$$(date +%s); rc=0; \
 	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || rc=$$?; \
@@ -159,7 +160,7 @@ $(addprefix model-,$(MODELS)): model-%:
 
 mutants:
 	$(call need_tool,python3)
-	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)"
+	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
 
 # synthesis and timing, outside ci
 
