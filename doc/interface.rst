@@ -817,6 +817,36 @@ not empty or a gap is open is a control element behind the last open gap's
 held segment, or at the release queue's tail. A queued lost range is never
 extended by a later one.
 
+Gaps, release and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below apply where the gap-record pool is not empty. They settle
+cases that the protocol models of ``make model`` found, and each is checked
+there.
+
+* The link to the release engine's last popped element lives in a node pool of
+  its own, one node per element and one per channel, so a cell or control
+  element freed by release and reused by another channel is never linked
+  through.
+* A queued lost range is never extended. A later lost range appends its own
+  control element, and with none free the packet is dropped and H kept.
+* While a gap is open, a range marked lost for exceeding ``max_gap`` is
+  appended behind the last gap's held segment, so it leaves after the data
+  below it.
+* A snapshot's last-applied sequence L is compared with E at the begin flag and
+  again at the end flag. When L + 1 is at or below E at the end flag, nothing
+  changes and no snapshot-covered range is written.
+* A timer expiry carries its gap record's tag, and the pipeline ignores an
+  expiry whose record is free or carries another tag. A record is never given
+  a tag that an expiry in flight still names.
+* A gap's one timer entry is for the earlier of its next retry and its bound.
+* When a packet splits a gap, the upper part takes the lower part's age, retry
+  count and backoff. If the lower part's expiry is in flight, the upper part is
+  due at once. A split with no record free drops the packet.
+* Adjacent gaps are not merged and keep their own timers.
+* A packet inside a range already marked lost but not yet released is a
+  duplicate.
+
 Trimming works at message granularity. A packet that straddles E is delivered
 from the first message at or above E, and the skipped messages are not walked
 out. Messages of a delivered packet carry sequences ``s + i``.
