@@ -59,7 +59,7 @@ First review
      - Old-session copies on the lagging line restart the channel again, and a new session started at its first seen packet loses its first sequences without a marker.
      - High
      - Keep the previous session ID and drop its packets as stale; start a new session at the configured first sequence.
-     - ``tb_dfh_seq`` session cases and the top-level session tests (see doc/verification.rst).
+     - ``make test-seq`` (session cases) and the top-level tests ``session`` and ``session_review`` in ``make test``.
    * - DR-9
      - A snapshot whose last-applied sequence lies below E or above H moves E backwards or lets a late live packet in.
      - High
@@ -74,12 +74,12 @@ First review
      - The single-cycle sequencing decision with 64-bit arithmetic does not fit 2.604 ns.
      - High
      - Arithmetic one stage earlier, also against the same-channel packet one cycle ahead; the decision only selects.
-     - ``make synth`` timing report of the decision loop.
+     - ``make test-seq`` forwarding cases at full rate; timing by ``make synth`` (see the known issues in the README).
    * - DR-12
      - Channels sharing a retransmission server cannot tell their replies apart, and a one-slot cuckoo table fills to only about half.
      - High
      - Per-channel reply port (and optional session ID) in requests; two-entry buckets.
-     - ``tb_dfh_lkp`` fill test with 1,536 keys. Request building not yet covered: the recovery engine is not in this build.
+     - ``make test-lkp`` fill test and the top-level test ``all_channels`` with 1,536 keys. Request building not yet covered: the recovery engine is not in this build.
 
 Second review
 -------------
@@ -112,7 +112,7 @@ Second review
      - One ring-overflow marker cannot describe losses of several channels that share a ring.
      - High
      - Per-channel dropped ranges, each written as its own lost-range record before the channel's next record.
-     - ``tb_dfh_dma`` shared-ring case and the top-level ring-full test.
+     - ``make test-dma`` shared-ring case and the top-level tests ``ring_full`` and ``ring_hold_stream``.
    * - R2-5
      - A range too wide to recover is marked lost ahead of earlier open gaps.
      - High
@@ -122,4 +122,4 @@ Second review
      - A 32-bit channel restarting its session is widened against the old frontier and emits a false lost range of about 2^32.
      - High
      - Widen and compare against the new session's frontier for the restarting packet and the same-channel packet behind it.
-     - ``tb_dfh_seq`` restart-widening case and the top-level session test.
+     - ``make test-seq`` restart-widening case and the top-level test ``session_review``.

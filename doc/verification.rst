@@ -476,3 +476,7 @@ test when its unit lands.
      - Loss of 1 in 10,000 on one line, filled by the other, with a one-second gap bound; the gap-record pool never empties.
    * - Shared retransmission server
      - Two channels on one recovery session with overlapping gap ranges; each channel's replies reach only that channel.
+   * - Stale timer expiry after a restart
+     - A session restart frees a gap while its expiry is in flight, and a new gap takes the record. The old expiry must be ignored.
+   * - Gap split keeps its age
+     - A packet splits a gap whose bound is near. The upper part must become a lost range at the original bound, not later.
