@@ -166,7 +166,7 @@ mutants:
 
 synth:
 	$(call need_tool,$(YOSYS))
-	$(call need_tool,sta)
+	$(call need_tool,openroad)
 	@scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth
 
 clean:

@@ -29,15 +29,23 @@ yosys -q -l "$out/memories.log" -p "
   memory_collect
   write_json $out/memories.json
 "
-macros=$(python3 - "$out/memories.json" <<'PYTHON'
+# openroad links the netlist only with a module for every macro, so empty shells are written too
+macros=$(python3 - "$out/memories.json" "$out/macros.v" <<'PYTHON'
 import json, sys
 design = json.load(open(sys.argv[1]))
-for name, module in design["modules"].items():
-    for cell in module["cells"].values():
-        if cell["type"] == "$mem_v2":
-            bits = int(cell["parameters"]["SIZE"], 2) * int(cell["parameters"]["WIDTH"], 2)
-            if bits > 4096:
-                print(name)
+with open(sys.argv[2], "w") as shells:
+    for name, module in design["modules"].items():
+        for cell in module["cells"].values():
+            if cell["type"] == "$mem_v2":
+                bits = int(cell["parameters"]["SIZE"], 2) * int(cell["parameters"]["WIDTH"], 2)
+                if bits > 4096:
+                    print(name)
+                    ports = module["ports"]
+                    shells.write("module \\%s (%s);\n" % (name, ", ".join(ports)))
+                    for port, info in ports.items():
+                        shells.write("  %s [%d:0] %s;\n" % (info["direction"], len(info["bits"]) - 1, port))
+                    shells.write("endmodule\n")
+                    break
 PYTHON
 )
 # brackets of generate blocks are wildcards in a yosys selection
@@ -69,7 +77,24 @@ if grep -q 'did not match any module' "$out/synth.log"; then
   exit 1
 fi
 
-SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
-  sta -no_init -no_splash -exit syn/sta.tcl | tee "$out/sta.log"
+PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
+  openroad -no_init -no_splash -exit syn/sta.tcl | grep -v STA-1212 | tee "$out/sta.log"
+
+# worst paths with rtl register names and logic depth, buffers and inverters not counted
+python3 - "$out" <<'PYTHON' | tee "$out/worst_paths.rpt"
+import re, sys
+out = sys.argv[1]
+names = dict(line.split(maxsplit=1) for line in open(out + "/registers.map").read().splitlines())
+print("%8s %8s %5s  %s" % ("slack", "arrival", "depth", "startpoint -> endpoint"))
+for block in open(out + "/timing_max.rpt").read().split("Startpoint: ")[1:]:
+    start = block.split()[0]
+    end = re.search(r"Endpoint: (\S+)", block).group(1)
+    data = block.split("clock network delay")[1].split("data arrival time")[0]
+    cells = re.findall(r"[\^v] \S+/\w+ \((\w+)\)", data)
+    depth = sum(1 for cell in cells[2:-1] if not re.match(r"(BUF|INV|HB)", cell))
+    arrival = float(re.search(r"([-\d.]+)\s+data arrival time", block).group(1))
+    slack = float(re.search(r"([-\d.]+)\s+slack", block).group(1))
+    print("%8.1f %8.1f %5d  %s -> %s" % (slack, arrival, depth, names.get(start, start), names.get(end, end)))
+PYTHON
 grep -E 'Chip area|cells$' "$out/area.rpt" | tail -n 2
 echo "reports in $out"

@@ -1,14 +1,79 @@
+read_lef $::env(PLATFORM)/lef/asap7_tech_1x_201209.lef
+read_lef $::env(PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
+read_verilog $::env(SYNTH_OUT)/macros.v
 read_verilog $::env(SYNTH_OUT)/dfh_top.v
 link_design dfh_top
 read_sdc $::env(SYNTH_SDC)
+set out $::env(SYNTH_OUT)
+set units {u_rx u_lkp u_hdr u_seq u_out u_dma u_csr}
 
-report_checks -path_delay max -group_path_count 10 -fields {slew cap fanout} -digits 1 > $::env(SYNTH_OUT)/timing_max.rpt
-report_checks -path_delay min -group_path_count 5 -digits 1 > $::env(SYNTH_OUT)/timing_min.rpt
-report_tns > $::env(SYNTH_OUT)/tns.rpt
+# flops keep their rtl name only on the q net, so map cells to it before buffering
+set register_name [dict create]
+foreach cell [all_registers -cells] {
+  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+    dict set register_name [get_full_name $cell] [get_full_name [get_nets -of_objects $pin]]
+  }
+}
+puts "[dict size $register_name] flops mapped"
+
+set map [open $out/registers.map w]
+dict for {cell name} $register_name {
+  puts $map "$cell $name"
+}
+close $map
+
+puts "before repair_design:"
 report_wns
 report_tns
-report_worst_slack -max
+
+# no placement and no wire-load model in the asap7 libraries, so wires are zero
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_max_fanout 32 [current_design]
+repair_design -pre_placement
+report_design_area
+
+# worst slack per unit, grouped by the rtl name of the capturing flop
+set worst [dict create]
+set worst_pin [dict create]
+foreach cell [all_registers -cells] {
+  set name [dict get $register_name [get_full_name $cell]]
+  set unit top
+  foreach part [lrange [split $name .] 0 1] {
+    regsub {\[.*} $part {} part
+    if {[lsearch -exact $units $part] >= 0} {
+      set unit $part
+    }
+  }
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    set slack [get_property $pin slack_max]
+    if {$slack eq "" || $slack eq "INF"} {
+      continue
+    }
+    if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
+      dict set worst $unit $slack
+      dict set worst_pin $unit $pin
+    }
+  }
+}
+set report [open $out/unit_slack.rpt w]
+foreach unit [concat $units top] {
+  if {[dict exists $worst $unit]} {
+    puts $report [format "%-6s %8.1f" $unit [dict get $worst $unit]]
+  }
+}
+close $report
+
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 > $out/timing_max.rpt
+foreach unit $units {
+  if {[dict exists $worst_pin $unit]} {
+    report_checks -path_delay max -to [dict get $worst_pin $unit] -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+  }
+}
+report_tns > $out/tns.rpt
+report_wns
+report_tns
+puts [exec cat $out/unit_slack.rpt]
 exit
