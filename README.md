@@ -85,6 +85,7 @@ Figures from this build. Each names the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert; random keys fill to 1,788 to 1,851 before table full | `make test-lkp` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles | 770 to 771 cycles (test `dma`) | `make test` |
 | Mutants killed by their unit tests | 30 drawn, at most 2 waived | 30 of 30 killed | `make mutants` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement | at least 0 ps | -231 ps (see known issues) | `make synth` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states, 22 s and 17 s on eight cores | `make model` |
 | CI run in a fresh clone | aims at ten minutes | 6 min 44 s on eight cores, 34 CPU-minutes | `.ci/run` |
 
