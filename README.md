@@ -61,8 +61,8 @@ empty pool.
 
 ## Building and testing
 
-The tools are Verilator 5.052, Yosys 0.69 with read_slang, slang, rumur,
-Python 3 with scapy, and tshark. `.ci/run` installs what is missing and runs
+The tools are Verilator 5.052, Yosys 0.69 with read_slang, slang, OpenROAD,
+rumur, and Python 3 with scapy. `.ci/run` installs what is missing and runs
 the test command:
 
 ```
@@ -94,8 +94,9 @@ Figures from this build. Each names the make target that measured it.
 - Timing at 384 MHz is not met before placement. `make synth` (Yosys with the
   slang front end, RAM wrappers over 4,096 bits kept as macros, ASAP7 RVT slow
   corner, OpenROAD buffering of high fan-out nets with zero wire load) gives a
-  worst slack of -231 ps and a total of -99 ns on 731,074 cells, and a second
-  run of the same flow -417 ps. The failing paths are the output FIFO pointer
+  worst slack of -231 ps and a total of -99 ns on 731,074 cells. A complete
+  run of the flow on a design that differed only in the `dfh_csr` read path
+  gave -417 ps, so single figures vary by about 200 ps. The failing paths are the output FIFO pointer
   to `o_out_tdata` through a serial buffer chain that synthesis inserts, the
   64-bit sequence arithmetic of the `dfh_out` message walk (-106 ps) and the
   64-bit range end in the `dfh_dma` admission stage (-83 ps). Every other unit
