@@ -3,7 +3,10 @@ module dfh_top
 (
     input logic i_clk,
     input logic i_rst_n,
+    // clock gates come from the power manager, which this build does not contain
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_test_mode,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [TIME_W-1:0] i_ptp_time_ns,
 
@@ -23,7 +26,10 @@ module dfh_top
 
     // request frames
     output logic                  o_req_tvalid,
+    // request frames come from the recovery engine, which this build does not contain
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  i_req_tready,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [REQ_DATA_W-1:0] o_req_tdata,
     output logic [REQ_KEEP_W-1:0] o_req_tkeep,
     output logic                  o_req_tlast,
@@ -358,14 +364,11 @@ module dfh_top
       .o_irq             (o_irq)
   );
 
-  // request frames come from the recovery engine and clock gates from the power
-  // manager, neither of which this build contains
-  logic unused_inputs;
-  assign unused_inputs = i_test_mode ^ i_req_tready;
-  assign o_req_tvalid  = 1'b0;
-  assign o_req_tdata   = '0;
-  assign o_req_tkeep   = '0;
-  assign o_req_tlast   = 1'b0;
-  assign o_req_tdest   = '0;
+  // no recovery engine, so no request frame
+  assign o_req_tvalid = 1'b0;
+  assign o_req_tdata  = '0;
+  assign o_req_tkeep  = '0;
+  assign o_req_tlast  = 1'b0;
+  assign o_req_tdest  = '0;
 
 endmodule
