@@ -45,12 +45,6 @@ Units
    * - ``dfh_csr``
      - AXI4-Lite slave, global and ring registers, command registers, port counters, channel counter RAM, initialization status, interrupts.
 
-The gap tracker (``dfh_gap``), the reorder buffer (``dfh_buf``), the recovery
-engine (``dfh_rcv``) and the power manager (``dfh_pmu``) are not part of this
-build. Their interfaces are kept open: ``dfh_rx`` has a held-payload output,
-the delivery-order entry carries what a release needs, and ``seq_event_t``
-carries timer and request events.
-
 Event slot
 ----------
 
@@ -71,6 +65,104 @@ flight behind the issue point. The arbiter then stops issuing, summaries wait
 in the port packet queues, and a port whose FIFO fills drops whole frames as
 ``OVERFLOW``. Decisions return to the ports without flow control, because every
 decision frees or consumes an entry of the port's own queue.
+
+Gap path
+--------
+
+The channel pipeline owns every sequence decision. ``dfh_gap`` owns the lists,
+``dfh_buf`` the cells, and ``dfh_rcv`` the timers, so that each unit's state
+has one writer.
+
+Each channel has a release queue, which holds elements that are in order and
+may leave, and one held segment behind each open gap. An element is a held
+packet (named by its first cell), a gap record that has become a marker, or a
+control element (a lost range, a session start or a quiesce that had to queue).
+``dfh_seq`` keeps E, H, the open gaps in order with their record numbers and
+the element count of each gap's segment, the cells it has reserved for the
+channel, and the channel's release-queue append count. It sends ``dfh_gap`` one
+``gap_cmd_t`` per decision that changes a list. A command is a short ordered
+list of steps (``gap_uop_t``), each on the channel's release queue or on the
+segment behind one gap record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Effect
+   * - ``GOP_APPEND``
+     - The element is appended to the release queue or to the named segment.
+   * - ``GOP_PREPEND``
+     - The element is put at the front of the segment behind ``record``.
+   * - ``GOP_OPEN``
+     - ``record`` has just been taken. Its segment is the element, or empty
+       for a heartbeat.
+   * - ``GOP_SPLIT``
+     - ``new_record`` has just been taken and gets the segment of ``record``,
+       which becomes the element alone.
+   * - ``GOP_CLOSE``
+     - The element (a filling packet, the record's own marker, or none when a
+       direct delivery closed the gap) and then the segment behind ``record``
+       are appended to the release queue or the named segment. A record closed
+       by a packet or a direct delivery is free at once, a marker's record when
+       its marker leaves.
+   * - ``GOP_DISCARD``
+     - The segment behind ``record`` is discarded. Its packets are read out
+       and freed in order like released ones but emit nothing. The gap stays
+       open.
+
+A marker's or control element's record (``elem_record_t``) travels in its
+step. The steps of one command are applied in order, and commands in pipeline
+order, so the lists always match the state row of the last decision applied.
+``dfh_gap`` may apply steps over several cycles and raises ``o_stall`` into the
+issue stall while its command queue is nearly full.
+
+The release queue is a two-lock queue. ``dfh_seq`` counts appends in the state
+row, including every element that a ``GOP_CLOSE`` into the release queue makes
+releasable, and ``dfh_gap`` counts pops. ``dfh_seq`` reads the pop count in
+stage 1 and treats the queue as empty when the counts are equal. The pop count
+can only be late, which makes the queue look non-empty and costs an extra
+append, never an order error. The release engine follows its own copy of the
+append count, which counts the steps it has applied.
+
+``dfh_seq`` takes resources in its decision cycle from offers that the owners
+keep ready, at most one of each per decision: a first cell from ``dfh_buf``, a
+gap record and its new tag from ``dfh_gap``, and a control element from
+``dfh_gap``. A decision that needs an offer that is not valid takes the
+architecture's no-room path. A held packet takes ``ceil((32 + payload_len) /
+256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
+total as wrapping counts, and ``dfh_gap`` keeps the cells freed per channel and
+in total, read in stage 1. The difference is the held figure, late only upward.
+
+A hold decision sends a ``hold_entry_t`` to ``dfh_buf`` in the cycle its port
+decision leaves. ``dfh_buf`` writes the item header into the first 32 bytes of
+the first cell at once, and takes the port's hold rows in decision order,
+allocating the other cells as rows arrive. The last row sets the first cell's
+written bit. The release engine pops a channel's head element only when the
+element is written or is not a packet, ``dfh_out`` has no direct delivery of the
+channel outstanding (``o_direct_busy``), and ``dfh_out``'s release staging of
+the channel's class has room. A popped packet is read out by ``dfh_buf`` in pop
+order as rows realigned to byte 0 with the item header beside its rows,
+and its cells are freed as they are read, reported per packet as
+``cell_free_t``. Markers and control elements carry their record in the
+``rel_entry_t`` that the engine sends to ``dfh_out``.
+
+``dfh_out`` counts a channel's direct deliveries from the cycle their entries
+arrive and its popped elements from the cycle their ``rel_entry_t`` arrives,
+until their last record leaves. A direct delivery waits while popped elements
+of its channel are counted. ``dfh_gap`` takes at least three cycles from a
+command to the first pop that the command allows, so a direct delivery decided
+before that pop is already counted when the engine checks ``o_direct_busy``. A
+released packet or message below the channel's next sequence is trimmed or
+dropped at release, which is how snapshot-covered data leaves. A discarded
+packet never reaches ``dfh_out``, because ``dfh_buf`` frees its cells without
+reading them out.
+
+``dfh_seq`` reports every gap it opens, changes, splits or closes to
+``dfh_rcv`` as ``gap_update_t`` (up to four per decision). ``dfh_rcv`` arms the
+record's timer and sends its expiries and request outcomes back as
+``seq_event_t`` through the event slot. An expiry carries the record and its
+tag in ``event_arg``, and the pipeline ignores it when the record is not open
+on that channel with that tag.
 
 Latency budget
 --------------

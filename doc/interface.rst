@@ -640,6 +640,10 @@ reset.
      - 13:0
      - ``quota_cells``
      - Reorder-buffer cells the channel may hold.
+   * - 2
+     - 31:16
+     - ``reply_port``
+     - UDP source port of the channel's requests, so that replies carry a lookup key of the channel's own.
    * - 3
      - 23:0
      - ``line_wait_us``

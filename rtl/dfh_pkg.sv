@@ -215,7 +215,8 @@ package dfh_pkg;
     logic [31:0]          staleness_ns;      // word 4
     logic [7:0]           reserved_3;        // word 3
     logic [23:0]          line_wait_us;
-    logic [17:0]          reserved_2;        // word 2
+    logic [15:0]          reply_port;        // word 2
+    logic [1:0]           reserved_2;
     logic [13:0]          quota_cells;
     logic [9:0]           reserved_1b;       // word 1
     logic [DESC_W-1:0]    snapshot_desc;
@@ -447,6 +448,143 @@ package dfh_pkg;
     logic halted;
     logic a_stale;
   } chan_status_t;
+
+  // ---------------------------------------------------------------------------
+  // gap tracker, reorder buffer and recovery engine
+  // ---------------------------------------------------------------------------
+
+  localparam int CELL_ROWS = 4;
+  localparam int CELL_BYTES = CELL_ROWS * ROW_BYTES;
+  localparam int CELLS_PER_BANK = NUM_CELLS / NUM_BANKS;
+  localparam int BANK_ROWS = CELLS_PER_BANK * CELL_ROWS;
+  localparam int BANK_W = 3;
+  localparam int ITEM_HEADER_BYTES = 32;
+  localparam int PACKET_CELLS_W = 6;
+  localparam int CTRL_W = 6;
+
+  // list elements: a held packet by its first cell, a gap record, a control element
+  localparam int ELEM_W = 14;
+  localparam logic [ELEM_W-1:0] ELEM_GAP_BASE = ELEM_W'(NUM_CELLS);
+  localparam logic [ELEM_W-1:0] ELEM_CTRL_BASE = ELEM_W'(NUM_CELLS + NUM_GAP_RECORDS);
+  localparam int NUM_ELEMS = NUM_CELLS + NUM_GAP_RECORDS + NUM_CTRL_ELEMS;
+
+  // wrapping counts compared by equality or difference
+  localparam int APPEND_W = 16;
+  localparam int CELL_COUNT_W = 16;
+
+  typedef enum logic [1:0] {
+    ELEM_NONE = 2'd0,
+    ELEM_HELD = 2'd1,
+    ELEM_GAP  = 2'd2,
+    ELEM_CTRL = 2'd3
+  } elem_kind_e;
+
+  // record carried by a gap marker or a control element
+  typedef struct packed {
+    item_kind_e        kind;
+    logic              session_start;
+    logic [7:0]        flags;
+    line_e             line;
+    logic [PORT_W-1:0] port;
+    logic [TIME_W-1:0] timestamp;
+    logic [SEQ_W-1:0]  seq;
+    logic [SEQ_W-1:0]  count;
+  } elem_record_t;
+
+  // one list step of a decision, applied by dfh_gap in order
+  typedef enum logic [2:0] {
+    GOP_APPEND  = 3'd0,
+    GOP_PREPEND = 3'd1,
+    GOP_OPEN    = 3'd2,
+    GOP_SPLIT   = 3'd3,
+    GOP_CLOSE   = 3'd4,
+    GOP_DISCARD = 3'd5,
+    GOP_RSVD_6  = 3'd6,
+    GOP_RSVD_7  = 3'd7
+  } gap_op_e;
+
+  typedef struct packed {
+    gap_op_e              op;
+    logic                 to_release;
+    logic [GAP_REC_W-1:0] list_record;
+    logic [GAP_REC_W-1:0] record;
+    logic [GAP_REC_W-1:0] new_record;
+    elem_kind_e           elem_kind;
+    logic [ELEM_W-1:0]    elem;
+    elem_record_t         content;
+  } gap_uop_t;
+
+  localparam int GAP_CMD_UOPS = 6;
+  localparam int GAP_UOP_COUNT_W = 3;
+
+  // everything one decision does to the channel's lists
+  typedef struct packed {
+    logic [CHANNEL_W-1:0]             channel;
+    logic [CLASS_W-1:0]               class_id;
+    logic                             dest_stream;
+    logic                             dest_ring;
+    logic [RING_W-1:0]                ring;
+    logic [CELL_COUNT_W-1:0]          cells;
+    logic [GAP_UOP_COUNT_W-1:0]       uop_count;
+    gap_uop_t [GAP_CMD_UOPS-1:0]      uops;
+  } gap_cmd_t;
+
+  // a held packet's payload is expected from its port
+  typedef struct packed {
+    logic [PORT_W-1:0]         port;
+    logic [TAG_W-1:0]          tag;
+    logic [CELL_W-1:0]         first_cell;
+    logic [PACKET_CELLS_W-1:0] cells;
+    item_header_t              header;
+  } hold_entry_t;
+
+  // popped element on its way to dfh_out; a held packet's record fields come with its rows
+  typedef struct packed {
+    elem_kind_e           elem_kind;
+    logic [CELL_W-1:0]    first_cell;
+    logic [CHANNEL_W-1:0] channel;
+    logic [CLASS_W-1:0]   class_id;
+    logic                 dest_stream;
+    logic                 dest_ring;
+    logic [RING_W-1:0]    ring;
+    elem_record_t         content;
+  } rel_entry_t;
+
+  // freed cells of one released or discarded packet
+  typedef struct packed {
+    logic [CHANNEL_W-1:0]      channel;
+    logic [PACKET_CELLS_W-1:0] cells;
+  } cell_free_t;
+
+  // gap changes reported to the recovery engine
+  typedef enum logic [1:0] {
+    GUPD_OPEN   = 2'd0,
+    GUPD_CHANGE = 2'd1,
+    GUPD_SPLIT  = 2'd2,
+    GUPD_CLOSE  = 2'd3
+  } gap_update_e;
+
+  typedef struct packed {
+    gap_update_e             op;
+    logic [CHANNEL_W-1:0]    channel;
+    logic [GAP_REC_W-1:0]    record;
+    logic [TAG_W-1:0]        tag;
+    logic [GAP_REC_W-1:0]    parent;
+    logic [SEQ_W-1:0]        start;
+    logic [SEQ_W-1:0]        end_seq;
+    logic [SESSION_ID_W-1:0] session_id;
+    chan_cfg_t               cfg;
+  } gap_update_t;
+
+  localparam int GAP_UPDATES = 4;
+
+  // why a timer event asks for a marker
+  typedef enum logic [1:0] {
+    EXPIRE_LINE_WAIT   = 2'd0,
+    EXPIRE_RETRY_LIMIT = 2'd1,
+    EXPIRE_BOUND       = 2'd2,
+    EXPIRE_RESERVED    = 2'd3
+  } expire_reason_e;
 
   // ---------------------------------------------------------------------------
   // output and dma
