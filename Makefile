@@ -23,7 +23,7 @@ RUMUR ?= rumur
 CC = cc
 MODEL_CFLAGS = -O2 -mcx16 -pthread
 
-SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0
+SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
 
 UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
 

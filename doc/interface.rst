@@ -244,7 +244,9 @@ each such channel, always before that channel's next record in that ring. A
 full ring never stalls the stream or the other rings.
 
 A lost-range record for a full ring is written as soon as one slot is free,
-with line, port and timestamp zero. While a channel has a pending range in one
+with line, port and timestamp zero. It waits for a cycle in which no record
+starts, and after 16 cycles of waiting for a ring with free slots, the block
+takes that cycle from the stream. While a channel has a pending range in one
 ring and sends a record to another, the pending lost-range record goes into the
 old ring first. If the old ring is still full, the record is dropped into the
 range and counted in ``DROPPED`` of the ring it was sent to.
@@ -252,7 +254,9 @@ range and counted in ``DROPPED`` of the ring it was sent to.
 A disabled ring discards its records, counting them in ``DROPPED``, and
 writes no lost-range record for them. A pending range of a disabled or stopped
 ring is discarded. Enabling a ring restarts ``PRODUCER`` and
-the reserved count at zero. A write response other than OKAY stops the ring
+the reserved count at zero. The restart waits until every write of the ring's
+previous enable has received its response, and until then the ring behaves
+as disabled. A write response other than OKAY stops the ring
 (``STATUS.stopped``), sets ``IRQ_STATUS.dma_error``, and from then on the ring
 behaves as disabled until software clears and sets its enable.
 

@@ -77,7 +77,7 @@ if grep -q 'did not match any module' "$out/synth.log"; then
   exit 1
 fi
 
-PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
+SYNTH_TOP="$top" PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
   openroad -no_init -no_splash -exit syn/sta.tcl | grep -v STA-1212 | tee "$out/sta.log"
 
 # worst paths with rtl register names and logic depth, buffers and inverters not counted

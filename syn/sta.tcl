@@ -4,11 +4,12 @@ foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(SYNTH_OUT)/macros.v
-read_verilog $::env(SYNTH_OUT)/dfh_top.v
-link_design dfh_top
+set top $::env(SYNTH_TOP)
+read_verilog $::env(SYNTH_OUT)/$top.v
+link_design $top
 read_sdc $::env(SYNTH_SDC)
 set out $::env(SYNTH_OUT)
-set units {u_rx u_lkp u_hdr u_seq u_out u_dma u_csr}
+set units {u_rx u_lkp u_hdr u_seq u_gap u_buf u_rcv u_out u_dma u_csr u_pmu}
 
 # flops keep their rtl name only on the q net, so map cells to it before buffering
 set register_name [dict create]
@@ -58,10 +59,26 @@ foreach cell [all_registers -cells] {
     }
   }
 }
+# cells per unit, by the first rtl name of each instance
+set cells [dict create]
+foreach cell [get_cells -hierarchical *] {
+  set unit top
+  foreach part [lrange [split [get_full_name $cell] ./] 0 1] {
+    regsub {\[.*} $part {} part
+    if {[lsearch -exact $units $part] >= 0} {
+      set unit $part
+    }
+  }
+  dict incr cells $unit
+}
+
 set report [open $out/unit_slack.rpt w]
+puts $report [format "%-6s %8s %8s" unit slack cells]
 foreach unit [concat $units top] {
-  if {[dict exists $worst $unit]} {
-    puts $report [format "%-6s %8.1f" $unit [dict get $worst $unit]]
+  if {[dict exists $worst $unit] || [dict exists $cells $unit]} {
+    set slack [expr {[dict exists $worst $unit] ? [format "%8.1f" [dict get $worst $unit]] : "-"}]
+    set count [expr {[dict exists $cells $unit] ? [dict get $cells $unit] : 0}]
+    puts $report [format "%-6s %8s %8d" $unit $slack $count]
   }
 }
 close $report

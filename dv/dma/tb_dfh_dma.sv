@@ -4,6 +4,7 @@ module tb_dfh_dma;
 
   localparam int CYCLES_PER_US = 384;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam longint FLUSH_BOUND_CYCLES = 64;
   localparam int RANDOM_CHANNELS = 12;
   localparam int RANDOM_RINGS = 6;
   localparam int DISABLED_RING = 6;
@@ -264,6 +265,9 @@ module tb_dfh_dma;
   int beat_index;
   int valid_percent;
   bit releasing;
+  bit hold_responses = 0;
+  int watch_ring = -1;
+  longint watch_cycle = -1;
   longint first_accept_cycle;
   longint release_cycle;
 
@@ -357,6 +361,10 @@ module tb_dfh_dma;
 
       if (axi_awvalid && axi_awready) begin
         if (verbose) $display("%0d aw %h len %0d", cycle, axi_awaddr, axi_awlen);
+        if (watch_ring >= 0 && watch_cycle < 0 && axi_awaddr >= ring_base[watch_ring]
+            && axi_awaddr < ring_base[watch_ring] + (64'd1 << ring_log2[watch_ring])) begin
+          watch_cycle = cycle;
+        end
         Bench::check_address_attributes();
         if (ahead != null) begin
           if (ahead.addr != axi_awaddr || ahead.len != int'(axi_awlen)) begin
@@ -406,7 +414,7 @@ module tb_dfh_dma;
 
       if (!axi_bvalid || axi_bready) begin
         if (response_queue.size() != 0 && response_queue[0].address_done
-            && response_queue[0].ready_cycle <= cycle) begin
+            && response_queue[0].ready_cycle <= cycle && !hold_responses) begin
           axi_bvalid <= 1'b1;
           axi_bresp  <= response_queue[0].error ? RESP_SLVERR : RESP_OKAY;
         end else begin
@@ -548,7 +556,9 @@ module tb_dfh_dma;
     Bench::random_phase("after reset", 6000, 200);
 
     Bench::test_full_ring();
+    Bench::test_flush_bound();
     Bench::test_disabled_ring();
+    Bench::test_restart_outstanding();
     Bench::test_write_error();
     Bench::test_interrupts();
 
@@ -1416,6 +1426,47 @@ module tb_dfh_dma;
       $display("full ring: %0d markers", markers_seen);
     endtask
 
+    // a waiting range is written within a bound under back-to-back single-beat records
+    static task automatic test_flush_bound();
+      int a = 120;
+      int other = 121;
+      longint start;
+      directed_setup();
+      configure_ring(9, 12, 1);
+      configure_ring(10, 16, 1);
+      repeat (4) @(posedge clk);
+      model_on = 1;
+
+      for (int i = 0; i < 70; i++) send_spaced(9, a, 10, 4);
+      check_rings("flush bound fill");
+      if (model_dropped[9] == 0) $fatal(1, "flush bound: ring 9 never filled");
+
+      valid_percent = 100;
+      for (int i = 0; i < 400; i++) begin
+        Message m = make_message(10, other, REC_MESSAGE, $urandom_range(32), 0);
+        register_message(m);
+        send_queue.push_back(m);
+      end
+      repeat (40) @(posedge clk);
+      watch_cycle = -1;
+      watch_ring = 9;
+      set_consumer(9, 8);
+      start = cycle;
+      wait_sent();
+      watch_ring = -1;
+      if (watch_cycle < 0 || watch_cycle - start > FLUSH_BOUND_CYCLES) begin
+        $fatal(1, "flush bound: ring 9 marker written %0d cycles after space returned",
+               watch_cycle < 0 ? -1 : watch_cycle - start);
+      end
+      repeat (100) @(posedge clk);
+      model_flush();
+      check_rings("flush bound marker");
+      drain(500);
+      model_on = 0;
+      reconcile("flush bound");
+      $display("flush bound: marker after %0d cycles", watch_cycle - start);
+    endtask
+
     // a disabled ring counts and discards, and enabling restarts it at zero
     static task automatic test_disabled_ring();
       directed_setup();
@@ -1471,6 +1522,59 @@ module tb_dfh_dma;
       end
       model_on = 0;
       $display("disabled ring: %0d dropped", ring_status[11].dropped - dropped_base[11]);
+    endtask
+
+    // eight disable and enable cycles while the ring's old writes await their responses
+    static task automatic test_restart_outstanding();
+      int r = 11;
+      directed_setup();
+      configure_ring(r, 12, 1);
+      repeat (4) @(posedge clk);
+      model_on = 1;
+      for (int i = 0; i < 3; i++) send_spaced(r, 210, 10, 20);
+      check_rings("restart outstanding before");
+
+      hold_responses = 1;
+      for (int i = 0; i < 4; i++) begin
+        Message m = make_message(r, 210, REC_MESSAGE, 10, 0);
+        register_message(m);
+        send_queue.push_back(m);
+      end
+      wait_sent();
+      repeat (60) @(posedge clk);
+      if (outstanding == 0) $fatal(1, "restart outstanding: no write awaits its response");
+
+      ring_closing[r] = 1;
+      ring_on[r] = 0;
+      for (int i = 0; i < 8; i++) begin
+        cfg_request[r].enable = 1'b0;
+        repeat (4) @(posedge clk);
+        cfg_request[r].enable = 1'b1;
+        repeat (4) @(posedge clk);
+      end
+      cfg_request[r].enable = 1'b0;
+      repeat (4) @(posedge clk);
+      hold_responses = 0;
+      wait_idle(200);
+      ring_closing[r] = 0;
+
+      forget_ring(r);
+      expected[r].delete();
+      model_reserved[r] = 0;
+      cfg_request[r].enable = 1'b1;
+      cfg_request[r].consumer = 32'd0;
+      repeat (2) @(posedge clk);
+      ring_on[r] = 1;
+      if (ring_status[r].producer != 0) begin
+        $fatal(1, "restart outstanding: producer %0d after enable", ring_status[r].producer);
+      end
+      for (int i = 0; i < 3; i++) send_spaced(r, 210, 10, 20);
+      check_rings("restart outstanding after");
+      if (ring_status[r].producer != 3) begin
+        $fatal(1, "restart outstanding: producer %0d after restart", ring_status[r].producer);
+      end
+      model_on = 0;
+      $display("restart outstanding: old writes ignored after eight restarts");
     endtask
 
     // an error response stops the ring once, and enable restarts it

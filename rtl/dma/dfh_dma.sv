@@ -39,20 +39,29 @@ module dfh_dma
     input  logic [           1:0] i_axi_bresp
 );
 
+  localparam int INFLIGHT_W = 9;
+
   // ring life cycle
   logic [NUM_RINGS-1:0] enabled_r;
+  logic [NUM_RINGS-1:0] enabled;
   logic [NUM_RINGS-1:0] restart;
   logic [NUM_RINGS-1:0] active;
+  logic [NUM_RINGS-1:0] drained;
+  logic [NUM_RINGS-1:0][INFLIGHT_W-1:0] inflight_r;
   logic [NUM_RINGS-1:0] stopped_r;
   logic [NUM_RINGS-1:0][GEN_W-1:0] gen_r;
   logic write_error_r;
   logic error_valid;
   logic [RING_W-1:0] error_ring;
 
+  // a ring restarts only once nothing of its last enable is in flight, so an entry in
+  // flight is never more than one generation behind its ring
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      restart[r] = i_ring_cfg[r].enable && !enabled_r[r];
-      active[r]  = i_ring_cfg[r].enable && enabled_r[r] && !stopped_r[r];
+      drained[r] = (inflight_r[r] == '0);
+      restart[r] = i_ring_cfg[r].enable && !enabled_r[r] && drained[r];
+      enabled[r] = i_ring_cfg[r].enable && enabled_r[r];
+      active[r]  = enabled[r] && !stopped_r[r];
     end
   end
 
@@ -64,7 +73,7 @@ module dfh_dma
       write_error_r <= 1'b0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        enabled_r[r] <= i_ring_cfg[r].enable;
+        enabled_r[r] <= i_ring_cfg[r].enable && (enabled_r[r] || drained[r]);
         if (restart[r]) begin
           stopped_r[r] <= 1'b0;
           gen_r[r]     <= gen_r[r] + 1'b1;
@@ -127,6 +136,10 @@ module dfh_dma
 
   // host writes
   logic [NUM_RINGS-1:0][31:0] producer;
+  logic issue_valid;
+  logic [RING_W-1:0] issue_ring;
+  logic retire_valid;
+  logic [RING_W-1:0] retire_ring;
   logic done_valid;
   logic [RING_W-1:0] done_ring;
   logic [ITEMS_W-1:0] done_records;
@@ -141,10 +154,15 @@ module dfh_dma
       .o_data_pop    (data_pop),
       .i_data        (data),
       .i_ring_cfg    (i_ring_cfg),
+      .i_ring_enabled(enabled),
       .i_ring_restart(restart),
       .i_ring_stopped(stopped_r),
       .i_ring_gen    (gen_r),
       .o_producer    (producer),
+      .o_issue_valid (issue_valid),
+      .o_issue_ring  (issue_ring),
+      .o_retire_valid(retire_valid),
+      .o_retire_ring (retire_ring),
       .o_done_valid  (done_valid),
       .o_done_ring   (done_ring),
       .o_done_records(done_records),
@@ -169,6 +187,22 @@ module dfh_dma
       .i_axi_bid     (i_axi_bid),
       .i_axi_bresp   (i_axi_bresp)
   );
+
+  // rows in staging plus bursts and write-backs awaiting their response, per ring
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inflight_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        inflight_r[r] <= inflight_r[r]
+            + INFLIGHT_W'(row_valid[0] && (row_meta[0].ring == RING_W'(r)))
+            + INFLIGHT_W'(row_valid[1] && (row_meta[1].ring == RING_W'(r)))
+            + INFLIGHT_W'(issue_valid && (issue_ring == RING_W'(r)))
+            - ((burst_pop && (burst.ring == RING_W'(r))) ? INFLIGHT_W'(burst.last_beat) + 1'b1 : '0)
+            - INFLIGHT_W'(retire_valid && (retire_ring == RING_W'(r)));
+      end
+    end
+  end
 
   // interrupts and status
   logic [NUM_RINGS-1:0] irq;
@@ -200,6 +234,28 @@ module dfh_dma
   endproperty
   a_error_stops :
   assert property (p_error_stops);
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_checks
+    property p_restart_drained;
+      @(posedge i_clk) disable iff (!i_rst_n) restart[r] |-> (inflight_r[r] == '0);
+    endproperty
+    a_restart_drained :
+    assert property (p_restart_drained);
+
+    // every response retires something counted
+    property p_retire_counted;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (retire_valid && (retire_ring == RING_W'(r))) |-> (inflight_r[r] != '0);
+    endproperty
+    a_retire_counted :
+    assert property (p_retire_counted);
+
+    property p_inflight_bounded;
+      @(posedge i_clk) disable iff (!i_rst_n) 32'(inflight_r[r]) <= STAGE_ROWS + AXI_MAX_OUTSTANDING;
+    endproperty
+    a_inflight_bounded :
+    assert property (p_inflight_bounded);
+  end
 `endif
 
 endmodule

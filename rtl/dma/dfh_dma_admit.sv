@@ -2,7 +2,8 @@ module dfh_dma_admit
   import dfh_pkg::*;
   import dfh_dma_pkg::*;
 #(
-    parameter int READY_FREE = 16
+    parameter int READY_FREE = 16,
+    parameter int FLUSH_WAIT = 15
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -44,17 +45,24 @@ module dfh_dma_admit
   logic [OUT_KEEP_W-1:0] in_keep;
   logic [OUT_DATA_W-1:0] in_beat_data;
   logic [16:0] in_bytes;
-  logic [SEQ_W-1:0] in_end;
+  localparam int HALF_W = SEQ_W / 2;
+  logic [SEQ_W-1:0] in_span;
+  logic [HALF_W:0] in_end_low;
 
-  assign o_beat_ready = ready_r;
+  logic yield_r;
+
+  assign o_beat_ready = ready_r && !yield_r;
   assign in_keep = i_beat.keep;
   assign in_beat_data = i_beat.data;
-  assign accept = i_beat_valid && ready_r;
+  assign accept = i_beat_valid && o_beat_ready;
   assign first_beat = !in_message_r;
   assign in_record = record_t'(i_beat.data[RECORD_BYTES*8-1:0]);
   assign in_channel = in_record.channel[CHANNEL_W-1:0];
   assign in_bytes = 17'(in_record.msg_len) + 17'(RECORD_BYTES + SLOT_BYTES - 1);
-  assign in_end = in_record.seq + ((in_record.rec_type == REC_LOST) ? in_record.count : SEQ_W'(1));
+  assign in_span = (in_record.rec_type == REC_LOST) ? in_record.count : SEQ_W'(1);
+
+  // the range end is added in two halves over two stages to keep 64-bit carries short
+  assign in_end_low = {1'b0, in_record.seq[HALF_W-1:0]} + {1'b0, in_span[HALF_W-1:0]};
 
   // bytes past keep are written as zero
   always_comb begin
@@ -80,10 +88,31 @@ module dfh_dma_admit
   logic queue_push_ready;
   logic queue_valid;
   logic [CHANNEL_W-1:0] queue_channel;
+  logic [RING_W-1:0] queue_ring;
   logic flush_go;
+  logic flush_room;
+
+  localparam int FLUSH_WAIT_W = $clog2(FLUSH_WAIT + 1);
+  logic [FLUSH_WAIT_W-1:0] flush_wait_r;
 
   // a flush borrows the lookup port in a cycle without a first beat
-  assign flush_go = queue_valid && ready_r && !(i_beat_valid && first_beat);
+  assign flush_go = queue_valid && ready_r && !(accept && first_beat);
+
+  // an unbroken run of first beats would starve the flush, so the stream yields one cycle,
+  // but only to a flush whose ring has room, because a full ring must not stall the stream
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_wait_r <= '0;
+      yield_r      <= 1'b0;
+    end else if (!queue_valid || flush_go) begin
+      flush_wait_r <= '0;
+      yield_r      <= 1'b0;
+    end else if (flush_wait_r == FLUSH_WAIT_W'(FLUSH_WAIT)) begin
+      yield_r <= flush_room;
+    end else begin
+      flush_wait_r <= flush_wait_r + 1'b1;
+    end
+  end
 
   // channel lookup
   logic lookup;
@@ -104,7 +133,11 @@ module dfh_dma_admit
   logic [RING_W-1:0] d_ring_r;
   logic [OUT_DATA_W-1:0] d_data_r;
   logic [NEED_W-1:0] d_need_r;
-  logic [SEQ_W-1:0] d_end_r;
+  logic [HALF_W-1:0] d_end_low_r;
+  logic d_end_carry_r;
+  logic [HALF_W-1:0] d_seq_high_r;
+  logic [HALF_W-1:0] d_span_high_r;
+  logic [SEQ_W-1:0] d_end;
   logic [CHANNEL_W-1:0] d_channel_r;
   logic d_flag_valid_r;
   logic d_flag_queued_r;
@@ -112,6 +145,7 @@ module dfh_dma_admit
   logic decide;
 
   assign decide = (d_valid_r && d_first_r) || d_flush_r;
+  assign d_end = {d_seq_high_r + d_span_high_r + HALF_W'(d_end_carry_r), d_end_low_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -132,7 +166,10 @@ module dfh_dma_admit
       d_ring_r  <= i_beat.ring;
       d_data_r  <= in_data;
       d_need_r  <= NEED_W'(in_bytes >> SLOT_SHIFT);
-      d_end_r   <= in_end;
+      d_end_low_r   <= in_end_low[HALF_W-1:0];
+      d_end_carry_r <= in_end_low[HALF_W];
+      d_seq_high_r  <= in_record.seq[SEQ_W-1:HALF_W];
+      d_span_high_r <= in_span[SEQ_W-1:HALF_W];
     end
     if (lookup) begin
       d_channel_r     <= lookup_channel;
@@ -241,13 +278,13 @@ module dfh_dma_admit
         end else begin
           drop = 1'b1;
           if (covers) begin
-            entry_nxt.range.last_end = d_end_r;
+            entry_nxt.range.last_end = d_end;
           end
         end
       end else if (entry.valid && i_ring_active[old_ring] && !fits_old) begin
         drop = 1'b1;
         if (covers) begin
-          entry_nxt.range.last_end = d_end_r;
+          entry_nxt.range.last_end = d_end;
         end
       end else begin
         marker_take     = entry.valid && i_ring_active[old_ring];
@@ -260,7 +297,7 @@ module dfh_dma_admit
             entry_nxt.valid          = 1'b1;
             entry_nxt.range.ring     = ring;
             entry_nxt.range.first    = d_record.seq;
-            entry_nxt.range.last_end = d_end_r;
+            entry_nxt.range.last_end = d_end;
           end
         end
       end
@@ -315,18 +352,20 @@ module dfh_dma_admit
   );
 
   dfh_dma_queue #(
-      .WIDTH(CHANNEL_W),
+      .WIDTH(RING_W + CHANNEL_W),
       .DEPTH(NUM_CHANNELS)
   ) u_flush_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(queue_push),
       .o_push_ready(queue_push_ready),
-      .i_push_data (d_channel_r),
+      .i_push_data ({entry_nxt.range.ring, d_channel_r}),
       .o_pop_valid (queue_valid),
       .i_pop_ready (flush_go),
-      .o_pop_data  (queue_channel)
+      .o_pop_data  ({queue_ring, queue_channel})
   );
+
+  assign flush_room = !i_ring_active[queue_ring] || fits(space_r[queue_ring], THRESHOLD_W'(2));
 
   // reservations and space
   always_comb begin
@@ -469,6 +508,12 @@ module dfh_dma_admit
   endproperty
   a_one_decision :
   assert property (p_one_decision);
+
+  property p_flush_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) (yield_r && queue_valid && ready_r) |-> flush_go;
+  endproperty
+  a_flush_bounded :
+  assert property (p_flush_bounded);
 
   property p_queue_room;
     @(posedge i_clk) disable iff (!i_rst_n) queue_push |-> queue_push_ready;

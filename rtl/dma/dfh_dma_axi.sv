@@ -17,11 +17,16 @@ module dfh_dma_axi
     input  logic [AXI_DATA_W-1:0] i_data,
 
     input ring_cfg_t [NUM_RINGS-1:0]            i_ring_cfg,
+    input logic      [NUM_RINGS-1:0]            i_ring_enabled,
     input logic      [NUM_RINGS-1:0]            i_ring_restart,
     input logic      [NUM_RINGS-1:0]            i_ring_stopped,
     input logic      [NUM_RINGS-1:0][GEN_W-1:0] i_ring_gen,
 
     output logic [NUM_RINGS-1:0][31:0] o_producer,
+    output logic                       o_issue_valid,
+    output logic [   RING_W-1:0]       o_issue_ring,
+    output logic                       o_retire_valid,
+    output logic [   RING_W-1:0]       o_retire_ring,
     output logic                       o_done_valid,
     output logic [   RING_W-1:0]       o_done_ring,
     output logic [  ITEMS_W-1:0]       o_done_records,
@@ -66,7 +71,7 @@ module dfh_dma_axi
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      writeback_pending[r] = i_ring_cfg[r].enable && !writeback_busy_r[r]
+      writeback_pending[r] = i_ring_enabled[r] && !writeback_busy_r[r]
           && (producer_r[r] != written_back_r[r]);
 
       // a write-back yields to waiting data bursts for a bounded time, so it costs little bandwidth
@@ -118,7 +123,7 @@ module dfh_dma_axi
   assign can_issue = aw_free && pending_push_ready && w_push_ready;
 
   // bursts of a disabled, stopped or restarted ring are dropped from staging unwritten
-  assign burst_live = i_ring_cfg[i_burst.ring].enable && !i_ring_stopped[i_burst.ring]
+  assign burst_live = i_ring_enabled[i_burst.ring] && !i_ring_stopped[i_burst.ring]
       && (i_ring_gen[i_burst.ring] == i_burst.gen);
 
   assign issue_writeback = writeback_any && can_issue;
@@ -383,6 +388,10 @@ module dfh_dma_axi
   end
 
   assign o_producer = producer_r;
+  assign o_issue_valid = pending_push;
+  assign o_issue_ring = pending_entry.ring;
+  assign o_retire_valid = b_valid_r;
+  assign o_retire_ring = b_entry_r.ring;
 
 `ifndef SYNTHESIS
   property p_response_expected;
