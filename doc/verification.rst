@@ -44,9 +44,31 @@ parts are listed below.
    * - AXI4-Lite driver
      - One write and one read at a time, or both at once in the first cycle
        after reset.
+   * - Request capture
+     - Random ``i_req_tready``. Every frame on ``o_req`` is written to
+       ``build/top/logs/NAME.req.pcap`` and parsed as a received frame would
+       be: IPv4 header checksum, UDP checksum (which must not be zero) and
+       lengths must be valid, ``o_req_tkeep`` contiguous, ``o_req_tdest``
+       steady within the frame and equal to the session's egress port. The
+       UDP source port names the channel. The requested range must lie in
+       ranges that the model has seen missing on that channel, and its count
+       must not exceed the session's maximum.
+   * - Retransmission server
+     - One per recovery session. A request reaches it half a round trip
+       after its last beat, and it answers half a round trip later with every
+       stored reply frame of the channel and session ID that overlaps the
+       range, one frame per ``spacing`` cycles, on the port of the channel's
+       retransmission key. Requests and replies are lost by ordinal, by
+       sequence or at random with the test's seed, and a silent server
+       answers nothing.
+   * - Snapshot source
+     - Snapshot passes are frames of the snapshot line in the port feeds, so
+       they arrive at fixed times whatever the block requests.
    * - Watchdog
      - Every test ends with a failure when it passes its cycle budget (400,000
-       cycles unless the scenario sets another).
+       cycles unless the scenario sets another). A test ends only when the
+       model has no gap open, so a gap that the block never resolves ends in
+       the watchdog.
 
 Tests start from random initial state: the model is built with
 ``--x-assign unique --x-initial unique`` and run with
@@ -69,12 +91,66 @@ they completed. It covers:
 * the message walk, including the malformed lost range after an overrun,
 * records, destinations, ring slot accounting with per-channel overflow
   markers (written as soon as one slot is free), disabled and stopped rings,
-* channel counters, channel status E and H, skew and last arrivals.
+* channel counters, channel status E and H, skew and last arrivals,
+* open gaps (four per channel from the pool that ``CAPABILITY`` bits 8:0
+  report), held packets and their release in sequence order, lost ranges
+  queued behind the last gap, control elements (64), merging into the last
+  gap when no record or a fifth gap is needed, splits,
+* the channel quota and the global watermark, in cells of
+  ``ceil((32 + payload) / 256)``,
+* line-wait, bound and retry-limit expiry, session restart and quiesce with
+  gaps open, the reset-state command,
+* snapshot recovery (begin, skip when L + 1 is at or below E, snapshot
+  messages, the check again at the end flag, the snapshot-covered range).
 
-The model reads the gap-record count from ``CAPABILITY`` bits 8:0. This build
-reports zero, so every missing range is marked lost at once. Sequencing has a
-single place where a gap would open, and the model reports an error there
-until held packets are modelled.
+With a pool of zero records every missing range is lost at once, as the
+specification states, and the model reads the pool size at the start of each
+test, so the same model serves a block with or without the gap path.
+
+Held packets leave the model as soon as everything below them has left. The
+block releases them some cycles later, which changes no record of the channel,
+because a channel's records are compared in sequence order only.
+
+Timing
+~~~~~~
+
+Some outcomes depend on cycle timing that the model does not follow. The model
+keeps a timestamp for every gap (the decision that opened it) and its due
+time: the line wait in mark-lost mode, else the bound, or the end of the retry
+schedule when the recovery session gives one. A channel is marked timing
+dependent when one of these happens:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Tolerance
+   * - A packet meets a gap within the tolerance of its due time, before or after it
+     - 1.5 us (``param timer_margin_ns``), plus the last backoff wait of a retry schedule
+   * - A hold decision whose room differs when recently freed cells are counted as held
+     - 2 us (``param release_margin_ns``)
+   * - A direct delivery after a release, when the block could still be popping and the packet would not fit the quota if appended
+     - 2 us
+   * - A packet refused for room, because the timer of the gap that takes its range is not fixed
+     - none
+   * - Two packets of the channel with different first sequences on two ports within 16 cycles, both new, one revealing a missing range
+     - 16 cycles
+
+A test can also fix a channel's due time (``param deadline_us CHANNEL US``).
+A timing-dependent channel is checked by invariants only, and its
+``DUPLICATES``, ``GAPS``, ``RECOVERED`` and ``LOST`` counters and E are not
+compared. A direct delivery within 2 us of a release, or two new packets on two
+ports within 16 cycles, also makes the port counters ``DELIVERED``, ``HELD``
+and ``DROPPED`` free, and then only their sum is compared per port. A test can
+list channels that must stay exact (``param exact``), and it fails when one
+becomes timing dependent.
+
+``DUPLICATES`` is not compared for a channel that dropped a packet lying
+wholly in held data, because such a packet is neither delivered nor lost.
+Lost ranges made by a timer carry no fixed line, port and timestamp. The
+gap-bound flag of a marker made at the end of a retry schedule is free, and so
+is the quiesce flag (bit 7) of a marker made by a quiesce. The sequence of a
+snapshot message is not compared, only its bytes and place.
 
 The scenario generator and the model classify every bad frame independently,
 and a test fails when they disagree.
@@ -87,7 +163,39 @@ test under ``build/top/cases``: a pcap per port with nanosecond timestamps and
 a ``scenario.txt`` with descriptors, channels, lookup keys, rings, bad-FCS
 marks, expected drop causes, test parameters and timed events (register
 writes, channel commands, consumer changes, a reset). A fixed seed per test
-makes the files reproducible.
+makes the files reproducible. The gap and recovery tests add recovery
+sessions with their request templates, the retransmission servers, a pcap of
+reply frames per session with the channel, session ID and range of each frame,
+the source bytes of every message, and checks of the outcome that the
+generator derives from what it sent (lost sequences, given lost ranges and
+their flags, recovered and snapshot messages, counters, request counts,
+retries, backoff, request rate).
+
+The interface specification does not yet lay out the recovery session
+registers. The testbench writes the session fields in the order below, at
+``0x03000 + 0x20 s``, and the template at ``0x04000 + 0x40 s``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Fields
+   * - 0
+     - 2:0 egress port, 8 insert session ID, 21:16 session ID offset
+   * - 1
+     - 5:0 start offset, 8 start is 8 bytes, 9 start big endian, 21:16 count offset, 24 count is 2 bytes, 25 count big endian
+   * - 2
+     - Maximum count of one request
+   * - 3
+     - Token bucket depth, requests
+   * - 4
+     - Nanoseconds per token
+   * - 5
+     - First backoff, microseconds
+   * - 6
+     - Retry limit
+   * - 7
+     - Template length, bytes
 
 Framing descriptors used by the tests:
 
@@ -116,6 +224,10 @@ Framing descriptors used by the tests:
        length.
    * - moldle
      - mold with every field little endian, used for retransmission replies.
+   * - snap64le
+     - Snapshot line: 8-byte little-endian sequence, 8-byte last-applied
+       sequence at byte 8, flag byte 16 (begin 0x01, end 0x02), 2-byte count
+       at byte 17, messages with a 2-byte length from byte 19.
 
 Copies of one channel on different ports are placed at least 16 cycles apart
 at their last beat, because the order in which the port arbiter merges closer
@@ -140,7 +252,29 @@ continue exactly where the previous record ended. A destination added to a
 running channel starts at the model's first record for it instead.
 
 When a quiesce command reports done, every stream record that the model
-expects of the channel must already have left the block.
+expects of the channel must already have left the block, and no record of the
+channel may leave while its ``enable`` stays clear.
+
+A timing-dependent channel is checked by these invariants instead of the
+record list: the tiling above, each message's bytes equal to the message that
+the channel's source sent with that sequence in that session, its line, port
+and timestamp those of a copy that reached the block, the recovered flag on
+exactly the retransmission line's messages, the snapshot flag on exactly the
+snapshot line's, and lost ranges with no flag outside snapshot-covered,
+malformed, gap bound, session end and quiesce. Every stream message of the
+gap and recovery tests is also compared with the generator's source bytes.
+A test with the ``requests_valid`` check runs ``dv/scripts/check_requests.py``
+(tshark) on its request pcap, which must hold every request frame sent and
+decode each with valid IPv4 and UDP checksums and lengths.
+
+Every gap that the model opens must have left the block, filled or as a lost
+range, within its bound plus 20 us (``param bound_slack_us``), checked during
+the run and at the end. The gap and recovery tests read ``CAPABILITY`` every
+2,000 cycles and print the lowest count of free gap records, and a test with
+``param pool_floor`` fails when fewer are free. A scenario that
+programs a quota, line wait, gap bound, recovery mode or recovery session
+fails at once on a block whose ``CAPABILITY`` reports no gap records, no
+reorder buffer or, for recovery, no recovery engine.
 
 Every test also counts cover points: model events (trims, duplicates, lost
 ranges, heartbeat gaps, stale packets, restarts, halts, line-policy drops,
@@ -153,8 +287,9 @@ when a cover point listed in its scenario was not reached.
 At the end of a test every port counter, the channel counters and status (E,
 H, session and halt bits) of the configured channels, ring ``PRODUCER`` and
 ``DROPPED``, ``IRQ_STATUS`` and ``o_irq[16]`` are read and compared. The port
-causes must add up to ``FRAMES``. ``o_req_tvalid`` must stay low, and no
-output may start while ``i_rst_n`` is low.
+causes must add up to ``FRAMES``. ``o_req_tvalid`` must stay low on a block
+without a recovery engine, and no output may start while ``i_rst_n`` is
+low.
 
 Tests
 -----
@@ -367,6 +502,199 @@ Tests
        destinations, loss, reordering and duplication, random backpressure.
      - mixed traffic
      - exactly-once order
+   * - gap_line_rate
+     - Eight single-line ports at 37.2 Mpps of 60-byte frames, every eighth packet seven slots late, so held packets pass through the buffer at line rate for more than 50 us.
+     - no drop, nothing lost, ``HELD`` on every port
+     - DR-1
+   * - gap_last_pop
+     - Two channels whose packet behind a closing gap is swept across the pop of the segment's last element, 96 times.
+     - append at the last pop, nothing lost
+     - DR-2
+   * - gap_backlog_fill
+     - B fills A's gaps from a port backed up behind large packets of another channel, stream ready 50 % with stalls.
+     - release after the copy, payload compared
+     - DR-3
+   * - gap_class_block
+     - A class 3 channel with gaps beside a class 0 channel in recovery, ``CLASS_SHARE`` 0x0108_08F0.
+     - no drop on the class 0 port, nothing lost
+     - DR-4
+   * - gap_return_direct
+     - One reorder of 1 to 8 packets on four line-rate channels.
+     - ``HELD`` frozen after the reorder
+     - DR-5
+   * - gap_quota_reply
+     - A channel with a quota of 8 cells at its quota behind its first gap, retransmission.
+     - reply delivered directly, no lost range
+     - DR-6
+   * - gap_pool_empty
+     - 70 channels with four gaps each empty the record pool while a channel drains a long release queue under stream backpressure.
+     - gap merge, lost at once, control elements
+     - DR-7
+   * - gap_anchor_reuse
+     - 48 A/B channels in recovery with small quotas, freed cells reused across channels.
+     - recovered messages, nothing lost
+     - R2-1
+   * - gap_marker_pop
+     - A queued marker is popped in the cycle that a second too-wide range is lost, swept over 100 episodes.
+     - lost ranges behind a gap
+     - R2-3
+   * - gap_wide_behind
+     - E = 100, gap [100, 110), 110 to 119 held, packet 5,000 with ``max_gap`` 1,000, four descriptors, the reply fills the gap.
+     - lost range [120, 5000) after 119
+     - R2-5
+   * - gap_hb_quota
+     - A heartbeat reveals a gap while the channel holds its whole quota of 4 cells.
+     - heartbeat gap at quota, recovered
+     - corner case heartbeat at quota
+   * - gap_ab_consecutive
+     - A and B copies one cycle apart, some sequences lost on both and recovered.
+     - adjacent copies with gaps open
+     - corner case A and B on consecutive cycles
+   * - gap_wrap32
+     - A gap across 2^32 filled by B on one channel and marked lost on the other.
+     - widening inside a gap
+     - corner case 32-bit wrap
+   * - gap_session
+     - The session changes while a gap of the old session is open.
+     - session-end lost range
+     - corner case session change in a gap
+   * - gap_quiesce
+     - Quiesce with two gaps open, then resume with the sequence state.
+     - quiesce lost ranges, no record after done
+     - quiesce with gaps
+   * - gap_recovery_modes
+     - One loss pattern under mark lost, retransmission and snapshot recovery.
+     - each recovery mode, snapshot-covered range
+     - recovery modes
+   * - gap_lossy
+     - Four channels with 30 % of requests and replies lost.
+     - retries, lost replies
+     - lossy requests and replies
+   * - gap_lossy_fixed
+     - A lost first request, all replies of one request lost, and one reply frame lost.
+     - retry counts per gap
+     - lossy requests and replies
+   * - gap_held_overlap
+     - Reply frames that straddle the gap and reach into held packets.
+     - trim of replies at held data
+     - corner case held packet overlapping a reply
+   * - gap_reply_late
+     - B fills the gap after the request left, and the reply arrives as a duplicate.
+     - late reply dropped
+     - corner case reply after the live line filled the gap
+   * - gap_backoff
+     - A silent server, every gap retried to the limit with doubling waits.
+     - retry limit marker, backoff
+     - backoff and retry limit
+   * - gap_bound_first
+     - The bound falls before the next retry.
+     - gap-bound lost range
+     - gap bound
+   * - gap_token_bucket
+     - Sixteen channels of one session open gaps together, bucket of 4.
+     - request rate within the bucket
+     - token bucket
+   * - gap_split
+     - A gap of 100 sequences asked for in requests of at most 16.
+     - seven requests
+     - split of a wide gap
+   * - gap_shared_session
+     - Two channels on one server with the same gap ranges.
+     - replies reach their own channel
+     - DR-12
+   * - gap_sustained
+     - 32 A/B channels, 2 % loss on A filled by B, a 1 s bound.
+     - gap pool never empty
+     - DR-10
+   * - gap_snapshot_bounds
+     - A stale snapshot (L below E) and one whose L lies above H.
+     - snapshot skipped, E moved past H
+     - DR-9
+   * - gap_snapshot_end
+     - E = 100, gap [100, 110), the snapshot begins with L = 149, B fills the gap before the end flag.
+     - no snapshot-covered range
+     - R2-2
+   * - gap_quiesce_recovery
+     - Quiesce while requests are out, the replies come back below E.
+     - replies dropped after quiesce
+     - quiesce during recovery
+   * - gap_session_recovery
+     - The session changes while a reply of the old session is on its way.
+     - stale replies dropped
+     - session change during recovery
+   * - gap_wrap32_recovered
+     - A gap across 2^32 recovered from 32-bit replies.
+     - recovered across the wrap
+     - 32-bit wrap in a recovered gap
+   * - cx_forward
+     - Packets s and s + 3 one cycle apart on two ports with ``max_gap`` 1.
+     - forwarding of adjacent decisions
+     - channel pipeline model
+   * - cx_anchor_pool
+     - Two channels release from the shared node pool while the stream is ready 35 %.
+     - anchor nodes
+     - R2-1, channel pipeline model
+   * - cx_new_marker
+     - Gap [E, E + 1), a heartbeat marks [E + 1, E + 3) lost, the gap's marker popped as packet E + 5 arrives.
+     - new control element per lost range
+     - R2-3, channel pipeline model
+   * - cx_lost_behind_gap
+     - Gap [E, E + 1), packet E + 3 marks [E + 1, E + 3) lost, then B fills E.
+     - lost range behind a gap
+     - channel pipeline model
+   * - cx_snapshot_recheck
+     - Packet 0 delivered, snapshot begins with L = 3, packet 5 marks [1, 5) lost, then the end flag.
+     - check again at the end flag
+     - R2-2, gap recovery model
+   * - cx_expiry_tag
+     - A restart swept across the expiry of an old-session gap, with a new-session gap filled by B.
+     - stale expiry ignored
+     - gap recovery model
+
+Review findings
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Tests
+   * - DR-1
+     - gap_line_rate
+   * - DR-2
+     - gap_last_pop
+   * - DR-3
+     - gap_backlog_fill
+   * - DR-4
+     - gap_class_block
+   * - DR-5
+     - gap_return_direct
+   * - DR-6
+     - gap_quota_reply
+   * - DR-7
+     - gap_pool_empty
+   * - DR-8
+     - session, gap_session
+   * - DR-9
+     - gap_snapshot_bounds
+   * - DR-10
+     - gap_sustained
+   * - DR-11
+     - none, a timing run (``make synth``)
+   * - DR-12
+     - gap_shared_session
+   * - R2-1
+     - gap_anchor_reuse, cx_anchor_pool
+   * - R2-2
+     - gap_snapshot_end, cx_snapshot_recheck
+   * - R2-3
+     - gap_marker_pop, cx_new_marker
+   * - R2-4
+     - ring_full, ring_hold_stream
+   * - R2-5
+     - gap_wide_behind
+   * - R2-6
+     - session_review
 
 Measured results
 ----------------
@@ -404,8 +732,9 @@ The measurements are printed by the tests as lines starting with ``measure``.
 Running
 -------
 
-``make -f dv/top/top.mk test-top`` builds the testbench, generates the cases
-and runs every test of ``dv/top/tests.txt`` on two parallel jobs. It prints
+``make -f dv/top/top.mk test-top`` builds the testbench, generates each
+test's case and runs every test of ``dv/top/tests.txt`` on two parallel jobs. A
+case that cannot be generated fails its own test only. It prints
 one line per test and then ``N passed, N failed``. It exits with an error when
 a test fails that ``dv/known_failures.txt`` does not list. Logs are written to
 ``build/top/logs``. A single test is rerun with
@@ -416,13 +745,20 @@ a test fails that ``dv/known_failures.txt`` does not list. Logs are written to
      +verilator+rand+reset+2 +verilator+seed+N
 
 and the model alone is checked against a generated case with ``+model_only``.
+With ``+pool=N`` the model runs with N gap records, ``+quota=N`` and
+``+line_wait=N`` override every channel's quota and line wait, and
+``+dump=CHANNEL`` prints the channel's records. The lost-range checks of the
+scenario are then evaluated on the model's own records, without replies,
+because no block sends requests.
 
 Not yet tested
 --------------
 
-* Held packets, open gaps, retransmission and snapshot recovery, request
-  frames and the power manager are not in this build. The model stops with an
-  error if ``CAPABILITY`` reports gap records.
+* The gap and recovery tests need the reorder buffer, the gap tracker and
+  the recovery engine, and fail at once on a block whose ``CAPABILITY``
+  reports none of them.
+* The recovery session register layout is the testbench's own until the
+  interface specification gives one.
 * Which frames a full port FIFO drops depends on cycle timing that the model
   does not follow. The overflow test therefore checks the tiling, the bytes of
   every message against the one sent with its sequence, and ``FRAMES``, and
@@ -436,47 +772,13 @@ Not yet tested
 * A ring whose consumer is written while it is nearly full is not compared
   exactly, because the model and the block reserve slots at different times.
   The ring-full test fills the ring with the consumer held.
-* The line, port and timestamp of session-start and ring-overflow records are
-  logged, not checked.
-
-Planned tests
--------------
-
-The cases below concern units that are not in this build. Their rules are in
-the specification or the architecture, and the protocol models of
-``make model`` check them at small sizes. Each becomes a top-level or unit
-test when its unit lands.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Planned test
-   * - Anchor node reuse
-     - Channel X drains its release queue to a last element in cell 40, the cell is freed and reused by channel Y's held packet, then X splices a segment onto its queue. Y's records must be Y's, and X's segment must follow X's anchor.
-   * - Snapshot end after the gap closed
-     - E = 100, gap [100, 110), 110 to 199 held, a snapshot begins with L = 149, the gap is filled before the end flag. At the end flag nothing changes, no coverage record is written, and live packet 200 is delivered.
-   * - Marker popped while a later range is lost
-     - A release queue holding only a lost range is popped in the cycle a heartbeat reveals a range wider than the maximum gap. Both ranges must leave as separate records.
-   * - Wide range behind an open gap
-     - E = 100, gap [100, 110), 110 to 119 held, packet 5,000 with a maximum gap of 1,000. The lost range [120, 5000) must leave after 119, once the reply fills the gap.
-   * - Every packet held at line rate
-     - Eight single-line ports at minimum size with a gap on each channel for 50 us, then full release, with no frame dropped.
-   * - Release behind a backed-up port
-     - The packet that fills the first gap waits in a port FIFO behind other channels' deliveries; its payload must be released only after it is copied.
-   * - Low-class wait beside high-class recovery
-     - A low-share channel with a gap next to a high-class channel in recovery; the second must not drop.
-   * - Return to direct delivery
-     - A single reorder on a line-rate channel, after which its packets stop entering the reorder buffer within a bounded time.
-   * - Quota with the first gap open
-     - A channel at its quota with gap 1 open receives the reply; it is delivered and no lost range is written.
-   * - Control-element pool exhausted
-     - Lost ranges on many channels with busy release queues until no control element is free; the dropped packet's range is covered by a later record.
-   * - Sustained single-line loss
-     - Loss of 1 in 10,000 on one line, filled by the other, with a one-second gap bound; the gap-record pool never empties.
-   * - Shared retransmission server
-     - Two channels on one recovery session with overlapping gap ranges; each channel's replies reach only that channel.
-   * - Stale timer expiry after a restart
-     - A session restart frees a gap while its expiry is in flight, and a new gap takes the record. The old expiry must be ignored.
-   * - Gap split keeps its age
-     - A packet splits a gap whose bound is near. The upper part must become a lost range at the original bound, not later.
+* The line, port and timestamp of session-start, ring-overflow and
+  timer-made lost records are logged, not checked.
+* The sequence field of a snapshot message is not compared.
+* The model does not time the release engine, so a channel that appends to a
+  busy release queue at its quota may be marked timing dependent and checked
+  by invariants only.
+* A mode change with gaps open is covered only through the quiesce tests,
+  which resume the channel with its modes unchanged.
+* A gap split whose bound is near, where the upper part must keep the lower
+  part's age, has no top-level test.

@@ -11,9 +11,12 @@ from scapy.packet import Raw
 from scapy.utils import RawPcapWriter
 
 CLOCK_MHZ = 384
+US = CLOCK_MHZ
 MIN_FRAME = 60
 LINE_A, LINE_B, LINE_RETRANS, LINE_SNAPSHOT = 0, 1, 2, 3
 ARB_FIRST, ARB_A_PRIMARY, ARB_SINGLE = 0, 1, 2
+RECOVERY_LOST, RECOVERY_RETRANS, RECOVERY_SNAPSHOT = 0, 1, 2
+FLAG_COVERED, FLAG_GAP_BOUND, FLAG_SESSION_END = 0x04, 0x20, 0x40
 
 # framing descriptors, fields as in the descriptor table
 FORMATS = {
@@ -37,6 +40,17 @@ FORMATS = {
                    len_offset=0, len_width=1, len_adder=2),
 }
 
+# snapshot line, kept apart so that tests drawing from FORMATS keep their draws
+SNAPSHOT_FORMATS = {
+    "snap64le": dict(seq_offset=0, seq_64=1, per_message=1, last_applied_offset=8,
+                     flag_offset=16, begin_mask=0x01, end_mask=0x02, count_offset=17,
+                     count_width=1, first_msg_offset=19, len_offset=0, len_width=1),
+}
+
+
+def format_fields(name):
+    return FORMATS[name] if name in FORMATS else SNAPSHOT_FORMATS[name]
+
 
 def descriptor_words(f):
     g = lambda name: int(f.get(name, 0))
@@ -56,12 +70,14 @@ def descriptor_words(f):
 
 def channel_words(enable=1, arb=ARB_FIRST, recovery=0, halt=0, join=0, klass=0, stream=1,
                   to_ring=0, ring=0, session=0, live=0, reply=0, snapshot=0, quota=0,
-                  line_wait=0, staleness=0, gap_bound=0, max_gap=0xFFFFFFFF, first_seq=1):
+                  line_wait=0, staleness=0, gap_bound=0, max_gap=0xFFFFFFFF, first_seq=1,
+                  reply_port=0):
     return [
         enable | arb << 1 | recovery << 3 | halt << 5 | join << 6 | klass << 8 | stream << 10
         | to_ring << 11 | ring << 12 | session << 16,
         live | reply << 8 | snapshot << 16,
-        quota, line_wait, staleness, gap_bound, max_gap & 0xFFFFFFFF, first_seq & 0xFFFFFFFF,
+        quota | reply_port << 16, line_wait, staleness, gap_bound, max_gap & 0xFFFFFFFF,
+        first_seq & 0xFFFFFFFF,
     ]
 
 
@@ -74,7 +90,7 @@ def message_body(channel, seq, rng_range):
 class Format:
     def __init__(self, name):
         self.name = name
-        self.f = FORMATS[name]
+        self.f = format_fields(name)
         self.per_message = bool(self.f.get("per_message"))
 
     def message(self, channel, seq, sizes):
@@ -87,13 +103,14 @@ class Format:
         if n == "pm32be":
             body = body[:253]
             return bytes([0x41, len(body) + 2]) + body
-        if n == "pm64le":
+        if n in ("pm64le", "snap64le"):
             return struct.pack("<H", len(body) + 2) + body
         if n == "pp64le" and body and (body[0] & 0xF0) == 0xE0:
             body = bytes([body[0] ^ 0x80]) + body[1:]
         return body
 
-    def payload(self, seq, messages, session=b"", heartbeat=False, count=None):
+    def payload(self, seq, messages, session=b"", heartbeat=False, count=None, last_applied=0,
+                flags=0):
         n = self.name
         count = len(messages) if count is None else count
         body = b"".join(messages)
@@ -116,6 +133,8 @@ class Format:
             return struct.pack("<QH", seq64, count) + body
         if n == "pp32be":
             return struct.pack(">I", seq & 0xFFFFFFFF) + body
+        if n == "snap64le":
+            return struct.pack("<QQBH", seq64, last_applied, flags, count) + body
         raise ValueError(n)
 
 
@@ -130,6 +149,68 @@ def ip_value(text):
     return a << 24 | b << 16 | c << 8 | d
 
 
+# A case is a folder holding scenario.txt and the files it names. Every line of scenario.txt
+# starts with its kind, and a reader skips kinds it does not know, so new kinds may be added.
+# Numbers are decimal unless the kind says hex, and a value with 0x is taken as hex.
+#
+#   test NAME
+#   desc INDEX W0 .. W7               descriptor table words, hex
+#   chan INDEX W0 .. W7               channel table words, hex (word 2 bits 31:16 reply_port)
+#   key SRC DST DPORT PORT CHANNEL LINE   lookup entry, addresses in hex
+#   ring INDEX BASE SIZE_LOG2 WRITEBACK IRQ_COUNT IRQ_TIME   base and write-back in hex
+#   feed PORT FILE                    frames of one MAC port, a frame starts at time_ns * 384 / 1000
+#   fcs PORT INDEX                    frame INDEX of the port's feed has a bad FCS
+#   cause PORT INDEX COUNTER          port counter that frame INDEX must end in
+#   param NAME VALUE ...              harness setting
+#   event CYCLE OP ARGS ...           harness action at a traffic cycle
+#   note WORDS ...                    ignored
+#
+# The gap and recovery cases add these kinds.
+#
+#   source FILE
+#       Message bytes that every record of a sequence must carry, whatever line brought it.
+#       One message a line: CHANNEL SESSION SEQ HEX, with SESSION the session ID in hex or "-".
+#   session INDEX NAME=VALUE ...
+#       Recovery session INDEX. Names: port (egress MAC, o_req_tdest), template (request frame
+#       in hex, its checksums zero), start_offset, start_width, start_big_endian, count_offset,
+#       count_width, count_big_endian (byte offsets into the frame), session_id_offset (-1 for
+#       none), max_count (largest count of one request), bucket (token bucket depth, requests),
+#       refill_ns (nanoseconds per token), backoff_us (first retry wait, doubled per retry),
+#       retry_limit (retries after the first request).
+#   server INDEX NAME=VALUE ...
+#       Retransmission server behind session INDEX. A request reaches it rtt_us / 2 after its
+#       last beat and its first reply frame leaves rtt_us / 2 later, then one frame every
+#       spacing cycles. The server finds the channel by the request's UDP source port (the
+#       channel's reply_port) and sends, in order, every reply frame of that channel whose
+#       range overlaps [start, start + count) and whose SESSION equals the session ID that
+#       the request carries (trailing spaces and zero bytes dropped, "-" for none), on the
+#       ingress port of the channel's retransmission key. Requests are numbered per session
+#       from 1. The request of every ordinal in the comma list req_drop never arrives, and all
+#       replies to an ordinal in reply_drop are lost. The first reply frame carrying a sequence
+#       in reply_drop_seq is lost. req_loss_pct and reply_loss_pct drop at random with the
+#       run's seed, and silent=1 answers nothing. A list of "-" is empty.
+#   reply INDEX FILE
+#       Reply frames of session INDEX (pcap, Ethernet). Every frame is described by a line
+#       replyframe INDEX FRAME CHANNEL SESSION FIRST COUNT, FRAME counting from 0.
+#   check NAME ARGS ...
+#       Outcome checked after the run, from what the generator sent:
+#       lost CHANNEL N              sequences in the channel's lost-range records, exactly
+#       lost_range CHANNEL MIN MAX  the same, within bounds
+#       marker CHANNEL FIRST COUNT FLAGS   a lost-range record with exactly these fields
+#       marker_flag CHANNEL FLAGS MIN      at least MIN lost-range records carry all of FLAGS
+#       no_marker_flag CHANNEL FLAGS       no lost-range record carries any of FLAGS
+#       recovered CHANNEL MIN       messages with the recovered flag, at least
+#       snapshot CHANNEL MIN        messages with the snapshot flag, at least
+#       counter CHANNEL INDEX MIN MAX      channel counter at the end of the run
+#       port_counter PORT INDEX MIN MAX    port counter at the end of the run
+#       held_frozen PORT CYCLE      port counter HELD does not change after CYCLE
+#       requests SESSION MIN MAX    request frames sent for the session
+#       request_count_max SESSION N every request asks for at most N sequences
+#       request_rate SESSION BURST REFILL_NS   no more than BURST + t / REFILL_NS in any window t
+#       retries CHANNEL FIRST N     requests starting at FIRST, exactly
+#       backoff CHANNEL FIRST US    repeats of FIRST at least US, 2 US, 4 US .. apart
+#       no_request CHANNEL FIRST END       no request overlaps [FIRST, END)
+#       requests_valid              every request frame passes dv/scripts/check_requests.py
 class Case:
     def __init__(self, name, seed, out):
         self.name = name
@@ -141,6 +222,11 @@ class Case:
         self.sizes = (4, 40)
         self.templates = {}
         self.close_copies = False
+        self.sources = {}
+        self.sent = {}
+        self.replies = {}
+        self.reply_keys = {}
+        self.tail = []
 
     def line(self, *words):
         self.lines.append(" ".join(str(w) for w in words))
@@ -148,11 +234,14 @@ class Case:
     def param(self, name, value):
         self.line("param", name, value)
 
+    def check(self, *words):
+        self.tail.append(" ".join(str(w) for w in ("check",) + words))
+
     def event(self, cycle, *args):
         self.line("event", cycle, *args)
 
     def descriptor(self, index, fmt, **overrides):
-        fields = dict(FORMATS[fmt])
+        fields = dict(format_fields(fmt))
         fields.update(overrides)
         self.line("desc", index, *("%08x" % w for w in descriptor_words(fields)))
 
@@ -162,9 +251,67 @@ class Case:
         kw.setdefault("reply", desc)
         self.line("chan", index, *("%08x" % w for w in channel_words(**kw)))
 
-    def key(self, channel, line, port):
-        src, dst, dport = endpoint(channel, line, port)
+    def key(self, channel, line, port, address=None):
+        src, dst, dport = address or endpoint(channel, line, port)
         self.line("key", "%08x" % ip_value(src), "%08x" % ip_value(dst), dport, port, channel, line)
+
+    def recovery_session(self, index, port, max_count=64, bucket=8, refill_ns=500, backoff_us=30,
+                         retry_limit=3, session_id=False):
+        self.line("session", index, "port=%d" % port,
+                  "template=" + request_template(index, port).hex(),
+                  "start_offset=%d" % REQUEST_START, "start_width=8", "start_big_endian=1",
+                  "count_offset=%d" % REQUEST_COUNT, "count_width=2", "count_big_endian=1",
+                  "session_id_offset=%d" % (REQUEST_SESSION if session_id else -1),
+                  "max_count=%d" % max_count, "bucket=%d" % bucket, "refill_ns=%d" % refill_ns,
+                  "backoff_us=%d" % backoff_us, "retry_limit=%d" % retry_limit)
+
+    def server(self, index, rtt_us=4, spacing=40, req_drop=(), reply_drop=(), reply_drop_seq=(),
+               req_loss_pct=0, reply_loss_pct=0, silent=0):
+        lists = {"req_drop": req_drop, "reply_drop": reply_drop, "reply_drop_seq": reply_drop_seq}
+        self.line("server", index, "rtt_us=%d" % rtt_us, "spacing=%d" % spacing,
+                  *("%s=%s" % (name, ",".join(str(v) for v in values) or "-")
+                    for name, values in lists.items()),
+                  "req_loss_pct=%d" % req_loss_pct, "reply_loss_pct=%d" % reply_loss_pct,
+                  "silent=%d" % silent)
+
+    def serve(self, channel, index, first, end, session=b"", msgs=(1, 1), cuts=None):
+        # reply frames for [first, end), cut at the given sequences or at random sizes
+        fmt = self.formats[channel]
+        port = self.reply_keys[channel][1]
+        address = self.reply_keys[channel][0]
+        seq = first
+        while seq < end:
+            later = [c for c in cuts or () if c > seq]
+            if not fmt.per_message:
+                n = 1
+            elif later:
+                n = min(later + [end]) - seq
+            else:
+                n = min(self.rng.randint(*msgs), end - seq)
+            messages = [fmt.message(channel, seq + i, self.sizes) for i in range(n)]
+            for i, message in enumerate(messages):
+                self.sources[(channel, session, seq + i)] = message
+            raw = self.fast_frame(channel, LINE_RETRANS, port,
+                                  fmt.payload(seq, messages, session=session), key=address)
+            raw = raw + bytes(max(0, MIN_FRAME - len(raw)))
+            self.replies.setdefault(index, []).append((raw, channel, session, seq, n))
+            seq += n
+
+    def snapshot(self, port, cycle, channel, last_applied, packets=3, count=2, spacing=60,
+                 fmt_name="snap64le"):
+        # one snapshot pass, begin flag on its first packet and end flag on its last
+        fmt = Format(fmt_name)
+        for k in range(packets):
+            flags = (0x01 if k == 0 else 0) | (0x02 if k == packets - 1 else 0)
+            first = (last_applied << 8) + k * count
+            messages = [fmt.message(channel + 1024, first + i, (4, 24)) for i in range(count)]
+            payload = fmt.payload(1 + k * count, messages, last_applied=last_applied, flags=flags)
+            self.add_frame(port, cycle + k * spacing,
+                           self.fast_frame(channel, LINE_SNAPSHOT, port, payload))
+
+    def missing(self, channel, first, end, session=b""):
+        sent = self.sent.get((channel, session), set())
+        return sum(1 for seq in range(first, end) if seq not in sent)
 
     def ring(self, index, base, size_log2, writeback, irq_count=0, irq_time=0):
         self.line("ring", index, "%x" % base, size_log2, "%x" % writeback, irq_count, irq_time)
@@ -184,14 +331,15 @@ class Case:
             frame.type = tags[0]
         return frame / IP(src=src, dst=dst, **ip_opts) / UDP(sport=30000 + port, dport=dport) / Raw(payload)
 
-    def fast_frame(self, channel, line, port, payload):
+    def fast_frame(self, channel, line, port, payload, key=None):
         # scapy builds each endpoint's header once, and lengths and checksums are patched here
-        key = (channel, line, port)
-        if key not in self.templates:
-            self.templates[key] = bytes(self.udp_frame(channel, line, port, b"\0"))[:42]
-            check = self.udp_frame(channel, line, port, b"check")
-            assert self.fast_frame(channel, line, port, b"check") == bytes(check)
-        head = bytearray(self.templates[key])
+        cached = (channel, line, port, key)
+        if cached not in self.templates:
+            frame = self.udp_frame(channel, line, port, b"\0", key=key)
+            self.templates[cached] = bytes(frame)[:42]
+            check = self.udp_frame(channel, line, port, b"check", key=key)
+            assert self.fast_frame(channel, line, port, b"check", key=key) == bytes(check)
+        head = bytearray(self.templates[cached])
         head[16:18] = struct.pack(">H", 28 + len(payload))
         head[24:26] = b"\0\0"
         head[24:26] = struct.pack(">H", ~checksum(head[14:34]) & 0xFFFF)
@@ -213,6 +361,10 @@ class Case:
             messages = [fmt.message(channel, seq + i, sizes) for i in range(count)]
         else:
             messages = [fmt.message(channel, seq, sizes)]
+            count = 1
+        for i, message in enumerate(messages):
+            self.sources[(channel, session, seq + i)] = message
+        self.sent.setdefault((channel, session), set()).update(range(seq, seq + count))
         payload = fmt.payload(seq, messages, session=session, heartbeat=heartbeat)
         if frame_opts:
             frame = self.udp_frame(channel, line, port, payload, **frame_opts)
@@ -274,7 +426,44 @@ class Case:
                     self.line("cause", port, index, cause)
             writer.close()
             self.line("feed", port, name)
-        (self.dir / "scenario.txt").write_text("\n".join(self.lines) + "\n")
+        for index, frames in sorted(self.replies.items()):
+            name = "reply%d.pcap" % index
+            writer = RawPcapWriter(str(self.dir / name), nano=True, linktype=1, sync=False)
+            writer.write_header(None)
+            for number, (raw, channel, session, first, count) in enumerate(frames):
+                writer.write_packet(raw, sec=0, usec=0)
+                self.line("replyframe", index, number, channel, session.hex() or "-", first, count)
+            writer.close()
+            self.line("reply", index, name)
+        if self.tail:
+            rows = ("%d %s %d %s" % (channel, session.hex() or "-", seq, message.hex())
+                    for (channel, session, seq), message in sorted(self.sources.items()))
+            (self.dir / "source.txt").write_text("\n".join(rows) + "\n")
+            self.line("source", "source.txt")
+        (self.dir / "scenario.txt").write_text("\n".join(self.lines + self.tail) + "\n")
+
+
+REQUEST_START, REQUEST_COUNT, REQUEST_SESSION = 44, 52, 54
+
+
+def request_template(index, port):
+    # 64 bytes: "RQ", start (8 bytes), count (2 bytes) and a 10-byte session ID after the UDP header
+    frame = (Ether(src="02:00:00:00:10:%02x" % port, dst="02:00:00:00:20:%02x" % index)
+             / IP(src=HANDLER_IP, dst=SERVER_IP % index, id=0)
+             / UDP(sport=0, dport=31000 + index) / Raw(b"RQ" + bytes(20)))
+    raw = bytearray(bytes(frame))
+    raw[24:26] = b"\0\0"
+    raw[40:42] = b"\0\0"
+    assert len(raw) == 64
+    return bytes(raw)
+
+
+SERVER_IP = "10.200.%d.1"
+HANDLER_IP = "10.100.0.1"
+
+
+def reply_port(channel):
+    return 40000 + channel
 
 
 def checksum(data):
@@ -1309,6 +1498,744 @@ def t_reset_commands(case):
     case.param("b_latency", "5 80")
 
 
+# gap path and recovery
+
+def recovery_channel(case, channel, fmt, desc, ports, session=0, server_port=7,
+                     recovery=RECOVERY_RETRANS, line_wait=2, gap_bound=500, quota=512,
+                     max_gap=4096, arb=ARB_FIRST, **kw):
+    case.channel(channel, fmt, desc, arb=arb, recovery=recovery, session=session,
+                 reply_port=reply_port(channel), line_wait=line_wait, gap_bound=gap_bound,
+                 quota=quota, max_gap=max_gap, **kw)
+    for line, port in zip((LINE_A, LINE_B), ports):
+        if port is not None:
+            case.key(channel, line, port)
+    if recovery == RECOVERY_RETRANS:
+        address = (SERVER_IP % session, HANDLER_IP, reply_port(channel))
+        case.reply_keys[channel] = (address, server_port)
+        case.key(channel, LINE_RETRANS, server_port, address=address)
+
+
+def packetize(case, channel, first, count, msgs=(1, 1)):
+    packets = []
+    seq = first
+    for _ in range(count):
+        n = case.rng.randint(*msgs) if case.formats[channel].per_message else 1
+        packets.append((seq, n))
+        seq += n
+    return packets
+
+
+def send(case, channel, port, line, packets, start, period, drop=(), session=b"", pauses=()):
+    # a packet is left out when any of its sequences is in drop
+    drop = set(drop)
+    for index, (seq, n) in enumerate(packets):
+        cycle = start + index * period
+        for at, length in pauses:
+            if cycle >= at:
+                cycle += length
+        if not drop.intersection(range(seq, seq + n)):
+            case.packet(port, cycle, channel, line, seq, n, session=session)
+    return packets[-1][0] + packets[-1][1]
+
+
+def t_gap_line_rate(case):
+    # every eighth packet comes seven slots late, so held packets pass through the buffer at
+    # line rate for more than 50 us
+    case.param("no_overflow", 1)
+    case.descriptor(0, "pp32le")
+    frames = 1960
+    for port in range(8):
+        ch = 56 + port
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=5,
+                     gap_bound=100, quota=2048, max_gap=4096)
+        case.key(ch, LINE_A, port)
+        for k in range(frames):
+            block, position = divmod(k, 8)
+            seq = 1 + 8 * block + (position + 1 if position < 7 else 0)
+            case.packet(port, 100 + port + (k * 1032) // 100, ch, LINE_A, seq, sizes=(13, 13))
+        case.check("lost", ch, 0)
+        case.check("port_counter", port, 13, frames * 3 // 4, frames)
+
+
+def t_gap_last_pop(case):
+    # the packet behind a closing gap is swept across the pop of the segment's last element
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    for ch, fmt, desc, port in ((130, "pp32le", 0, 0), (131, "mold", 1, 1)):
+        case.channel(ch, fmt, desc, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=5,
+                     gap_bound=100, quota=256)
+        case.key(ch, LINE_A, port)
+        session = b"POP" if fmt == "mold" else b""
+        seq = 1
+        for episode in range(96):
+            base = 200 + 400 * episode + port
+            n = [case.rng.randint(1, 3) if fmt == "mold" else 1 for _ in range(5)]
+            starts = [seq + sum(n[:k]) for k in range(5)]
+            for k, at in ((1, 0), (2, 20), (3, 40), (0, 60)):
+                case.packet(port, base + at, ch, LINE_A, starts[k], n[k], session=session)
+            case.packet(port, base + 60 + episode % 48, ch, LINE_A, starts[4], n[4],
+                        session=session)
+            seq = starts[4] + n[4]
+        case.check("lost", ch, 0)
+
+
+def t_gap_backlog_fill(case):
+    # b fills gaps from a port whose fifo is backed up behind bulk traffic of another channel
+    case.descriptor(0, "mold")
+    case.descriptor(1, "pp32le")
+    recovery_channel(case, 120, "mold", 0, (0, 1), recovery=RECOVERY_LOST, line_wait=20)
+    case.channel(121, "pp32le", 1, arb=ARB_SINGLE)
+    case.key(121, LINE_A, 1)
+    packets = packetize(case, 120, 1, 600, msgs=(1, 3))
+    drop = {packets[i][0] for i in range(len(packets)) if i % 10 in (3, 5)}
+    send(case, 120, 0, LINE_A, packets, 100, 60, drop=drop, session=b"FILL")
+    send(case, 120, 1, LINE_B, packets, 500, 60, session=b"FILL")
+    for k in range(300):
+        case.packet(1, 120 + 120 * k, 121, LINE_A, 1 + k, sizes=(500, 700))
+    case.param("tready_pct", 50)
+    case.param("tready_stall", 400)
+    case.check("lost", 120, 0)
+    case.check("lost", 121, 0)
+
+
+def t_gap_class_block(case):
+    # a low-share channel waits on its own gap while a high-class channel recovers beside it
+    case.event(0, "write", "0x1c", "0x010808f0")
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, max_count=32)
+    case.server(0, rtt_us=6)
+    recovery_channel(case, 140, "pp32le", 0, (0, None), arb=ARB_SINGLE, klass=3, quota=128)
+    recovery_channel(case, 141, "pp32le", 0, (2, None), arb=ARB_SINGLE, klass=0, quota=512)
+    low = packetize(case, 140, 1, 800)
+    high = packetize(case, 141, 1, 2400)
+    send(case, 140, 0, LINE_A, low, 100, 60, drop={40, 41, 300, 301, 302, 600})
+    send(case, 141, 2, LINE_A, high, 110, 20, drop={s for s, _ in high if s % 150 == 75})
+    case.serve(140, 0, 1, 801)
+    case.serve(141, 0, 1, 2401)
+    case.param("tready_pct", 60)
+    case.check("lost", 140, 0)
+    case.check("lost", 141, 0)
+    case.check("port_counter", 2, 14, 0, 0)
+    case.check("requests_valid")
+
+
+def t_gap_return_direct(case):
+    # after one reorder a line-rate channel must go back to direct delivery
+    case.descriptor(0, "pp32le")
+    for port, width in enumerate((1, 2, 4, 8)):
+        ch = 150 + port
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=5,
+                     gap_bound=100, quota=512)
+        case.key(ch, LINE_A, port)
+        order = list(range(1, 1201))
+        at = 300
+        order[at:at + width + 1] = order[at + 1:at + width + 1] + [order[at]]
+        for k, seq in enumerate(order):
+            case.packet(port, 100 + port + (k * 1032) // 100, ch, LINE_A, seq, sizes=(13, 13))
+        case.check("lost", ch, 0)
+        case.check("held_frozen", port, 100 + (at + width) * 1032 // 100 + 1000)
+
+
+def t_gap_quota_reply(case):
+    # the channel is at its quota with its first gap open, and the reply must be delivered
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=6)
+    recovery_channel(case, 160, "pp32le", 0, (0, None), arb=ARB_SINGLE, quota=8)
+    packets = packetize(case, 160, 1, 300)
+    send(case, 160, 0, LINE_A, packets, 100, 100, drop={20, 120, 121})
+    case.serve(160, 0, 1, 301)
+    case.check("lost", 160, 0)
+    case.check("recovered", 160, 3)
+    case.check("requests_valid")
+
+
+def t_gap_pool_empty(case):
+    # 70 channels keep four gaps each open, so the pool of 256 records runs out while channel
+    # 300 drains a long release queue under stream backpressure
+    case.descriptor(0, "pp32le")
+    for i in range(70):
+        ch = 200 + i
+        port = i % 8
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=40,
+                     gap_bound=60, quota=64)
+        case.key(ch, LINE_A, port)
+        packets = packetize(case, ch, 1, 12)
+        send(case, ch, port, LINE_A, packets, 100 + 97 * i, 30, drop={2, 4, 6, 8})
+        case.check("lost_range", ch, 4, 12)
+    case.channel(300, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=2,
+                 gap_bound=60, quota=2048)
+    case.key(300, LINE_A, 3)
+    packets = packetize(case, 300, 1, 500)
+    drop = {3} | {s for s, _ in packets[40:] if case.rng.random() < 0.05}
+    # sequence 3 comes after the first 40, and the packets held behind it drain slowly
+    send(case, 300, 3, LINE_A, packets[:40], 9000, 24, drop=drop)
+    case.packet(3, 9000 + 24 * 40, 300, LINE_A, 3)
+    send(case, 300, 3, LINE_A, packets[40:], 9000 + 24 * 41, 24, drop=drop)
+    missing = case.missing(300, 1, packets[-1][0] + 1)
+    case.check("lost_range", 300, missing, missing + 500)
+    case.param("tready_pct", 25)
+
+
+def t_gap_anchor_reuse(case):
+    # many channels in recovery reuse each other's freed cells and control elements
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "pm64le")
+    case.recovery_session(0, 7, max_count=16, bucket=16, refill_ns=200)
+    case.server(0, rtt_us=3)
+    case.sizes = (4, 24)
+    for i in range(48):
+        ch = 310 + i
+        fmt, desc = (("pp32le", 0), ("pm64le", 1))[i % 2]
+        pa, pb = i % 7, (i + 3) % 7
+        recovery_channel(case, ch, fmt, desc, (pa, pb), klass=i % 4, quota=64)
+        packets = packetize(case, ch, 1, 120, msgs=(1, 3))
+        lost_a = {s for s, _ in packets if case.rng.random() < 0.08}
+        lost_b = {s for s, _ in packets if case.rng.random() < 0.08}
+        send(case, ch, pa, LINE_A, packets, 200 + 23 * i, 160, drop=lost_a)
+        send(case, ch, pb, LINE_B, packets, 260 + 23 * i, 160, drop=lost_b)
+        case.serve(ch, 0, 1, packets[-1][0] + packets[-1][1], msgs=(1, 3))
+        case.check("lost", ch, 0)
+    case.param("tready_pct", 70)
+    case.check("requests_valid")
+
+
+def marker_sweep(case, ch, port, episodes, width, step, line_wait):
+    # a heartbeat opens a one-sequence gap, a second one marks a wide range lost behind it,
+    # and a packet far above lands at a swept time around the gap's expiry
+    seq = 1
+    case.packet(port, 100, ch, LINE_A, seq)
+    seq += 1
+    start = 400
+    for episode in range(episodes):
+        base = start + episode * (line_wait * US + 2400)
+        case.packet(port, base, ch, LINE_A, seq + 1, heartbeat=True)
+        case.packet(port, base + 40, ch, LINE_A, seq + 1 + width, heartbeat=True)
+        case.packet(port, base + line_wait * US - 400 + step * episode, ch, LINE_A,
+                    seq + 1 + 2 * width)
+        seq += 2 + 2 * width
+        case.packet(port, base + line_wait * US + 1600, ch, LINE_A, seq)
+        seq += 1
+    return seq
+
+
+def t_gap_marker_pop(case):
+    case.descriptor(0, "pp32le")
+    case.channel(170, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=2,
+                 gap_bound=20, max_gap=4, quota=64)
+    case.key(170, LINE_A, 0)
+    end = marker_sweep(case, 170, 0, 100, 9, 8, 2)
+    case.check("lost", 170, case.missing(170, 1, end))
+
+
+def t_gap_wide_behind(case):
+    # E = 100, gap [100, 110), 110 to 119 held, then packet 5000 with max_gap 1000
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    case.descriptor(2, "pm32be")
+    case.descriptor(3, "pm64le")
+    case.recovery_session(0, 7, max_count=64, session_id=True)
+    case.server(0, rtt_us=8)
+    for i, fmt in enumerate(("pp32le", "mold", "pm32be", "pm64le")):
+        ch = 180 + i
+        session = {"mold": b"WIDE", "pm32be": b"wd"}.get(fmt, b"")
+        recovery_channel(case, ch, fmt, i, (i, None), arb=ARB_SINGLE, max_gap=1000)
+        packets = [(s, 1) for s in range(1, 120)] + [(s, 1) for s in range(5000, 5020)]
+        send(case, ch, i, LINE_A, packets, 100 + 10 * i, 80, drop=set(range(100, 110)),
+             session=session)
+        case.serve(ch, 0, 1, 200, session=session)
+        case.serve(ch, 0, 4990, 5020, session=session)
+        case.check("lost", ch, 4880)
+        case.check("marker", ch, 120, 4880, 0)
+        case.check("counter", ch, 6, 10, 10)
+    case.check("requests_valid")
+
+
+def t_gap_hb_quota(case):
+    # a heartbeat reveals a gap while the channel holds its whole quota
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=10)
+    recovery_channel(case, 190, "pp32le", 0, (0, None), arb=ARB_SINGLE, quota=4)
+    packets = packetize(case, 190, 1, 40)
+    send(case, 190, 0, LINE_A, packets, 100, 60, drop={10})
+    case.packet(0, 100 + 41 * 60, 190, LINE_A, 46, heartbeat=True)
+    send(case, 190, 0, LINE_A, packetize(case, 190, 46, 100), 100 + 42 * 60, 60)
+    case.serve(190, 0, 1, 146)
+    case.check("lost", 190, 0)
+    case.check("counter", 190, 5, 2, 100)
+    case.check("requests_valid")
+
+
+def t_gap_ab_consecutive(case):
+    # copies one cycle apart, some sequences lost on both lines and recovered
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=4)
+    recovery_channel(case, 191, "pp32le", 0, (4, 5))
+    case.close_copies = True
+    case.param("order_free", 1)
+    both = 0
+    for i in range(400):
+        seq = 1 + i
+        base = 100 + 30 * i
+        ca, cb = (base, base + 1) if case.rng.random() < 0.5 else (base + 1, base)
+        r = case.rng.random()
+        lose_a, lose_b = r < 0.06, 0.05 <= r < 0.11
+        if not lose_a:
+            case.packet(4, ca, 191, LINE_A, seq)
+        if not lose_b:
+            case.packet(5, cb, 191, LINE_B, seq)
+        both += lose_a and lose_b
+    case.serve(191, 0, 1, 401)
+    case.check("lost", 191, 0)
+    case.check("counter", 191, 6, both, both)
+    case.check("requests_valid")
+
+
+def t_gap_wrap32(case):
+    # a gap spanning the 32-bit wrap, filled by b on one channel and marked on the other
+    case.descriptor(0, "pp32be")
+    wrap = 1 << 32
+    for ch, port, lost_b in ((192, 0, False), (193, 2, True)):
+        case.channel(ch, "pp32be", 0, recovery=RECOVERY_LOST, line_wait=3, gap_bound=50,
+                     first_seq=wrap - 64, quota=256)
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port + 1)
+        packets = packetize(case, ch, wrap - 64, 200)
+        hole = set(range(wrap - 2, wrap + 4))
+        send(case, ch, port, LINE_A, packets, 100, 50, drop=hole)
+        send(case, ch, port + 1, LINE_B, packets, 400, 50, drop=hole if lost_b else ())
+        case.check("lost", ch, 6 if lost_b else 0)
+    case.check("marker", 193, wrap - 2, 6, 0)
+
+
+def t_gap_session(case):
+    # the session changes while a gap of the old session is open
+    case.descriptor(0, "mold")
+    case.channel(194, "mold", 0, recovery=RECOVERY_LOST, line_wait=30, gap_bound=60, quota=256)
+    case.key(194, LINE_A, 0)
+    case.key(194, LINE_B, 1)
+    old = packetize(case, 194, 1, 40, msgs=(1, 3))
+    new = packetize(case, 194, 1, 80, msgs=(1, 3))
+    hole = {old[20][0]}
+    send(case, 194, 0, LINE_A, old, 100, 60, drop=hole, session=b"ONE")
+    send(case, 194, 1, LINE_B, old, 400, 60, drop=hole, session=b"ONE")
+    send(case, 194, 0, LINE_A, new, 100 + 41 * 60, 60, session=b"TWO")
+    send(case, 194, 1, LINE_B, new, 400 + 41 * 60, 60, session=b"TWO")
+    case.check("lost", 194, old[20][1])
+    case.check("marker", 194, old[20][0], old[20][1], FLAG_SESSION_END)
+
+
+def t_gap_quiesce(case):
+    # quiesce with gaps open, then resume with the sequence state
+    case.descriptor(0, "pp32le")
+    case.channel(195, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=10,
+                 gap_bound=40, quota=256)
+    case.key(195, LINE_A, 0)
+    packets = packetize(case, 195, 1, 300)
+    send(case, 195, 0, LINE_A, packets[:60], 100, 40, drop={20, 21, 45})
+    send(case, 195, 0, LINE_A, packets[80:], 7000, 40)
+    word0 = channel_words(arb=ARB_SINGLE, recovery=RECOVERY_LOST)[0]
+    address = 0x10000 + 0x20 * 195
+    case.event(2800, "write", "0x%x" % address, "0x%x" % (word0 & ~1))
+    case.event(2850, "chcmd", 195, 1)
+    case.event(2900, "status_bit", 195, 4, 1)
+    case.event(6000, "write", "0x%x" % address, "0x%x" % word0)
+    case.check("lost", 195, case.missing(195, 1, 301))
+
+
+def t_gap_recovery_modes(case):
+    # one loss pattern under each recovery mode
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "snap64le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=4)
+    hole = {20, 21, 22, 50} | set(range(80, 90))
+    modes = ((196, RECOVERY_LOST), (197, RECOVERY_RETRANS), (198, RECOVERY_SNAPSHOT))
+    for port, (ch, mode) in enumerate(modes):
+        recovery_channel(case, ch, "pp32le", 0, (port, None), arb=ARB_SINGLE, recovery=mode,
+                         snapshot=1, gap_bound=300)
+        send(case, ch, port, LINE_A, packetize(case, ch, 1, 200), 100, 100, drop=hole)
+    case.serve(197, 0, 1, 201)
+    case.key(198, LINE_SNAPSHOT, 3)
+    for k in range(1, 9):
+        cycle = 100 + 2500 * k
+        case.snapshot(3, cycle, 198, (cycle - 300 - 100) // 100)
+    case.check("lost", 196, len(hole))
+    case.check("lost", 197, 0)
+    case.check("counter", 197, 6, len(hole), len(hole))
+    case.check("marker_flag", 198, FLAG_COVERED, 1)
+    case.check("snapshot", 198, 1)
+    case.check("requests_valid")
+
+
+def t_gap_lossy(case):
+    # random loss of requests and replies, retried up to the limit
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    case.recovery_session(0, 7, retry_limit=4, backoff_us=2, session_id=True)
+    case.server(0, rtt_us=4, req_loss_pct=30, reply_loss_pct=30)
+    for i in range(4):
+        ch = 200 + i
+        fmt = ("pp32le", "mold")[i % 2]
+        session = b"LOSSY" if fmt == "mold" else b""
+        recovery_channel(case, ch, fmt, i % 2, (i, None), arb=ARB_SINGLE, gap_bound=400)
+        packets = packetize(case, ch, 1, 300, msgs=(1, 3))
+        hole = {s for s, _ in packets if case.rng.random() < 0.015}
+        end = send(case, ch, i, LINE_A, packets, 100 + 7 * i, 160, drop=hole, session=session)
+        case.serve(ch, 0, 1, end, session=session, msgs=(1, 3))
+        case.check("lost_range", ch, 0, case.missing(ch, 1, end, session))
+    case.check("requests_valid")
+
+
+def t_gap_lossy_fixed(case):
+    # three gaps far apart: the first request is lost, then all replies of one request, then
+    # one reply frame
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, retry_limit=3, backoff_us=6)
+    case.server(0, rtt_us=4, req_drop=(1,), reply_drop=(3,), reply_drop_seq=(402,))
+    recovery_channel(case, 204, "pp32le", 0, (0, None), arb=ARB_SINGLE, gap_bound=200)
+    packets = packetize(case, 204, 1, 600)
+    send(case, 204, 0, LINE_A, packets, 100, 80, drop={100, 101, 250, 251, 400, 401, 402, 403})
+    case.serve(204, 0, 1, 601)
+    case.check("lost", 204, 0)
+    case.check("retries", 204, 100, 2)
+    case.check("retries", 204, 250, 2)
+    case.check("requests", 0, 6, 6)
+    case.check("requests_valid")
+
+
+def t_gap_held_overlap(case):
+    # reply frames straddle the gap and reach into held packets
+    case.descriptor(0, "mold")
+    case.recovery_session(0, 7, session_id=True)
+    case.server(0, rtt_us=4)
+    recovery_channel(case, 205, "mold", 0, (0, None), arb=ARB_SINGLE)
+    packets = [(1 + 3 * k, 3) for k in range(100)]
+    send(case, 205, 0, LINE_A, packets, 100, 80, drop={10, 40, 41, 42, 43}, session=b"OVER")
+    case.serve(205, 0, 1, 301, session=b"OVER", cuts=[9, 12, 15, 39, 41, 44, 47])
+    case.check("lost", 205, 0)
+    case.check("counter", 205, 6, 9, 9)
+    case.check("requests_valid")
+
+
+def t_gap_reply_late(case):
+    # b fills the gap after the request left, and the reply arrives as a duplicate
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=12)
+    recovery_channel(case, 206, "pp32le", 0, (0, 1), line_wait=1)
+    packets = packetize(case, 206, 1, 300)
+    holes = {50, 51, 150, 230}
+    send(case, 206, 0, LINE_A, packets, 100, 60, drop=holes)
+    send(case, 206, 1, LINE_B, packets, 100 + 1150, 60)
+    case.serve(206, 0, 1, 301)
+    case.check("lost", 206, 0)
+    case.check("counter", 206, 6, 0, 0)
+    case.check("requests", 0, 3, 10)
+    case.check("requests_valid")
+
+
+def t_gap_backoff(case):
+    # a silent server, so every gap is retried to the limit with doubling waits
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, retry_limit=3, backoff_us=4)
+    case.server(0, silent=1)
+    recovery_channel(case, 207, "pp32le", 0, (0, None), arb=ARB_SINGLE, gap_bound=400)
+    packets = packetize(case, 207, 1, 100)
+    send(case, 207, 0, LINE_A, packets, 100, 80, drop={30, 31, 32})
+    case.check("retries", 207, 30, 4)
+    case.check("backoff", 207, 30, 4)
+    case.check("lost", 207, 3)
+    case.check("requests_valid")
+
+
+def t_gap_bound_first(case):
+    # the bound falls before the next retry, so the gap ends at its bound
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, retry_limit=3, backoff_us=20)
+    case.server(0, silent=1)
+    recovery_channel(case, 208, "pp32le", 0, (0, None), arb=ARB_SINGLE, gap_bound=30)
+    packets = packetize(case, 208, 1, 200)
+    send(case, 208, 0, LINE_A, packets, 100, 80, drop={30})
+    case.check("retries", 208, 30, 2)
+    case.check("lost", 208, 1)
+    case.check("marker_flag", 208, FLAG_GAP_BOUND, 1)
+    case.check("requests_valid")
+
+
+def t_gap_token_bucket(case):
+    # sixteen channels of one session open gaps together
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, bucket=4, refill_ns=2000)
+    case.server(0, rtt_us=4)
+    for i in range(16):
+        ch = 210 + i
+        recovery_channel(case, ch, "pp32le", 0, (i % 7, None), arb=ARB_SINGLE, gap_bound=600)
+        packets = packetize(case, ch, 1, 120)
+        send(case, ch, i % 7, LINE_A, packets, 100 + 11 * i, 100, drop={20, 60, 100})
+        case.serve(ch, 0, 1, 121)
+        case.check("lost", ch, 0)
+    case.check("request_rate", 0, 4, 2000)
+    case.check("requests", 0, 48, 60)
+    case.check("requests_valid")
+
+
+def t_gap_split(case):
+    # one gap of 100 sequences asked for in requests of at most 16
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, max_count=16)
+    case.server(0, rtt_us=4)
+    recovery_channel(case, 226, "pp32le", 0, (0, None), arb=ARB_SINGLE)
+    packets = packetize(case, 226, 1, 400)
+    send(case, 226, 0, LINE_A, packets, 100, 40, drop=set(range(100, 200)))
+    case.serve(226, 0, 1, 401)
+    case.check("lost", 226, 0)
+    case.check("counter", 226, 6, 100, 100)
+    case.check("request_count_max", 0, 16)
+    case.check("requests", 0, 7, 7)
+    case.check("requests_valid")
+
+
+def t_gap_shared_session(case):
+    # two channels on one server with the same gap ranges, told apart by their reply ports
+    case.descriptor(0, "mold")
+    case.recovery_session(0, 7, session_id=True)
+    case.server(0, rtt_us=4)
+    for ch, port in ((227, 0), (228, 1)):
+        recovery_channel(case, ch, "mold", 0, (port, None), arb=ARB_SINGLE)
+        packets = [(1 + 2 * k, 2) for k in range(150)]
+        send(case, ch, port, LINE_A, packets, 100 + 3 * port, 80, drop=set(range(51, 61)),
+             session=b"SHARED")
+        case.serve(ch, 0, 1, 301, session=b"SHARED", msgs=(1, 4))
+        case.check("lost", ch, 0)
+        case.check("counter", ch, 6, 10, 10)
+    case.check("requests_valid")
+
+
+def t_gap_sustained(case):
+    # loss on a alone, filled by b, opens about five times as many gaps as there are records
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=4)
+    for i in range(32):
+        ch = 230 + i
+        pa, pb = i % 7, (i + 3) % 7
+        recovery_channel(case, ch, "pp32le", 0, (pa, pb), line_wait=5, gap_bound=1000000,
+                         quota=128)
+        packets = packetize(case, ch, 1, 2000)
+        hole = {s for s, _ in packets if case.rng.random() < 0.02}
+        send(case, ch, pa, LINE_A, packets, 100 + 13 * i, 160, drop=hole)
+        send(case, ch, pb, LINE_B, packets, 300 + 13 * i, 160)
+        case.check("lost", ch, 0)
+        case.check("counter", ch, 6, 0, 0)
+
+
+def t_gap_snapshot_bounds(case):
+    # a stale snapshot is skipped, and one whose last-applied lies above H moves E past it
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "snap64le")
+    case.channel(240, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=1,
+                 line_wait=2, gap_bound=200, quota=256)
+    case.key(240, LINE_A, 0)
+    case.key(240, LINE_SNAPSHOT, 3)
+    packets = packetize(case, 240, 1, 160)
+    send(case, 240, 0, LINE_A, packets[:60], 100, 60, drop=set(range(41, 46)))
+    case.snapshot(3, 100 + 60 * 60 + 1200, 240, 30)
+    case.snapshot(3, 100 + 60 * 60 + 2400, 240, 80)
+    send(case, 240, 0, LINE_A, packets[60:], 100 + 60 * 60 + 4000, 60)
+    case.check("marker", 240, 41, 40, FLAG_COVERED)
+    case.check("lost", 240, 40)
+    case.check("snapshot", 240, 1)
+
+
+def t_gap_snapshot_end(case):
+    # E = 100 with gap [100, 110), the snapshot begins with L = 149, b fills the gap before
+    # the end flag and a has passed 200
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "snap64le")
+    case.channel(241, "pp32le", 0, recovery=RECOVERY_SNAPSHOT, snapshot=1, line_wait=1,
+                 gap_bound=200, quota=512)
+    case.key(241, LINE_A, 0)
+    case.key(241, LINE_B, 1)
+    case.key(241, LINE_SNAPSHOT, 3)
+    hole = set(range(100, 110))
+    send(case, 241, 0, LINE_A, packetize(case, 241, 1, 260), 100, 20, drop=hole)
+    opened = 100 + 110 * 20
+    case.packet(1, opened + 900, 241, LINE_B, 100)
+    for seq in range(101, 110):
+        case.packet(1, opened + 900 + 20 * (seq - 100), 241, LINE_B, seq)
+    case.snapshot(3, opened + 600, 241, 149, packets=4, spacing=800)
+    case.check("no_marker_flag", 241, FLAG_COVERED)
+    case.check("lost", 241, 0)
+
+
+def t_gap_quiesce_recovery(case):
+    # quiesce while requests are out, the replies then come back below E
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=20)
+    recovery_channel(case, 242, "pp32le", 0, (0, None), arb=ARB_SINGLE, gap_bound=300)
+    packets = packetize(case, 242, 1, 300)
+    send(case, 242, 0, LINE_A, packets[:80], 100, 40, drop={20, 21, 22, 60})
+    send(case, 242, 0, LINE_A, packets[80:], 7000, 40)
+    case.serve(242, 0, 1, 301)
+    word0 = channel_words(arb=ARB_SINGLE, recovery=RECOVERY_RETRANS)[0]
+    address = 0x10000 + 0x20 * 242
+    case.event(4000, "write", "0x%x" % address, "0x%x" % (word0 & ~1))
+    case.event(4050, "chcmd", 242, 1)
+    case.event(4100, "status_bit", 242, 4, 1)
+    case.event(6000, "write", "0x%x" % address, "0x%x" % word0)
+    case.check("lost", 242, 4)
+    case.check("counter", 242, 6, 0, 0)
+    case.check("requests_valid")
+
+
+def t_gap_session_recovery(case):
+    # the session changes while the reply of the old session is on its way
+    case.descriptor(0, "mold")
+    case.recovery_session(0, 7, session_id=True)
+    case.server(0, rtt_us=20)
+    recovery_channel(case, 243, "mold", 0, (0, None), arb=ARB_SINGLE, gap_bound=300)
+    old = [(1 + 2 * k, 2) for k in range(50)]
+    send(case, 243, 0, LINE_A, old, 100, 60, drop={41, 42}, session=b"ONE")
+    send(case, 243, 0, LINE_A, [(1 + 2 * k, 2) for k in range(100)], 100 + 50 * 60, 60,
+         session=b"TWO")
+    case.serve(243, 0, 1, 101, session=b"ONE")
+    case.serve(243, 0, 1, 201, session=b"TWO")
+    case.check("lost", 243, 2)
+    case.check("marker", 243, 41, 2, FLAG_SESSION_END)
+    case.check("counter", 243, 6, 0, 0)
+    case.check("requests_valid")
+
+
+def t_gap_wrap32_recovered(case):
+    # a gap across the 32-bit wrap recovered from 32-bit replies
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=4)
+    wrap = 1 << 32
+    recovery_channel(case, 244, "pp32le", 0, (0, None), arb=ARB_SINGLE, first_seq=wrap - 16)
+    packets = packetize(case, 244, wrap - 16, 60)
+    send(case, 244, 0, LINE_A, packets, 100, 80, drop=set(range(wrap - 3, wrap + 3)))
+    case.serve(244, 0, wrap - 16, wrap + 44)
+    case.check("lost", 244, 0)
+    case.check("counter", 244, 6, 6, 6)
+    case.check("requests_valid")
+
+
+# counterexamples of the protocol models
+
+def t_cx_forward(case):
+    # packets s and s + 3 one cycle apart on two ports, with a maximum gap of one
+    case.descriptor(0, "pp32le")
+    case.channel(245, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=2, gap_bound=20,
+                 max_gap=1, quota=64)
+    case.key(245, LINE_A, 0)
+    case.key(245, LINE_B, 1)
+    case.close_copies = True
+    case.param("order_free", 1)
+    seq = 1
+    case.packet(0, 100, 245, LINE_A, seq)
+    seq += 1
+    for episode in range(100):
+        base = 400 + 300 * episode
+        case.packet(0, base, 245, LINE_A, seq)
+        case.packet(1, base + 1, 245, LINE_B, seq + 3)
+        seq += 4
+    case.check("lost_range", 245, 200, 300)
+
+
+def t_cx_anchor_pool(case):
+    # two channels release from the shared node pool while the delivery-order queue is full
+    case.descriptor(0, "pp32le")
+    case.sizes = (4, 12)
+    for ch, port in ((246, 0), (247, 1)):
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=5,
+                     gap_bound=40, quota=128)
+        case.key(ch, LINE_A, port)
+        seq = 1
+        for episode in range(150):
+            base = 200 + 120 * episode + 7 * port
+            order = [seq + 1, seq, seq + 2, seq + 3]
+            for k, s in enumerate(order):
+                case.packet(port, base + 5 * k, ch, LINE_A, s)
+            seq += 4
+        case.check("lost", ch, 0)
+    case.param("tready_pct", 35)
+    case.check("counter", 246, 4, 0, 0)
+
+
+def t_cx_new_marker(case):
+    # gap [E, E + 1), heartbeat marks [E + 1, E + 3) lost, the gap's marker is popped as
+    # packet E + 5 arrives
+    case.descriptor(0, "pp32le")
+    case.channel(248, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=1,
+                 gap_bound=4, max_gap=1, quota=64)
+    case.key(248, LINE_A, 0)
+    end = marker_sweep(case, 248, 0, 120, 2, 6, 1)
+    case.check("lost", 248, case.missing(248, 1, end))
+
+
+def t_cx_lost_behind_gap(case):
+    # gap [E, E + 1), packet E + 3 marks [E + 1, E + 3) lost, then b fills E
+    case.descriptor(0, "pp32le")
+    case.channel(249, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=4, gap_bound=40,
+                 max_gap=1, quota=64)
+    case.key(249, LINE_A, 0)
+    case.key(249, LINE_B, 1)
+    seq = 1
+    case.packet(0, 100, 249, LINE_A, seq)
+    seq += 1
+    for episode in range(60):
+        base = 400 + 1500 * episode
+        case.packet(0, base, 249, LINE_A, seq + 1, heartbeat=True)
+        case.packet(0, base + 60, 249, LINE_A, seq + 3)
+        case.packet(1, base + 200 + 10 * episode, 249, LINE_B, seq)
+        case.check("marker", 249, seq + 1, 2, 0)
+        seq += 4
+    case.check("lost", 249, 120)
+
+
+def t_cx_snapshot_recheck(case):
+    # packet 0 delivered, snapshot begins with L = 3, packet 5 marks [1, 5) lost, then the end
+    case.descriptor(0, "pp64le")
+    case.descriptor(1, "snap64le")
+    case.channel(250, "pp64le", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=1,
+                 line_wait=2, gap_bound=40, max_gap=1, first_seq=0, quota=64)
+    case.key(250, LINE_A, 0)
+    case.key(250, LINE_SNAPSHOT, 3)
+    case.packet(0, 100, 250, LINE_A, 0, session=b"CX")
+    case.snapshot(3, 300, 250, 3, packets=2, spacing=600)
+    case.packet(0, 500, 250, LINE_A, 5, session=b"CX")
+    send(case, 250, 0, LINE_A, packetize(case, 250, 6, 20), 1500, 60, session=b"CX")
+    case.check("no_marker_flag", 250, FLAG_COVERED)
+    case.check("marker", 250, 1, 4, 0)
+    case.check("lost", 250, 4)
+
+
+def t_cx_expiry_tag(case):
+    # a restart swept across the expiry of an old-session gap, with a new-session gap that b
+    # fills inside its own line wait
+    case.descriptor(0, "mold")
+    case.recovery_session(0, 7, session_id=True)
+    case.server(0, rtt_us=4)
+    line_wait = 4
+    recovery_channel(case, 251, "mold", 0, (0, 1), line_wait=line_wait, gap_bound=60)
+    base = 200
+    for episode in range(40):
+        session = b"EXP%02d" % episode
+        packets = [(s, 1) for s in range(3, 21)]
+        send(case, 251, 0, LINE_A, packets, base, 40, drop={10, 11}, session=session)
+        case.packet(1, base + 3 * line_wait * US // 4, 251, LINE_B, 1, 2, session=session)
+        case.serve(251, 0, 1, 21, session=session)
+        # the next session starts around the expiry of this one's gap [10, 12)
+        opened = base + 9 * 40
+        base = opened + line_wait * US - 300 + 16 * episode
+    case.check("no_request", 251, 1, 3)
+    case.check("requests_valid")
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -1322,6 +2249,25 @@ TESTS = {
     "counters_live": t_counters_live, "dual_backpressure": t_dual_backpressure,
     "class_share": t_class_share, "all_channels": t_all_channels,
     "reset_commands": t_reset_commands, "ring_hold_stream": t_ring_hold_stream,
+    "gap_line_rate": t_gap_line_rate, "gap_last_pop": t_gap_last_pop,
+    "gap_backlog_fill": t_gap_backlog_fill, "gap_class_block": t_gap_class_block,
+    "gap_return_direct": t_gap_return_direct, "gap_quota_reply": t_gap_quota_reply,
+    "gap_pool_empty": t_gap_pool_empty, "gap_anchor_reuse": t_gap_anchor_reuse,
+    "gap_marker_pop": t_gap_marker_pop, "gap_wide_behind": t_gap_wide_behind,
+    "gap_hb_quota": t_gap_hb_quota, "gap_ab_consecutive": t_gap_ab_consecutive,
+    "gap_wrap32": t_gap_wrap32, "gap_session": t_gap_session, "gap_quiesce": t_gap_quiesce,
+    "gap_recovery_modes": t_gap_recovery_modes, "gap_lossy": t_gap_lossy,
+    "gap_lossy_fixed": t_gap_lossy_fixed, "gap_held_overlap": t_gap_held_overlap,
+    "gap_reply_late": t_gap_reply_late, "gap_backoff": t_gap_backoff,
+    "gap_bound_first": t_gap_bound_first, "gap_token_bucket": t_gap_token_bucket,
+    "gap_split": t_gap_split, "gap_shared_session": t_gap_shared_session,
+    "gap_sustained": t_gap_sustained, "gap_snapshot_bounds": t_gap_snapshot_bounds,
+    "gap_snapshot_end": t_gap_snapshot_end, "gap_quiesce_recovery": t_gap_quiesce_recovery,
+    "gap_session_recovery": t_gap_session_recovery,
+    "gap_wrap32_recovered": t_gap_wrap32_recovered,
+    "cx_forward": t_cx_forward, "cx_anchor_pool": t_cx_anchor_pool,
+    "cx_new_marker": t_cx_new_marker, "cx_lost_behind_gap": t_cx_lost_behind_gap,
+    "cx_snapshot_recheck": t_cx_snapshot_recheck, "cx_expiry_tag": t_cx_expiry_tag,
 }
 
 

@@ -14,6 +14,7 @@
 #include <set>
 #include <sstream>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Vdfh_top.h"
@@ -59,6 +60,17 @@ struct Scenario {
   std::map<std::pair<int, int>, std::string> causes;
   std::map<std::string, std::string> params;
   std::vector<std::pair<uint64_t, std::vector<std::string>>> events;
+  std::map<int, std::map<std::string, std::string>> sessions;
+  std::map<int, std::map<std::string, std::string>> servers;
+  std::map<int, std::string> replies;
+  struct ReplyFrame {
+    int channel;
+    std::string session;
+    uint64_t first, count;
+  };
+  std::map<int, std::vector<ReplyFrame>> reply_frames;
+  std::map<std::tuple<int, std::string, uint64_t>, std::vector<uint8_t>> sources;
+  std::vector<std::vector<std::string>> checks;
 
   std::string param(const std::string& key, const std::string& fallback = "") const {
     auto it = params.find(key);
@@ -124,6 +136,50 @@ Scenario load_scenario(const std::string& dir) {
       words >> key >> value;
       while (words >> more) value += " " + more;
       s.params[key] = value;
+    } else if (kind == "session" || kind == "server") {
+      int index;
+      words >> index;
+      std::string pair;
+      while (words >> pair) {
+        size_t equals = pair.find('=');
+        if (equals != std::string::npos)
+          (kind == "session" ? s.sessions : s.servers)[index][pair.substr(0, equals)] =
+              pair.substr(equals + 1);
+      }
+    } else if (kind == "reply") {
+      int index;
+      std::string file;
+      words >> index >> file;
+      s.replies[index] = dir + "/" + file;
+    } else if (kind == "replyframe") {
+      int index, number;
+      Scenario::ReplyFrame frame{};
+      words >> index >> number >> frame.channel >> frame.session >> frame.first >> frame.count;
+      auto& list = s.reply_frames[index];
+      if (int(list.size()) <= number) list.resize(number + 1);
+      list[number] = frame;
+    } else if (kind == "source") {
+      std::string file;
+      words >> file;
+      std::ifstream source(dir + "/" + file);
+      if (!source) throw Failure{"missing " + dir + "/" + file};
+      std::string row;
+      while (std::getline(source, row)) {
+        std::istringstream fields(row);
+        int channel;
+        std::string session, hex;
+        uint64_t seq;
+        if (!(fields >> channel >> session >> seq >> hex)) continue;
+        std::vector<uint8_t> bytes;
+        for (size_t i = 0; i + 1 < hex.size(); i += 2)
+          bytes.push_back(uint8_t(strtoul(hex.substr(i, 2).c_str(), nullptr, 16)));
+        s.sources[{channel, session, seq}] = bytes;
+      }
+    } else if (kind == "check") {
+      std::vector<std::string> args;
+      std::string arg;
+      while (words >> arg) args.push_back(arg);
+      s.checks.push_back(args);
     } else if (kind == "event") {
       uint64_t cycle;
       words >> cycle;
@@ -136,6 +192,84 @@ Scenario load_scenario(const std::string& dir) {
   std::stable_sort(s.events.begin(), s.events.end(),
                    [](const auto& a, const auto& b) { return a.first < b.first; });
   return s;
+}
+
+// the retransmission server behind a recovery session
+
+struct ServerState {
+  std::map<int, unsigned> requests;
+  std::set<std::pair<int, uint64_t>> seq_dropped;
+  std::map<int, uint64_t> free_cycle;
+};
+
+struct Reply {
+  int port;
+  uint64_t cycle;
+  const std::vector<uint8_t>* bytes;
+};
+
+std::string session_hex(std::vector<uint8_t> id) {
+  while (!id.empty() && (id.back() == ' ' || id.back() == 0)) id.pop_back();
+  std::string hex;
+  char byte_hex[3];
+  for (uint8_t b : id) {
+    snprintf(byte_hex, sizeof byte_hex, "%02x", b);
+    hex += byte_hex;
+  }
+  return hex.empty() ? "-" : hex;
+}
+
+std::vector<Reply> serve(Scenario& scenario, ServerState& state,
+                         const std::map<int, std::vector<std::vector<uint8_t>>>& store, int session,
+                         int channel, const std::string& id, uint64_t start, uint64_t count,
+                         uint64_t cycle, std::mt19937_64& rng, std::map<std::string, uint64_t>& cover) {
+  std::vector<Reply> replies;
+  unsigned ordinal = ++state.requests[session];
+  auto server = scenario.servers.find(session);
+  if (server == scenario.servers.end()) return replies;
+  auto& sv = server->second;
+  auto listed = [&](const char* name, uint64_t number) {
+    std::istringstream list(sv[name]);
+    std::string item;
+    while (std::getline(list, item, ','))
+      if (item != "-" && !item.empty() && strtoull(item.c_str(), nullptr, 0) == number) return true;
+    return false;
+  };
+  auto number = [&](const char* name, long fallback) {
+    auto it = sv.find(name);
+    return it == sv.end() ? fallback : strtol(it->second.c_str(), nullptr, 0);
+  };
+  auto chance = [&](long pct) { return long(rng() % 100) < pct; };
+  if (number("silent", 0)) return replies;
+  if (listed("req_drop", ordinal) || chance(number("req_loss_pct", 0))) {
+    cover["request_lost"]++;
+    return replies;
+  }
+  bool all_lost = listed("reply_drop", ordinal);
+  int port = -1;
+  for (auto& key : scenario.keys)
+    if (int(key.channel) == channel && key.line == LINE_RETRANS) port = int(key.port);
+  if (port < 0) return replies;
+  uint64_t at = std::max(cycle + uint64_t(number("rtt_us", 4)) * 384, state.free_cycle[session]);
+  auto& frames = scenario.reply_frames[session];
+  auto stored = store.find(session);
+  for (size_t i = 0; i < frames.size() && stored != store.end() && i < stored->second.size(); i++) {
+    const Scenario::ReplyFrame& reply = frames[i];
+    if (reply.channel != channel || reply.session != id) continue;
+    if (reply.first + reply.count <= start || reply.first >= start + count) continue;
+    bool lost = all_lost || chance(number("reply_loss_pct", 0));
+    for (uint64_t seq = reply.first; seq < reply.first + reply.count; seq++)
+      if (listed("reply_drop_seq", seq) && state.seq_dropped.insert({session, seq}).second) lost = true;
+    if (lost) {
+      cover["reply_lost"]++;
+      continue;
+    }
+    replies.push_back({port, at, &stored->second[i]});
+    at += uint64_t(number("spacing", 40));
+    cover["reply"]++;
+  }
+  state.free_cycle[session] = at;
+  return replies;
 }
 
 // mac driver
@@ -329,6 +463,34 @@ class Bench {
   std::map<int, uint64_t> frontier_floor_;
   uint64_t class_beats_[4] = {};
 
+  // request capture and retransmission server
+  uint32_t capability_ = 0;
+  bool req_ready_ = false;
+  std::vector<uint8_t> req_frame_;
+  unsigned req_dest_ = 0;
+  FILE* req_pcap_ = nullptr;
+  std::string req_pcap_path_;
+  uint64_t requests_ = 0;
+  struct Request {
+    uint64_t cycle;
+    int session;
+    int channel;
+    uint64_t start, count;
+  };
+  std::vector<Request> request_log_;
+  std::map<int, std::vector<std::vector<uint8_t>>> reply_store_;
+  ServerState server_;
+  std::vector<std::pair<uint64_t, int>> held_samples_;
+  std::map<int, uint32_t> held_at_;
+  int reply_frames_ = 0;
+  std::map<std::string, uint32_t> remembered_;
+  std::map<int, uint64_t> quiesced_at_;
+  size_t bound_checked_ = 0;
+  uint64_t last_advance_ = 0;
+  uint64_t last_pool_poll_ = 0;
+  uint32_t pool_low_ = ~0u;
+  bool pool_poll_ = false;
+
   // clocking
   void tick();
   void drive();
@@ -373,6 +535,16 @@ class Bench {
   void latency_check();
   void counters_live(int first, int second);
   void share_check();
+  void on_request(const std::vector<uint8_t>& frame, unsigned dest);
+  void send_frame(int port, uint64_t cycle, std::vector<uint8_t> bytes);
+  void load_stores();
+  void program_sessions();
+  void run_checks();
+  void bound_check(bool final);
+  void pool_check();
+  bool exact(const Model& model, int channel) const;
+  void check_invariants(const std::string& where, const Model& model,
+                        const std::vector<Record>& records);
 };
 
 Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir, int argc,
@@ -393,12 +565,19 @@ Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir
   watchdog_ = scenario_.param_int("watchdog", 400000);
   test_mode_ = scenario_.param_int("test_mode", 0) != 0;
   model_free_ = scenario_.param_int("overflow", 0) != 0;
-  for (int i = 1; i < argc; i++)
-    if (std::string(argv[i]) == "+trace_axi") trace_axi_ = true;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg == "+trace_axi") trace_axi_ = true;
+    if (arg.rfind("+req_pcap=", 0) == 0) req_pcap_path_ = arg.substr(10);
+  }
+  if (req_pcap_path_.empty()) req_pcap_path_ = case_dir + "/requests.pcap";
   observed_.resize(1);
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  if (req_pcap_) fclose(req_pcap_);
+  top_->final();
+}
 
 void Bench::error(const char* format, ...) {
   char text[512];
@@ -473,7 +652,8 @@ void Bench::drive() {
   }
   tready_ = cycle_ >= stall_until_ && chance(tready_pct_);
   t.i_out_tready = tready_;
-  t.i_req_tready = chance(50);
+  req_ready_ = chance(int(scenario_.param_int("req_ready_pct", 50)));
+  t.i_req_tready = req_ready_;
 
   // host memory
   awready_ = chance(aw_ready_pct_);
@@ -511,7 +691,27 @@ void Bench::sample() {
       error("AXI4-Lite slave ready during reset");
     if (t.o_csr_bvalid || t.o_csr_rvalid) error("AXI4-Lite response during reset");
   }
-  if (t.o_req_tvalid && checking) error("o_req_tvalid asserted without a recovery engine");
+  if (t.o_req_tvalid && checking && !(capability_ & (1u << 10)))
+    error("o_req_tvalid asserted without a recovery engine");
+  if (in_reset_ && reset_cycles_ > 1 && t.o_req_tvalid) error("o_req_tvalid asserted during reset");
+
+  // request frames
+  if (!in_reset_ && t.o_req_tvalid && req_ready_) {
+    uint64_t keep = t.o_req_tkeep;
+    unsigned count = unsigned(__builtin_popcountll(keep));
+    if (keep != (count == 16 ? 0xFFFFull : ((1ull << count) - 1)) || count == 0)
+      error("o_req_tkeep 0x%04" PRIx64 " not contiguous", keep);
+    if (!t.o_req_tlast && count != 16) error("o_req_tkeep partial on a beat without tlast");
+    if (!req_frame_.empty() && t.o_req_tdest != req_dest_) error("o_req_tdest changed inside a frame");
+    req_dest_ = t.o_req_tdest;
+    for (unsigned b = 0; b < count; b++)
+      req_frame_.push_back(uint8_t(t.o_req_tdata[b / 4] >> (8 * (b % 4))));
+    if (t.o_req_tlast) {
+      std::vector<uint8_t> frame;
+      frame.swap(req_frame_);
+      on_request(frame, req_dest_);
+    }
+  }
 
   // mac beats
   for (int p = 0; p < NUM_PORTS; p++) {
@@ -718,6 +918,10 @@ void Bench::tick() {
   if (in_reset_) reset_cycles_++;
   if (cycle_ > watchdog_) throw Failure{"watchdog expired at cycle " + std::to_string(cycle_)};
   process_pending();
+  if (model_ && model_->gap_records() && pending_.empty() && cycle_ - last_advance_ >= 32) {
+    model_->advance(ptp_time(cycle_));
+    last_advance_ = cycle_;
+  }
 }
 
 void Bench::wait(uint64_t cycles) {
@@ -836,6 +1040,7 @@ void Bench::process_pending() {
       init_done = true;
     else
       return;
+    model_->advance(ptp_time(event.last_cycle));
     auto counters_before = model_->port_counter[event.port][CNT_DELIVERED];
     int outcome = model_->frame(event.port, event.bytes, event.fcs_bad, init_done, event.timestamp);
     if (model_->port_counter[event.port][CNT_DELIVERED] != counters_before)
@@ -858,6 +1063,14 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
           record.str().c_str());
   if (record.channel >= NUM_CHANNELS) error("record of channel %u", record.channel);
   observed_[epoch_].stream[record.channel].push_back(record);
+  auto quiesced = quiesced_at_.find(record.channel);
+  if (quiesced != quiesced_at_.end() && model_) {
+    if (model_->channel_words[record.channel][0] & 1)
+      quiesced_at_.erase(quiesced);
+    else
+      error("record of channel %u %" PRIu64 " cycles after its quiesce completed: %s",
+            record.channel, cycle_ - quiesced->second, record.str().c_str());
+  }
   long latency_channel = scenario_.param_int("latency_channel", -1);
   if (record.channel == latency_channel && record.type == REC_MESSAGE)
     latency_.push_back({record.timestamp, cycle});
@@ -978,6 +1191,7 @@ void Bench::reset(uint64_t cycles, bool first_cycle_access) {
   out_packet_.clear();
   out_in_packet_ = false;
   out_packet_cycle_ = 0;
+  req_frame_.clear();
   top_->i_rst_n = 0;
   for (uint64_t i = 0; i < cycles; i++) {
     // valid requests during the last reset cycles must not be taken
@@ -1020,9 +1234,41 @@ void Bench::program() {
   unsigned resp;
   uint32_t capability = csr_read(0x8, &resp);
   gap_records_ = capability & 0x1FF;
+  capability_ = capability;
   if (((capability >> 16) & 0xFF) != 8 || ((capability >> 24) & 0xFF) != 16)
     error("CAPABILITY 0x%08x does not report 8 ports and 16 rings", capability);
+  // a scenario that programs gap-path fields cannot run without the units behind them
+  bool gap_fields = false, recovery_fields = !scenario_.sessions.empty();
+  for (auto& [index, words] : scenario_.channels) {
+    ChannelConfig config = ChannelConfig::decode(words);
+    if (config.quota_cells || config.line_wait_us || config.gap_bound_us) gap_fields = true;
+    if (config.recovery_mode != RECOVERY_MARK_LOST) recovery_fields = true;
+  }
+  char missing[120] = "";
+  if ((gap_fields || recovery_fields) && (!gap_records_ || !(capability & (1u << 9))))
+    snprintf(missing, sizeof missing,
+             "the scenario needs the reorder buffer and gap records, CAPABILITY reads 0x%08x",
+             capability);
+  else if (recovery_fields && !(capability & (1u << 10)))
+    snprintf(missing, sizeof missing, "the scenario needs the recovery engine, CAPABILITY reads 0x%08x",
+             capability);
+  if (missing[0]) throw Failure{missing};
+  pool_poll_ = gap_fields || recovery_fields;
   if (!model_) model_.reset(new Model(gap_records_));
+  model_->timer_margin_ns = uint64_t(scenario_.param_int("timer_margin_ns", 1500));
+  model_->release_margin_ns = uint64_t(scenario_.param_int("release_margin_ns", 2000));
+  std::istringstream overrides(scenario_.param("deadline_us", ""));
+  int override_channel;
+  uint64_t override_us;
+  while (overrides >> override_channel >> override_us)
+    model_->deadline_override_us[override_channel] = override_us;
+  for (auto& [index, fields] : scenario_.sessions) {
+    // requests at the line wait and after each backoff, doubled, then one more wait
+    uint64_t backoff = strtoull(fields["backoff_us"].c_str(), nullptr, 0);
+    uint64_t limit = strtoull(fields["retry_limit"].c_str(), nullptr, 0);
+    if (!backoff || limit > 20) continue;
+    model_->retry[index] = {backoff * ((2ull << limit) - 1), backoff << limit};
+  }
   for (auto& reason : model_->unsupported) error("%s", reason.c_str());
 
   csr_write(0x18, 0x3);
@@ -1040,6 +1286,7 @@ void Bench::program() {
     csr_expect(0x54, model_->lookup_result, 0x103, "LKP_RESULT after insert");
   }
   csr_write(0x14, 0x4);
+  program_sessions();
   for (auto& r : scenario_.rings) {
     RingSoft& ring = ring_[r.index];
     ring.configured = true;
@@ -1087,6 +1334,7 @@ bool Bench::quiet() const {
   for (auto& mac : mac_)
     if (!mac.idle()) return false;
   if (!pending_.empty() || outstanding_ || !aw_queue_.empty() || !w_queue_.empty()) return false;
+  if (model_ && model_->gaps_open()) return false;
   if (cycle_ - last_out_cycle_ < QUIET_CYCLES || cycle_ - last_axi_cycle_ < QUIET_CYCLES ||
       cycle_ - last_in_cycle_ < QUIET_CYCLES)
     return false;
@@ -1157,6 +1405,19 @@ void Bench::run_event(const std::vector<std::string>& args) {
     size_t seen = observed_[epoch_].stream[channel].size();
     if (number(2) == 1 && seen != expected)
       error("quiesce of channel %d done with %zu of %zu stream records out", channel, seen, expected);
+    if (number(2) == 1) quiesced_at_[channel] = cycle_;
+  } else if (op == "remember") {
+    remembered_[args.at(1)] = csr_read(number(1));
+  } else if (op == "expect_unchanged") {
+    uint32_t value = csr_read(number(1));
+    if (!remembered_.count(args.at(1)))
+      error("expect_unchanged of 0x%05x without a remembered value", number(1));
+    else if (value != remembered_[args.at(1)])
+      error("0x%05x changed from %u to %u", number(1), remembered_[args.at(1)], value);
+  } else if (op == "pool_min") {
+    uint32_t available = csr_read(0x8) & 0x1FF;
+    if (available < number(1))
+      error("%u gap records available, at least %u expected", available, number(1));
   } else if (op == "consumer") {
     ring_[number(1)].follow = args.at(2) != "hold";
   } else if (op == "ring_reenable") {
@@ -1183,6 +1444,7 @@ void Bench::run_event(const std::vector<std::string>& args) {
     init_zero_seen_ = false;
     init_done_cycle_ = ~0ull;
     for (auto& ring : ring_) ring = RingSoft{};
+    bound_checked_ = 0;
     reset(number(1), true);
     wait_init();
     program();
@@ -1207,6 +1469,11 @@ void Bench::run_traffic() {
     if (cycle_ - last_service >= 16) {
       service_rings();
       last_service = cycle_;
+      bound_check(false);
+      pool_check();
+      for (auto& [at, port] : held_samples_)
+        if (cycle_ - traffic_start_ >= at && !held_at_.count(port))
+          held_at_[port] = csr_read(0x1000 + 0x40 * port + 4 * CNT_HELD);
     }
     if (next_event == scenario_.events.size() && quiet()) break;
     tick();
@@ -1232,8 +1499,11 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
     }
     const Record& want = expected[e++];
     bool marker = want.type != REC_MESSAGE;
-    bool hard = got.type != want.type || got.flags != want.flags || got.channel != want.channel ||
-                got.length != want.length || got.seq != want.seq || got.count != want.count ||
+    bool snapshot = !marker && (want.flags & FLAG_SNAPSHOT);
+    bool hard = got.type != want.type ||
+                (got.flags & ~want.flags_free) != (want.flags & ~want.flags_free) ||
+                got.channel != want.channel || got.length != want.length ||
+                (got.seq != want.seq && !snapshot) || got.count != want.count ||
                 got.message != want.message;
     if (!marker && (got.line_port != want.line_port || got.timestamp != want.timestamp)) {
       bool other_copy = false;
@@ -1248,7 +1518,8 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
       else
         hard = true;
     }
-    if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && got.timestamp != want.timestamp)
+    if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free &&
+        got.timestamp != want.timestamp)
       hard = true;
     if (hard) {
       error("%s: record %zu\n  expected %s\n  observed %s%s", where.c_str(), o, want.str().c_str(),
@@ -1301,6 +1572,7 @@ void Bench::check_tiling(const std::string& where, const std::vector<Record>& re
       error("%s: %s before any session start", where.c_str(), r.str().c_str());
       return;
     }
+    if (r.type == REC_MESSAGE && (r.flags & FLAG_SNAPSHOT)) continue;
     if (r.seq != next) {
       error("%s: %s does not continue at %" PRIu64, where.c_str(), r.str().c_str(), next);
       return;
@@ -1330,8 +1602,17 @@ void Bench::check_counters() {
               model_->port_counter[p][CNT_FRAMES]);
       continue;
     }
+    if (model_->port_counters_inexact) {
+      // a decision near a timer or a release moves a packet between these three
+      uint32_t got = values[CNT_DELIVERED] + values[CNT_HELD] + values[CNT_DROPPED];
+      uint32_t want = model_->port_counter[p][CNT_DELIVERED] + model_->port_counter[p][CNT_HELD] +
+                      model_->port_counter[p][CNT_DROPPED];
+      if (got != want) error("port %d DELIVERED, HELD and DROPPED add up to %u, expected %u", p, got, want);
+    }
     for (int k = 0; k < 15; k++) {
       uint32_t want = model_->port_counter[p][k];
+      if (model_->port_counters_inexact && (k == CNT_DELIVERED || k == CNT_HELD || k == CNT_DROPPED))
+        continue;
       if (order_free_ && (k == CNT_DELIVERED || k == CNT_DROPPED)) {
         // a copy that won by a cycle moves one count between two ports
         order_free_delivered_ += int64_t(values[k]) - int64_t(want);
@@ -1352,6 +1633,8 @@ void Bench::check_counters() {
       uint64_t high = csr_read(addr + 4);
       uint64_t value = low | (high << 32);
       uint64_t want = model_->channel_counter[index][k];
+      if ((!exact(*model_, index) && k >= CH_DUPLICATES) || model_->counters_free.count({index, k}))
+        continue;
       static const char* names[] = {"PACKETS_A", "PACKETS_B", "PACKETS_RETRANS",
                                     "PACKETS_SNAPSHOT", "DUPLICATES", "GAPS", "RECOVERED",
                                     "LOST"};
@@ -1366,7 +1649,10 @@ void Bench::check_counters() {
     uint64_t high = csr_read(base + 8);
     high |= uint64_t(csr_read(base + 12)) << 32;
     uint32_t flags = csr_read(base + 28);
-    if (st.session && (frontier != st.frontier || high != st.high_mark)) {
+    if (!exact(*model_, index) && frontier != high)
+      error("channel %d status E %" PRIu64 " and H %" PRIu64 " with every gap resolved", index,
+            frontier, high);
+    if (st.session && exact(*model_, index) && (frontier != st.frontier || high != st.high_mark)) {
       error("channel %d status E %" PRIu64 " H %" PRIu64 ", expected %" PRIu64, index, frontier,
             high, st.frontier);
       for (int w = 0; w < 8; w++) printf("  status word %d: 0x%08x\n", w, csr_read(base + 4 * w));
@@ -1527,6 +1813,367 @@ void Bench::share_check() {
   }
 }
 
+// recovery side
+
+void Bench::send_frame(int port, uint64_t cycle, std::vector<uint8_t> bytes) {
+  MacFrame frame{cycle - traffic_start_, -1 - reply_frames_++, std::move(bytes), false};
+  auto& queue = mac_[port].queue;
+  auto at = std::upper_bound(queue.begin(), queue.end(), frame.cycle,
+                             [](uint64_t c, const MacFrame& f) { return c < f.cycle; });
+  queue.insert(at, std::move(frame));
+}
+
+// the interface specification does not lay out the recovery session registers yet, so the
+// fields are written in this order and only this table changes when it does
+void Bench::program_sessions() {
+  for (auto& [index, fields] : scenario_.sessions) {
+    auto value = [&](const char* name) {
+      auto it = fields.find(name);
+      return it == fields.end() ? 0l : strtol(it->second.c_str(), nullptr, 0);
+    };
+    long session_id_offset = value("session_id_offset");
+    uint32_t words[8] = {
+        uint32_t(value("port") & 7) | uint32_t(session_id_offset >= 0) << 8 |
+            uint32_t(session_id_offset & 0x3F) << 16,
+        uint32_t(value("start_offset") & 0x3F) | uint32_t(value("start_width") == 8) << 8 |
+            uint32_t(value("start_big_endian") & 1) << 9 | uint32_t(value("count_offset") & 0x3F) << 16 |
+            uint32_t(value("count_width") == 2) << 24 | uint32_t(value("count_big_endian") & 1) << 25,
+        uint32_t(value("max_count")),
+        uint32_t(value("bucket")),
+        uint32_t(value("refill_ns")),
+        uint32_t(value("backoff_us")),
+        uint32_t(value("retry_limit")),
+        0};
+    std::vector<uint8_t> bytes;
+    std::string hex = fields["template"];
+    for (size_t i = 0; i + 1 < hex.size(); i += 2)
+      bytes.push_back(uint8_t(strtoul(hex.substr(i, 2).c_str(), nullptr, 16)));
+    words[7] = uint32_t(bytes.size());
+    for (int w = 0; w < 8; w++) csr_write(0x3000 + 0x20 * index + 4 * w, words[w]);
+    for (size_t i = 0; i < bytes.size() && i < 64; i += 4) {
+      uint32_t word = 0;
+      for (size_t b = 0; b < 4 && i + b < bytes.size(); b++) word |= uint32_t(bytes[i + b]) << (8 * b);
+      csr_write(0x4000 + 0x40 * index + uint32_t(i), word);
+    }
+  }
+}
+
+void Bench::load_stores() {
+  for (auto& [index, path] : scenario_.replies) {
+    for (auto& frame : read_pcap(path)) reply_store_[index].push_back(std::move(frame.bytes));
+    if (reply_store_[index].size() != scenario_.reply_frames[index].size())
+      throw Failure{"reply file of session " + std::to_string(index) + " and its replyframe lines differ"};
+  }
+  for (auto& check : scenario_.checks)
+    if (check.size() >= 3 && check[0] == "held_frozen")
+      held_samples_.push_back({strtoull(check[2].c_str(), nullptr, 0), std::stoi(check[1])});
+}
+
+void Bench::on_request(const std::vector<uint8_t>& frame, unsigned dest) {
+  requests_++;
+  cover_["request"]++;
+  uint64_t ns = ptp_time(cycle_) - PTP_BASE_NS;
+  if (!req_pcap_) {
+    req_pcap_ = fopen(req_pcap_path_.c_str(), "wb");
+    if (!req_pcap_) throw Failure{"cannot write " + req_pcap_path_};
+    uint32_t header[6] = {0xA1B23C4D, 0x00040002, 0, 0, 65535, 1};
+    fwrite(header, 4, 6, req_pcap_);
+  }
+  uint32_t record[4] = {uint32_t(ns / 1000000000), uint32_t(ns % 1000000000), uint32_t(frame.size()),
+                        uint32_t(frame.size())};
+  fwrite(record, 4, 4, req_pcap_);
+  fwrite(frame.data(), 1, frame.size(), req_pcap_);
+  fflush(req_pcap_);
+
+  // headers and the checksums that the block fills in
+  ParsedFrame parsed = parse_frame(frame, false);
+  if (parsed.cause >= 0) {
+    error("request frame %" PRIu64 " of %zu bytes fails the %s check", requests_, frame.size(),
+          port_counter_name(parsed.cause));
+    return;
+  }
+  size_t ip = 14;
+  while ((frame[ip - 2] << 8 | frame[ip - 1]) != 0x0800) ip += 4;
+  size_t udp = ip + (frame[ip] & 0xF) * 4;
+  if ((frame[udp + 6] | frame[udp + 7]) == 0) error("request frame %" PRIu64 " has no UDP checksum", requests_);
+  uint16_t source_port = uint16_t(frame[udp] << 8 | frame[udp + 1]);
+
+  // the channel is named by its reply port
+  int channel = -1;
+  for (int c = 0; c < NUM_CHANNELS && channel < 0; c++) {
+    const auto& words = model_->channel_words[c];
+    if ((words[2] >> 16) == source_port && ((words[0] >> 3) & 3) != RECOVERY_MARK_LOST) channel = c;
+  }
+  if (channel < 0) {
+    error("request frame %" PRIu64 " from UDP port %u names no channel in recovery", requests_,
+          source_port);
+    return;
+  }
+  ChannelConfig config = ChannelConfig::decode(model_->channel_words[channel]);
+  int session = int(config.recovery_session);
+  auto& fields = scenario_.sessions[session];
+  auto value = [&](const char* name, long fallback) {
+    auto it = fields.find(name);
+    return it == fields.end() ? fallback : strtol(it->second.c_str(), nullptr, 0);
+  };
+  if (value("port", -1) >= 0 && dest != unsigned(value("port", 0)))
+    error("request of channel %d leaves on tdest %u, session %d names port %ld", channel, dest,
+          session, value("port", 0));
+  auto field = [&](long offset, long width, bool big_endian) {
+    uint64_t result = 0;
+    for (long i = 0; i < width && size_t(offset + i) < frame.size(); i++) {
+      uint64_t byte = frame[offset + i];
+      result = big_endian ? (result << 8) | byte : result | byte << (8 * i);
+    }
+    return result;
+  };
+  uint64_t start = field(value("start_offset", 0), value("start_width", 8),
+                         value("start_big_endian", 1));
+  if (value("start_width", 8) == 4) start = widen32(uint32_t(start), model_->state[channel].frontier);
+  uint64_t count = field(value("count_offset", 0), value("count_width", 2),
+                         value("count_big_endian", 1));
+  request_log_.push_back({cycle_, session, channel, start, count});
+  printf("request @%" PRIu64 ": session %d channel %d [%" PRIu64 ", %" PRIu64 ")\n",
+         cycle_ - traffic_start_, session, channel, start, start + count);
+  long max_count = value("max_count", 0);
+  if (count == 0 || (max_count && count > uint64_t(max_count)))
+    error("request of channel %d for %" PRIu64 " sequences, the maximum is %ld", channel, count,
+          max_count);
+  if (!model_->was_missing(channel, start, start + count))
+    error("request of channel %d for [%" PRIu64 ", %" PRIu64 ") outside every missing range",
+          channel, start, start + count);
+
+  // the session ID of the replies is the one the request carries, else the channel's own
+  std::vector<uint8_t> id = model_->state[channel].current_id;
+  long id_offset = value("session_id_offset", -1);
+  for (size_t i = 0; i < id.size() && id_offset >= 0 && size_t(id_offset) + i < frame.size(); i++)
+    id[i] = frame[id_offset + i];
+  for (auto& reply : serve(scenario_, server_, reply_store_, session, channel, session_hex(id), start,
+                           count, cycle_, rng_, cover_))
+    send_frame(reply.port, reply.cycle, *reply.bytes);
+}
+
+// outcomes that the scenario expects from what it sent
+void Bench::run_checks() {
+  Model& model = *model_;
+  auto records_of = [&](int channel) {
+    std::vector<Record> list = observed_[epoch_].stream[channel];
+    if (list.empty())
+      for (auto& [ring, channels] : observed_[epoch_].ring)
+        if (channels.count(channel)) list = channels[channel];
+    return list;
+  };
+
+  // message bytes against the generator's source, by session
+  for (auto& [channel, list] : observed_[epoch_].stream) {
+    int session_index = -1;
+    for (auto& r : list) {
+      if (r.type == REC_SESSION_START) session_index++;
+      if (r.type != REC_MESSAGE || (r.flags & FLAG_SNAPSHOT) || scenario_.sources.empty()) continue;
+      auto& ids = model.session_ids[channel];
+      if (session_index < 0 || session_index >= int(ids.size())) continue;
+      // the source names a session by its bytes before padding with spaces or zeros
+      auto source = scenario_.sources.find({channel, session_hex(ids[session_index]), r.seq});
+      if (source == scenario_.sources.end()) {
+        error("stream channel %d: %s was not sent by the source", channel, r.str().c_str());
+        break;
+      }
+      if (source->second != r.message) {
+        error("stream channel %d: %s differs from the source message", channel, r.str().c_str());
+        break;
+      }
+    }
+  }
+
+  for (auto& check : scenario_.checks) {
+    auto arg = [&](size_t i) { return strtoull(check.at(i).c_str(), nullptr, 0); };
+    const std::string& kind = check.at(0);
+    std::string text;
+    for (auto& word : check) text += " " + word;
+    if (kind == "lost" || kind == "lost_range") {
+      uint64_t lost = 0;
+      for (auto& r : records_of(int(arg(1))))
+        if (r.type == REC_LOST) lost += r.count;
+      uint64_t low = arg(2), high = kind == "lost" ? arg(2) : arg(3);
+      if (lost < low || lost > high) error("check%s: %" PRIu64 " sequences lost", text.c_str(), lost);
+    } else if (kind == "marker") {
+      bool found = false;
+      for (auto& r : records_of(int(arg(1))))
+        if (r.type == REC_LOST && r.seq == arg(2) && r.count == arg(3) && r.flags == arg(4)) found = true;
+      if (!found) error("check%s: no such lost range", text.c_str());
+    } else if (kind == "marker_flag" || kind == "no_marker_flag") {
+      uint64_t flags = arg(2), matching = 0, any = 0;
+      for (auto& r : records_of(int(arg(1)))) {
+        if (r.type != REC_LOST) continue;
+        if ((r.flags & flags) == flags) matching++;
+        if (r.flags & flags) any++;
+      }
+      if (kind == "marker_flag" && matching < arg(3))
+        error("check%s: %" PRIu64 " lost ranges carry the flags", text.c_str(), matching);
+      if (kind == "no_marker_flag" && any)
+        error("check%s: %" PRIu64 " lost ranges carry them", text.c_str(), any);
+    } else if (kind == "recovered" || kind == "snapshot") {
+      uint8_t flag = kind == "recovered" ? FLAG_RECOVERED : FLAG_SNAPSHOT;
+      uint64_t messages = 0;
+      for (auto& r : records_of(int(arg(1))))
+        if (r.type == REC_MESSAGE && (r.flags & flag)) messages++;
+      if (messages < arg(2)) error("check%s: %" PRIu64 " messages", text.c_str(), messages);
+    } else if (kind == "counter") {
+      uint32_t addr = 0x40000 + 0x40 * uint32_t(arg(1)) + 8 * uint32_t(arg(2));
+      uint64_t value = csr_read(addr);
+      value |= uint64_t(csr_read(addr + 4)) << 32;
+      if (value < arg(3) || value > arg(4)) error("check%s: counter reads %" PRIu64, text.c_str(), value);
+    } else if (kind == "port_counter") {
+      uint32_t value = csr_read(0x1000 + 0x40 * uint32_t(arg(1)) + 4 * uint32_t(arg(2)));
+      if (value < arg(3) || value > arg(4)) error("check%s: counter reads %u", text.c_str(), value);
+    } else if (kind == "held_frozen") {
+      int port = int(arg(1));
+      uint32_t value = csr_read(0x1000 + 0x40 * port + 4 * CNT_HELD);
+      if (!held_at_.count(port))
+        error("check%s: HELD was never sampled", text.c_str());
+      else if (value != held_at_[port])
+        error("check%s: HELD went from %u to %u", text.c_str(), held_at_[port], value);
+    } else if (kind == "requests" || kind == "request_count_max" || kind == "request_rate") {
+      int session = int(arg(1));
+      std::vector<Request> list;
+      for (auto& r : request_log_)
+        if (r.session == session) list.push_back(r);
+      if (kind == "requests" && (list.size() < arg(2) || list.size() > arg(3)))
+        error("check%s: %zu requests", text.c_str(), list.size());
+      for (auto& r : list)
+        if (kind == "request_count_max" && r.count > arg(2))
+          error("check%s: a request for %" PRIu64, text.c_str(), r.count);
+      if (kind == "request_rate")
+        for (size_t i = 0; i < list.size(); i++)
+          for (size_t j = i; j < list.size(); j++) {
+            uint64_t window_ns = (list[j].cycle - list[i].cycle) * 1000 / 384;
+            if (j - i + 1 > arg(2) + window_ns / arg(3)) {
+              error("check%s: %zu requests in %" PRIu64 " ns", text.c_str(), j - i + 1, window_ns);
+              i = j = list.size();
+            }
+          }
+    } else if (kind == "retries" || kind == "backoff") {
+      std::vector<uint64_t> cycles;
+      for (auto& r : request_log_)
+        if (r.channel == int(arg(1)) && r.start == arg(2)) cycles.push_back(r.cycle);
+      if (kind == "retries" && cycles.size() != arg(3))
+        error("check%s: %zu requests start there", text.c_str(), cycles.size());
+      if (kind == "backoff") {
+        if (cycles.size() < 2) error("check%s: %zu requests, no backoff seen", text.c_str(), cycles.size());
+        for (size_t i = 1; i < cycles.size(); i++) {
+          uint64_t apart_ns = (cycles[i] - cycles[i - 1]) * 1000 / 384;
+          if (apart_ns < (arg(3) * 1000) << (i - 1))
+            error("check%s: repeat %zu only %" PRIu64 " ns after the last", text.c_str(), i, apart_ns);
+        }
+      }
+    } else if (kind == "no_request") {
+      for (auto& r : request_log_)
+        if (r.channel == int(arg(1)) && r.start < arg(3) && r.start + r.count > arg(2))
+          error("check%s: request for [%" PRIu64 ", %" PRIu64 ")", text.c_str(), r.start,
+                r.start + r.count);
+    } else if (kind == "requests_valid") {
+      if (!requests_) {
+        error("check%s: no request frame was sent", text.c_str());
+        continue;
+      }
+      std::string command = "python3 dv/scripts/check_requests.py " + req_pcap_path_ +
+                            " --frames " + std::to_string(requests_) + " > " + req_pcap_path_ +
+                            ".check 2>&1";
+      if (req_pcap_) fflush(req_pcap_);
+      if (system(command.c_str()) != 0)
+        error("check%s: dv/scripts/check_requests.py failed on %s, see %s.check", text.c_str(),
+              req_pcap_path_.c_str(), req_pcap_path_.c_str());
+    } else {
+      error("unknown check %s", kind.c_str());
+    }
+  }
+}
+
+// every gap has left the block, filled or as a lost range, by its bound and some slack
+void Bench::bound_check(bool final) {
+  if (!model_ || !model_->gap_records()) return;
+  uint64_t slack = uint64_t(scenario_.param_int("bound_slack_us", 20)) * 1000;
+  uint64_t now = ptp_time(cycle_);
+  auto& opened = model_->opened;
+  for (; bound_checked_ < opened.size(); bound_checked_++) {
+    const Model::Opened& gap = opened[bound_checked_];
+    if (gap.bound_ns <= gap.opened_ns) continue;
+    if (!final && gap.bound_ns + slack > now) break;
+    if (!(model_->channel_words[gap.channel][0] & (1u << 10))) continue;
+    uint64_t next = 0;
+    for (auto& record : observed_[epoch_].stream[gap.channel]) {
+      if (record.type == REC_SESSION_START || (record.flags & FLAG_SNAPSHOT)) continue;
+      next = std::max(next, record.end());
+    }
+    if (next < gap.end && gap.bound_ns + slack <= now)
+      error("gap [%" PRIu64 ", %" PRIu64 ") of channel %d still open %" PRIu64
+            " us after its bound", gap.start, gap.end, gap.channel,
+            (now - gap.bound_ns) / 1000);
+  }
+}
+
+void Bench::pool_check() {
+  if (!pool_poll_ || cycle_ - last_pool_poll_ < 2000) return;
+  last_pool_poll_ = cycle_;
+  uint32_t available = csr_read(0x8) & 0x1FF;
+  pool_low_ = std::min(pool_low_, available);
+  if (available < uint32_t(scenario_.param_int("pool_floor", 0)))
+    error("gap pool down to %u records", available);
+}
+
+bool Bench::exact(const Model& model, int channel) const {
+  return !model.inexact.count(channel) && !scenario_.param_int("invariants_only", 0);
+}
+
+// what holds whatever the timing: bytes, origin and flags of each record
+void Bench::check_invariants(const std::string& where, const Model& model,
+                             const std::vector<Record>& records) {
+  int session_index = 0;
+  bool started = false;
+  for (auto& r : records) {
+    if (r.type == REC_SESSION_START) {
+      session_index += started;
+      started = true;
+    }
+    if (r.type == REC_LOST) {
+      if (r.flags & ~(LOST_FLAGS | FLAG_RING_OVERFLOW))
+        error("%s: lost range with flags 0x%02x: %s", where.c_str(), r.flags, r.str().c_str());
+      continue;
+    }
+    if (r.type != REC_MESSAGE) continue;
+    int line = r.line_port & 3;
+    if (r.flags & FLAG_SNAPSHOT) {
+      if (line != LINE_SNAPSHOT || r.flags != FLAG_SNAPSHOT)
+        error("%s: snapshot message from line %d with flags 0x%02x", where.c_str(), line, r.flags);
+      continue;
+    }
+    uint8_t want_flags = line == LINE_RETRANS ? FLAG_RECOVERED : 0;
+    if (r.flags != want_flags) {
+      error("%s: %s should carry flags 0x%02x", where.c_str(), r.str().c_str(), want_flags);
+      return;
+    }
+    auto source = model.sources.find({r.channel, session_index, r.seq});
+    if (source == model.sources.end()) {
+      error("%s: %s was never sent", where.c_str(), r.str().c_str());
+      return;
+    }
+    if (source->second != r.message) {
+      error("%s: %s differs from the message sent with that sequence", where.c_str(),
+            r.str().c_str());
+      return;
+    }
+    bool carried = false;
+    auto copies = model.copies.find({r.channel, r.seq});
+    if (copies != model.copies.end())
+      for (auto& [line_port, stamp] : copies->second)
+        if (line_port == r.line_port && stamp == r.timestamp) carried = true;
+    if (!carried) {
+      error("%s: %s names no copy that reached the block", where.c_str(), r.str().c_str());
+      return;
+    }
+  }
+}
+
 void Bench::csr_checks() {
   unsigned resp;
   csr_expect(0x00, 0x44464831, ~0u, "ID");
@@ -1639,11 +2286,21 @@ void Bench::final_checks() {
     std::set<int> channels;
     for (auto& [c, l] : model.stream) channels.insert(c);
     for (auto& [c, l] : seen.stream) channels.insert(c);
+    for (auto& [c, reason] : model.inexact)
+      printf("model: channel %d checked by invariants, %s\n", c, reason.c_str());
+    std::istringstream wanted_exact(scenario_.param("exact", ""));
+    int exact_channel;
+    while (wanted_exact >> exact_channel)
+      if (model.inexact.count(exact_channel))
+        error("channel %d must be compared exactly, but %s", exact_channel,
+              model.inexact[exact_channel].c_str());
     for (int c : channels) {
       std::string where = "stream channel " + std::to_string(c) + tag;
       check_tiling(where, seen.stream[c], false, model.stream[c]);
       if (model_free_)
         compare_content(where, model.stream[c], seen.stream[c]);
+      else if (!exact(model, c))
+        check_invariants(where, model, seen.stream[c]);
       else
         compare(where, model.stream[c], seen.stream[c], !last, false);
     }
@@ -1658,12 +2315,30 @@ void Bench::final_checks() {
       for (int c : ring_channels) {
         std::string where = "ring " + std::to_string(r) + " channel " + std::to_string(c) + tag;
         if (!errors) check_tiling(where, seen.ring[r][c], true, model.ring_records[r][c]);
-        compare(where, model.ring_records[r][c], seen.ring[r][c], !last || errors, errors);
+        if (!exact(model, c))
+          check_invariants(where, model, seen.ring[r][c]);
+        else
+          compare(where, model.ring_records[r][c], seen.ring[r][c], !last || errors, errors);
       }
     }
     for (auto& reason : model.unsupported) error("model: %s", reason.c_str());
   }
   check_counters();
+  run_checks();
+  bound_check(true);
+  if (requests_ || (capability_ & (1u << 10)))
+    printf("measure requests: %" PRIu64 " request frames, written to %s\n", requests_,
+           req_pcap_path_.c_str());
+  if (pool_poll_ && pool_low_ != ~0u)
+    printf("measure gap pool: lowest CAPABILITY count %u\n", pool_low_);
+  if (scenario_.params.count("requests_min") &&
+      requests_ < uint64_t(scenario_.param_int("requests_min", 0)))
+    error("%" PRIu64 " request frames, at least %ld expected", requests_,
+          scenario_.param_int("requests_min", 0));
+  if (scenario_.params.count("requests_max") &&
+      requests_ > uint64_t(scenario_.param_int("requests_max", 0)))
+    error("%" PRIu64 " request frames, at most %ld expected", requests_,
+          scenario_.param_int("requests_max", 0));
   if (scenario_.param_int("check_irq", 0)) {
     for (int r = 0; r < NUM_RINGS; r++) {
       RingSoft& ring = ring_[r];
@@ -1733,6 +2408,7 @@ int Bench::run() {
       program();
     }
     if (scenario_.param_int("csr_checks", 0)) csr_checks();
+    load_stores();
     run_traffic();
     for (auto& mac : mac_)
       if (mac.skipped && !epoch_) error("port %d skipped %" PRIu64 " frames", mac.port, mac.skipped);
@@ -1770,9 +2446,14 @@ int Bench::run() {
 }
 
 // the model alone on the scenario, to check generator and model against each other
-int model_only(const std::string& test, const std::string& case_dir) {
+int model_only(const std::string& test, const std::string& case_dir, unsigned pool,
+               long quota, long line_wait, int dump) {
   Scenario scenario = load_scenario(case_dir);
-  Model model(0);
+  Model model(pool);
+  for (auto& [index, words] : scenario.channels) {
+    if (quota >= 0) words[2] = (words[2] & ~0x3FFFu) | uint32_t(quota);
+    if (line_wait >= 0) words[3] = uint32_t(line_wait);
+  }
   for (auto& [index, words] : scenario.descriptors)
     for (int w = 0; w < 8; w++) model.csr_write(0x8000 + 0x20 * index + 4 * w, words[w]);
   for (auto& [index, words] : scenario.channels)
@@ -1807,17 +2488,90 @@ int model_only(const std::string& test, const std::string& case_dir) {
   std::stable_sort(items.begin(), items.end(), [](const Item& a, const Item& b) {
     return a.last != b.last ? a.last < b.last : a.port < b.port;
   });
+  // a block without faults: one request per piece of each gap at its line wait
+  std::map<int, std::vector<std::vector<uint8_t>>> store;
+  for (auto& [index, path] : scenario.replies)
+    for (auto& frame : read_pcap(path)) store[index].push_back(std::move(frame.bytes));
+  ServerState server;
+  std::mt19937_64 rng(1);
+  std::map<std::string, uint64_t> server_cover;
+  std::multimap<uint64_t, std::pair<int, const std::vector<uint8_t>*>> replies;
+  std::multimap<uint64_t, size_t> requests;
+  size_t opened_seen = 0;
   int errors = 0;
-  for (auto& item : items) {
-    int outcome = model.frame(item.port, item.bytes, scenario.fcs.count({item.port, item.index}) > 0,
-                              true, ptp_time(item.last));
-    auto cause = scenario.causes.find({item.port, item.index});
-    if (cause != scenario.causes.end() && cause->second != port_counter_name(outcome)) {
-      printf("error: port %d frame %d is %s, generator says %s\n", item.port, item.index,
+  size_t next_item = 0;
+  while (next_item < items.size() || !replies.empty() || !requests.empty()) {
+    uint64_t item_cycle = next_item < items.size() ? items[next_item].last : ~0ull;
+    uint64_t reply_cycle = replies.empty() ? ~0ull : replies.begin()->first;
+    uint64_t request_cycle = requests.empty() ? ~0ull : requests.begin()->first;
+    if (request_cycle <= item_cycle && request_cycle <= reply_cycle) {
+      size_t requests_index = requests.begin()->second;
+      const Model::Opened gap = model.opened[requests_index];
+      requests.erase(requests.begin());
+      model.advance(ptp_time(request_cycle));
+      ChannelConfig config = ChannelConfig::decode(model.channel_words[gap.channel]);
+      int session = int(config.recovery_session);
+      auto& fields = scenario.sessions[session];
+      uint64_t piece = strtoull(fields["max_count"].c_str(), nullptr, 0);
+      auto& open_gaps = model.state[gap.channel].gaps;
+      if (open_gaps.empty()) continue;
+
+      // every open gap of the channel again after a backoff, until the bound
+      uint64_t retry = std::max<uint64_t>(strtoull(fields["backoff_us"].c_str(), nullptr, 0), 8) * 384;
+      if (ptp_time(request_cycle + retry) < gap.bound_ns)
+        requests.insert({request_cycle + retry, requests_index});
+      for (auto& open : open_gaps) {
+        uint64_t from = open.start, to = open.end;
+        for (uint64_t at = from; at < to; at += piece ? piece : to - at) {
+          uint64_t count = piece ? std::min(piece, to - at) : to - at;
+          for (auto& reply : serve(scenario, server, store, session, gap.channel,
+                                   session_hex(model.state[gap.channel].current_id), at, count,
+                                   request_cycle, rng, server_cover))
+            replies.insert({reply.cycle + (reply.bytes->size() + 15) / 16 - 1, {reply.port, reply.bytes}});
+        }
+      }
+      continue;
+    }
+    int port;
+    const std::vector<uint8_t>* bytes;
+    uint64_t cycle;
+    int index = -1;
+    if (reply_cycle < item_cycle) {
+      cycle = reply_cycle;
+      port = replies.begin()->second.first;
+      bytes = replies.begin()->second.second;
+      replies.erase(replies.begin());
+    } else {
+      cycle = item_cycle;
+      port = items[next_item].port;
+      index = items[next_item].index;
+      bytes = &items[next_item].bytes;
+      next_item++;
+    }
+    model.advance(ptp_time(cycle));
+    int outcome = model.frame(port, *bytes, index >= 0 && scenario.fcs.count({port, index}) > 0,
+                              true, ptp_time(cycle));
+    auto cause = scenario.causes.find({port, index});
+    if (index >= 0 && cause != scenario.causes.end() && cause->second != port_counter_name(outcome)) {
+      printf("error: port %d frame %d is %s, generator says %s\n", port, index,
              port_counter_name(outcome), cause->second.c_str());
       errors++;
     }
+    for (; opened_seen < model.opened.size(); opened_seen++) {
+      const Model::Opened& gap = model.opened[opened_seen];
+      ChannelConfig config = ChannelConfig::decode(model.channel_words[gap.channel]);
+      if (config.recovery_mode != RECOVERY_RETRANS) continue;
+      uint64_t due = (gap.opened_ns - PTP_BASE_NS + uint64_t(config.line_wait_us) * 1000) * 384 / 1000;
+      requests.insert({std::max(due, cycle + 1), opened_seen});
+    }
   }
+  model.advance(~0ull);
+  for (auto& reason : model.unsupported) {
+    printf("error: %s\n", reason.c_str());
+    errors++;
+  }
+  for (auto& [channel, reason] : model.inexact)
+    printf("channel %d depends on timing: %s\n", channel, reason.c_str());
   auto tiling = [&](const std::string& where, const std::vector<Record>& records) {
     uint64_t next = 0;
     bool started = false;
@@ -1825,6 +2579,8 @@ int model_only(const std::string& test, const std::string& case_dir) {
       if (r.type == REC_SESSION_START) {
         started = true;
         next = r.seq;
+      } else if (r.type == REC_MESSAGE && (r.flags & FLAG_SNAPSHOT)) {
+        continue;
       } else if (!started || r.seq != next) {
         printf("error: %s: %s breaks the tiling at %" PRIu64 "\n", where.c_str(), r.str().c_str(),
                next);
@@ -1837,6 +2593,8 @@ int model_only(const std::string& test, const std::string& case_dir) {
   };
   uint64_t records = 0;
   for (auto& [channel, list] : model.stream) {
+    if (channel == dump)
+      for (auto& r : list) printf("record %s\n", r.str().c_str());
     tiling("stream channel " + std::to_string(channel), list);
     records += list.size();
     uint64_t messages = 0, lost = 0, starts = 0;
@@ -1860,6 +2618,39 @@ int model_only(const std::string& test, const std::string& case_dir) {
         line += std::string(" ") + port_counter_name(k) + "=" + std::to_string(model.port_counter[p][k]);
     if (!line.empty()) printf("port %d:%s\n", p, line.c_str());
   }
+  std::string line;
+  for (auto& [name, count] : model.cover) line += " " + name + "=" + std::to_string(count);
+  printf("cover:%s\n", line.c_str());
+
+  // the scenario's lost-range checks against the model's own records
+  for (auto& check : scenario.checks) {
+    const std::string& kind = check.at(0);
+    if (kind != "lost" && kind != "lost_range" && kind != "marker" && kind != "marker_flag" &&
+        kind != "no_marker_flag")
+      continue;
+    auto arg = [&](size_t i) { return strtoull(check.at(i).c_str(), nullptr, 0); };
+    uint64_t lost = 0, found = 0, matching = 0, any = 0;
+    for (auto& r : model.stream[int(arg(1))]) {
+      if (r.type != REC_LOST) continue;
+      lost += r.count;
+      if (kind == "marker" && r.seq == arg(2) && r.count == arg(3) &&
+          (r.flags & ~r.flags_free) == (arg(4) & ~r.flags_free))
+        found++;
+      if (kind.find("marker_flag") != std::string::npos) {
+        if ((r.flags & arg(2)) == arg(2)) matching++;
+        if (r.flags & arg(2)) any++;
+      }
+    }
+    bool ok = kind == "lost"             ? lost == arg(2)
+              : kind == "lost_range"     ? lost >= arg(2) && lost <= arg(3)
+              : kind == "marker"         ? found > 0
+              : kind == "marker_flag"    ? matching >= arg(3)
+                                         : any == 0;
+    std::string text;
+    for (auto& word : check) text += " " + word;
+    printf("%s check%s (model lost %" PRIu64 ")\n", ok ? "model meets" : "model misses", text.c_str(),
+           lost);
+  }
   printf("%s: %zu frames, %" PRIu64 " records\n%s %s\n", test.c_str(), items.size(), records,
          errors ? "FAIL" : "PASS", test.c_str());
   return errors ? 1 : 0;
@@ -1877,14 +2668,22 @@ int main(int argc, char** argv) {
     if (arg.rfind("+case=", 0) == 0) case_dir = arg.substr(6);
   }
   bool only_model = false;
-  for (int i = 1; i < argc; i++)
-    if (std::string(argv[i]) == "+model_only") only_model = true;
+  unsigned pool = 0;
+  long quota = -1, line_wait = -1, dump = -1;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg == "+model_only") only_model = true;
+    if (arg.rfind("+pool=", 0) == 0) pool = unsigned(strtoul(arg.c_str() + 6, nullptr, 0));
+    if (arg.rfind("+quota=", 0) == 0) quota = strtol(arg.c_str() + 7, nullptr, 0);
+    if (arg.rfind("+line_wait=", 0) == 0) line_wait = strtol(arg.c_str() + 11, nullptr, 0);
+    if (arg.rfind("+dump=", 0) == 0) dump = strtol(arg.c_str() + 6, nullptr, 0);
+  }
   if (test.empty() || case_dir.empty()) {
     fprintf(stderr, "usage: %s +test=NAME +case=DIR [+seed=N]\n", argv[0]);
     return 2;
   }
   try {
-    if (only_model) return model_only(test, case_dir);
+    if (only_model) return model_only(test, case_dir, pool, quota, line_wait, int(dump));
     Bench bench(test, seed, case_dir, argc, argv);
     return bench.run();
   } catch (Failure& failure) {

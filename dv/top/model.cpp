@@ -213,7 +213,21 @@ Descriptor Descriptor::decode(const std::array<uint32_t, 8>& w) {
   d.len_adder = (w[3] >> 24) & 0xFF;
   d.last_applied_offset = w[4] & 0x3F;
   d.flag_offset = (w[4] >> 8) & 0x3F;
+  d.begin_mask = (w[4] >> 16) & 0xFF;
+  d.end_mask = (w[4] >> 24) & 0xFF;
   return d;
+}
+
+Descriptor::Snapshot Descriptor::snapshot_fields(const std::vector<uint8_t>& payload) const {
+  Snapshot fields;
+  unsigned width = seq_64 ? 8 : 4;
+  if (last_applied_offset + width <= payload.size())
+    fields.last_applied = read_field(payload, last_applied_offset, width, seq_big_endian);
+  if (flag_offset < payload.size()) {
+    fields.begin = (payload[flag_offset] & begin_mask) != 0;
+    fields.end = (payload[flag_offset] & end_mask) != 0;
+  }
+  return fields;
 }
 
 ChannelConfig ChannelConfig::decode(const std::array<uint32_t, 8>& w) {
@@ -247,11 +261,7 @@ bool LookupKey::operator<(const LookupKey& other) const {
   return port < other.port;
 }
 
-Model::Model(unsigned gap_records) : gap_records_(gap_records) {
-  if (gap_records_ != 0)
-    unsupported.push_back("the model covers a gap pool of zero records, the block reports " +
-                          std::to_string(gap_records_));
-}
+Model::Model(unsigned gap_records) : gap_records_(gap_records) {}
 
 // register effects
 
@@ -259,6 +269,10 @@ void Model::csr_write(uint32_t addr, uint32_t data) {
   if (addr == 0x14) {
     irq_status &= ~data;
     if (data & 2) halted_channel = 0;
+    return;
+  }
+  if (addr == 0x20) {
+    watermark_ = data & 0x3FFF;
     return;
   }
   if (addr >= 0x40 && addr <= 0x4C) {
@@ -300,7 +314,9 @@ void Model::csr_write(uint32_t addr, uint32_t data) {
   if (addr == 0x60) {
     int channel = data & 0x1FF;
     unsigned command = (data >> 16) & 3;
+    if (command == 1) quiesce(channel);
     if (command == 2) {
+      reset_channel(channel);
       ChannelState fresh;
       fresh.a_seen = state[channel].a_seen;
       fresh.b_seen = state[channel].b_seen;
@@ -422,6 +438,12 @@ int Model::frame(int port, const std::vector<uint8_t>& bytes, bool fcs_bad, bool
     if (desc.per_message && count == 0 && !heartbeat) malformed = true;
     session_id.assign(payload.begin() + desc.session_offset,
                       payload.begin() + desc.session_offset + desc.session_len);
+    if (packet.line == LINE_SNAPSHOT) {
+      Descriptor::Snapshot fields = desc.snapshot_fields(payload);
+      packet.last_applied_raw = fields.last_applied;
+      packet.snapshot_begin = fields.begin;
+      packet.snapshot_end = fields.end;
+    }
   }
   if (malformed) {
     port_counter[port][CNT_MALFORMED]++;
@@ -446,9 +468,16 @@ void Model::start_session(int channel, const ChannelConfig& config, const Descri
   if (st.session) {
     st.previous_id = st.current_id;
     st.prev_valid = true;
+
+    // the old session's gaps end as lost ranges ahead of the new session
+    while (!st.gaps.empty()) gap_to_marker(channel, 0, FLAG_SESSION_END, 0);
+    release(channel);
+    st.snapshot_active = false;
+    expired_.erase(channel);
   }
   st.session = true;
   st.current_id = session_id;
+  session_ids[channel].push_back(session_id);
   uint64_t first = config.first_seq;
   if (config.join_on_first) first = widen(desc, seq_raw, first);
   cover[st.prev_valid ? "restart" : "session"]++;
@@ -499,15 +528,32 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
   }
 
   // line policy, ahead of the session check so that a refused line never restarts the channel
+  bool gap_path = gap_records_ > 0;
+  bool snapshot = packet.line == LINE_SNAPSHOT && gap_path &&
+                  config.recovery_mode == RECOVERY_SNAPSHOT;
+  bool b_fills = false;
+  if (gap_path && packet.line == LINE_B && st.session && session_id == st.current_id) {
+    uint64_t first = widen(desc, seq_raw, st.frontier);
+    uint64_t end = desc.per_message ? first + count : first + 1;
+    for (const Gap& gap : st.gaps)
+      if (gap.end > first && gap.start < end) b_fills = true;
+  }
   bool refused = (packet.line == LINE_B && config.arb_mode == 2) ||
-                 (packet.line == LINE_B && config.arb_mode == 1 && a_fresh) ||
-                 packet.line == LINE_SNAPSHOT;
+                 (packet.line == LINE_B && config.arb_mode == 1 && a_fresh && !b_fills) ||
+                 (packet.line == LINE_SNAPSHOT && !snapshot);
   if (packet.line == LINE_B && config.arb_mode == 1 && !a_fresh) cover["failover"]++;
   if (refused) {
-    if (packet.line == LINE_SNAPSHOT && config.recovery_mode == 2)
+    if (packet.line == LINE_SNAPSHOT && config.recovery_mode == RECOVERY_SNAPSHOT && !gap_path)
       unsupported.push_back("snapshot line sequencing needs the recovery engine");
     cover["line_policy"]++;
     return CNT_DROPPED;
+  }
+  if (snapshot) {
+    if (!st.session || (desc.session_len && session_id != st.current_id)) return CNT_DROPPED;
+    uint64_t first = widen(desc, seq_raw, st.frontier);
+    uint64_t end = desc.per_message ? first + count : first + 1;
+    if (heartbeat) end = first;
+    return snapshot_packet(packet, config, desc, first, end);
   }
 
   // sessions
@@ -531,18 +577,34 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
   uint64_t first = widen(desc, seq_raw, st.frontier);
   uint64_t end = desc.per_message ? first + count : first + 1;
   if (heartbeat) end = first;
+
+  // the port arbiter may take two packets of a channel within a few cycles in either order,
+  // which changes records only when both are new and one of them reveals a missing range
+  bool fresh = !heartbeat && end > st.frontier;
+  bool reveals = first > st.high_mark;
+  if (st.last_port >= 0 && st.last_port != packet.port && now_ns_ < st.last_ns + 40 &&
+      st.last_first != first && fresh && st.last_fresh) {
+    port_counters_inexact = true;
+    if (reveals || st.last_reveals) set_inexact(channel, "two packets on two ports within 16 cycles");
+  }
+  st.last_port = packet.port;
+  st.last_first = first;
+  st.last_ns = now_ns_;
+  st.last_fresh = fresh;
+  st.last_reveals = reveals;
   if (!desc.seq_64 && first >> 32) cover["widened_above_2^32"]++;
   if (!desc.seq_64 && (first >> 32) != (st.frontier >> 32)) cover["wrap"]++;
+  if (!heartbeat) {
+    for (uint64_t seq = first; seq < end && seq - first < 4096; seq++)
+      copies[{channel, seq}].push_back({uint8_t(packet.line | (packet.port << 2)), packet.timestamp});
+    record_source(packet, desc, first, end - first);
+  }
+  if (gap_path) return sequence_gaps(packet, config, desc, first, end, heartbeat);
 
   // a missing range below the packet or the heartbeat
   if (first > st.high_mark) {
     uint64_t missing = first - st.high_mark;
-    bool gap_record = gap_records_ > 0;
     counters[CH_GAPS]++;
-    if (missing <= config.max_gap && gap_record) {
-      unsupported.push_back("open gaps need the gap pool");
-      return CNT_HELD;
-    }
     mark_lost(packet, config, st.high_mark, first, 0);
     cover[heartbeat ? "heartbeat_gap" : "lost"]++;
     counters[CH_LOST] += missing;
@@ -554,8 +616,6 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
     return CNT_DROPPED;
   }
 
-  for (uint64_t seq = first; seq < end && seq - first < 4096; seq++)
-    copies[{channel, seq}].push_back({uint8_t(packet.line | (packet.port << 2)), packet.timestamp});
   if (end <= st.frontier) {
     cover["duplicate"]++;
     counters[CH_DUPLICATES]++;
@@ -588,9 +648,28 @@ void Model::mark_lost(const Packet& packet, const ChannelConfig& config, uint64_
 
 void Model::deliver(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
                     uint64_t first, uint64_t count, uint64_t skip) {
+  walk(packet, config, desc, first, count, skip, true);
+}
+
+void Model::record_source(const Packet& packet, const Descriptor& desc, uint64_t first,
+                          uint64_t count) {
+  ChannelConfig config{};
+  walk(packet, config, desc, first, std::min<uint64_t>(count, 4096), 0, false);
+}
+
+void Model::walk(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                 uint64_t first, uint64_t count, uint64_t skip, bool emit_records) {
   const std::vector<uint8_t>& payload = packet.payload;
-  uint8_t flags = packet.line == LINE_RETRANS ? FLAG_RECOVERED : 0;
+  uint8_t flags = packet.line == LINE_RETRANS    ? FLAG_RECOVERED
+                  : packet.line == LINE_SNAPSHOT ? FLAG_SNAPSHOT
+                                                 : 0;
   auto message = [&](uint64_t seq, size_t offset, size_t length) {
+    if (!emit_records) {
+      auto key = std::make_tuple(packet.channel, int(session_ids[packet.channel].size()) - 1, seq);
+      if (!sources.count(key))
+        sources[key].assign(payload.begin() + offset, payload.begin() + offset + length);
+      return;
+    }
     Record record;
     record.type = REC_MESSAGE;
     record.flags = flags;
@@ -605,7 +684,8 @@ void Model::deliver(const Packet& packet, const ChannelConfig& config, const Des
   };
 
   if (!desc.per_message) {
-    message(first, desc.first_msg_offset, payload.size() - desc.first_msg_offset);
+    if (count && skip == 0)
+      message(first, desc.first_msg_offset, payload.size() - desc.first_msg_offset);
     return;
   }
   size_t position = desc.first_msg_offset;
@@ -620,6 +700,7 @@ void Model::deliver(const Packet& packet, const ChannelConfig& config, const Des
            position + length <= payload.size();
     }
     if (!ok) {
+      if (!emit_records) return;
       uint64_t missing = std::max(index, skip);
       if (missing < count) mark_lost(packet, config, first + missing, first + count, FLAG_MALFORMED);
       cover["walk_overrun"]++;
@@ -689,6 +770,497 @@ void Model::ring_flush(int ring_index) {
     ring.reserved += 1;
     pending.valid = false;
   }
+}
+
+// gap path
+
+void Model::set_inexact(int channel, const std::string& reason) {
+  if (!inexact.count(channel)) inexact[channel] = reason;
+  port_counters_inexact = true;
+  cover["timing_dependent"]++;
+}
+
+uint64_t Model::deadline(int channel, const ChannelConfig& config, const Gap& gap) const {
+  auto override_us = deadline_override_us.find(channel);
+  if (override_us != deadline_override_us.end()) return gap.opened_ns + override_us->second * 1000;
+  uint64_t bound = gap.opened_ns + uint64_t(config.gap_bound_us) * 1000;
+  if (config.recovery_mode == RECOVERY_MARK_LOST)
+    return config.gap_bound_us && config.gap_bound_us < config.line_wait_us
+               ? bound
+               : gap.opened_ns + uint64_t(config.line_wait_us) * 1000;
+  auto session = retry.find(int(config.recovery_session));
+  if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end())
+    bound = std::min(bound, gap.opened_ns + (config.line_wait_us + session->second.give_up_us) * 1000);
+  return bound;
+}
+
+// a packet that meets a gap close to its timer may fill it in the block and not in the model
+bool Model::timing_near(int channel, uint64_t first, uint64_t end) {
+  ChannelState& st = state[channel];
+  for (const Gap& gap : st.gaps)
+    if (gap.end > first && gap.start < end && gap.due_ns < now_ns_ + timer_margin_ns + gap.margin_ns) {
+      set_inexact(channel, "a packet met a gap near its timer");
+      return true;
+    }
+  auto& expired = expired_[channel];
+  expired.erase(std::remove_if(expired.begin(), expired.end(),
+                               [&](const std::pair<Gap, uint64_t>& e) {
+                                 return e.second + timer_margin_ns + e.first.margin_ns < now_ns_;
+                               }),
+                expired.end());
+  for (auto& [gap, when] : expired)
+    if (gap.end > first && gap.start < end && now_ns_ < when + timer_margin_ns + gap.margin_ns) {
+      set_inexact(channel, "a packet met a gap just after its timer");
+      return true;
+    }
+  return false;
+}
+
+bool Model::room(int channel, const ChannelConfig& config, unsigned cells) {
+  ChannelState& st = state[channel];
+  bool fits = st.held_cells + cells <= config.quota_cells && cells_held_ + cells <= watermark_ &&
+              cells_held_ + cells <= 8192;
+
+  // cells freed by a recent release may still be held in the block
+  unsigned recent = 0, recent_total = 0;
+  for (auto& [chan, list] : freed_) {
+    auto keep = std::remove_if(list.begin(), list.end(), [&](const std::pair<uint64_t, unsigned>& f) {
+      return f.first + release_margin_ns < now_ns_;
+    });
+    list.erase(keep, list.end());
+    for (auto& f : list) {
+      recent_total += f.second;
+      if (chan == channel) recent += f.second;
+    }
+  }
+  bool fits_late = st.held_cells + recent + cells <= config.quota_cells &&
+                   cells_held_ + recent_total + cells <= watermark_;
+  if (fits != fits_late) set_inexact(channel, "a hold decided near the quota or watermark");
+  if (!fits) cover["no_room"]++;
+  return fits;
+}
+
+// the block may still be releasing, and then appends the packet, which needs room
+void Model::direct_after_release(const Packet& packet, const ChannelConfig& config) {
+  ChannelState& st = state[packet.channel];
+  if (now_ns_ >= st.last_release_ns + release_margin_ns) return;
+  port_counters_inexact = true;
+  unsigned cells = unsigned((32 + packet.payload.size() + 255) / 256);
+  unsigned recent = 0;
+  for (auto& f : freed_[packet.channel])
+    if (f.first + release_margin_ns >= now_ns_) recent += f.second;
+  if (st.held_cells + recent + cells > config.quota_cells ||
+      cells_held_ + recent + cells > watermark_)
+    set_inexact(packet.channel, "a direct delivery near a release at the quota");
+}
+
+bool Model::hold(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                 uint64_t first, uint64_t count, uint64_t skip) {
+  ChannelState& st = state[packet.channel];
+  unsigned cells = unsigned((32 + packet.payload.size() + 255) / 256);
+  if (!room(packet.channel, config, cells)) return false;
+  Held item;
+  item.start = first + skip;
+  item.end = first + count;
+  item.packet = packet;
+  item.desc = desc;
+  item.first = first;
+  item.count = count;
+  item.cells = cells;
+  st.held[item.start] = item;
+  st.held_cells += cells;
+  cells_held_ += cells;
+  if (packet.line == LINE_RETRANS || packet.line == LINE_SNAPSHOT)
+    channel_counter[packet.channel][CH_RECOVERED] += count - skip;
+  cover["held"]++;
+  return true;
+}
+
+void Model::queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags,
+                       bool control, bool origin_free, uint8_t flags_free) {
+  ChannelState& st = state[packet.channel];
+  Held item;
+  item.lost = true;
+  item.start = first;
+  item.end = end;
+  item.packet = packet;
+  item.control = control;
+  item.flags = flags;
+  item.flags_free = flags_free;
+  item.origin_free = origin_free;
+  st.held[first] = item;
+  if (control) controls_used_++;
+}
+
+void Model::close_gap(int channel, size_t index) {
+  ChannelState& st = state[channel];
+  st.gaps.erase(st.gaps.begin() + index);
+  open_gaps_--;
+  records_used_--;
+}
+
+void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free) {
+  ChannelState& st = state[channel];
+  Gap gap = st.gaps[index];
+  Packet origin;
+  origin.channel = channel;
+  origin.port = 0;
+  origin.line = 0;
+  origin.timestamp = 0;
+  queue_lost(origin, gap.start, gap.end, flags, false, true, flags_free);
+  st.gaps.erase(st.gaps.begin() + index);
+  open_gaps_--;
+  channel_counter[channel][CH_LOST] += gap.end - gap.start;
+  expired_[channel].push_back({gap, now_ns_});
+  cover["gap_marker"]++;
+}
+
+void Model::discard_behind(int channel, uint64_t from) {
+  ChannelState& st = state[channel];
+  for (auto it = st.held.lower_bound(from); it != st.held.end();) {
+    Held& item = it->second;
+    if (item.lost) {
+      if (item.control) controls_used_--;
+      else records_used_--;
+    } else {
+      st.held_cells -= item.cells;
+      cells_held_ -= item.cells;
+    }
+    cover["discard"]++;
+    it = st.held.erase(it);
+  }
+}
+
+void Model::release(int channel) {
+  ChannelState& st = state[channel];
+  ChannelConfig config = ChannelConfig::decode(channel_words[channel]);
+  bool released = false;
+  while (!st.held.empty()) {
+    if (!st.gaps.empty() && st.gaps.front().start <= st.frontier) break;
+    auto it = st.held.begin();
+    Held item = it->second;
+    if (item.start > st.frontier) break;
+    st.held.erase(it);
+    if (item.lost) {
+      if (item.control) controls_used_--;
+      else records_used_--;
+    } else {
+      st.held_cells -= item.cells;
+      cells_held_ -= item.cells;
+      freed_[channel].push_back({now_ns_, item.cells});
+    }
+    if (item.end <= st.frontier) continue;
+
+    // data below E, as after a snapshot, is trimmed at release
+    uint64_t from = std::max(item.start, st.frontier);
+    if (item.lost) {
+      Record record;
+      record.type = REC_LOST;
+      record.flags = item.flags;
+      record.flags_free = item.flags_free;
+      record.origin_free = item.origin_free;
+      record.channel = uint16_t(channel);
+      record.line_port = uint8_t(item.packet.line | (item.packet.port << 2));
+      record.seq = from;
+      record.timestamp = item.packet.timestamp;
+      record.count = item.end - from;
+      emit(config, record);
+    } else {
+      walk(item.packet, config, item.desc, item.first, item.count, from - item.first, true);
+    }
+    st.frontier = item.end;
+    released = true;
+  }
+  if (released) st.last_release_ns = now_ns_;
+  if (st.gaps.empty() && st.held.empty() && st.frontier != st.high_mark) {
+    unsupported.push_back("model: channel " + std::to_string(channel) + " has E " +
+                          std::to_string(st.frontier) + " and H " + std::to_string(st.high_mark) +
+                          " with nothing open");
+    st.frontier = st.high_mark;
+  }
+}
+
+bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint64_t first,
+                         uint64_t end) {
+  int channel = packet.channel;
+  ChannelState& st = state[channel];
+  uint64_t width = end - first;
+  uint64_t* counters = channel_counter[channel];
+
+  // too wide, lost at once, behind the last gap while one is open
+  if (width > config.max_gap || (st.gaps.empty() && records_used_ >= gap_records_)) {
+    if (st.gaps.empty() && st.held.empty()) {
+      mark_lost(packet, config, first, end, 0);
+      counters[CH_LOST] += width;
+      st.frontier = end;
+      st.high_mark = end;
+      cover["lost"]++;
+      return true;
+    }
+    if (controls_used_ >= 64) {
+      cover["control_pool_empty"]++;
+      return false;
+    }
+    queue_lost(packet, first, end, 0, true, false, 0);
+    counters[CH_LOST] += width;
+    st.high_mark = end;
+    cover["lost_behind_gap"]++;
+    return true;
+  }
+
+  if (records_used_ < gap_records_ && st.gaps.size() < 4) {
+    Gap gap;
+    gap.start = first;
+    gap.end = end;
+    gap.opened_ns = now_ns_;
+    gap.due_ns = deadline(channel, config, gap);
+    gap.due_flags = config.recovery_mode == RECOVERY_MARK_LOST &&
+                            !(config.gap_bound_us && config.gap_bound_us < config.line_wait_us)
+                        ? 0
+                        : FLAG_GAP_BOUND;
+    auto session = retry.find(int(config.recovery_session));
+    if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end())
+      gap.margin_ns = session->second.slack_us * 1000;
+    st.gaps.push_back(gap);
+    records_used_++;
+    open_gaps_++;
+    st.high_mark = end;
+    opened.push_back({channel, first, end, now_ns_,
+                      now_ns_ + uint64_t(config.gap_bound_us) * 1000});
+    missing_history[channel].push_back({first, end});
+    cover["gap_open"]++;
+    return true;
+  }
+
+  // no record or a fifth gap, merged into the last gap and its segment discarded
+  Gap& last = st.gaps.back();
+  discard_behind(channel, last.end);
+  last.end = end;
+  st.high_mark = end;
+  missing_history[channel].push_back({first, end});
+  cover["gap_merge"]++;
+  return true;
+}
+
+int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                         uint64_t first, uint64_t end, bool heartbeat) {
+  int channel = packet.channel;
+  ChannelState& st = state[channel];
+  uint64_t* counters = channel_counter[channel];
+
+  if (heartbeat) {
+    if (first > st.high_mark) {
+      counters[CH_GAPS]++;
+      cover["heartbeat_gap"]++;
+      if (open_missing(packet, config, st.high_mark, first)) release(channel);
+    }
+    cover["heartbeat"]++;
+    return CNT_DROPPED;
+  }
+  timing_near(channel, first, end);
+
+  // the first gap that the packet overlaps, else the range from H on
+  size_t index = 0;
+  while (index < st.gaps.size() && !(st.gaps[index].end > first && st.gaps[index].start < end))
+    index++;
+  if (index == st.gaps.size()) {
+    if (end <= st.high_mark) {
+      // held data is neither delivered nor lost, so whether this counts is not fixed
+      if (end > st.frontier) counters_free.insert({channel, CH_DUPLICATES});
+      cover["duplicate"]++;
+      counters[CH_DUPLICATES]++;
+      return CNT_DROPPED;
+    }
+    if (first > st.high_mark) {
+      counters[CH_GAPS]++;
+      if (!open_missing(packet, config, st.high_mark, first)) return CNT_DROPPED;
+    }
+    uint64_t start = std::max(first, st.high_mark);
+    if (st.gaps.empty() && st.held.empty()) {
+      if (start > first) cover["trim"]++;
+      direct_after_release(packet, config);
+      deliver(packet, config, desc, first, end - first, start - first);
+      if (packet.line == LINE_RETRANS) counters[CH_RECOVERED] += end - start;
+      st.frontier = end;
+      st.high_mark = end;
+      return CNT_DELIVERED;
+    }
+    if (hold(packet, config, desc, first, end - first, start - first)) {
+      st.high_mark = end;
+      return CNT_HELD;
+    }
+
+    // the range of a packet that may not be held stays inside a gap, whose timer the model
+    // cannot tell
+    set_inexact(channel, "a packet refused for room");
+    if (!st.gaps.empty() && st.gaps.back().end == st.high_mark &&
+        st.held.lower_bound(st.gaps.back().end) == st.held.end()) {
+      st.gaps.back().end = end;
+      st.high_mark = end;
+    } else {
+      open_missing(packet, config, st.high_mark, end);
+    }
+    return CNT_DROPPED;
+  }
+
+  Gap& gap = st.gaps[index];
+  uint64_t start = std::max(first, gap.start);
+  uint64_t stop = std::min(end, gap.end);
+  if (start > first) cover["trim"]++;
+  if (packet.line == LINE_RETRANS) cover["recovered"]++;
+  if (start == st.frontier && index == 0 && st.held.lower_bound(0) == st.held.lower_bound(start)) {
+    direct_after_release(packet, config);
+    deliver(packet, config, desc, first, stop - first, start - first);
+    if (packet.line == LINE_RETRANS || packet.line == LINE_SNAPSHOT)
+      counters[CH_RECOVERED] += stop - start;
+    st.frontier = stop;
+    gap.start = stop;
+    cover["gap_fill_direct"]++;
+    if (gap.start == gap.end) close_gap(channel, 0);
+    release(channel);
+    return CNT_DELIVERED;
+  }
+  bool split = start > gap.start && stop < gap.end;
+  if (split && (records_used_ >= gap_records_ || st.gaps.size() >= 4)) {
+    cover["split_no_record"]++;
+    return CNT_DROPPED;
+  }
+  if (!hold(packet, config, desc, first, stop - first, start - first)) return CNT_DROPPED;
+  if (split) {
+    Gap upper = gap;
+    upper.start = stop;
+    gap.end = start;
+    st.gaps.insert(st.gaps.begin() + index + 1, upper);
+    records_used_++;
+    open_gaps_++;
+    cover["gap_split"]++;
+  } else if (start == gap.start && stop == gap.end) {
+    close_gap(channel, index);
+    cover["gap_fill"]++;
+  } else if (start == gap.start) {
+    gap.start = stop;
+  } else {
+    gap.end = start;
+  }
+  return CNT_HELD;
+}
+
+int Model::snapshot_packet(const Packet& packet, const ChannelConfig& config,
+                           const Descriptor& desc, uint64_t first, uint64_t end) {
+  int channel = packet.channel;
+  ChannelState& st = state[channel];
+  if (packet.snapshot_begin) {
+    uint64_t last = widen(desc, packet.last_applied_raw, st.frontier);
+    if (last + 1 <= st.frontier) {
+      cover["snapshot_stale"]++;
+      st.snapshot_active = false;
+      return CNT_DROPPED;
+    }
+    if (last >= st.high_mark) cover["snapshot_above_h"]++;
+    st.snapshot_active = true;
+    st.snapshot_last = last;
+  }
+  if (!st.snapshot_active) return CNT_DROPPED;
+
+  // snapshot messages leave at the frontier, flagged, ahead of what the snapshot covers
+  if (end > first) {
+    deliver(packet, config, desc, first, end - first, 0);
+    channel_counter[channel][CH_RECOVERED] += end - first;
+  }
+  if (!packet.snapshot_end) return CNT_DELIVERED;
+  st.snapshot_active = false;
+  uint64_t covered = st.snapshot_last + 1;
+  if (covered <= st.frontier) {
+    cover["snapshot_end_unchanged"]++;
+    return CNT_DELIVERED;
+  }
+  cover["snapshot_covered"]++;
+  for (size_t i = 0; i < st.gaps.size();) {
+    if (st.gaps[i].end <= covered) {
+      close_gap(channel, i);
+    } else {
+      if (st.gaps[i].start < covered) st.gaps[i].start = covered;
+      i++;
+    }
+  }
+  mark_lost(packet, config, st.frontier, covered, FLAG_SNAPSHOT_COVERED);
+  channel_counter[channel][CH_LOST] += covered - st.frontier;
+  st.frontier = covered;
+  st.high_mark = std::max(st.high_mark, covered);
+  release(channel);
+  return CNT_DELIVERED;
+}
+
+void Model::advance(uint64_t now_ns) {
+  now_ns_ = std::max(now_ns_, now_ns);
+  if (!open_gaps_) return;
+  for (int channel = 0; channel < NUM_CHANNELS; channel++) {
+    ChannelState& st = state[channel];
+    if (st.gaps.empty()) continue;
+    bool changed = false;
+    for (size_t i = 0; i < st.gaps.size();) {
+      if (st.gaps[i].due_ns <= now_ns_) {
+        uint8_t flags = st.gaps[i].due_flags;
+        gap_to_marker(channel, i, flags, flags & FLAG_GAP_BOUND);
+        changed = true;
+      } else {
+        i++;
+      }
+    }
+    if (changed) release(channel);
+  }
+}
+
+void Model::quiesce(int channel) {
+  ChannelState& st = state[channel];
+  while (!st.gaps.empty()) gap_to_marker(channel, 0, 0, FLAG_QUIESCE | FLAG_GAP_BOUND);
+  release(channel);
+  st.snapshot_active = false;
+}
+
+void Model::reset_channel(int channel) {
+  ChannelState& st = state[channel];
+  while (!st.gaps.empty()) close_gap(channel, 0);
+  discard_behind(channel, 0);
+  expired_.erase(channel);
+}
+
+bool Model::was_missing(int channel, uint64_t first, uint64_t end) const {
+  auto it = missing_history.find(channel);
+  if (it == missing_history.end()) return false;
+  for (uint64_t seq = first; seq < end;) {
+    bool found = false;
+    for (auto& [from, to] : it->second)
+      if (from <= seq && seq < to) {
+        seq = to;
+        found = true;
+        break;
+      }
+    if (!found) return false;
+  }
+  return true;
+}
+
+bool Model::packet_range(int channel, int line, const std::vector<uint8_t>& payload,
+                         uint64_t* first, uint64_t* end, bool* begin, bool* finish) const {
+  ChannelConfig config = ChannelConfig::decode(channel_words[channel]);
+  unsigned index = line == LINE_RETRANS    ? config.reply_desc
+                   : line == LINE_SNAPSHOT ? config.snapshot_desc
+                                           : config.live_desc;
+  Descriptor desc = Descriptor::decode(descriptor_words[index]);
+  unsigned width = desc.seq_64 ? 8 : 4;
+  unsigned count_width = desc.count_width + 1;
+  if (desc.seq_offset + width > payload.size()) return false;
+  if (desc.per_message && desc.count_offset + count_width > payload.size()) return false;
+  uint64_t raw = read_field(payload, desc.seq_offset, width, desc.seq_big_endian);
+  *first = desc.seq_64 ? raw : widen32(uint32_t(raw), state[channel].frontier);
+  uint64_t count =
+      desc.per_message ? read_field(payload, desc.count_offset, count_width, desc.count_big_endian) : 1;
+  *end = *first + count;
+  Descriptor::Snapshot fields = desc.snapshot_fields(payload);
+  if (begin) *begin = fields.begin;
+  if (finish) *finish = fields.end;
+  return true;
 }
 
 }  // namespace dfh

@@ -3,7 +3,9 @@
 #include <array>
 #include <cstdint>
 #include <map>
+#include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 namespace dfh {
@@ -53,8 +55,15 @@ enum RecordFlag {
   FLAG_MALFORMED = 0x08,
   FLAG_RING_OVERFLOW = 0x10,
   FLAG_GAP_BOUND = 0x20,
-  FLAG_SESSION_END = 0x40
+  FLAG_SESSION_END = 0x40,
+  FLAG_QUIESCE = 0x80
 };
+
+// flags that a lost range may carry on the stream
+constexpr uint8_t LOST_FLAGS = FLAG_SNAPSHOT_COVERED | FLAG_MALFORMED | FLAG_GAP_BOUND |
+                               FLAG_SESSION_END | FLAG_QUIESCE;
+
+enum RecoveryMode { RECOVERY_MARK_LOST = 0, RECOVERY_RETRANS = 1, RECOVERY_SNAPSHOT = 2 };
 
 enum Line { LINE_A = 0, LINE_B = 1, LINE_RETRANS = 2, LINE_SNAPSHOT = 3 };
 
@@ -68,6 +77,10 @@ struct Record {
   uint64_t timestamp = 0;
   uint64_t count = 0;
   std::vector<uint8_t> message;
+
+  // model side only: flag bits either way, and line, port and timestamp not fixed
+  uint8_t flags_free = 0;
+  bool origin_free = false;
 
   uint64_t end() const;
   std::string str() const;
@@ -94,6 +107,13 @@ struct Descriptor {
   unsigned len_adder, last_applied_offset, flag_offset;
   bool seq_64, seq_big_endian, per_message, count_big_endian, hb_match, hb_count_zero;
   bool len_big_endian;
+  unsigned begin_mask, end_mask;
+  struct Snapshot {
+    uint64_t last_applied = 0;
+    bool begin = false;
+    bool end = false;
+  };
+  Snapshot snapshot_fields(const std::vector<uint8_t>& payload) const;
   static Descriptor decode(const std::array<uint32_t, 8>& words);
 };
 
@@ -103,6 +123,43 @@ struct ChannelConfig {
   unsigned live_desc, reply_desc, snapshot_desc;
   uint32_t quota_cells, line_wait_us, staleness_ns, gap_bound_us, max_gap, first_seq;
   static ChannelConfig decode(const std::array<uint32_t, 8>& words);
+};
+
+struct Packet {
+  int port;
+  int line;
+  int channel;
+  uint64_t timestamp;
+  std::vector<uint8_t> payload;
+  bool snapshot_begin = false;
+  bool snapshot_end = false;
+  uint64_t last_applied_raw = 0;
+};
+
+// an open gap, timed from the decision that opened it
+struct Gap {
+  uint64_t start = 0;
+  uint64_t end = 0;
+  uint64_t opened_ns = 0;
+  uint64_t due_ns = 0;
+  uint8_t due_flags = 0;
+  uint64_t margin_ns = 0;
+};
+
+// held packet or queued lost range, released in sequence order
+struct Held {
+  bool lost = false;
+  uint64_t start = 0;
+  uint64_t end = 0;
+  Packet packet;
+  Descriptor desc{};
+  uint64_t first = 0;
+  uint64_t count = 0;
+  unsigned cells = 0;
+  bool control = false;
+  uint8_t flags = 0;
+  uint8_t flags_free = 0;
+  bool origin_free = false;
 };
 
 struct ChannelState {
@@ -123,6 +180,18 @@ struct ChannelState {
   uint64_t b_first_seq = 0;
   bool skew_valid = false;
   int64_t skew_ns = 0;
+
+  std::vector<Gap> gaps;
+  std::map<uint64_t, Held> held;
+  unsigned held_cells = 0;
+  bool snapshot_active = false;
+  uint64_t snapshot_last = 0;
+  uint64_t last_release_ns = 0;
+  int last_port = -1;
+  uint64_t last_first = 0;
+  uint64_t last_ns = 0;
+  bool last_fresh = false;
+  bool last_reveals = false;
 };
 
 struct LookupKey {
@@ -149,14 +218,6 @@ struct RingState {
   std::map<int, Pending> pending;
 };
 
-struct Packet {
-  int port;
-  int line;
-  int channel;
-  uint64_t timestamp;
-  std::vector<uint8_t> payload;
-};
-
 class Model {
  public:
   explicit Model(unsigned gap_records);
@@ -165,6 +226,18 @@ class Model {
   int frame(int port, const std::vector<uint8_t>& bytes, bool fcs_bad, bool init_done,
             uint64_t timestamp);
   void ring_stop(int ring);
+
+  // expire the timers of open gaps up to now
+  void advance(uint64_t now_ns);
+  bool gaps_open() const { return open_gaps_ > 0; }
+  unsigned gap_records() const { return gap_records_; }
+
+  // a request range lies in what the channel has missed at some point
+  bool was_missing(int channel, uint64_t first, uint64_t end) const;
+
+  // first and end sequence of a packet on the line's descriptor, or false
+  bool packet_range(int channel, int line, const std::vector<uint8_t>& payload, uint64_t* first,
+                    uint64_t* end, bool* begin, bool* finish) const;
 
   uint32_t port_counter[NUM_PORTS][NUM_PORT_COUNTERS] = {};
   uint64_t channel_counter[NUM_CHANNELS][NUM_CHANNEL_COUNTERS] = {};
@@ -181,6 +254,37 @@ class Model {
   // every copy that reached sequencing, by channel and sequence
   std::map<std::pair<int, uint64_t>, std::vector<std::pair<uint8_t, uint64_t>>> copies;
 
+  // session IDs of each channel in the order they started
+  std::map<int, std::vector<std::vector<uint8_t>>> session_ids;
+
+  // source bytes of every message seen, by channel, session number and sequence
+  std::map<std::tuple<int, int, uint64_t>, std::vector<uint8_t>> sources;
+
+  // channels whose records depend on timing that the model does not follow, with the reason
+  std::map<int, std::string> inexact;
+  bool port_counters_inexact = false;
+  std::set<std::pair<int, int>> counters_free;
+
+  // every missing range opened, for the request and bound checks
+  struct Opened {
+    int channel;
+    uint64_t start, end, opened_ns, bound_ns;
+  };
+  std::vector<Opened> opened;
+  std::map<int, std::vector<std::pair<uint64_t, uint64_t>>> missing_history;
+
+  // tolerances of the timer comparison
+  uint64_t timer_margin_ns = 1500;
+  uint64_t release_margin_ns = 2000;
+  std::map<int, uint64_t> deadline_override_us;
+
+  // retry schedule of a recovery session, the last wait known only within a slack
+  struct Retry {
+    uint64_t give_up_us = 0;
+    uint64_t slack_us = 0;
+  };
+  std::map<int, Retry> retry;
+
   std::map<int, std::vector<Record>> stream;
   std::map<int, std::map<int, std::vector<Record>>> ring_records;
   std::vector<std::string> unsupported;
@@ -188,6 +292,40 @@ class Model {
 
  private:
   unsigned gap_records_;
+
+  unsigned open_gaps_ = 0;
+  unsigned records_used_ = 0;
+  unsigned controls_used_ = 0;
+  unsigned cells_held_ = 0;
+  uint32_t watermark_ = 7936;
+  uint64_t now_ns_ = 0;
+  std::map<int, std::vector<std::pair<Gap, uint64_t>>> expired_;
+  std::map<int, std::vector<std::pair<uint64_t, unsigned>>> freed_;
+
+  int sequence_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                    uint64_t first, uint64_t end, bool heartbeat);
+  int snapshot_packet(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                      uint64_t first, uint64_t end);
+  bool open_missing(const Packet& packet, const ChannelConfig& config, uint64_t first,
+                    uint64_t end);
+  bool timing_near(int channel, uint64_t first, uint64_t end);
+  bool room(int channel, const ChannelConfig& config, unsigned cells);
+  void direct_after_release(const Packet& packet, const ChannelConfig& config);
+  bool hold(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+            uint64_t first, uint64_t count, uint64_t skip);
+  void queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags, bool control,
+                  bool origin_free, uint8_t flags_free);
+  void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free);
+  void close_gap(int channel, size_t index);
+  void release(int channel);
+  void discard_behind(int channel, uint64_t from);
+  void quiesce(int channel);
+  void reset_channel(int channel);
+  void set_inexact(int channel, const std::string& reason);
+  uint64_t deadline(int channel, const ChannelConfig& config, const Gap& gap) const;
+  void record_source(const Packet& packet, const Descriptor& desc, uint64_t first, uint64_t count);
+  void walk(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+            uint64_t first, uint64_t count, uint64_t skip, bool emit_records);
 
   int sequence(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
                uint64_t seq_raw, uint64_t count, bool heartbeat,

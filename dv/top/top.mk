@@ -38,19 +38,21 @@ top-cases:
 	$(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) \
 	  $(foreach t,$(TOP_TESTS),$(t):$(shell awk '$$1 == "$(t)" {print $$2}' dv/top/tests.txt))
 
-# every test runs and reports, a build or generation failure fails them all
+# every test runs and reports, a build failure fails them all and a case that cannot be
+# generated fails its own test
 test-top:
-	@mkdir -p $(TOP_LOGS); \
+	@mkdir -p $(TOP_LOGS) $(TOP_CASES); \
 	setup=""; \
 	$(MAKE) --no-print-directory -f dv/top/top.mk top-build || setup="build failed, see $(TOP_BUILD)/build.log"; \
-	if [ -z "$$setup" ]; then \
-	  $(MAKE) --no-print-directory -f dv/top/top.mk top-cases > $(TOP_BUILD)/cases.log 2>&1 \
-	    || setup="test generation failed, see $(TOP_BUILD)/cases.log"; \
-	fi; \
 	run_one() { \
 	  name=$$1; seed=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
 	  log=$(TOP_LOGS)/$$name.log; rc=0; \
+	  rm -rf $(TOP_CASES)/$$name $(TOP_LOGS)/$$name.req.pcap*; \
+	  if ! $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; then \
+	    echo "FAIL $$name no case, see $(TOP_LOGS)/$$name.gen.log"; return; \
+	  fi; \
 	  timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
+	    +req_pcap=$(TOP_LOGS)/$$name.req.pcap \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 124 ]; then echo "FAIL $$name timeout after $(TOP_TIMEOUT) s"; \
 	  elif [ $$rc -ge 128 ]; then echo "FAIL $$name crash signal $$((rc - 128))"; \
