@@ -2,7 +2,7 @@ SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
 
-UNITS = rx lkp hdr seq out dma csr
+UNITS = rx lkp hdr seq out dma csr buf
 MUTANT_UNITS = rx lkp hdr seq out dma csr
 MUTANT_JOBS ?= 2
 SEEDS ?= 1 2 3

@@ -1,0 +1,9 @@
+rtl/dfh_pkg.sv
+rtl/common/dfh_ram_1r1w.sv
+rtl/buf/dfh_buf_pkg.sv
+rtl/buf/dfh_buf_fifo.sv
+rtl/buf/dfh_buf_alloc.sv
+rtl/buf/dfh_buf_enq.sv
+rtl/buf/dfh_buf_deq.sv
+rtl/buf/dfh_buf.sv
+dv/buf/tb_dfh_buf.sv

@@ -1,0 +1,258 @@
+module dfh_buf_alloc
+  import dfh_pkg::*;
+  import dfh_buf_pkg::*;
+(
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_init_done,
+
+    // first-cell offer
+    output logic              o_cell_valid,
+    output logic [CELL_W-1:0] o_cell,
+    input  logic              i_cell_take,
+
+    // next cell for the enqueue side
+    output logic              o_spare_valid,
+    output logic [CELL_W-1:0] o_spare_cell,
+    input  logic              i_spare_take,
+
+    // cells coming back from the dequeue side
+    input logic              i_free_valid,
+    input logic [CELL_W-1:0] i_free_cell,
+
+    input  logic [   NUM_BANKS-1:0]                   i_bank_sleep,
+    output logic [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] o_bank_cells,
+    output logic [   NUM_BANKS-1:0]                   o_bank_wake_req,
+    output logic [FREE_COUNT_W-1:0]                   o_free_cells
+);
+
+  logic init_done_r;
+  logic [BANK_COUNT_W-1:0] init_cell_r;
+  logic offer_valid_r;
+  logic [CELL_W-1:0] offer_cell_r;
+  logic spare_valid_r;
+  logic [CELL_W-1:0] spare_cell_r;
+  logic [BANK_W-1:0] offer_ptr_r;
+  logic [BANK_W-1:0] spare_ptr_r;
+  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] bank_cells_r;
+  logic [NUM_BANKS-1:0] wake_req_r;
+
+  logic [NUM_BANKS-1:0] list_push;
+  logic [NUM_BANKS-1:0][CELL_IN_BANK_W-1:0] list_push_cell;
+  logic [NUM_BANKS-1:0] list_push_ready;
+  logic [NUM_BANKS-1:0] list_head_valid;
+  logic [NUM_BANKS-1:0][CELL_IN_BANK_W-1:0] list_head_cell;
+  logic [NUM_BANKS-1:0] list_pop;
+  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] list_count;
+
+  // round-robin pick of the first set bit at or after the pointer
+  function automatic logic [BANK_W:0] pick(input logic [NUM_BANKS-1:0] mask,
+                                           input logic [BANK_W-1:0] ptr);
+    logic [  BANK_W:0] result;
+    logic [BANK_W-1:0] bank;
+    result = '0;
+    for (int step = NUM_BANKS - 1; step >= 0; step--) begin
+      bank = ptr + BANK_W'(step);
+      if (mask[bank]) begin
+        result = {1'b1, bank};
+      end
+    end
+    return result;
+  endfunction
+
+  // free lists
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list
+    assign list_push[bank] = init_done_r
+        ? (i_free_valid && (i_free_cell[CELL_W-1-:BANK_W] == BANK_W'(bank)))
+        : (init_cell_r != BANK_COUNT_W'(CELLS_PER_BANK));
+    assign list_push_cell[bank] = init_done_r ? i_free_cell[CELL_IN_BANK_W-1:0]
+                                              : init_cell_r[CELL_IN_BANK_W-1:0];
+
+    dfh_buf_fifo #(
+        .WIDTH(CELL_IN_BANK_W),
+        .DEPTH(CELLS_PER_BANK)
+    ) u_list (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(list_push[bank]),
+        .o_push_ready(list_push_ready[bank]),
+        .i_push_data (list_push_cell[bank]),
+        .o_pop_valid (list_head_valid[bank]),
+        .i_pop_ready (list_pop[bank]),
+        .o_pop_data  (list_head_cell[bank]),
+        .o_count     (list_count[bank])
+    );
+  end
+
+  // bank choice
+  logic [NUM_BANKS-1:0] candidate;
+  logic [NUM_BANKS-1:0] in_use;
+  logic [NUM_BANKS-1:0] spread;
+  logic [NUM_BANKS-1:0] preferred;
+  logic spare_need;
+  logic offer_need;
+  logic [BANK_W:0] spare_pick;
+  logic [BANK_W:0] offer_pick;
+  logic spare_fill;
+  logic offer_fill;
+
+  always_comb begin
+    int taken;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      candidate[bank] = init_done_r && !i_bank_sleep[bank] && list_head_valid[bank];
+      in_use[bank] = (bank_cells_r[bank] != '0);
+    end
+
+    // the lowest candidates join the in-use banks so that headers and rows spread
+    spread = '0;
+    taken  = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (candidate[bank] && (taken < SPREAD_BANKS)) begin
+        spread[bank] = 1'b1;
+        taken++;
+      end
+    end
+    preferred = candidate & (in_use | spread);
+  end
+
+  // the spare is filled first because an accepted packet must never wait for a cell
+  assign spare_need = !spare_valid_r || i_spare_take;
+  assign offer_need = !offer_valid_r || i_cell_take;
+  assign spare_pick = pick(preferred, spare_ptr_r);
+  assign spare_fill = spare_need && spare_pick[BANK_W];
+  assign offer_pick = pick(
+      preferred & ~(spare_fill ? NUM_BANKS'(1) << spare_pick[BANK_W-1:0] : '0), offer_ptr_r
+  );
+  assign offer_fill = offer_need && offer_pick[BANK_W];
+
+  always_comb begin
+    list_pop = '0;
+    if (spare_fill) begin
+      list_pop[spare_pick[BANK_W-1:0]] = 1'b1;
+    end
+    if (offer_fill) begin
+      list_pop[offer_pick[BANK_W-1:0]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r   <= 1'b0;
+      init_cell_r   <= '0;
+      offer_valid_r <= 1'b0;
+      offer_cell_r  <= '0;
+      spare_valid_r <= 1'b0;
+      spare_cell_r  <= '0;
+      offer_ptr_r   <= '0;
+      spare_ptr_r   <= '0;
+    end else begin
+      if (!init_done_r) begin
+        init_cell_r <= init_cell_r + 1'b1;
+        init_done_r <= (init_cell_r == BANK_COUNT_W'(CELLS_PER_BANK));
+      end
+
+      if (spare_need) begin
+        spare_valid_r <= spare_fill;
+      end
+      if (spare_fill) begin
+        spare_cell_r <= {spare_pick[BANK_W-1:0], list_head_cell[spare_pick[BANK_W-1:0]]};
+        spare_ptr_r  <= spare_pick[BANK_W-1:0] + 1'b1;
+      end
+
+      if (offer_need) begin
+        offer_valid_r <= offer_fill;
+      end
+      if (offer_fill) begin
+        offer_cell_r <= {offer_pick[BANK_W-1:0], list_head_cell[offer_pick[BANK_W-1:0]]};
+        offer_ptr_r  <= offer_pick[BANK_W-1:0] + 1'b1;
+      end
+    end
+  end
+
+  // occupancy counts every cell outside the free list, including the offer and the spare
+  logic [FREE_COUNT_W-1:0] awake_free;
+  logic [FREE_COUNT_W-1:0] all_free;
+  logic [BANK_W:0] awake_banks;
+  logic [BANK_W:0] sleeper;
+  logic short;
+
+  always_comb begin
+    awake_free  = '0;
+    all_free    = '0;
+    awake_banks = '0;
+    sleeper     = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      all_free = all_free + FREE_COUNT_W'(list_count[bank]);
+      if (!i_bank_sleep[bank]) begin
+        awake_free  = awake_free + FREE_COUNT_W'(list_count[bank]);
+        awake_banks = awake_banks + (BANK_W + 1)'(list_count[bank] != '0);
+      end
+    end
+    for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
+      if (i_bank_sleep[bank]) begin
+        sleeper = {1'b1, BANK_W'(bank)};
+      end
+    end
+  end
+
+  // a second awake bank keeps header and row writes apart
+  assign short = (awake_free < FREE_COUNT_W'(WAKE_FREE_CELLS))
+      || (awake_banks < (BANK_W + 1)'(MIN_AWAKE_BANKS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_req_r <= '0;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_cells_r[bank] <= BANK_COUNT_W'(CELLS_PER_BANK);
+      end
+    end else begin
+      wake_req_r <= '0;
+      if (init_done_r && sleeper[BANK_W] && short) begin
+        wake_req_r[sleeper[BANK_W-1:0]] <= 1'b1;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        bank_cells_r[bank] <= bank_cells_r[bank] + BANK_COUNT_W'(list_pop[bank])
+            - BANK_COUNT_W'(list_push[bank]);
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+  assign o_cell_valid = offer_valid_r;
+  assign o_cell = offer_cell_r;
+  assign o_spare_valid = spare_valid_r;
+  assign o_spare_cell = spare_cell_r;
+  assign o_bank_cells = bank_cells_r;
+  assign o_bank_wake_req = wake_req_r;
+  assign o_free_cells = all_free;
+
+`ifndef SYNTHESIS
+  property p_list_room;
+    @(posedge i_clk) disable iff (!i_rst_n) &(list_push_ready | ~list_push);
+  endproperty
+  a_list_room :
+  assert property (p_list_room);
+
+  property p_take_offered;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cell_take |-> offer_valid_r;
+  endproperty
+  a_take_offered :
+  assert property (p_take_offered);
+
+  property p_spare_offered;
+    @(posedge i_clk) disable iff (!i_rst_n) i_spare_take |-> spare_valid_r;
+  endproperty
+  a_spare_offered :
+  assert property (p_spare_offered);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_count_check
+    property p_count_adds_up;
+      @(posedge i_clk) disable iff (!i_rst_n)
+          (32'(list_count[bank]) + 32'(bank_cells_r[bank])) == CELLS_PER_BANK;
+    endproperty
+    a_count_adds_up :
+    assert property (p_count_adds_up);
+  end
+`endif
+
+endmodule
