@@ -18,8 +18,16 @@ rtl/hdr/dfh_hdr_extract.sv
 rtl/hdr/dfh_hdr.sv
 rtl/seq/dfh_seq_pkg.sv
 rtl/seq/dfh_seq_compare.sv
+rtl/seq/dfh_seq_view.sv
+rtl/seq/dfh_seq_event.sv
 rtl/seq/dfh_seq_decide.sv
 rtl/seq/dfh_seq.sv
+rtl/buf/dfh_buf_pkg.sv
+rtl/buf/dfh_buf_fifo.sv
+rtl/buf/dfh_buf_alloc.sv
+rtl/buf/dfh_buf_enq.sv
+rtl/buf/dfh_buf_deq.sv
+rtl/buf/dfh_buf.sv
 rtl/out/dfh_out_pkg.sv
 rtl/out/dfh_out_queue.sv
 rtl/out/dfh_out_sched.sv

@@ -2,6 +2,8 @@ rtl/dfh_pkg.sv
 rtl/common/dfh_ram_1r1w.sv
 rtl/seq/dfh_seq_pkg.sv
 rtl/seq/dfh_seq_compare.sv
+rtl/seq/dfh_seq_view.sv
+rtl/seq/dfh_seq_event.sv
 rtl/seq/dfh_seq_decide.sv
 rtl/seq/dfh_seq.sv
 dv/seq/tb_dfh_seq.sv

@@ -6,38 +6,82 @@ module tb_dfh_seq;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam longint unsigned TWO_32 = 64'h1_0000_0000;
 
-  logic                           clk;
-  logic                           rst_n;
-  logic                           init_done;
-  logic                           pkt_valid;
-  seq_pkt_t                       pkt;
-  logic                           dec_valid;
-  port_decision_t                 dec;
-  logic                           dlv_valid;
-  dlv_entry_t                     dlv;
-  logic                           cnt_valid;
-  cnt_event_t                     cnt;
-  logic                           status_valid;
-  chan_status_t                   status;
-  logic                           halt_valid;
-  logic           [CHANNEL_W-1:0] halt_channel;
+  logic                              clk;
+  logic                              rst_n;
+  logic                              init_done;
+  logic                              pkt_valid;
+  seq_pkt_t                          pkt;
+  logic                              dec_valid;
+  port_decision_t                    dec;
+  logic                              dlv_valid;
+  dlv_entry_t                        dlv;
+  logic                              cnt_valid;
+  cnt_event_t                        cnt;
+  logic                              status_valid;
+  chan_status_t                      status;
+  logic                              halt_valid;
+  logic           [   CHANNEL_W-1:0] halt_channel;
+  logic           [            13:0] watermark;
+  logic                              cell_valid;
+  logic           [      CELL_W-1:0] cell_offer;
+  logic                              cell_take;
+  logic                              rec_valid;
+  logic           [   GAP_REC_W-1:0] rec;
+  logic           [       TAG_W-1:0] rec_tag;
+  logic                              rec_take;
+  logic                              ctrl_valid;
+  logic           [      CTRL_W-1:0] ctrl;
+  logic                              ctrl_take;
+  logic                              gap_rd_valid;
+  logic           [   CHANNEL_W-1:0] gap_rd_channel;
+  logic           [    APPEND_W-1:0] pop_data;
+  logic           [CELL_COUNT_W-1:0] freed_data;
+  logic           [CELL_COUNT_W-1:0] freed_total_data;
+  logic                              gap_cmd_valid;
+  gap_cmd_t                          gap_cmd;
+  logic                              hold_valid;
+  hold_entry_t                       hold_out;
+  logic           [ GAP_UPDATES-1:0] gap_upd_valid;
+  gap_update_t    [ GAP_UPDATES-1:0] gap_upd;
 
   dfh_seq dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .o_init_done   (init_done),
-      .i_pkt_valid   (pkt_valid),
-      .i_pkt         (pkt),
-      .o_dec_valid   (dec_valid),
-      .o_dec         (dec),
-      .o_dlv_valid   (dlv_valid),
-      .o_dlv         (dlv),
-      .o_cnt_valid   (cnt_valid),
-      .o_cnt         (cnt),
-      .o_status_valid(status_valid),
-      .o_status      (status),
-      .o_halt_valid  (halt_valid),
-      .o_halt_channel(halt_channel)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .o_init_done     (init_done),
+      .i_pkt_valid     (pkt_valid),
+      .i_pkt           (pkt),
+      .o_dec_valid     (dec_valid),
+      .o_dec           (dec),
+      .o_dlv_valid     (dlv_valid),
+      .o_dlv           (dlv),
+      .o_cnt_valid     (cnt_valid),
+      .o_cnt           (cnt),
+      .o_status_valid  (status_valid),
+      .o_status        (status),
+      .o_halt_valid    (halt_valid),
+      .o_halt_channel  (halt_channel),
+      .i_watermark     (watermark),
+      .i_cell_valid    (cell_valid),
+      .i_cell          (cell_offer),
+      .o_cell_take     (cell_take),
+      .i_rec_valid     (rec_valid),
+      .i_rec           (rec),
+      .i_rec_tag       (rec_tag),
+      .o_rec_take      (rec_take),
+      .i_ctrl_valid    (ctrl_valid),
+      .i_ctrl          (ctrl),
+      .o_ctrl_take     (ctrl_take),
+      .o_gap_rd_valid  (gap_rd_valid),
+      .o_gap_rd_channel(gap_rd_channel),
+      .i_pop_count     (pop_data),
+      .i_freed_cells   (freed_data),
+      .i_freed_total   (freed_total_data),
+      .o_gap_cmd_valid (gap_cmd_valid),
+      .o_gap_cmd       (gap_cmd),
+      .o_hold_valid    (hold_valid),
+      .o_hold          (hold_out),
+      .o_gap_upd_valid (gap_upd_valid),
+      .o_gap_upd       (gap_upd)
   );
 
   initial clk = 1'b0;
@@ -52,6 +96,14 @@ module tb_dfh_seq;
 
   // channel model, written from the sequencing rules
   typedef struct {
+    longint unsigned start;
+    longint unsigned stop;
+    int record;
+    int tag;
+    logic [APPEND_W-1:0] segment;
+  } model_gap_t;
+
+  typedef struct {
     bit session_valid;
     bit previous_valid;
     bit halted;
@@ -61,6 +113,11 @@ module tb_dfh_seq;
     logic [SESSION_ID_W-1:0] current_id;
     logic [SESSION_ID_W-1:0] previous_id;
     longint unsigned frontier;
+    longint unsigned high;
+    int open;
+    model_gap_t gaps[GAPS_PER_CHANNEL];
+    logic [APPEND_W-1:0] appends;
+    logic [CELL_COUNT_W-1:0] reserved;
     longint unsigned last_a_ns;
     longint unsigned last_b_ns;
     longint unsigned last_a_seq;
@@ -71,6 +128,7 @@ module tb_dfh_seq;
   model_state_t model[NUM_CHANNELS];
   chan_cfg_t cfg[NUM_CHANNELS];
   bit seq64[NUM_CHANNELS];
+  bit seq64_reply[NUM_CHANNELS];
   bit per_message[NUM_CHANNELS];
 
   typedef struct {
@@ -95,15 +153,32 @@ module tb_dfh_seq;
     longint due;
     logic [CHANNEL_W-1:0] value;
   } exp_halt_t;
+  typedef struct {
+    longint   due;
+    gap_cmd_t value;
+  } exp_cmd_t;
+  typedef struct {
+    longint due;
+    hold_entry_t value;
+  } exp_hold_t;
+  typedef struct {
+    longint due;
+    logic [GAP_UPDATES-1:0] valid;
+    gap_update_t value[GAP_UPDATES];
+  } exp_upd_t;
 
   exp_dec_t exp_dec[$];
   exp_dlv_t exp_dlv[$];
   exp_cnt_t exp_cnt[$];
   exp_status_t exp_status[$];
   exp_halt_t exp_halt[$];
+  exp_cmd_t exp_cmd[$];
+  exp_hold_t exp_hold[$];
+  exp_upd_t exp_upd[$];
 
   longint checked_dec;
   longint checked_dlv;
+  longint checked_cmd;
   longint delivered;
   longint markers;
   longint duplicates;
@@ -113,6 +188,76 @@ module tb_dfh_seq;
   longint restarts;
   longint halts;
   longint skews;
+  longint holds;
+  longint opens;
+  longint fills[4];
+  longint merges;
+  longint queued_lost;
+  longint no_room;
+  longint timer_markers;
+  longint stale_timers;
+
+  // offers from dfh_buf and dfh_gap, decided ahead for each decision cycle
+  typedef struct {
+    bit cell_valid;
+    logic [CELL_W-1:0] first_cell;
+    bit rec_valid;
+    logic [GAP_REC_W-1:0] rec;
+    logic [TAG_W-1:0] rec_tag;
+    bit ctrl_valid;
+    logic [CTRL_W-1:0] ctrl;
+  } offer_t;
+  typedef struct {
+    bit first_cell;
+    bit rec;
+    bit ctrl;
+  } take_t;
+
+  offer_t offer_at[longint];
+  take_t take_at[longint];
+  int cell_pct;
+  int rec_pct;
+  int ctrl_pct;
+  int free_recs[$];
+  logic [TAG_W-1:0] rec_tag_of[NUM_GAP_RECORDS];
+  logic [CELL_W-1:0] next_cell;
+  logic [CTRL_W-1:0] next_ctrl;
+
+  function automatic offer_t make_offer();
+    offer_t o;
+    o.cell_valid = $urandom_range(0, 99) < cell_pct;
+    o.first_cell = next_cell;
+    o.rec_valid = ($urandom_range(0, 99) < rec_pct) && (free_recs.size() != 0);
+    o.rec = (free_recs.size() != 0) ? GAP_REC_W'(free_recs[0]) : '0;
+    o.rec_tag = rec_tag_of[o.rec];
+    o.ctrl_valid = $urandom_range(0, 99) < ctrl_pct;
+    o.ctrl = next_ctrl;
+    return o;
+  endfunction
+
+  // a record returns to the pool with a new tag, so expiries naming the old one are stale
+  function automatic void free_record(int record);
+    rec_tag_of[record] = rec_tag_of[record] + 1'b1;
+    free_recs.push_back(record);
+  endfunction
+
+  // dfh_gap's pop and freed counts, which trail what the commands made visible
+  logic [APPEND_W-1:0] pops[NUM_CHANNELS];
+  logic [APPEND_W-1:0] visible_appends[NUM_CHANNELS];
+  logic [CELL_COUNT_W-1:0] freed[NUM_CHANNELS];
+  logic [CELL_COUNT_W-1:0] visible_reserved[NUM_CHANNELS];
+  logic [CELL_COUNT_W-1:0] freed_total;
+  logic [CELL_COUNT_W-1:0] reserved_total;
+  int pop_pct;
+  int busy[$];
+  bit busy_flag[NUM_CHANNELS];
+  typedef struct {
+    longint due;
+    int channel;
+    int appends;
+    int cells;
+  } pending_t;
+  pending_t pending[$];
 
   // nearest non-negative value to the frontier with the same low word, the larger on a tie
   function automatic longint unsigned widen(longint unsigned frontier, logic [31:0] low);
@@ -142,7 +287,7 @@ module tb_dfh_seq;
   endfunction
 
   function automatic longint unsigned first_of(seq_pkt_t p, longint unsigned frontier);
-    if (seq64[p.channel]) return p.seq;
+    if (p.seq_64) return p.seq;
     return widen(frontier, p.seq[31:0]);
   endfunction
 
@@ -180,6 +325,138 @@ module tb_dfh_seq;
     markers++;
   endfunction
 
+  // the decision being built for one slot
+  gap_cmd_t cmd_now;
+  gap_update_t upd_now[GAP_UPDATES];
+  logic [GAP_UPDATES-1:0] upd_mask_now;
+  longint unsigned lost_now;
+
+  function automatic void begin_slot(seq_pkt_t p);
+    cmd_now = '0;
+    cmd_now.channel = p.channel;
+    cmd_now.class_id = p.cfg.class_id;
+    cmd_now.dest_stream = p.cfg.dest_stream;
+    cmd_now.dest_ring = p.cfg.dest_ring;
+    cmd_now.ring = p.cfg.ring;
+    upd_mask_now = '0;
+    for (int index = 0; index < GAP_UPDATES; index++) upd_now[index] = '0;
+    lost_now = 0;
+  endfunction
+
+  function automatic elem_record_t range_record(seq_pkt_t p, item_kind_e kind, bit start, int flag,
+                                                longint unsigned from, longint unsigned upto);
+    elem_record_t record;
+    record = '0;
+    record.kind = kind;
+    record.session_start = start;
+    if (flag >= 0) record.flags[flag] = 1'b1;
+    record.line = p.line;
+    record.port = p.port;
+    record.timestamp = p.timestamp;
+    record.seq = from;
+    record.count = upto - from;
+    if (kind == ITEM_MARKER) lost_now += upto - from;
+    return record;
+  endfunction
+
+  function automatic void add_step(gap_op_e op, bit to_release, int list, int record,
+                                   int new_record, elem_kind_e kind, int elem,
+                                   elem_record_t content = '0);
+    gap_uop_t uop;
+    if (cmd_now.uop_count >= GAP_CMD_UOPS)
+      $fatal(1, "model built more than %0d steps", GAP_CMD_UOPS);
+    uop.op = op;
+    uop.to_release = to_release;
+    uop.list_record = GAP_REC_W'(list);
+    uop.record = GAP_REC_W'(record);
+    uop.new_record = GAP_REC_W'(new_record);
+    uop.elem_kind = kind;
+    uop.elem = ELEM_W'(elem);
+    uop.content = content;
+    cmd_now.uops[cmd_now.uop_count] = uop;
+    cmd_now.uop_count++;
+  endfunction
+
+  function automatic void add_update(seq_pkt_t p, gap_update_e op, int record, int tag, int parent,
+                                     longint unsigned from, longint unsigned upto);
+    int index;
+    index = $countones(upd_mask_now);
+    if (index >= GAP_UPDATES) $fatal(1, "model built more than %0d updates", GAP_UPDATES);
+    upd_now[index] = '0;
+    upd_now[index].op = op;
+    upd_now[index].channel = p.channel;
+    upd_now[index].record = GAP_REC_W'(record);
+    upd_now[index].tag = TAG_W'(tag);
+    upd_now[index].parent = GAP_REC_W'(parent);
+    upd_now[index].start = from;
+    upd_now[index].end_seq = upto;
+    upd_now[index].cfg = p.cfg;
+    upd_mask_now[index] = 1'b1;
+  endfunction
+
+  // one gap leaves as a marker into the segment before it or the release queue
+  function automatic void gap_to_marker(seq_pkt_t p, ref model_state_t st, input int k, int flag);
+    model_gap_t g;
+    g = st.gaps[k];
+    add_step(GOP_CLOSE, k == 0, (k == 0) ? 0 : st.gaps[k-1].record, g.record, 0, ELEM_GAP,
+             int'(ELEM_GAP_BASE) + g.record, range_record(p, ITEM_MARKER, 0, flag, g.start, g.stop
+             ));
+    add_update(p, GUPD_CLOSE, g.record, g.tag, 0, g.start, g.stop);
+    if (k == 0) st.appends += 1 + g.segment;
+    else st.gaps[k-1].segment += 1 + g.segment;
+    remove_gap(st, k);
+    free_record(g.record);
+  endfunction
+
+  function automatic void remove_gap(ref model_state_t st, input int k);
+    for (int index = k; index < GAPS_PER_CHANNEL - 1; index++) st.gaps[index] = st.gaps[index+1];
+    st.gaps[GAPS_PER_CHANNEL-1] = '{default: 0};
+    st.open--;
+    if (k == 0) st.frontier = (st.open == 0) ? st.high : st.gaps[0].start;
+  endfunction
+
+  function automatic void finish_slot(seq_pkt_t p, longint due, logic [SESSION_ID_W-1:0] session,
+                                      bit cell_taken, hold_entry_t hold_entry);
+    exp_cmd_t  c;
+    exp_hold_t h;
+    exp_upd_t  u;
+    if (cmd_now.uop_count != 0) begin
+      c.due   = due;
+      c.value = cmd_now;
+      exp_cmd.push_back(c);
+      checked_cmd++;
+    end
+    if (cell_taken) begin
+      h.due   = due;
+      h.value = hold_entry;
+      exp_hold.push_back(h);
+    end
+    if (upd_mask_now != 0) begin
+      u.due   = due;
+      u.valid = upd_mask_now;
+      for (int index = 0; index < GAP_UPDATES; index++) begin
+        u.value[index] = upd_now[index];
+        u.value[index].session_id = session;
+      end
+      exp_upd.push_back(u);
+    end
+  endfunction
+
+  function automatic void make_visible(int channel, longint due, logic [APPEND_W-1:0] old_appends,
+                                       logic [APPEND_W-1:0] new_appends, int cells);
+    pending_t item;
+    if ((old_appends == new_appends) && (cells == 0)) return;
+    item.due = due;
+    item.channel = channel;
+    item.appends = int'(APPEND_W'(new_appends - old_appends));
+    item.cells = cells;
+    pending.push_back(item);
+    if (!busy_flag[channel]) begin
+      busy_flag[channel] = 1;
+      busy.push_back(channel);
+    end
+  endfunction
+
   // one input slot through the model
   function automatic void model_step(seq_pkt_t p, longint due);
     model_state_t st;
@@ -188,27 +465,58 @@ module tb_dfh_seq;
     exp_status_t s;
     exp_halt_t h;
     dlv_entry_t entry;
+    hold_entry_t hold_entry;
+    offer_t o;
+    take_t tk;
     bit fresh;
     bit line_drop;
     bit start;
     bit restart;
     bit sequenced;
+    bit start_queued;
+    bit start_direct;
+    bit queue_empty;
+    bit can_hold;
+    bit rec_ok;
+    bit ctrl_left;
+    bit deliver;
+    bit hold;
+    bit gap_found;
+    bit in_gap;
+    bit extended;
+    bit markers_made;
+    bit kept;
+    int closed;
+    int target;
+    int need;
     longint unsigned first;
     longint unsigned last;
-    longint unsigned from;
+    longint unsigned start_seq;
+    longint unsigned kept_start;
+    longint unsigned kept_end;
     longint signed since_a;
+    logic [APPEND_W-1:0] appends_before;
+    logic [CELL_COUNT_W-1:0] held;
+    logic [CELL_COUNT_W-1:0] held_total;
+    int limit;
 
     st = model[p.channel];
+    appends_before = st.appends;
+    o = offer_at.exists(due - 2) ? offer_at[due-2] : '{default: 0};
+    tk = '{default: 0};
+    begin_slot(p);
+    queue_empty  = (st.appends == pops[p.channel]);
+    markers_made = 0;
 
     if (p.kind == EVENT_STATUS_READ) begin
       s.due = due;
       s.value.channel = p.channel;
       s.value.frontier = st.frontier;
-      s.value.high_mark = st.frontier;
+      s.value.high_mark = st.high;
       s.value.skew_ns = st.skew_ns;
       s.value.last_a_ns = st.last_a_ns[31:0];
       s.value.last_b_ns = st.last_b_ns[31:0];
-      s.value.open_gaps = 0;
+      s.value.open_gaps = 3'(st.open);
       s.value.session_valid = st.session_valid;
       s.value.quiesced = !p.cfg.enable;
       s.value.halted = st.halted;
@@ -217,13 +525,81 @@ module tb_dfh_seq;
       return;
     end
     if (p.kind == EVENT_QUIESCE) begin
-      entry = entry_base(p);
-      entry.kind = ITEM_QUIESCE;
-      expect_dlv(entry, due);
-      return;
+      bit had_gaps;
+      had_gaps = st.open != 0;
+      while (st.open != 0) gap_to_marker(p, st, 0, FLAG_QUIESCE);
+      if ((queue_empty && !had_gaps) || !o.ctrl_valid) begin
+        entry = entry_base(p);
+        entry.kind = ITEM_QUIESCE;
+        expect_dlv(entry, due);
+      end else begin
+        add_step(GOP_APPEND, 1, 0, 0, 0, ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+                 p, ITEM_QUIESCE, 0, -1, 0, 0));
+        st.appends++;
+        tk.ctrl = 1;
+      end
+      st.frontier = st.high;
+      if (had_gaps) begin
+        c.due = due;
+        c.value = '0;
+        c.value.channel = p.channel;
+        c.value.line = p.line;
+        c.value.lost = lost_now;
+        exp_cnt.push_back(c);
+      end
+    end
+    if (p.kind == EVENT_TIMER) begin
+      bit wanted;
+      int k;
+      expire_reason_e why;
+      why = expire_reason_e'(p.event_arg[9:8]);
+      wanted = (why == EXPIRE_BOUND) || (why == EXPIRE_RETRY_LIMIT) ||
+          ((why == EXPIRE_LINE_WAIT) && (p.cfg.recovery_mode == RECOVERY_MARK_LOST));
+      k = -1;
+      for (int index = 0; index < st.open; index++) begin
+        if ((st.gaps[index].record == p.gap_record) && (TAG_W'(st.gaps[index].tag) ==
+                                                        p.event_arg[TAG_W-1:0]))
+          k = index;
+      end
+      if (wanted && (k >= 0)) begin
+        gap_to_marker(p, st, k, FLAG_GAP_BOUND);
+        timer_markers++;
+        c.due = due;
+        c.value = '0;
+        c.value.channel = p.channel;
+        c.value.line = p.line;
+        c.value.lost = lost_now;
+        exp_cnt.push_back(c);
+      end else begin
+        stale_timers++;
+      end
     end
     if (p.kind == EVENT_CHANNEL_RESET) begin
-      model[p.channel] = '{default: '0};
+      logic [APPEND_W-1:0] appends;
+      logic [CELL_COUNT_W-1:0] reserved;
+      bit had_gaps;
+      had_gaps = st.open != 0;
+      while (st.open != 0) gap_to_marker(p, st, 0, FLAG_SESSION_END);
+      appends = st.appends;
+      reserved = st.reserved;
+      st = '{default: 0};
+      st.appends = appends;
+      st.reserved = reserved;
+      if (had_gaps) begin
+        c.due = due;
+        c.value = '0;
+        c.value.channel = p.channel;
+        c.value.line = p.line;
+        c.value.lost = lost_now;
+        exp_cnt.push_back(c);
+      end
+    end
+    if (p.kind != EVENT_NONE) begin
+      if (tk.ctrl) next_ctrl++;
+      take_at[due-2] = tk;
+      finish_slot(p, due, st.current_id, 0, '0);
+      make_visible(p.channel, due, appends_before, st.appends, 0);
+      model[p.channel] = st;
       return;
     end
 
@@ -235,19 +611,11 @@ module tb_dfh_seq;
     d.value.action = ACTION_DROP;
     d.value.reason = DROP_NONE;
 
-    if (!p.hit) begin
-      d.value.reason = DROP_LOOKUP_MISS;
+    if (!p.hit || !p.cfg.enable || st.halted || p.malformed) begin
+      d.value.reason = !p.hit ? DROP_LOOKUP_MISS : ((!p.cfg.enable || st.halted) ? DROP_DISABLED :
+          DROP_MALFORMED);
       exp_dec.push_back(d);
-      return;
-    end
-    if (!p.cfg.enable || st.halted) begin
-      d.value.reason = DROP_DISABLED;
-      exp_dec.push_back(d);
-      return;
-    end
-    if (p.malformed) begin
-      d.value.reason = DROP_MALFORMED;
-      exp_dec.push_back(d);
+      take_at[due-2] = tk;
       return;
     end
 
@@ -257,9 +625,24 @@ module tb_dfh_seq;
     c.value.packet = 1'b1;
     c.value.line = p.line;
 
+    // cells the packet would hold, against the quota and the watermark
+    need = (32 + int'(p.payload_len) + 255) / 256;
+    held = st.reserved - freed[p.channel];
+    held_total = reserved_total - freed_total;
+    limit = (int'(watermark) > NUM_CELLS - 8) ? NUM_CELLS - 8 : int'(watermark);
+    can_hold = o.cell_valid && (int'(held) + need <= int'(p.cfg.quota_cells)) &&
+        (int'(held_total) + need <= limit);
+
     // arrival time and line policy
+    first = st.session_valid ? first_of(p, st.frontier) : p.seq;
+    last = first + (p.heartbeat ? 0 : p.count);
+    in_gap = 0;
+    if (st.session_valid && !p.heartbeat && (last > st.frontier)) begin
+      for (int k = 0; k < st.open; k++)
+      if ((first < st.gaps[k].stop) && (last > st.gaps[k].start)) in_gap = 1;
+    end
     since_a = longint'(p.timestamp - st.last_a_ns);
-    fresh = st.a_seen && (since_a < longint'({32'd0, p.cfg.staleness_ns}));
+    fresh   = st.a_seen && (since_a < longint'({32'd0, p.cfg.staleness_ns}));
     if (p.line == LINE_A) begin
       st.last_a_ns = p.timestamp;
       st.a_seen = 1;
@@ -271,12 +654,11 @@ module tb_dfh_seq;
     end
     line_drop = (p.line == LINE_SNAPSHOT) ||
         ((p.line == LINE_B) && ((p.cfg.arb_mode == ARB_SINGLE_LINE) ||
-                                ((p.cfg.arb_mode == ARB_A_PRIMARY) && fresh)));
+                                ((p.cfg.arb_mode == ARB_A_PRIMARY) && fresh && !in_gap)));
 
     start = 0;
     restart = 0;
     sequenced = 0;
-    first = st.session_valid ? first_of(p, st.frontier) : p.seq;
 
     if (line_drop) begin
       d.value.reason = DROP_LINE_POLICY;
@@ -300,8 +682,29 @@ module tb_dfh_seq;
       restart = 1;
     end
 
-    if (start) begin
+    closed = restart ? st.open : 0;
+    start_queued = start && !(queue_empty && (closed == 0));
+    start_direct = 0;
+    if (start && start_queued && !o.ctrl_valid) begin
+      d.value.reason = DROP_NO_ROOM;
+      no_room++;
+      start = 0;
+      first = p.cfg.join_on_first ? p.seq : first_of(p, {32'd0, p.cfg.first_seq});
+    end else if (start) begin
       sequenced = 1;
+      start_seq = p.cfg.join_on_first ? p.seq : {32'd0, p.cfg.first_seq};
+      while (st.open != 0) begin
+        gap_to_marker(p, st, 0, FLAG_SESSION_END);
+        markers_made = 1;
+      end
+      if (start_queued) begin
+        add_step(GOP_APPEND, 1, 0, 0, 0, ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+                 p, ITEM_MARKER, 1, -1, start_seq, start_seq));
+        st.appends++;
+        tk.ctrl = 1;
+      end else begin
+        start_direct = 1;
+      end
       if (restart) begin
         st.previous_valid = 1;
         st.previous_id = st.current_id;
@@ -309,59 +712,309 @@ module tb_dfh_seq;
       end
       st.session_valid = 1;
       st.current_id = p.session_id;
-      if (p.cfg.join_on_first) begin
-        st.frontier = p.seq;
-        first = p.seq;
+      st.frontier = start_seq;
+      st.high = start_seq;
+      first = p.cfg.join_on_first ? p.seq : first_of(p, st.frontier);
+      last = first + (p.heartbeat ? 0 : p.count);
+    end
+
+    rec_ok = o.rec_valid && (start ? (closed < GAPS_PER_CHANNEL) : (st.open < GAPS_PER_CHANNEL));
+    ctrl_left = o.ctrl_valid && !(start && start_queued);
+    if (start && start_queued) queue_empty = 0;
+    deliver = 0;
+    hold = 0;
+    gap_found = 0;
+    extended = 0;
+    kept = 0;
+    kept_start = 0;
+    kept_end = 0;
+    entry = entry_base(p);
+    entry.port = p.port;
+    entry.tag = p.tag;
+    entry.line = p.line;
+    entry.session_start = start_direct;
+    entry.timestamp = p.timestamp;
+
+    if (sequenced && p.heartbeat) begin
+      if (first > st.high) begin
+        gap_found = 1;
+        if ((first - st.high <= p.cfg.max_gap) && rec_ok) begin
+          add_step(GOP_OPEN, 0, 0, o.rec, 0, ELEM_NONE, 0);
+          st.gaps[st.open] = '{
+              start: st.high,
+              stop: first,
+              record: o.rec,
+              tag: o.rec_tag,
+              segment: 0
+          };
+          add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
+          st.open++;
+          tk.rec = 1;
+          opens++;
+          st.high = first;
+        end else if ((first - st.high <= p.cfg.max_gap) && (st.open != 0)) begin
+          add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
+          st.gaps[st.open-1].stop = first;
+          st.gaps[st.open-1].segment = 0;
+          add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
+                     st.gaps[st.open-1].start, first);
+          merges++;
+          st.high = first;
+        end else if ((st.open == 0) && queue_empty) begin
+          marker_entry(p, st.high, first - st.high, start_direct, due);
+          lost_now += first - st.high;
+          st.frontier = first;
+          st.high = first;
+          start_direct = 0;
+        end else if (ctrl_left) begin
+          add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
+                   ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+                   p, ITEM_MARKER, 0, -1, st.high, first));
+          tk.ctrl = 1;
+          queued_lost++;
+          if (st.open == 0) begin
+            st.appends++;
+            st.frontier = first;
+          end else begin
+            st.gaps[st.open-1].segment++;
+          end
+          st.high = first;
+        end else begin
+          gap_found = 0;
+        end
+      end
+      if (start_direct) marker_entry(p, st.frontier, 0, 1, due);
+    end else if (sequenced) begin
+      target = -1;
+      if (last > st.frontier) begin
+        for (int k = st.open - 1; k >= 0; k--)
+        if ((first < st.gaps[k].stop) && (last > st.gaps[k].start)) target = k;
+      end
+      if ((last <= st.frontier) || ((target < 0) && (last <= st.high))) begin
+        d.value.reason = DROP_DUPLICATE;
+        c.value.duplicate = 1;
+        duplicates++;
+      end else if (target >= 0) begin
+        model_gap_t g;
+        bit front;
+        bit back;
+        g = st.gaps[target];
+        front = first <= g.start;
+        back = last >= g.stop;
+        kept_start = front ? g.start : first;
+        kept_end = back ? g.stop : last;
+        kept = 1;
+        if ((target == 0) && front && queue_empty) begin
+          deliver = 1;
+          if (back) begin
+            add_step(GOP_CLOSE, 1, 0, g.record, 0, ELEM_NONE, 0);
+            st.appends += g.segment;
+          end
+        end else if (!can_hold || (!front && !back && !rec_ok)) begin
+          d.value.reason = DROP_NO_ROOM;
+          no_room++;
+          kept = 0;
+        end else begin
+          hold = 1;
+          if (front && back) begin
+            add_step(GOP_CLOSE, target == 0, (target == 0) ? 0 : st.gaps[target-1].record, g.record,
+                     0, ELEM_HELD, o.first_cell);
+            if (target == 0) st.appends += 1 + g.segment;
+            else st.gaps[target-1].segment += 1 + g.segment;
+          end else if (front) begin
+            add_step(GOP_APPEND, target == 0, (target == 0) ? 0 : st.gaps[target-1].record, 0, 0,
+                     ELEM_HELD, o.first_cell);
+            if (target == 0) st.appends++;
+            else st.gaps[target-1].segment++;
+          end else if (back) begin
+            add_step(GOP_PREPEND, 0, 0, g.record, 0, ELEM_HELD, o.first_cell);
+            st.gaps[target].segment++;
+          end else begin
+            add_step(GOP_SPLIT, 0, 0, g.record, o.rec, ELEM_HELD, o.first_cell);
+            tk.rec = 1;
+          end
+        end
+        if (deliver || hold) begin
+          fills[{front, back}]++;
+          if (front && back) begin
+            add_update(p, GUPD_CLOSE, g.record, g.tag, 0, g.start, g.stop);
+            remove_gap(st, target);
+            free_record(g.record);
+          end else if (front) begin
+            st.gaps[target].start = last;
+            add_update(p, GUPD_CHANGE, g.record, g.tag, 0, last, g.stop);
+            if (target == 0) st.frontier = last;
+          end else if (back) begin
+            st.gaps[target].stop = first;
+            add_update(p, GUPD_CHANGE, g.record, g.tag, 0, g.start, first);
+          end else begin
+            add_update(p, GUPD_CHANGE, g.record, g.tag, 0, g.start, first);
+            add_update(p, GUPD_SPLIT, o.rec, o.rec_tag, g.record, last, g.stop);
+            for (int k = GAPS_PER_CHANNEL - 1; k > target + 1; k--) st.gaps[k] = st.gaps[k-1];
+            st.gaps[target+1] = '{
+                start: last,
+                stop: g.stop,
+                record: o.rec,
+                tag: o.rec_tag,
+                segment: g.segment
+            };
+            st.gaps[target].stop = first;
+            st.gaps[target].segment = 1;
+            st.open++;
+          end
+        end
+      end else if (first <= st.high) begin
+        kept_start = st.high;
+        kept_end = last;
+        kept = 1;
+        if ((st.open == 0) && queue_empty) begin
+          deliver = 1;
+        end else if (!can_hold) begin
+          d.value.reason = DROP_NO_ROOM;
+          no_room++;
+          kept = 0;
+        end else begin
+          hold = 1;
+          add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
+                   ELEM_HELD, o.first_cell);
+          if (st.open == 0) st.appends++;
+          else st.gaps[st.open-1].segment++;
+        end
+        if (deliver || hold) begin
+          st.high = last;
+          if (st.open == 0) st.frontier = last;
+        end
       end else begin
-        st.frontier = {32'd0, p.cfg.first_seq};
-        first = first_of(p, st.frontier);
+        bit wide;
+        wide = (first - st.high) > p.cfg.max_gap;
+        kept_start = first;
+        kept_end = last;
+        kept = 1;
+        gap_found = 1;
+        if (!wide && rec_ok) begin
+          if (can_hold) begin
+            hold = 1;
+            add_step(GOP_OPEN, 0, 0, o.rec, 0, ELEM_HELD, o.first_cell);
+            st.gaps[st.open] = '{
+                start: st.high,
+                stop: first,
+                record: o.rec,
+                tag: o.rec_tag,
+                segment: 1
+            };
+            add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
+            st.open++;
+            tk.rec = 1;
+            opens++;
+          end else begin
+            // the dropped packet's range stays inside the new gap
+            add_step(GOP_OPEN, 0, 0, o.rec, 0, ELEM_NONE, 0);
+            st.gaps[st.open] = '{
+                start: st.high,
+                stop: last,
+                record: o.rec,
+                tag: o.rec_tag,
+                segment: 0
+            };
+            add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
+            st.open++;
+            tk.rec   = 1;
+            extended = 1;
+          end
+        end else if (!wide && (st.open != 0)) begin
+          if (!can_hold) begin
+            add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
+            st.gaps[st.open-1].stop = last;
+            st.gaps[st.open-1].segment = 0;
+            add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
+                       st.gaps[st.open-1].start, last);
+            extended = 1;
+          end else begin
+            hold = 1;
+            add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
+            add_step(GOP_APPEND, 0, st.gaps[st.open-1].record, 0, 0, ELEM_HELD, o.first_cell);
+            st.gaps[st.open-1].stop = first;
+            st.gaps[st.open-1].segment = 1;
+            add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
+                       st.gaps[st.open-1].start, first);
+            merges++;
+          end
+        end else if ((st.open == 0) && queue_empty) begin
+          deliver = 1;
+          entry.lost_before = first - st.high;
+          lost_now += first - st.high;
+        end else if (ctrl_left && can_hold) begin
+          hold = 1;
+          tk.ctrl = 1;
+          queued_lost++;
+          add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
+                   ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+                   p, ITEM_MARKER, 0, -1, st.high, first));
+          add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
+                   ELEM_HELD, o.first_cell);
+          if (st.open == 0) st.appends += 2;
+          else st.gaps[st.open-1].segment += 2;
+        end
+        if (deliver || hold || extended) begin
+          if (st.open == 0) st.frontier = last;
+          st.high = last;
+        end
+        if (!deliver && !hold) begin
+          d.value.reason = DROP_NO_ROOM;
+          no_room++;
+          kept = 0;
+          gap_found = extended;
+        end
+      end
+
+      if (deliver) begin
+        entry.kind = ITEM_PACKET;
+        entry.flags[FLAG_RECOVERED] = (p.line == LINE_RETRANS);
+        entry.seq = kept_start;
+        entry.count = kept_end - kept_start;
+        entry.head_skip = COUNT_W'(kept_start - first);
+        entry.payload_len = p.payload_len;
+        entry.framing = p.framing;
+        expect_dlv(entry, due);
+        if (kept_start != first) trims++;
+        delivered++;
+        d.value.action = ACTION_DELIVER;
+      end else if (start_direct) begin
+        marker_entry(p, st.frontier, 0, 1, due);
       end
     end
 
-    if (sequenced) begin
-      if (p.heartbeat) begin
-        if (first > st.frontier) begin
-          marker_entry(p, st.frontier, first - st.frontier, start, due);
-          c.value.gap  = 1;
-          c.value.lost = first - st.frontier;
-          st.frontier  = first;
-        end else if (start) begin
-          marker_entry(p, st.frontier, 0, 1, due);
-        end
-      end else begin
-        last = first + p.count;
-        if (last <= st.frontier) begin
-          d.value.reason = DROP_DUPLICATE;
-          c.value.duplicate = 1;
-          duplicates++;
-          if (start) marker_entry(p, st.frontier, 0, 1, due);
-        end else begin
-          from = (first > st.frontier) ? first : st.frontier;
-          entry = entry_base(p);
-          entry.kind = ITEM_PACKET;
-          entry.port = p.port;
-          entry.tag = p.tag;
-          entry.line = p.line;
-          entry.flags[FLAG_RECOVERED] = (p.line == LINE_RETRANS);
-          entry.session_start = start;
-          entry.lost_before = (first > st.frontier) ? first - st.frontier : 0;
-          entry.seq = from;
-          entry.count = last - from;
-          entry.head_skip = COUNT_W'(from - first);
-          entry.timestamp = p.timestamp;
-          entry.payload_len = p.payload_len;
-          entry.framing = p.framing;
-          expect_dlv(entry, due);
-          if (from != first) trims++;
-          delivered++;
-          d.value.action = ACTION_DELIVER;
-          c.value.gap = (first > st.frontier);
-          c.value.lost = entry.lost_before;
-          if (p.line == LINE_RETRANS) c.value.recovered = COUNT_W'(last - from);
-          st.frontier = last;
-        end
-      end
+    if (hold) begin
+      d.value.action = ACTION_HOLD;
+      holds++;
+      hold_entry = '0;
+      hold_entry.port = p.port;
+      hold_entry.tag = p.tag;
+      hold_entry.first_cell = o.first_cell;
+      hold_entry.cells = PACKET_CELLS_W'(need);
+      hold_entry.header.channel = p.channel;
+      hold_entry.header.line = p.line;
+      hold_entry.header.port = p.port;
+      hold_entry.header.flags[FLAG_RECOVERED] = (p.line == LINE_RETRANS);
+      hold_entry.header.seq = kept_start;
+      hold_entry.header.head_skip = COUNT_W'(kept_start - first);
+      hold_entry.header.count = COUNT_W'(kept_end - kept_start);
+      hold_entry.header.timestamp = p.timestamp;
+      hold_entry.header.payload_len = p.payload_len;
+      hold_entry.header.framing = p.framing;
+      cmd_now.cells = CELL_COUNT_W'(need);
+      st.reserved += CELL_COUNT_W'(need);
+      reserved_total += CELL_COUNT_W'(need);
+      tk.first_cell = 1;
+      next_cell++;
     end
+    if (tk.rec) void'(free_recs.pop_front());
+    if (tk.ctrl) next_ctrl++;
+
+    c.value.gap  = gap_found;
+    c.value.lost = lost_now;
+    if (kept && (deliver || hold) && (p.line == LINE_RETRANS))
+      c.value.recovered = COUNT_W'(kept_end - kept_start);
 
     // skew against the other line
     if (p.line == LINE_A) begin
@@ -378,6 +1031,9 @@ module tb_dfh_seq;
       st.last_b_seq = first;
     end
 
+    take_at[due-2] = tk;
+    finish_slot(p, due, st.current_id, hold, hold_entry);
+    make_visible(p.channel, due, appends_before, st.appends, hold ? need : 0);
     exp_dec.push_back(d);
     exp_cnt.push_back(c);
     model[p.channel] = st;
@@ -416,7 +1072,7 @@ module tb_dfh_seq;
               exp_dec[0].pkt.seq,
               exp_dec[0].pkt.count,
               exp_dec[0].pkt.heartbeat,
-              seq64[exp_dec[0].pkt.channel],
+              exp_dec[0].pkt.seq_64,
               exp_dec[0].frontier
           );
         void'(exp_dec.pop_front());
@@ -476,6 +1132,111 @@ module tb_dfh_seq;
       end else if ((exp_halt.size() != 0) && (exp_halt[0].due <= cycle)) begin
         $fatal(1, "missing halt due at cycle %0d", exp_halt[0].due);
       end
+
+      if (gap_cmd_valid) begin
+        if (exp_cmd.size() == 0) $fatal(1, "unexpected list command %p", gap_cmd);
+        if ((exp_cmd[0].due != cycle) || (gap_cmd !== exp_cmd[0].value))
+          $fatal(
+              1,
+              "list command mismatch at cycle %0d\n got %p\n exp %p (due %0d)",
+              cycle,
+              gap_cmd,
+              exp_cmd[0].value,
+              exp_cmd[0].due
+          );
+        void'(exp_cmd.pop_front());
+      end else if ((exp_cmd.size() != 0) && (exp_cmd[0].due <= cycle)) begin
+        $fatal(1, "missing list command due at cycle %0d: %p", exp_cmd[0].due, exp_cmd[0].value);
+      end
+
+      if (hold_valid) begin
+        if (exp_hold.size() == 0) $fatal(1, "unexpected hold entry %p", hold_out);
+        if ((exp_hold[0].due != cycle) || (hold_out !== exp_hold[0].value))
+          $fatal(
+              1,
+              "hold entry mismatch at cycle %0d\n got %p\n exp %p",
+              cycle,
+              hold_out,
+              exp_hold[0].value
+          );
+        void'(exp_hold.pop_front());
+      end else if ((exp_hold.size() != 0) && (exp_hold[0].due <= cycle)) begin
+        $fatal(1, "missing hold entry due at cycle %0d", exp_hold[0].due);
+      end
+
+      if (gap_upd_valid != '0) begin
+        if (exp_upd.size() == 0) $fatal(1, "unexpected gap update %p", gap_upd);
+        if ((exp_upd[0].due != cycle) || (gap_upd_valid !== exp_upd[0].valid))
+          $fatal(
+              1,
+              "gap update mask %b at cycle %0d, expected %b due %0d",
+              gap_upd_valid,
+              cycle,
+              exp_upd[0].valid,
+              exp_upd[0].due
+          );
+        for (int index = 0; index < GAP_UPDATES; index++) begin
+          if (gap_upd_valid[index] && (gap_upd[index] !== exp_upd[0].value[index]))
+            $fatal(
+                1,
+                "gap update %0d mismatch at cycle %0d\n got %p\n exp %p",
+                index,
+                cycle,
+                gap_upd[index],
+                exp_upd[0].value[index]
+            );
+        end
+        void'(exp_upd.pop_front());
+      end else if ((exp_upd.size() != 0) && (exp_upd[0].due <= cycle)) begin
+        $fatal(1, "missing gap update due at cycle %0d", exp_upd[0].due);
+      end
+
+      // offers taken in the decision cycle
+      begin
+        take_t expected;
+        expected = take_at.exists(cycle) ? take_at[cycle] : '{default: 0};
+        if ((cell_take !== expected.first_cell) || (rec_take !== expected.rec) ||
+            (ctrl_take !== expected.ctrl)) begin
+          foreach (exp_dec[index])
+          if (exp_dec[index].due == cycle + 2)
+            $display(
+                "decided channel %0d line %0d seq %h count %0d as %s %s, frontier %h",
+                exp_dec[index].pkt.channel,
+                exp_dec[index].pkt.line,
+                exp_dec[index].pkt.seq,
+                exp_dec[index].pkt.count,
+                exp_dec[index].value.action.name(),
+                exp_dec[index].value.reason.name(),
+                exp_dec[index].frontier
+            );
+          $fatal(1, "takes cell %b record %b control %b at cycle %0d, expected %b %b %b", cell_take,
+                 rec_take, ctrl_take, cycle, expected.first_cell, expected.rec, expected.ctrl);
+        end
+        if (take_at.exists(cycle)) take_at.delete(cycle);
+      end
+    end
+  end
+
+  // dfh_gap: counts read like a ram, pops and frees trail what the commands made visible
+  always @(posedge clk) begin
+    pop_data <= pops[gap_rd_channel];
+    freed_data <= freed[gap_rd_channel];
+    freed_total_data <= freed_total;
+    while ((pending.size() != 0) && (pending[0].due <= cycle)) begin
+      visible_appends[pending[0].channel] += APPEND_W'(pending[0].appends);
+      visible_reserved[pending[0].channel] += CELL_COUNT_W'(pending[0].cells);
+      void'(pending.pop_front());
+    end
+    if ((busy.size() != 0) && ($urandom_range(0, 99) < pop_pct)) begin
+      int channel;
+      int cells;
+      channel = busy[$urandom_range(0, busy.size()-1)];
+      if (pops[channel] != visible_appends[channel]) pops[channel] <= pops[channel] + 1'b1;
+      cells = $urandom_range(1, 4);
+      if (cells > int'(CELL_COUNT_W'(visible_reserved[channel] - freed[channel])))
+        cells = int'(CELL_COUNT_W'(visible_reserved[channel] - freed[channel]));
+      freed[channel] <= freed[channel] + CELL_COUNT_W'(cells);
+      freed_total <= freed_total + CELL_COUNT_W'(cells);
     end
   end
 
@@ -488,6 +1249,8 @@ module tb_dfh_seq;
   // stimulus
   longint unsigned now_ns;
   logic [TAG_W-1:0] next_tag;
+  int fixed_len;
+  bit gap_mode;
   int slot;
 
   always @(posedge clk) now_ns <= now_ns + 3;
@@ -504,13 +1267,13 @@ module tb_dfh_seq;
     next_tag++;
     p.channel = CHANNEL_W'(channel);
     p.line = line;
-    p.seq = seq64[channel] ? seq : {32'd0, seq[31:0]};
-    p.seq_64 = seq64[channel];
+    p.seq_64 = (line == LINE_RETRANS) ? seq64_reply[channel] : seq64[channel];
+    p.seq = p.seq_64 ? seq : {32'd0, seq[31:0]};
     p.count = COUNT_W'(count);
     p.heartbeat = heartbeat;
     p.session_id = session_id;
     p.timestamp = timestamp;
-    p.payload_len = LEN_W'($urandom_range(18, 1400));
+    p.payload_len = (fixed_len != 0) ? LEN_W'(fixed_len) : LEN_W'($urandom_range(18, 1400));
     p.framing.per_message = per_message[channel];
     p.framing.first_msg_offset = 8'd20;
     p.cfg = cfg[channel];
@@ -534,7 +1297,18 @@ module tb_dfh_seq;
   longint ready_cycle;
 
   always @(negedge clk) begin
+    offer_t now_offer;
     if (rst_n && init_done && (ready_cycle < 0)) ready_cycle = cycle;
+    offer_at[cycle+3] = make_offer();
+    now_offer = offer_at.exists(cycle) ? offer_at[cycle] : '{default: 0};
+    if (offer_at.exists(cycle)) offer_at.delete(cycle);
+    cell_valid = now_offer.cell_valid;
+    cell_offer = now_offer.first_cell;
+    rec_valid = now_offer.rec_valid;
+    rec = now_offer.rec;
+    rec_tag = now_offer.rec_tag;
+    ctrl_valid = now_offer.ctrl_valid;
+    ctrl = now_offer.ctrl;
     pkt_valid = 1'b0;
     pkt = '0;
     if (rst_n && init_done && (stim_q.size() != 0) &&
@@ -590,7 +1364,8 @@ module tb_dfh_seq;
 
   task automatic drain();
     idle(LATENCY + 2);
-    if (exp_dec.size() || exp_dlv.size() || exp_cnt.size() || exp_status.size() || exp_halt.size())
+    if (exp_dec.size() || exp_dlv.size() || exp_cnt.size() || exp_status.size() || exp_halt.size() ||
+        exp_cmd.size() || exp_hold.size() || exp_upd.size())
       $fatal(1, "expectations left after drain");
   endtask
 
@@ -610,9 +1385,11 @@ module tb_dfh_seq;
     c.ring = RING_W'(channel);
     c.staleness_ns = staleness;
     c.max_gap = 32'hFFFF_FFFF;
+    c.quota_cells = 14'h3FFF;
     c.first_seq = first_seq;
     cfg[channel] = c;
     seq64[channel] = wide;
+    seq64_reply[channel] = wide;
     per_message[channel] = messages;
   endfunction
 
@@ -645,7 +1422,24 @@ module tb_dfh_seq;
     exp_cnt.delete();
     exp_status.delete();
     exp_halt.delete();
-    for (int channel = 0; channel < NUM_CHANNELS; channel++) model[channel] = '{default: '0};
+    exp_cmd.delete();
+    exp_hold.delete();
+    exp_upd.delete();
+    take_at.delete();
+    pending.delete();
+    busy.delete();
+    free_recs.delete();
+    for (int record = 0; record < NUM_GAP_RECORDS; record++) free_recs.push_back(record);
+    reserved_total = '0;
+    freed_total = '0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      model[channel] = '{default: '0};
+      pops[channel] = '0;
+      visible_appends[channel] = '0;
+      freed[channel] = '0;
+      visible_reserved[channel] = '0;
+      busy_flag[channel] = 0;
+    end
     rst_n <= 1'b1;
     first_drive_cycle = -1;
     ready_cycle = -1;
@@ -802,6 +1596,44 @@ module tb_dfh_seq;
     drain();
   endtask
 
+  // replies in the other sequence width, right behind a live packet
+  task automatic test_widths();
+    set_channel(24, 0, 1, ARB_FIRST_ARRIVAL, 100);
+    seq64_reply[24] = 1;
+    send(24, LINE_A, 100, 2);
+    align();
+    send(24, LINE_A, 102, 3);
+    send(24, LINE_RETRANS, 64'h1_0000_0107, 1);
+    send(24, LINE_A, 32'h0000_0108, 2);
+    send(24, LINE_RETRANS, 64'h0000_0000_0000_0120, 1);
+    send(24, LINE_RETRANS, 64'h1_0000_010A, 3);
+    send(24, LINE_B, 32'h0000_010C, 2);
+    expect_entry(24, ITEM_PACKET, 64'h1_0000_010D, 1, 0, 0);
+    align();
+    send(24, LINE_A, 32'h0000_0110, 1);
+    send(24, LINE_RETRANS, 64'h1_0000_0111, 1);
+    expect_entry(24, ITEM_PACKET, 64'h1_0000_0111, 1, 0, 0);
+    drain();
+
+    set_channel(25, 1, 1, ARB_FIRST_ARRIVAL, 0, 1);
+    seq64_reply[25] = 0;
+    send(25, LINE_A, 64'h5_FFFF_FFF0, 4);
+    align();
+    send(25, LINE_RETRANS, 32'hFFFF_FFF4, 20);
+    send(25, LINE_A, 64'h6_0000_0008, 2);
+    send(25, LINE_B, 64'h6_0000_0004, 2);
+    send(25, LINE_RETRANS, 32'h0000_000A, 2);
+    send(25, LINE_A, 64'h5_0000_000C, 2);
+    send(25, LINE_B, 64'h7_0000_000C, 2);
+    expect_entry(25, ITEM_PACKET, 64'h7_0000_000C, 2, 64'h1_0000_0000, 0);
+    align();
+    send(25, LINE_RETRANS, 32'h0000_0010, 1);
+    send(25, LINE_A, 64'h6_0000_0011, 1);
+    send(25, LINE_RETRANS, 32'h0000_0012, 1);
+    send(25, LINE_A, 64'h7_0000_0013, 1);
+    drain();
+  endtask
+
   task automatic test_sessions();
     longint unsigned t0;
     // b lags 20 us and keeps sending old-session copies
@@ -914,8 +1746,6 @@ module tb_dfh_seq;
     return (s > distance) ? s - distance : s;
   endfunction
 
-  // the sequencer tells a 4-byte field from an 8-byte one by its high word, so a
-  // 64-bit feed below 2^32 moves in small steps only
   function automatic void random_channel(int index);
     int channel;
     bit wide;
@@ -932,6 +1762,7 @@ module tb_dfh_seq;
     endcase
     set_channel(channel, wide, $urandom_range(0, 1), arb_mode_e'($urandom_range(0, 2)), first,
                 $urandom_range(0, 3) == 0, $urandom_range(0, 4) == 0, $urandom_range(0, 3) * 400);
+    if ($urandom_range(0, 3) == 0) seq64_reply[channel] = !wide;
     if (wide && ($urandom_range(0, 1) == 0)) begin
       cfg[channel].join_on_first = 1;
       feed[index] = {32'($urandom_range(0, 4)), first};
@@ -940,6 +1771,11 @@ module tb_dfh_seq;
     end
     feed_session[index] = {$urandom(), $urandom()};
     old_session[index]  = feed_session[index] + 1;
+    if (gap_mode) begin
+      cfg[channel].max_gap = $urandom_range(4, 3000);
+      cfg[channel].quota_cells = $urandom_range(2, 300);
+      cfg[channel].recovery_mode = recovery_mode_e'($urandom_range(0, 1));
+    end
   endfunction
 
   task automatic random_run(int slots, longint stop_cycle = -1);
@@ -961,6 +1797,18 @@ module tb_dfh_seq;
       channel = active[index];
       count = per_message[channel] ? $urandom_range(1, 6) : 1;
       pick = $urandom_range(0, 99);
+      if (gap_mode && (model[channel].open != 0) && ($urandom_range(0, 2) == 0)) begin
+        model_gap_t g;
+        line_e line;
+        g = model[channel].gaps[$urandom_range(0, model[channel].open-1)];
+        s = g.start + $urandom_range(0, 3) - 1;
+        if ((g.stop - g.start) > 2) s = g.start + $urandom_range(0, int'(g.stop - g.start) - 1);
+        line = line_e'($urandom_range(0, 2));
+        send(channel, line, s, count, feed_session[index]);
+        if ($urandom_range(0, 1) == 0)
+          send(channel, (line == LINE_A) ? LINE_B : LINE_A, s, count, feed_session[index]);
+        continue;
+      end
       if (pick < 40) begin
         s = feed[index];
         send(channel, LINE_A, s, count, feed_session[index], $urandom_range(0, 50));
@@ -1011,10 +1859,264 @@ module tb_dfh_seq;
       end else if (pick < 90) begin
         send(channel, LINE_RETRANS, behind(feed[index], $urandom_range(0, 4)), count,
              feed_session[index]);
+      end else if (gap_mode && (pick < 95)) begin
+        if (model[channel].open != 0)
+          timer(channel, $urandom_range(0, model[channel].open - 1), $urandom_range(0, 3) == 0,
+                expire_reason_e'($urandom_range(0, 3)));
+        else idle(1);
       end else begin
         idle($urandom_range(0, 3));
       end
     end
+  endtask
+
+  // gap path
+
+  function automatic void set_offers(int cells, int records, int controls);
+    cell_pct = cells;
+    rec_pct  = records;
+    ctrl_pct = controls;
+  endfunction
+
+  function automatic void set_gap_channel(int channel, bit wide, logic [31:0] first_seq,
+                                          logic [31:0] max_gap, logic [13:0] quota = 14'h3FFF);
+    set_channel(channel, wide, 1, ARB_FIRST_ARRIVAL, first_seq);
+    cfg[channel].max_gap = max_gap;
+    cfg[channel].quota_cells = quota;
+  endfunction
+
+  function automatic void timer(int channel, int gap, bit stale,
+                                expire_reason_e why = EXPIRE_BOUND);
+    seq_pkt_t   p;
+    model_gap_t g;
+    p = make_event(EVENT_TIMER, channel);
+    g = model[channel].gaps[gap];
+    p.gap_record = GAP_REC_W'(g.record);
+    p.event_arg = '0;
+    p.event_arg[TAG_W-1:0] = TAG_W'(g.tag) + TAG_W'(stale);
+    p.event_arg[9:8] = why;
+    drive(p);
+  endfunction
+
+  // the model against hand-worked values, and the design against the model through a status read
+  task automatic check_state(int channel, longint unsigned frontier, longint unsigned high,
+                             int open);
+    wait_idle();
+    if ((model[channel].frontier != frontier) || (model[channel].high != high) ||
+        (model[channel].open != open))
+      $fatal(
+          1,
+          "channel %0d at E %h H %h with %0d gaps, expected E %h H %h with %0d",
+          channel,
+          model[channel].frontier,
+          model[channel].high,
+          model[channel].open,
+          frontier,
+          high,
+          open
+      );
+    drive(make_event(EVENT_STATUS_READ, channel));
+  endtask
+
+  task automatic test_gap_rows();
+    longint fills_before[4];
+    set_offers(100, 100, 100);
+    pop_pct   = 0;
+    fixed_len = 100;
+    set_gap_channel(60, 0, 100, 1000);
+    send(60, LINE_A, 100, 2);
+    send(60, LINE_A, 110, 2);
+    check_state(60, 102, 112, 1);
+    send(60, LINE_A, 112, 3);
+    fills_before = fills;
+    send(60, LINE_B, 105, 2);
+    check_state(60, 102, 115, 2);
+    send(60, LINE_A, 104, 1);
+    send(60, LINE_A, 108, 2);
+    send(60, LINE_RETRANS, 107, 1);
+    check_state(60, 102, 115, 1);
+    heartbeat(60, LINE_A, 130);
+    check_state(60, 102, 130, 2);
+    send(60, LINE_A, 102, 1);
+    send(60, LINE_B, 100, 4);
+    check_state(60, 115, 130, 1);
+    send(60, LINE_A, 115, 3);
+    send(60, LINE_A, 125, 5);
+    check_state(60, 118, 130, 1);
+    if ((fills[0] == fills_before[0]) || (fills[1] == fills_before[1]) || (fills[2] == fills_before[2]) ||
+        (fills[3] == fills_before[3]))
+      $fatal(1, "a fill case was not reached");
+
+    // no record offered, then a fifth gap, each merged into the last gap
+    set_offers(100, 0, 100);
+    send(60, LINE_A, 140, 2);
+    check_state(60, 118, 142, 1);
+    set_offers(100, 100, 100);
+    send(60, LINE_A, 150, 2);
+    send(60, LINE_A, 160, 2);
+    send(60, LINE_A, 170, 2);
+    check_state(60, 118, 172, 4);
+    send(60, LINE_A, 180, 2);
+    check_state(60, 118, 182, 4);
+    heartbeat(60, LINE_B, 190);
+    check_state(60, 118, 190, 4);
+
+    // too wide behind open gaps, the marker follows the last segment
+    send(60, LINE_A, 5000, 1);
+    check_state(60, 118, 5001, 4);
+    set_offers(100, 100, 0);
+    send(60, LINE_A, 7000, 1);
+    heartbeat(60, LINE_A, 9000);
+    check_state(60, 118, 5001, 4);
+    set_offers(100, 100, 100);
+
+    // expiries: a stale tag, then markers in place
+    timer(60, 1, 1);
+    timer(60, 1, 0, EXPIRE_LINE_WAIT);
+    check_state(60, 118, 5001, 3);
+    timer(60, 0, 0, EXPIRE_RETRY_LIMIT);
+    check_state(60, 152, 5001, 2);
+    timer(60, 1, 0, EXPIRE_RESERVED);
+    drive(make_event(EVENT_QUIESCE, 60));
+    check_state(60, 5001, 5001, 0);
+    pop_pct = 50;
+    drain();
+  endtask
+
+  task automatic test_gap_limits();
+    // quota reached: the frontier packet still closes the first gap directly
+    set_offers(100, 100, 100);
+    pop_pct   = 0;
+    fixed_len = 200;
+    set_gap_channel(63, 0, 100, 1000, 4);
+    send(63, LINE_A, 100, 1);
+    for (int index = 0; index < 6; index++) send(63, LINE_A, 102 + index, 1);
+    check_state(63, 101, 108, 2);
+    heartbeat(63, LINE_B, 120);
+    check_state(63, 101, 120, 3);
+    send(63, LINE_RETRANS, 101, 1);
+    check_state(63, 106, 120, 2);
+    if (model[63].appends != 4) $fatal(1, "segment of the closed gap not spliced");
+
+    // the global watermark, changed only with the pipeline empty
+    idle(LATENCY);
+    watermark = 14'(reserved_total - freed_total + 3);
+    idle(2);
+    set_gap_channel(67, 1, 0, 1000);
+    cfg[67].join_on_first = 1;
+    send(67, LINE_A, 64'h7_0000_0000, 1);
+    for (int index = 0; index < 4; index++) send(67, LINE_A, 64'h7_0000_0005 + index, 1);
+    check_state(67, 64'h7_0000_0001, 64'h7_0000_0008, 1);
+    idle(LATENCY);
+    watermark = 14'd7936;
+    idle(2);
+
+    // no control element with the release queue busy
+    set_gap_channel(68, 0, 10, 100);
+    send(68, LINE_A, 10, 1);
+    send(68, LINE_A, 12, 1);
+    send(68, LINE_A, 11, 1);
+    check_state(68, 13, 13, 0);
+    set_offers(100, 0, 0);
+    send(68, LINE_A, 20, 1);
+    heartbeat(68, LINE_A, 30);
+    check_state(68, 13, 13, 0);
+    set_offers(100, 0, 100);
+    send(68, LINE_A, 20, 1);
+    heartbeat(68, LINE_A, 30);
+    check_state(68, 30, 30, 0);
+    set_offers(100, 100, 100);
+    pop_pct   = 50;
+    fixed_len = 0;
+    drain();
+  endtask
+
+  task automatic test_gap_sessions();
+    set_offers(100, 100, 100);
+    pop_pct = 0;
+    // restart in the middle of gaps
+    set_gap_channel(61, 0, 1000, 500);
+    send(61, LINE_A, 1000, 1, 'h71);
+    send(61, LINE_A, 1005, 1, 'h71);
+    send(61, LINE_A, 1010, 1, 'h71);
+    check_state(61, 1001, 1011, 2);
+    send(61, LINE_A, 1003, 1, 'h72);
+    check_state(61, 1000, 1004, 1);
+    send(61, LINE_B, 1007, 1, 'h71);
+    send(61, LINE_B, 1001, 2, 'h72);
+    check_state(61, 1000, 1004, 1);
+
+    // a restart that finds no control element changes nothing
+    set_gap_channel(69, 0, 50, 500);
+    send(69, LINE_A, 50, 1, 'h1);
+    send(69, LINE_A, 55, 1, 'h1);
+    set_offers(100, 100, 0);
+    send(69, LINE_A, 50, 1, 'h2);
+    check_state(69, 51, 56, 1);
+    set_offers(100, 100, 100);
+    align();
+    send(69, LINE_A, 50, 1, 'h2);
+    send(69, LINE_B, 52, 1, 'h2);
+    send(69, LINE_A, 51, 1, 'h2);
+    check_state(69, 53, 53, 0);
+
+    // halt policy with gaps open
+    set_gap_channel(62, 0, 10, 500);
+    cfg[62].halt_on_session = 1;
+    send(62, LINE_A, 10, 1, 'h5);
+    send(62, LINE_A, 15, 1, 'h5);
+    send(62, LINE_A, 12, 1, 'h6);
+    send(62, LINE_A, 11, 1, 'h5);
+    check_state(62, 11, 16, 1);
+    if (!model[62].halted) $fatal(1, "halt policy with gaps open never halted");
+    drive(make_event(EVENT_CHANNEL_RESET, 62));
+    send(62, LINE_A, 12, 1, 'h6);
+    check_state(62, 10, 13, 1);
+    pop_pct = 50;
+    drain();
+  endtask
+
+  // back-to-back packets of one channel across every fill case, both widths and the wrap
+  task automatic test_gap_forwarding();
+    set_offers(100, 100, 100);
+    pop_pct = 30;
+    set_gap_channel(65, 0, 32'hFFFF_FFF0, 5000);
+    send(65, LINE_A, 32'hFFFF_FFF0, 2);
+    send(65, LINE_A, 32'h0000_0008, 2);
+    check_state(65, 64'hFFFF_FFF2, 64'h1_0000_000A, 1);
+    align();
+    send(65, LINE_A, 32'hFFFF_FFF8, 3);
+    send(65, LINE_B, 32'hFFFF_FFF8, 3);
+    send(65, LINE_A, 32'h0000_0004, 2);
+    send(65, LINE_B, 32'hFFFF_FFFE, 2);
+    send(65, LINE_A, 32'h0000_0006, 2);
+    send(65, LINE_B, 32'h0000_0001, 3);
+    send(65, LINE_A, 32'hFFFF_FFF2, 6);
+    check_state(65, 64'hFFFF_FFFB, 64'h1_0000_000A, 2);
+    align();
+    send(65, LINE_A, 32'h0000_0000, 1);
+    send(65, LINE_B, 32'h0000_0000, 1);
+    send(65, LINE_A, 32'h0000_0014, 1);
+    send(65, LINE_B, 32'h0000_0012, 3);
+    heartbeat(65, LINE_A, 32'h0000_0020);
+    send(65, LINE_B, 32'h0000_001C, 4);
+    check_state(65, 64'hFFFF_FFFB, 64'h1_0000_0020, 3);
+
+    // live 4-byte and reply 8-byte sequences filling one gap on consecutive cycles
+    set_gap_channel(66, 0, 32'hFFFF_FF00, 5000);
+    seq64_reply[66] = 1;
+    send(66, LINE_A, 32'hFFFF_FF00, 1);
+    send(66, LINE_A, 32'h0000_0100, 1);
+    align();
+    send(66, LINE_A, 32'hFFFF_FF01, 16);
+    send(66, LINE_RETRANS, 64'h0000_0000_FFFF_FF11, 16);
+    send(66, LINE_A, 32'hFFFF_FF40, 4);
+    send(66, LINE_RETRANS, 64'h0000_0001_0000_0010, 8);
+    send(66, LINE_RETRANS, 64'h0000_0000_FFFF_FF21, 31);
+    send(66, LINE_A, 32'hFFFF_FF44, 60);
+    check_state(66, 64'hFFFF_FF80, 64'h1_0000_0101, 2);
+    pop_pct = 50;
+    drain();
   endtask
 
   // reset in mid-traffic, then a packet in the first cycle that takes one
@@ -1036,12 +2138,23 @@ module tb_dfh_seq;
     cycle = 0;
     now_ns = 1_000_000;
     next_tag = 0;
+    fixed_len = 0;
+    gap_mode = 0;
     pkt_valid = 1'b0;
     pkt = '0;
     rst_n = 1'b0;
+    watermark = 14'd7936;
+    cell_pct = 100;
+    rec_pct = 0;
+    ctrl_pct = 100;
+    pop_pct = 50;
+    next_cell = '0;
+    next_ctrl = '0;
+    for (int record = 0; record < NUM_GAP_RECORDS; record++) rec_tag_of[record] = '0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       cfg[channel] = '0;
       seq64[channel] = 0;
+      seq64_reply[channel] = 0;
       per_message[channel] = 0;
     end
 
@@ -1049,6 +2162,7 @@ module tb_dfh_seq;
     test_decisions();
     test_copies();
     test_wrap();
+    test_widths();
     test_sessions();
     test_events();
     test_reset();
@@ -1058,11 +2172,42 @@ module tb_dfh_seq;
     random_run(60_000);
     drain();
 
+    // gaps, holds and the release queue
+    do_reset(2);
+    test_gap_rows();
+    test_gap_limits();
+    test_gap_sessions();
+    test_gap_forwarding();
+    gap_mode = 1;
+    set_offers(90, 80, 85);
+    random_run(120_000);
+    drain();
+    set_offers(60, 30, 40);
+    random_run(60_000);
+    drain();
+
+    // reset while gaps are open and packets are held
+    random_run(4000, cycle + 2000);
+    do_reset(3);
+    if (first_drive_cycle != ready_cycle)
+      $fatal(
+          1, "first packet after reset in cycle %0d, ready in %0d", first_drive_cycle, ready_cycle
+      );
+    set_offers(90, 80, 85);
+    random_run(20_000);
+    drain();
+
     $display("decisions %0d entries %0d delivered %0d markers %0d duplicates %0d trims %0d",
              checked_dec, checked_dlv, delivered, markers, duplicates, trims);
     $display("stale %0d line policy %0d restarts %0d halts %0d skew samples %0d", stale_drops,
              line_drops, restarts, halts, skews);
-    if ((trims == 0) || (restarts == 0) || (stale_drops == 0) || (skews == 0) || (markers == 0))
+    $display("holds %0d opens %0d fills %0d %0d %0d %0d merges %0d queued lost %0d no room %0d",
+             holds, opens, fills[3], fills[2], fills[1], fills[0], merges, queued_lost, no_room);
+    $display("list commands %0d timer markers %0d stale timers %0d", checked_cmd, timer_markers,
+             stale_timers);
+    if ((trims == 0) || (restarts == 0) || (stale_drops == 0) || (skews == 0) || (markers == 0) ||
+        (holds == 0) || (merges == 0) || (queued_lost == 0) || (no_room == 0) ||
+        (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0))
       $fatal(1, "a case class was never exercised");
     $display("PASS tb_dfh_seq");
     $finish;

@@ -28,107 +28,153 @@ module dfh_seq
 
     // a channel halted on a session change
     output logic                 o_halt_valid,
-    output logic [CHANNEL_W-1:0] o_halt_channel
+    output logic [CHANNEL_W-1:0] o_halt_channel,
+
+    input logic [13:0] i_watermark,
+
+    // offers, taken in the decision cycle
+    input  logic                 i_cell_valid,
+    input  logic [   CELL_W-1:0] i_cell,
+    output logic                 o_cell_take,
+    input  logic                 i_rec_valid,
+    input  logic [GAP_REC_W-1:0] i_rec,
+    input  logic [    TAG_W-1:0] i_rec_tag,
+    output logic                 o_rec_take,
+    input  logic                 i_ctrl_valid,
+    input  logic [   CTRL_W-1:0] i_ctrl,
+    output logic                 o_ctrl_take,
+
+    // dfh_gap reads, address in stage 0 and data in stage 1
+    output logic                    o_gap_rd_valid,
+    output logic [   CHANNEL_W-1:0] o_gap_rd_channel,
+    input  logic [    APPEND_W-1:0] i_pop_count,
+    input  logic [CELL_COUNT_W-1:0] i_freed_cells,
+    input  logic [CELL_COUNT_W-1:0] i_freed_total,
+
+    // to dfh_gap, dfh_buf and dfh_rcv, in pipeline order with o_dec
+    output logic                          o_gap_cmd_valid,
+    output gap_cmd_t                      o_gap_cmd,
+    output logic                          o_hold_valid,
+    output hold_entry_t                   o_hold,
+    output logic        [GAP_UPDATES-1:0] o_gap_upd_valid,
+    output gap_update_t [GAP_UPDATES-1:0] o_gap_upd
 );
 
   localparam logic [CHANNEL_W-1:0] LAST_CHANNEL = CHANNEL_W'(NUM_CHANNELS - 1);
   localparam int STALE_W = TIME_W + 2;
+  localparam int ROOM_W = CELL_COUNT_W + 1;
+  localparam logic [13:0] WATERMARK_CAP = 14'(NUM_CELLS - 8);
 
   // initialization walk
-  logic                           init_active_r;
-  logic           [CHANNEL_W-1:0] init_addr_r;
+  logic                              init_active_r;
+  logic           [   CHANNEL_W-1:0] init_addr_r;
 
   // state ram
-  logic                           ram_wr_en;
-  logic           [CHANNEL_W-1:0] ram_wr_addr;
-  seq_row_t                       ram_wr_data;
-  seq_row_t                       ram_rd_data;
+  logic                              ram_wr_en;
+  logic           [   CHANNEL_W-1:0] ram_wr_addr;
+  seq_row_t                          ram_wr_data;
+  seq_row_t                          ram_rd_data;
 
   // stage 1, ram read and forwarding from written rows
-  logic                           s1_valid_r;
-  seq_pkt_t                       s1_pkt_r;
-  logic                           s1_narrow_r;
-  logic           [  COUNT_W-1:0] s1_count_r;
-  logic           [    SEQ_W-1:0] s1_end_r;
-  seq_row_t                       s1_row;
-  logic                           s1_match_d_r;
-  logic                           s1_match_t_r;
-  logic                           s1_match_h1_r;
-  logic                           s1_same_r;
+  logic                              s1_valid_r;
+  seq_pkt_t                          s1_pkt_r;
+  logic                              s1_narrow_r;
+  logic           [       SEQ_W-1:0] s1_end_r;
+  logic           [      NEED_W-1:0] s1_need_r;
+  seq_row_t                          s1_row;
+  logic                              s1_match_d_r;
+  logic                              s1_match_t_r;
+  logic                              s1_match_h1_r;
+  logic                              s1_same_r;
 
   // stage 2, compares
-  logic                           s2_valid_r;
-  seq_pkt_t                       s2_pkt_r;
-  logic                           s2_narrow_r;
-  logic           [  COUNT_W-1:0] s2_count_r;
-  logic           [    SEQ_W-1:0] s2_end_r;
-  seq_row_t                       s2_row_r;
-  logic                           s2_match_d_r;
-  logic                           s2_same_r;
-  seq_core_t                      s2_base;
-  seq_prep_t                      s2_prep;
-  logic           [    SEQ_W-1:0] cand_frontier    [NUM_CANDS];
-  logic                           cand_known       [NUM_CANDS];
+  logic                              s2_valid_r;
+  seq_pkt_t                          s2_pkt_r;
+  logic                              s2_narrow_r;
+  logic           [       SEQ_W-1:0] s2_end_r;
+  logic           [      NEED_W-1:0] s2_need_r;
+  logic           [    APPEND_W-1:0] s2_pop_r;
+  logic           [CELL_COUNT_W-1:0] s2_freed_r;
+  logic           [CELL_COUNT_W-1:0] s2_freed_total_r;
+  logic           [CELL_COUNT_W-1:0] reserved_total_r;
+  logic           [            13:0] watermark_r;
+  logic           [CELL_COUNT_W-1:0] held_cells;
+  logic           [CELL_COUNT_W-1:0] held_total;
+  seq_row_t                          s2_row_r;
+  logic                              s2_match_d_r;
+  logic                              s2_same_r;
+  seq_core_t                         s2_base;
+  seq_prep_t                         s2_prep;
+  logic           [       SEQ_W-1:0] cand_frontier    [NUM_CANDS];
+  logic           [      HALF_W-1:0] ahead_view_hi;
+  logic           [      HALF_W-1:0] hi_cand          [   NUM_HI];
 
   // stage 3, decision
-  logic                           s3_valid_r;
-  seq_pkt_t                       s3_pkt_r;
-  seq_prep_t                      s3_prep_r;
-  seq_core_t                      s3_base_r;
-  seq_line_t                      s3_line_r;
-  logic                           s4_match_t;
-  logic                           s4_match_h1;
-  logic                           s4_match_h2;
-  seq_core_t                      s3_core;
-  seq_outcome_t                   s3_outcome;
-  logic           [    SEQ_W-1:0] s3_first_seq;
-  logic                           s3_line_update;
-  logic                           s3_status;
-  logic                           s3_dec_valid;
-  port_decision_t                 s3_dec;
-  logic                           s3_dlv_valid;
-  dlv_entry_t                     s3_dlv;
-  logic                           s3_cnt_valid;
-  cnt_event_t                     s3_cnt;
-  logic                           s3_halt;
+  logic                              s3_valid_r;
+  seq_pkt_t                          s3_pkt_r;
+  seq_prep_t                         s3_prep_r;
+  seq_core_t                         s3_base_r;
+  seq_line_t                         s3_line_r;
+  logic                              s4_match_t;
+  logic                              s4_match_h1;
+  logic                              s4_match_h2;
+  seq_core_t                         s3_core;
+  seq_outcome_t                      s3_outcome;
+  logic           [       SEQ_W-1:0] s3_first_seq;
+  logic                              s3_line_update;
+  logic                              s3_status;
+  logic                              s3_dec_valid;
+  port_decision_t                    s3_dec;
+  logic                              s3_dlv_valid;
+  dlv_entry_t                        s3_dlv;
+  logic                              s3_cnt_valid;
+  cnt_event_t                        s3_cnt;
+  logic                              s3_halt;
+  seq_gap_out_t                      s3_gap;
 
   // decision results, which are also the forwarding source for the next stages
-  logic                           d_valid_r;
-  logic                           d_hit_r;
-  seq_core_t                      d_core_r;
-  seq_outcome_t                   d_outcome_r;
+  logic                              d_valid_r;
+  logic                              d_hit_r;
+  seq_core_t                         d_core_r;
+  seq_outcome_t                      d_outcome_r;
 
   // stage 4, skew sample and row assembly
-  logic           [CHANNEL_W-1:0] s4_channel_r;
-  event_kind_e                    s4_kind_r;
-  line_e                          s4_pkt_line_r;
-  logic                           s4_enable_r;
-  seq_line_t                      s4_line_r;
-  logic                           s4_match_t_r;
-  logic                           s4_match_h1_r;
-  logic                           s4_match_h2_r;
-  logic           [    SEQ_W-1:0] s4_first_seq_r;
-  logic                           s4_line_update_r;
-  logic                           s4_status_r;
-  logic                           s4_dec_valid_r;
-  port_decision_t                 s4_dec_r;
-  logic                           s4_dlv_valid_r;
-  dlv_entry_t                     s4_dlv_r;
-  logic                           s4_cnt_valid_r;
-  cnt_event_t                     s4_cnt_r;
-  logic                           s4_halt_r;
-  seq_line_t                      s4_line;
-  seq_line_t                      s4_line_nxt;
-  seq_row_t                       s4_row;
+  logic           [   CHANNEL_W-1:0] s4_channel_r;
+  event_kind_e                       s4_kind_r;
+  line_e                             s4_pkt_line_r;
+  logic                              s4_enable_r;
+  seq_line_t                         s4_line_r;
+  logic                              s4_match_t_r;
+  logic                              s4_match_h1_r;
+  logic                              s4_match_h2_r;
+  logic           [       SEQ_W-1:0] s4_first_seq_r;
+  logic                              s4_line_update_r;
+  logic                              s4_status_r;
+  logic                              s4_dec_valid_r;
+  port_decision_t                    s4_dec_r;
+  logic                              s4_dlv_valid_r;
+  dlv_entry_t                        s4_dlv_r;
+  logic                              s4_cnt_valid_r;
+  cnt_event_t                        s4_cnt_r;
+  logic                              s4_halt_r;
+  seq_gap_out_t                      s4_gap_r;
+  gap_cmd_t                          s4_cmd;
+  hold_entry_t                       s4_hold;
+  dlv_entry_t                        s4_dlv;
+  cnt_event_t                        s4_cnt;
+  logic           [     COUNT_W-1:0] s4_kept_count;
+  seq_line_t                         s4_line;
+  seq_line_t                         s4_line_nxt;
+  seq_row_t                          s4_row;
 
   // rows on their way into the ram, newest first
-  logic                           t_valid_r;
-  logic           [CHANNEL_W-1:0] t_channel_r;
-  seq_row_t                       t_row_r;
-  logic                           h1_valid_r;
-  logic           [CHANNEL_W-1:0] h1_channel_r;
-  seq_row_t                       h1_row_r;
-  seq_line_t                      h2_line_r;
+  logic                              t_valid_r;
+  logic           [   CHANNEL_W-1:0] t_channel_r;
+  seq_row_t                          t_row_r;
+  logic                              h1_valid_r;
+  logic           [   CHANNEL_W-1:0] h1_channel_r;
+  seq_row_t                          h1_row_r;
+  seq_line_t                         h2_line_r;
 
   // initialization walk
   always_ff @(posedge i_clk) begin
@@ -182,8 +228,6 @@ module dfh_seq
     end
   end
 
-  // the packet does not say how wide its sequence field was, so a zero high word is
-  // taken as a 4-byte field, which agrees with an 8-byte one within 2^31 of the frontier
   // forwarding matches are found a stage early so that every row mux is driven from a flop
   always_ff @(posedge i_clk) begin
     s1_match_d_r  <= s3_valid_r && s3_pkt_r.hit && (s3_pkt_r.channel == i_pkt.channel);
@@ -195,9 +239,13 @@ module dfh_seq
   always_ff @(posedge i_clk) begin
     s1_pkt_r    <= i_pkt;
     s1_narrow_r <= !i_pkt.seq_64;
-    s1_count_r  <= i_pkt.heartbeat ? '0 : i_pkt.count;
     s1_end_r    <= i_pkt.seq + (i_pkt.heartbeat ? SEQ_W'(0) : SEQ_W'(i_pkt.count));
+    s1_need_r   <= NEED_W'((LEN_W'(ITEM_HEADER_BYTES + CELL_BYTES - 1) + i_pkt.payload_len) >> 8);
   end
+
+  // pop and freed counts of the packet's channel
+  assign o_gap_rd_valid   = i_pkt_valid;
+  assign o_gap_rd_channel = i_pkt.channel;
 
   // stage 1, forward rows that the read missed
   always_comb begin
@@ -225,8 +273,11 @@ module dfh_seq
   always_ff @(posedge i_clk) begin
     s2_pkt_r    <= s1_pkt_r;
     s2_narrow_r <= s1_narrow_r;
-    s2_count_r  <= s1_count_r;
     s2_end_r    <= s1_end_r;
+    s2_need_r   <= s1_need_r;
+    s2_pop_r    <= i_pop_count;
+    s2_freed_r  <= i_freed_cells;
+    s2_freed_total_r <= i_freed_total;
     s2_row_r    <= s1_row;
     s2_match_d_r <= s3_valid_r && s3_pkt_r.hit && (s3_pkt_r.channel == s1_pkt_r.channel);
     s2_same_r   <= s1_same_r;
@@ -240,25 +291,43 @@ module dfh_seq
     end
   end
 
+  // the end of a 4-byte packet one stage ahead gets its high word only in its own
+  // decision, so an 8-byte packet behind it is compared against every high word
+  // that decision can pick
+  assign ahead_view_hi = s3_prep_r.same_ahead ? d_core_r.frontier[SEQ_W-1:HALF_W] :
+      s3_base_r.frontier[SEQ_W-1:HALF_W];
+
   always_comb begin
-    cand_frontier[CAND_BASE]  = s2_base.frontier;
-    cand_known[CAND_BASE]     = 1'b1;
+    hi_cand[HI_DEC] = ahead_view_hi - 1'b1;
+    hi_cand[HI_SAME] = ahead_view_hi;
+    hi_cand[HI_INC] = ahead_view_hi + 1'b1;
+    hi_cand[HI_ZERO] = '0;
+    hi_cand[HI_ONE] = HALF_W'(1);
+
+    cand_frontier[BOUND_E] = s2_base.frontier;
+    cand_frontier[BOUND_H] = s2_base.high_mark;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      cand_frontier[BOUND_START+gap] = s2_base.gaps[gap].start;
+      cand_frontier[BOUND_END+gap]   = s2_base.gaps[gap].end_seq;
+    end
+    cand_frontier[CAND_S]     = s3_pkt_r.seq;
     cand_frontier[CAND_END]   = s3_prep_r.end_seq;
-    cand_known[CAND_END]      = !s3_prep_r.narrow;
     cand_frontier[CAND_FIRST] = SEQ_W'(s3_pkt_r.cfg.first_seq);
-    cand_known[CAND_FIRST]    = 1'b1;
     cand_frontier[CAND_OWN]   = SEQ_W'(s2_pkt_r.cfg.first_seq);
-    cand_known[CAND_OWN]      = 1'b1;
+    for (int hi = 0; hi < NUM_HI; hi++) begin
+      cand_frontier[CAND_S_HI+hi]   = {hi_cand[hi], s3_pkt_r.seq[HALF_W-1:0]};
+      cand_frontier[CAND_END_HI+hi] = {hi_cand[hi], s3_prep_r.end_seq[HALF_W-1:0]};
+    end
   end
 
   for (genvar cand = 0; cand < NUM_CANDS; cand++) begin : g_cand
     dfh_seq_compare u_compare (
-        .i_narrow  (s2_narrow_r),
-        .i_known   (cand_known[cand]),
-        .i_first   (s2_pkt_r.seq),
-        .i_end     (s2_end_r),
-        .i_frontier(cand_frontier[cand]),
-        .o_cmp     (s2_prep.cmp[cand])
+        .i_narrow (s2_narrow_r),
+        .i_first  (s2_pkt_r.seq),
+        .i_end    (s2_end_r),
+        .i_bound  (cand_frontier[cand]),
+        .i_max_gap(s2_pkt_r.cfg.max_gap),
+        .o_cmp    (s2_prep.cmp[cand])
     );
   end
 
@@ -271,11 +340,35 @@ module dfh_seq
     return margin[STALE_W-1];
   endfunction
 
+  // held cells, late only upward because freed counts can only be late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watermark_r <= '0;
+    end else begin
+      watermark_r <= (i_watermark > WATERMARK_CAP) ? WATERMARK_CAP : i_watermark;
+    end
+  end
+
+  assign held_cells = s2_base.reserved - s2_freed_r;
+  assign held_total = reserved_total_r - s2_freed_total_r;
+
+  function automatic logic fits(input logic [CELL_COUNT_W-1:0] held, input logic [NEED_W-1:0] need,
+                                input logic [NEED_W-1:0] extra, input logic [13:0] limit);
+    logic [ROOM_W-1:0] total;
+    total = ROOM_W'(held) + ROOM_W'(need) + ROOM_W'(extra);
+    return total <= ROOM_W'(limit);
+  endfunction
+
   always_comb begin
     s2_prep.narrow = s2_narrow_r;
+    s2_prep.need = s2_need_r;
+    s2_prep.queue_empty = (s2_base.appends == s2_pop_r);
+    s2_prep.quota_base = fits(held_cells, s2_need_r, '0, s2_pkt_r.cfg.quota_cells);
+    s2_prep.quota_ahead = fits(held_cells, s2_need_r, s3_prep_r.need, s2_pkt_r.cfg.quota_cells);
+    s2_prep.room_base = fits(held_total, s2_need_r, '0, watermark_r);
+    s2_prep.room_ahead = fits(held_total, s2_need_r, s3_prep_r.need, watermark_r);
     s2_prep.end_seq = s2_end_r;
     s2_prep.end_wrap = (s2_end_r[HALF_W-1:0] < s2_pkt_r.seq[HALF_W-1:0]);
-    s2_prep.count = s2_count_r;
     s2_prep.same_ahead = s2_same_r && s3_valid_r;
     s2_prep.id_current = (s2_pkt_r.session_id == s2_base.current_id);
     s2_prep.id_previous = (s2_pkt_r.session_id == s2_base.previous_id);
@@ -308,6 +401,16 @@ module dfh_seq
       .i_base         (s3_base_r),
       .i_ahead_core   (d_core_r),
       .i_ahead_outcome(d_outcome_r),
+      .i_cell_valid   (i_cell_valid),
+      .i_cell         (i_cell),
+      .i_rec_valid    (i_rec_valid),
+      .i_rec          (i_rec),
+      .i_rec_tag      (i_rec_tag),
+      .i_ctrl_valid   (i_ctrl_valid),
+      .i_ctrl         (i_ctrl),
+      .o_cell_take    (o_cell_take),
+      .o_rec_take     (o_rec_take),
+      .o_ctrl_take    (o_ctrl_take),
       .o_core         (s3_core),
       .o_outcome      (s3_outcome),
       .o_first_seq    (s3_first_seq),
@@ -319,8 +422,17 @@ module dfh_seq
       .o_dlv          (s3_dlv),
       .o_cnt_valid    (s3_cnt_valid),
       .o_cnt          (s3_cnt),
-      .o_halt         (s3_halt)
+      .o_halt         (s3_halt),
+      .o_gap          (s3_gap)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_total_r <= '0;
+    end else if (s3_gap.hold_valid) begin
+      reserved_total_r <= reserved_total_r + CELL_COUNT_W'(s3_prep_r.need);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -332,6 +444,7 @@ module dfh_seq
       s4_dlv_valid_r   <= 1'b0;
       s4_cnt_valid_r   <= 1'b0;
       s4_halt_r        <= 1'b0;
+      s4_gap_r         <= '0;
     end else begin
       d_valid_r        <= s3_valid_r;
       d_hit_r          <= s3_pkt_r.hit;
@@ -341,6 +454,7 @@ module dfh_seq
       s4_dlv_valid_r   <= s3_dlv_valid;
       s4_cnt_valid_r   <= s3_cnt_valid;
       s4_halt_r        <= s3_halt;
+      s4_gap_r         <= s3_gap;
     end
   end
 
@@ -404,6 +518,41 @@ module dfh_seq
     s4_row.line = s4_line_nxt;
   end
 
+  // range ends become counts, off the decision loop
+  always_comb begin
+    s4_kept_count = COUNT_W'(s4_gap_r.kept_end - s4_gap_r.kept_start);
+
+    s4_cmd = s4_gap_r.cmd;
+    s4_cnt = s4_cnt_r;
+    for (int index = 0; index < GAP_CMD_UOPS; index++) begin
+      if (s4_gap_r.cmd_range[index]) begin
+        s4_cmd.uops[index].content.count =
+            s4_gap_r.cmd.uops[index].content.count - s4_gap_r.cmd.uops[index].content.seq;
+        s4_cnt.lost = s4_cnt.lost + s4_cmd.uops[index].content.count;
+      end
+    end
+
+    s4_hold = s4_gap_r.hold;
+    s4_hold.header.head_skip = COUNT_W'(s4_gap_r.kept_start - s4_gap_r.first_seq);
+    s4_hold.header.count = s4_kept_count;
+
+    s4_dlv = s4_dlv_r;
+    if (s4_dlv_r.kind == ITEM_MARKER) begin
+      s4_dlv.count = s4_dlv_r.count - s4_dlv_r.seq;
+    end else if (s4_dlv_r.kind == ITEM_PACKET) begin
+      s4_dlv.count = SEQ_W'(s4_kept_count);
+      s4_dlv.head_skip = COUNT_W'(s4_gap_r.kept_start - s4_gap_r.first_seq);
+      s4_dlv.lost_before = s4_gap_r.dlv_lost ? s4_dlv_r.seq - s4_dlv_r.lost_before : '0;
+    end
+    if (s4_dlv_valid_r) begin
+      s4_cnt.lost = s4_cnt.lost + ((s4_dlv_r.kind == ITEM_MARKER) ? s4_dlv.count :
+          s4_dlv.lost_before);
+    end
+    if (s4_gap_r.kept_valid && (s4_pkt_line_r == LINE_RETRANS)) begin
+      s4_cnt.recovered = s4_kept_count;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       t_valid_r  <= 1'b0;
@@ -430,19 +579,28 @@ module dfh_seq
       o_cnt_valid    <= 1'b0;
       o_status_valid <= 1'b0;
       o_halt_valid   <= 1'b0;
+      o_gap_cmd_valid <= 1'b0;
+      o_hold_valid   <= 1'b0;
+      o_gap_upd_valid <= '0;
     end else begin
       o_dec_valid    <= s4_dec_valid_r;
       o_dlv_valid    <= s4_dlv_valid_r;
       o_cnt_valid    <= s4_cnt_valid_r;
       o_status_valid <= s4_status_r;
       o_halt_valid   <= s4_halt_r;
+      o_gap_cmd_valid <= s4_gap_r.cmd_valid;
+      o_hold_valid   <= s4_gap_r.hold_valid;
+      o_gap_upd_valid <= s4_gap_r.upd_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_dec                  <= s4_dec_r;
-    o_dlv                  <= s4_dlv_r;
-    o_cnt                  <= s4_cnt_r;
+    o_dlv                  <= s4_dlv;
+    o_cnt                  <= s4_cnt;
+    o_gap_cmd              <= s4_cmd;
+    o_hold                 <= s4_hold;
+    o_gap_upd              <= s4_gap_r.upd;
     o_halt_channel         <= s4_channel_r;
     o_status.channel       <= s4_channel_r;
     o_status.frontier      <= s4_row.core.frontier;
@@ -521,13 +679,12 @@ module dfh_seq
   a_frontier_monotonic :
   assert property (p_frontier_monotonic);
 
-  property p_no_gap_events;
+  property p_known_events;
     @(posedge i_clk) disable iff (!i_rst_n)
-    i_pkt_valid |-> (i_pkt.kind inside {EVENT_NONE, EVENT_STATUS_READ, EVENT_QUIESCE,
-                                       EVENT_CHANNEL_RESET});
+    i_pkt_valid |-> !(i_pkt.kind inside {EVENT_RESERVED_6, EVENT_RESERVED_7});
   endproperty
-  a_no_gap_events :
-  assert property (p_no_gap_events);
+  a_known_events :
+  assert property (p_known_events);
 
   property p_idle_during_init;
     @(posedge i_clk) disable iff (!i_rst_n) init_active_r |-> !i_pkt_valid;
@@ -542,6 +699,91 @@ module dfh_seq
   endproperty
   a_message_count :
   assert property (p_message_count);
+
+  // gaps lie in order between the frontier and the high mark, and only the bounds are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic gaps_in_order(input seq_core_t core);
+    logic ordered;
+    ordered = (core.open_gaps <= OPEN_GAPS_W'(GAPS_PER_CHANNEL));
+    if (core.open_gaps == '0) begin
+      ordered = ordered && (core.frontier == core.high_mark);
+    end else begin
+      ordered = ordered && (core.frontier == core.gaps[0].start);
+    end
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (OPEN_GAPS_W'(gap) < core.open_gaps) begin
+        ordered = ordered && (core.gaps[gap].start < core.gaps[gap].end_seq);
+        if (OPEN_GAPS_W'(gap + 1) < core.open_gaps) begin
+          ordered = ordered && (core.gaps[gap].end_seq <= core.gaps[gap+1].start);
+        end else begin
+          ordered = ordered && (core.gaps[gap].end_seq <= core.high_mark);
+        end
+      end
+    end
+    return ordered;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  property p_gaps_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> gaps_in_order(
+        s3_core
+    );
+  endproperty
+  a_gaps_in_order :
+  assert property (p_gaps_in_order);
+
+  property p_cell_offer;
+    @(posedge i_clk) disable iff (!i_rst_n) o_cell_take |-> i_cell_valid;
+  endproperty
+  a_cell_offer :
+  assert property (p_cell_offer);
+
+  property p_record_offer;
+    @(posedge i_clk) disable iff (!i_rst_n) o_rec_take |-> i_rec_valid;
+  endproperty
+  a_record_offer :
+  assert property (p_record_offer);
+
+  property p_control_offer;
+    @(posedge i_clk) disable iff (!i_rst_n) o_ctrl_take |-> i_ctrl_valid;
+  endproperty
+  a_control_offer :
+  assert property (p_control_offer);
+
+  property p_hold_entry;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_dec_valid && (o_dec.action == ACTION_HOLD)) == o_hold_valid;
+  endproperty
+  a_hold_entry :
+  assert property (p_hold_entry);
+
+  property p_hold_listed;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_valid |-> (o_gap_cmd_valid && (o_gap_cmd.cells == CELL_COUNT_W'(o_hold.cells)));
+  endproperty
+  a_hold_listed :
+  assert property (p_hold_listed);
+
+  property p_held_not_delivered;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_hold_valid |-> !(o_dlv_valid && (o_dlv.kind == ITEM_PACKET));
+  endproperty
+  a_held_not_delivered :
+  assert property (p_held_not_delivered);
+
+  property p_step_count;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_gap_cmd_valid |-> ((o_gap_cmd.uop_count != '0) &&
+                         (o_gap_cmd.uop_count <= GAP_UOP_COUNT_W'(GAP_CMD_UOPS)));
+  endproperty
+  a_step_count :
+  assert property (p_step_count);
+
+  property p_updates_packed;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_gap_upd_valid & (o_gap_upd_valid + 1'b1)) == '0;
+  endproperty
+  a_updates_packed :
+  assert property (p_updates_packed);
 
   property p_single_entry_kind;
     @(posedge i_clk) disable iff (!i_rst_n) o_dlv_valid |-> (o_dlv.kind != ITEM_RESERVED);
