@@ -2,8 +2,8 @@ SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
 
-UNITS = rx lkp hdr seq out dma csr buf
-MUTANT_UNITS = rx lkp hdr seq out dma csr
+UNITS = rx lkp hdr seq out dma csr buf rcv
+MUTANT_UNITS = rx lkp hdr seq out dma csr buf
 MUTANT_JOBS ?= 2
 SEEDS ?= 1 2 3
 SIM_TIMEOUT ?= 300

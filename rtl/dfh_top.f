@@ -28,6 +28,12 @@ rtl/buf/dfh_buf_alloc.sv
 rtl/buf/dfh_buf_enq.sv
 rtl/buf/dfh_buf_deq.sv
 rtl/buf/dfh_buf.sv
+rtl/rcv/dfh_rcv_pkg.sv
+rtl/rcv/dfh_rcv_intake.sv
+rtl/rcv/dfh_rcv_wheel.sv
+rtl/rcv/dfh_rcv_regs.sv
+rtl/rcv/dfh_rcv_build.sv
+rtl/rcv/dfh_rcv.sv
 rtl/out/dfh_out_pkg.sv
 rtl/out/dfh_out_queue.sv
 rtl/out/dfh_out_sched.sv

@@ -88,6 +88,13 @@ module tb_dfh_csr;
   logic         [           31:0]                        tbl_wdata;
   logic                                                  tbl_rvalid;
   logic         [           31:0]                        tbl_rdata;
+  logic                                                  rcv_reg_valid;
+  logic                                                  rcv_reg_ready;
+  logic                                                  rcv_reg_write;
+  logic         [           12:0]                        rcv_reg_addr;
+  logic         [           31:0]                        rcv_reg_wdata;
+  logic                                                  rcv_reg_rvalid;
+  logic         [           31:0]                        rcv_reg_rdata;
   logic                                                  event_valid;
   logic                                                  event_ready;
   seq_event_t                                            event_out;
@@ -146,6 +153,13 @@ module tb_dfh_csr;
       .o_tbl_wdata       (tbl_wdata),
       .i_tbl_rvalid      (tbl_rvalid),
       .i_tbl_rdata       (tbl_rdata),
+      .o_rcv_reg_valid   (rcv_reg_valid),
+      .i_rcv_reg_ready   (rcv_reg_ready),
+      .o_rcv_reg_write   (rcv_reg_write),
+      .o_rcv_reg_addr    (rcv_reg_addr),
+      .o_rcv_reg_wdata   (rcv_reg_wdata),
+      .i_rcv_reg_rvalid  (rcv_reg_rvalid),
+      .i_rcv_reg_rdata   (rcv_reg_rdata),
       .o_event_valid     (event_valid),
       .i_event_ready     (event_ready),
       .o_event           (event_out),
@@ -229,6 +243,8 @@ module tb_dfh_csr;
   chan_status_t m_snap;
 
   logic m_latch_valid;
+  localparam int RCV_WORDS = 'h2000 / 4;
+  logic [31:0] m_recovery[RCV_WORDS];
   int m_latch_channel;
   int m_latch_counter;
   logic [31:0] m_latch_high;
@@ -270,6 +286,7 @@ module tb_dfh_csr;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int k = 0; k < NUM_PORT_COUNTERS; k++) m_port_count[p][k] = '0;
     end
+    for (int w = 0; w < RCV_WORDS; w++) m_recovery[w] = '0;
     m_snap_valid  = 1'b0;
     m_latch_valid = 1'b0;
   endtask
@@ -308,7 +325,7 @@ module tb_dfh_csr;
     })
       A_ID: return 32'h4446_4831;
       A_VERSION: return 32'h0001_0000;
-      A_CAPABILITY: return {8'd16, 8'd8, 4'd0, 1'b0, 1'b0, 1'b0, 9'd0};
+      A_CAPABILITY: return {8'd16, 8'd8, 4'd0, 1'b0, 1'b1, 1'b0, 9'd0};
       A_STATUS: return {29'd0, m_ch_busy, m_lkp_busy, init_done};
       A_IRQ_STATUS: return {29'd0, m_irq_status};
       A_IRQ_ENABLE: return {29'd0, m_irq_enable};
@@ -547,6 +564,56 @@ module tb_dfh_csr;
         tbl_rdata  = tbl_read_value;
       end else begin
         tbl_read_delay--;
+      end
+    end
+  end
+
+  // stand-in for the register window of dfh_rcv, a plain memory with random delays
+
+  logic [31:0] rcv_mem[RCV_WORDS];
+  int rcv_ready_percent = 50;
+  bit rcv_read_pending = 0;
+  int rcv_read_delay;
+  logic [31:0] rcv_read_value;
+  int rcv_requests = 0;
+
+  task automatic rcv_clear();
+    for (int w = 0; w < RCV_WORDS; w++) rcv_mem[w] = '0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rcv_read_pending <= 0;
+    end else begin
+      if (rcv_reg_valid && rcv_read_pending) $fatal(1, "recovery request while a read is outstanding");
+      if (rcv_reg_valid && rcv_reg_ready) begin
+        rcv_requests++;
+        if ((rcv_reg_addr[1:0] != 0) || !((rcv_reg_addr < 13'h0200) ||
+            ((rcv_reg_addr >= 13'h1000) && (rcv_reg_addr < 13'h1400)))) begin
+          $fatal(1, "recovery request at offset %h", rcv_reg_addr);
+        end
+        if (rcv_reg_write) begin
+          rcv_mem[rcv_reg_addr>>2] = rcv_reg_wdata;
+        end else begin
+          rcv_read_pending <= 1;
+          rcv_read_delay <= urange(0, 4);
+          rcv_read_value <= rcv_mem[rcv_reg_addr>>2];
+        end
+      end
+      if (rcv_read_pending && rcv_reg_rvalid) rcv_read_pending <= 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    rcv_reg_ready  = rst_n && chance(rcv_ready_percent);
+    rcv_reg_rvalid = 1'b0;
+    rcv_reg_rdata  = $urandom;
+    if (rcv_read_pending) begin
+      if (rcv_read_delay == 0) begin
+        rcv_reg_rvalid = 1'b1;
+        rcv_reg_rdata  = rcv_read_value;
+      end else begin
+        rcv_read_delay--;
       end
     end
   end
@@ -1016,6 +1083,7 @@ module tb_dfh_csr;
       K_RING: model_ring_write((a - 20'h02000) >> 6, a[5:0], data);
       K_DESCRIPTOR: m_desc_table[(a-20'h08000)>>5][a[4:2]] = data;
       K_CHANNEL: m_channel_table[(a-20'h10000)>>5][a[4:2]] = data;
+      K_RECOVERY: m_recovery[(a-20'h03000)>>2] = data;
       default: ;
     endcase
   endtask
@@ -1034,6 +1102,9 @@ module tb_dfh_csr;
       index  = (a - 20'h10000) >> 5;
       stored = hdr_channel[index][a[4:2]];
       model  = m_channel_table[index][a[4:2]];
+    end else if (kind == K_RECOVERY) begin
+      stored = rcv_mem[(a-20'h03000)>>2];
+      model  = m_recovery[(a-20'h03000)>>2];
     end else begin
       return;
     end
@@ -1090,7 +1161,7 @@ module tb_dfh_csr;
         if (a == A_STATUS) check = CHECK_STATUS;
       end
       K_RING: want = expected_ring((a - 20'h02000) >> 6, a[5:0]);
-      K_RECOVERY: want = '0;
+      K_RECOVERY: want = m_recovery[(a-20'h03000)>>2];
       K_DESCRIPTOR: want = m_desc_table[(a-20'h08000)>>5][a[4:2]];
       K_CHANNEL: want = m_channel_table[(a-20'h10000)>>5][a[4:2]];
       K_PORT_COUNTER: begin
@@ -1246,6 +1317,7 @@ module tb_dfh_csr;
     end
     model_reset();
     hdr_clear();
+    rcv_clear();
     for (int r = 0; r < NUM_RINGS; r++) begin
       ack_count[r] = 0;
       ack_expected[r] = 0;
@@ -1444,7 +1516,7 @@ module tb_dfh_csr;
         model_access(addr, 1, $urandom, 4'hF);
       end
     end
-    // recovery ranges take writes and read zero
+    // recovery ranges are forwarded to the recovery port
     for (int i = 0; i < 20; i++) begin
       logic [19:0] session_word = 20'h03000 + 20'(urange(0, 'h1FF) & ~3);
       logic [19:0] template_word = 20'h04000 + 20'(urange(0, 'h3FF) & ~3);
@@ -1972,8 +2044,9 @@ module tb_dfh_csr;
     for (int i = 0; i < 6; i++) test_reset_mid_traffic();
     step(10);
     check_outputs();
-    $display("%0d accesses, %0d table requests, %0d status events, %0d cycles", accesses,
-             tbl_requests, status_events, cycle);
+    if (rcv_requests < 100) $fatal(1, "only %0d recovery port requests", rcv_requests);
+    $display("%0d accesses, %0d table requests, %0d recovery requests, %0d status events, %0d cycles",
+             accesses, tbl_requests, rcv_requests, status_events, cycle);
     $display("PASS tb_dfh_csr");
     $finish;
   end

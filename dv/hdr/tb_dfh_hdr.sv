@@ -18,6 +18,9 @@ module tb_dfh_hdr;
   logic event_valid;
   logic event_ready;
   seq_event_t event_in;
+  logic rcv_event_valid;
+  logic rcv_event_ready;
+  seq_event_t rcv_event_in;
   logic stall;
   logic pkt_valid;
   seq_pkt_t pkt;
@@ -40,6 +43,9 @@ module tb_dfh_hdr;
       .i_event_valid(event_valid),
       .o_event_ready(event_ready),
       .i_event      (event_in),
+      .i_rcv_event_valid(rcv_event_valid),
+      .o_rcv_event_ready(rcv_event_ready),
+      .i_rcv_event      (rcv_event_in),
       .i_stall      (stall),
       .o_pkt_valid  (pkt_valid),
       .o_pkt        (pkt),
@@ -252,6 +258,23 @@ module tb_dfh_hdr;
     end
   end
 
+  // recovery engine events, timer expiries and request outcomes only
+  int rcv_event_percent;
+
+  always @(posedge clk) begin
+    if (!rcv_event_valid || rcv_event_ready) begin
+      if ($urandom_range(99) < rcv_event_percent) begin
+        rcv_event_in.kind <= ($urandom_range(1) == 0) ? EVENT_TIMER : EVENT_REQUEST_DONE;
+        rcv_event_in.channel <= CHANNEL_W'(channel_pool[$urandom_range(CHANNEL_POOL-1)]);
+        rcv_event_in.gap_record <= GAP_REC_W'($urandom);
+        rcv_event_in.arg <= $urandom;
+        rcv_event_valid <= 1'b1;
+      end else begin
+        rcv_event_valid <= 1'b0;
+      end
+    end
+  end
+
   // expected outputs in acceptance order
   typedef struct {
     seq_pkt_t  pkt;
@@ -266,6 +289,10 @@ module tb_dfh_hdr;
   longint heartbeats_seen;
   longint events_checked;
   longint misses_checked;
+  longint rcv_events_taken;
+  longint contended_takes;
+  int reg_streak;
+  int rcv_streak;
   int latency;
 
   // field cases that a run must reach
@@ -306,11 +333,37 @@ module tb_dfh_hdr;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      if (in_reset && (tbl_ready || event_ready)) $fatal(1, "ready during reset");
+      if (in_reset && (tbl_ready || event_ready || rcv_event_ready)) $fatal(1, "ready during reset");
+      reg_streak = 0;
+      rcv_streak = 0;
       expected_queue.delete();
     end else begin
       if (event_ready && (res_valid || stall)) $fatal(1, "event ready beside a result or stall");
       if (event_ready && !init_done) $fatal(1, "event ready during initialization");
+      if (rcv_event_ready && (res_valid || stall || !init_done)) begin
+        $fatal(1, "recovery event ready outside a free slot");
+      end
+      if (event_valid && event_ready && rcv_event_valid && rcv_event_ready) begin
+        $fatal(1, "both event sources taken in one cycle");
+      end
+
+      // neither source is passed over twice in a row while it waits
+      if (event_valid && event_ready) begin
+        rcv_streak = 0;
+        if (rcv_event_valid) begin
+          reg_streak++;
+          contended_takes++;
+        end
+      end
+      if (rcv_event_valid && rcv_event_ready) begin
+        reg_streak = 0;
+        rcv_events_taken++;
+        if (event_valid) begin
+          rcv_streak++;
+          contended_takes++;
+        end
+      end
+      if ((reg_streak > 1) || (rcv_streak > 1)) $fatal(1, "event arbitration is not fair");
       if (res_valid) begin
         expect_t   entry;
         chan_cfg_t cfg;
@@ -320,15 +373,17 @@ module tb_dfh_hdr;
         entry.cycle = cycle;
         entry.exact = init_done && (cycle > last_write_cycle + 3);
         expected_queue.push_back(entry);
-      end else if (event_valid && event_ready) begin
+      end else if ((event_valid && event_ready) || (rcv_event_valid && rcv_event_ready)) begin
         expect_t entry;
+        seq_event_t taken;
+        taken = (event_valid && event_ready) ? event_in : rcv_event_in;
         entry.pkt = '0;
-        entry.pkt.kind = event_in.kind;
-        entry.pkt.channel = event_in.channel;
-        entry.pkt.gap_record = event_in.gap_record;
-        entry.pkt.event_arg = event_in.arg;
+        entry.pkt.kind = taken.kind;
+        entry.pkt.channel = taken.channel;
+        entry.pkt.gap_record = taken.gap_record;
+        entry.pkt.event_arg = taken.arg;
         entry.pkt.hit = 1'b1;
-        entry.pkt.cfg = chan_cfg_t'(chan_model[event_in.channel]);
+        entry.pkt.cfg = chan_cfg_t'(chan_model[taken.channel]);
         entry.cycle = cycle;
         entry.exact = (cycle > last_write_cycle + 3);
         expected_queue.push_back(entry);
@@ -494,6 +549,13 @@ module tb_dfh_hdr;
     void'($urandom(seed));
     rst_n = 1'b0;
     event_valid = 1'b0;
+    rcv_event_valid = 1'b0;
+    rcv_event_in = '0;
+    rcv_event_percent = 0;
+    rcv_events_taken = 0;
+    contended_takes = 0;
+    reg_streak = 0;
+    rcv_streak = 0;
     clear_tables();
     res = '0;
     event_in = '0;
@@ -526,6 +588,7 @@ module tb_dfh_hdr;
     res_percent   = 50;
     miss_percent  = 100;
     event_percent = 50;
+    rcv_event_percent = 50;
     repeat (4) @(posedge clk);
     @(negedge clk);
     tbl_valid = 1'b1;
@@ -534,7 +597,7 @@ module tb_dfh_hdr;
     @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
-    if (tbl_ready || event_ready) $fatal(1, "ready in the first cycle after reset");
+    if (tbl_ready || event_ready || rcv_event_ready) $fatal(1, "ready in the first cycle after reset");
     wait_init();
     @(negedge clk);
     tbl_valid = 1'b0;
@@ -553,6 +616,7 @@ module tb_dfh_hdr;
       res_percent   = (round % 2 == 0) ? 100 : 70;
       stall_percent = (round < 3) ? 10 : 40;
       event_percent = 60;
+      rcv_event_percent = (round < 4) ? 60 : 100;
       for (int step = 0; step < 600; step++) begin
         repeat ($urandom_range(1, 20)) @(posedge clk);
         if ($urandom_range(9) == 0) begin
@@ -589,7 +653,7 @@ module tb_dfh_hdr;
     clear_tables();
     miss_percent = 100;
     @(posedge clk);
-    if (tbl_ready || event_ready) $fatal(1, "ready in the first cycle after reset");
+    if (tbl_ready || event_ready || rcv_event_ready) $fatal(1, "ready in the first cycle after reset");
     wait_init();
     @(negedge clk);
     tbl_valid = 1'b0;
@@ -600,10 +664,12 @@ module tb_dfh_hdr;
     repeat (2000) @(posedge clk);
     res_percent   = 0;
     event_percent = 0;
+    rcv_event_percent = 0;
     repeat (4 * MAX_LATENCY) @(posedge clk);
 
     if ((fields_checked < 1000) || (malformed_seen < 100) || (heartbeats_seen < 50) ||
-        (events_checked < 100) || (misses_checked < 100) || (reads_checked < 500)) begin
+        (events_checked < 100) || (misses_checked < 100) || (reads_checked < 500) ||
+        (rcv_events_taken < 100) || (contended_takes < 50)) begin
       $fatal(1, "too few checks: %0d fields, %0d malformed, %0d heartbeats, %0d events, %0d reads",
              fields_checked, malformed_seen, heartbeats_seen, events_checked, reads_checked);
     end
@@ -611,6 +677,8 @@ module tb_dfh_hdr;
              packets_checked, fields_checked, malformed_seen, heartbeats_seen, misses_checked,
              events_checked);
     $display("%0d table reads, latency %0d", reads_checked, latency);
+    $display("%0d recovery events, %0d taken against a waiting event", rcv_events_taken,
+             contended_takes);
     begin
       string names[$];
       names = '{

@@ -48,6 +48,15 @@ module dfh_csr
     input  logic                 i_tbl_rvalid,
     input  logic [         31:0] i_tbl_rdata,
 
+    // recovery sessions and templates in dfh_rcv, byte offset from 0x03000
+    output logic        o_rcv_reg_valid,
+    input  logic        i_rcv_reg_ready,
+    output logic        o_rcv_reg_write,
+    output logic [12:0] o_rcv_reg_addr,
+    output logic [31:0] o_rcv_reg_wdata,
+    input  logic        i_rcv_reg_rvalid,
+    input  logic [31:0] i_rcv_reg_rdata,
+
     // channel pipeline events and their answers
     output logic                         o_event_valid,
     input  logic                         i_event_ready,
@@ -79,12 +88,14 @@ module dfh_csr
   localparam int COUNTER_INDEX_W = $clog2(NUM_CHANNEL_COUNTERS);
   localparam int TABLE_WORD_W = $bits(o_tbl_word);
   localparam logic [3:0] FULL_STROBE = 4'hF;
+  localparam int RCV_ADDR_W = $bits(o_rcv_reg_addr);
 
-  typedef enum logic [1:0] {
-    WR_IDLE     = 2'd0,
-    WR_DISPATCH = 2'd1,
-    WR_TABLE    = 2'd2,
-    WR_RESPOND  = 2'd3
+  typedef enum logic [2:0] {
+    WR_IDLE     = 3'd0,
+    WR_DISPATCH = 3'd1,
+    WR_TABLE    = 3'd2,
+    WR_RESPOND  = 3'd3,
+    WR_RECOVERY = 3'd4
   } wr_state_e;
 
   typedef enum logic [3:0] {
@@ -97,7 +108,8 @@ module dfh_csr
     RD_COUNTER_SEND = 4'd6,
     RD_COUNTER_WAIT = 4'd7,
     RD_RESPOND      = 4'd8,
-    RD_REGISTER     = 4'd9
+    RD_REGISTER     = 4'd9,
+    RD_RECOVERY     = 4'd10
   } rd_state_e;
 
   typedef enum logic [1:0] {
@@ -168,6 +180,18 @@ module dfh_csr
   logic                               tbl_grant_read;
   logic                               tbl_write_done;
   logic                               tbl_read_done;
+
+  // recovery port
+  tbl_state_e                         rcv_state_r;
+  logic                               rcv_write_r;
+  logic         [     RCV_ADDR_W-1:0] rcv_addr_r;
+  logic         [     CSR_DATA_W-1:0] rcv_wdata_r;
+  logic                               rcv_last_read_r;
+  logic                               rcv_read_request;
+  logic                               rcv_write_request;
+  logic                               rcv_grant_read;
+  logic                               rcv_write_done;
+  logic                               rcv_read_done;
 
   // event port
   logic                               event_valid_r;
@@ -266,6 +290,7 @@ module dfh_csr
               end
               REGION_RING: ring_write = 1'b1;
               REGION_DESCRIPTOR, REGION_CHANNEL: wr_state_nxt = WR_TABLE;
+              REGION_RECOVERY: wr_state_nxt = WR_RECOVERY;
               default: ;
             endcase
           end
@@ -273,6 +298,11 @@ module dfh_csr
       end
       WR_TABLE: begin
         if (tbl_write_done) begin
+          wr_state_nxt = WR_RESPOND;
+        end
+      end
+      WR_RECOVERY: begin
+        if (rcv_write_done) begin
           wr_state_nxt = WR_RESPOND;
         end
       end
@@ -344,7 +374,7 @@ module dfh_csr
           rdata_nxt = '0;
           case (rd_access_r.region)
             REGION_GLOBAL, REGION_RING, REGION_PORT_COUNTER: rd_state_nxt = RD_REGISTER;
-            REGION_RECOVERY: ;
+            REGION_RECOVERY: rd_state_nxt = RD_RECOVERY;
             REGION_DESCRIPTOR, REGION_CHANNEL: rd_state_nxt = RD_TABLE;
             REGION_CHANNEL_STATUS: rd_state_nxt = snapshot_hit ? RD_SNAPSHOT : RD_STATUS_SEND;
             REGION_COUNTER: begin
@@ -370,6 +400,12 @@ module dfh_csr
         if (tbl_read_done) begin
           rd_state_nxt = RD_RESPOND;
           rdata_nxt = i_tbl_rdata;
+        end
+      end
+      RD_RECOVERY: begin
+        if (rcv_read_done) begin
+          rd_state_nxt = RD_RESPOND;
+          rdata_nxt = i_rcv_reg_rdata;
         end
       end
       RD_STATUS_SEND: begin
@@ -510,6 +546,60 @@ module dfh_csr
   assign o_tbl_index = tbl_index_r;
   assign o_tbl_word = tbl_word_r;
   assign o_tbl_wdata = tbl_wdata_r;
+
+  // recovery port, one request at a time like the table port
+  assign rcv_read_request = (rd_state_r == RD_RECOVERY);
+  assign rcv_write_request = (wr_state_r == WR_RECOVERY);
+  assign rcv_grant_read = rcv_read_request && (!rcv_write_request || !rcv_last_read_r);
+  assign rcv_write_done = (rcv_state_r == TBL_REQUEST) && i_rcv_reg_ready && rcv_write_r;
+  assign rcv_read_done = ((rcv_state_r == TBL_READ_WAIT) ||
+                          ((rcv_state_r == TBL_REQUEST) && i_rcv_reg_ready && !rcv_write_r)) &&
+                         i_rcv_reg_rvalid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rcv_state_r     <= TBL_IDLE;
+      rcv_last_read_r <= 1'b0;
+    end else begin
+      case (rcv_state_r)
+        TBL_IDLE: begin
+          if (rcv_read_request || rcv_write_request) begin
+            rcv_state_r     <= TBL_REQUEST;
+            rcv_last_read_r <= rcv_grant_read;
+          end
+        end
+        TBL_REQUEST: begin
+          if (i_rcv_reg_ready) begin
+            rcv_state_r <= (rcv_write_r || rcv_read_done) ? TBL_IDLE : TBL_READ_WAIT;
+          end
+        end
+        TBL_READ_WAIT: begin
+          if (i_rcv_reg_rvalid) begin
+            rcv_state_r <= TBL_IDLE;
+          end
+        end
+        default: rcv_state_r <= TBL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rcv_state_r == TBL_IDLE) begin
+      if (rcv_grant_read) begin
+        rcv_write_r <= 1'b0;
+        rcv_addr_r  <= RCV_ADDR_W'({ar_addr_r[CSR_ADDR_W-1:2], 2'b00} - BASE_SESSIONS);
+      end else begin
+        rcv_write_r <= 1'b1;
+        rcv_addr_r  <= RCV_ADDR_W'({aw_addr_r[CSR_ADDR_W-1:2], 2'b00} - BASE_SESSIONS);
+      end
+      rcv_wdata_r <= w_data_r;
+    end
+  end
+
+  assign o_rcv_reg_valid = (rcv_state_r == TBL_REQUEST);
+  assign o_rcv_reg_write = rcv_write_r;
+  assign o_rcv_reg_addr = rcv_addr_r;
+  assign o_rcv_reg_wdata = rcv_wdata_r;
 
   // event port, shared by status reads and channel commands
   assign event_status_request = (rd_state_r == RD_STATUS_SEND);
@@ -674,6 +764,20 @@ module dfh_csr
   endproperty
   a_no_stray_table_data :
   assert property (p_no_stray_table_data);
+
+  property p_rcv_request_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_rcv_reg_valid && !i_rcv_reg_ready) |=> o_rcv_reg_valid && $stable(
+        {o_rcv_reg_write, o_rcv_reg_addr, o_rcv_reg_wdata}
+    );
+  endproperty
+  a_rcv_request_stable :
+  assert property (p_rcv_request_stable);
+
+  property p_no_stray_rcv_data;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rcv_reg_rvalid |-> (rcv_state_r == TBL_READ_WAIT) || (o_rcv_reg_valid && !o_rcv_reg_write);
+  endproperty
+  a_no_stray_rcv_data :
+  assert property (p_no_stray_rcv_data);
 `endif
 
 endmodule

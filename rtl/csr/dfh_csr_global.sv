@@ -39,7 +39,7 @@ module dfh_csr_global
   // build options
   localparam int GAP_RECORDS_AVAILABLE = 0;
   localparam bit BUFFER_PRESENT = 1'b0;
-  localparam bit RECOVERY_PRESENT = 1'b0;
+  localparam bit RECOVERY_PRESENT = 1'b1;
   localparam bit PMU_PRESENT = 1'b0;
   localparam logic [CSR_DATA_W-1:0] CAPABILITY = {
     8'(NUM_RINGS),

@@ -14,6 +14,11 @@ module dfh_hdr
     output logic       o_event_ready,
     input  seq_event_t i_event,
 
+    // timer and request events of the recovery engine, sharing the free slots fairly
+    input  logic       i_rcv_event_valid,
+    output logic       o_rcv_event_ready,
+    input  seq_event_t i_rcv_event,
+
     // downstream delivery-order queues are nearly full, take no event
     input logic i_stall,
 
@@ -70,12 +75,24 @@ module dfh_hdr
   logic table_take;
   logic table_read_take;
   logic event_take;
+  logic event_slot;
+  logic reg_event_take;
+  logic rcv_event_take;
+  logic last_reg_r;
+  seq_event_t slot_event;
 
   assign o_tbl_ready = init_done_r && !read_pending_r && !i_res_valid;
   assign table_take = i_tbl_valid && o_tbl_ready;
   assign table_read_take = table_take && !i_tbl_write;
-  assign o_event_ready = init_done_r && !i_res_valid && !i_stall && !table_read_take;
-  assign event_take = i_event_valid && o_event_ready;
+  assign event_slot = init_done_r && !i_res_valid && !i_stall && !table_read_take;
+
+  // round robin between the two event sources when both wait
+  assign o_event_ready = event_slot && (!i_rcv_event_valid || !last_reg_r);
+  assign o_rcv_event_ready = event_slot && (!i_event_valid || last_reg_r);
+  assign reg_event_take = i_event_valid && o_event_ready;
+  assign rcv_event_take = i_rcv_event_valid && o_rcv_event_ready;
+  assign event_take = reg_event_take || rcv_event_take;
+  assign slot_event = rcv_event_take ? i_rcv_event : i_event;
 
   // stage 0, channel table read
   item_t item;
@@ -94,11 +111,11 @@ module dfh_hdr
       item.payload_len = i_res.summary.payload_len;
       window = i_res.summary.window;
     end else begin
-      item.kind = i_event.kind;
-      item.gap_record = i_event.gap_record;
-      item.event_arg = i_event.arg;
+      item.kind = slot_event.kind;
+      item.gap_record = slot_event.gap_record;
+      item.event_arg = slot_event.arg;
       item.hit = 1'b1;
-      item.channel = i_event.channel;
+      item.channel = slot_event.channel;
       item.line = LINE_A;
     end
   end
@@ -248,6 +265,7 @@ module dfh_hdr
       init_done_r <= 1'b0;
       init_index_r <= '0;
       read_pending_r <= 1'b0;
+      last_reg_r <= 1'b0;
       desc_issue_r <= 1'b0;
       chan_answer_r <= 1'b0;
       desc_answer_r <= 1'b0;
@@ -260,6 +278,9 @@ module dfh_hdr
       init_done_r <= init_done_nxt;
       init_index_r <= init_index_nxt;
       read_pending_r <= read_pending_nxt;
+      if (event_take) begin
+        last_reg_r <= reg_event_take;
+      end
       desc_issue_r <= table_read_take && i_tbl_desc;
       chan_answer_r <= table_read_take && !i_tbl_desc;
       desc_answer_r <= desc_issue_r;
@@ -360,10 +381,25 @@ module dfh_hdr
   assert property (p_desc_port);
 
   property p_nothing_before_init;
-    @(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> (!o_tbl_ready && !o_event_ready);
+    @(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> (!o_tbl_ready && !o_event_ready &&
+                                                               !o_rcv_event_ready);
   endproperty
   a_nothing_before_init :
   assert property (p_nothing_before_init);
+
+  property p_one_event;
+    @(posedge i_clk) disable iff (!i_rst_n) !(reg_event_take && rcv_event_take);
+  endproperty
+  a_one_event :
+  assert property (p_one_event);
+
+  // with both sources waiting, the one not served last takes the slot
+  property p_event_fair;
+    @(posedge i_clk) disable iff (!i_rst_n) (event_slot && i_event_valid && i_rcv_event_valid) |->
+        (rcv_event_take == last_reg_r);
+  endproperty
+  a_event_fair :
+  assert property (p_event_fair);
 `endif
 
 endmodule

@@ -1,0 +1,10 @@
+rtl/dfh_pkg.sv
+rtl/common/dfh_ram_1r1w.sv
+rtl/common/dfh_fifo.sv
+rtl/rcv/dfh_rcv_pkg.sv
+rtl/rcv/dfh_rcv_intake.sv
+rtl/rcv/dfh_rcv_wheel.sv
+rtl/rcv/dfh_rcv_regs.sv
+rtl/rcv/dfh_rcv_build.sv
+rtl/rcv/dfh_rcv.sv
+dv/rcv/tb_dfh_rcv.sv
