@@ -60,6 +60,9 @@ package dfh_pkg;
   localparam int AXI_MAX_OUTSTANDING = 64;
   localparam int CSR_ADDR_W = 20;
   localparam int CSR_DATA_W = 32;
+  localparam int WATERMARK_W = 14;
+  localparam int PMU_CONTROL_W = 2;
+  localparam int PMU_IDLE_W = 16;
   localparam int NUM_IRQ = NUM_RINGS + 1;
 
   // initialization walk covers the largest table
@@ -644,6 +647,7 @@ package dfh_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_CLASS_SHARE = 20'h0_001C;
   localparam logic [CSR_ADDR_W-1:0] REG_WATERMARK = 20'h0_0020;
   localparam logic [CSR_ADDR_W-1:0] REG_HALTED_CHANNEL = 20'h0_0024;
+  localparam logic [CSR_ADDR_W-1:0] REG_GAP_STATUS = 20'h0_0028;
   localparam logic [CSR_ADDR_W-1:0] REG_LKP_KEY_SRC = 20'h0_0040;
   localparam logic [CSR_ADDR_W-1:0] REG_LKP_KEY_DST = 20'h0_0044;
   localparam logic [CSR_ADDR_W-1:0] REG_LKP_KEY_PORT = 20'h0_0048;
@@ -655,6 +659,7 @@ package dfh_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_CH_COMMAND_STATUS = 20'h0_0064;
   localparam logic [CSR_ADDR_W-1:0] REG_PMU_CONTROL = 20'h0_0080;
   localparam logic [CSR_ADDR_W-1:0] REG_PMU_STATUS = 20'h0_0084;
+  localparam logic [CSR_ADDR_W-1:0] REG_PMU_IDLE = 20'h0_0088;
 
   localparam logic [CSR_ADDR_W-1:0] BASE_PORT_COUNTERS = 20'h0_1000;
   localparam int PORT_COUNTER_STRIDE = 'h40;

@@ -28,6 +28,9 @@ module tb_dfh_csr;
   localparam logic [19:0] A_CH_COMMAND_STATUS = 20'h00064;
   localparam logic [19:0] A_PMU_CONTROL = 20'h00080;
   localparam logic [19:0] A_PMU_STATUS = 20'h00084;
+  localparam logic [19:0] A_PMU_IDLE = 20'h00088;
+  localparam logic [19:0] A_GAP_STATUS = 20'h00028;
+  localparam logic [31:0] PMU_STATUS_VALUE = 32'h5A0F_3C81;
 
   typedef enum int {
     K_UNMAPPED,
@@ -88,6 +91,10 @@ module tb_dfh_csr;
   logic         [           31:0]                        tbl_wdata;
   logic                                                  tbl_rvalid;
   logic         [           31:0]                        tbl_rdata;
+  logic         [ WATERMARK_W-1:0]                       watermark;
+  logic         [     GAP_REC_W:0]                         free_records = 9'd200;
+  logic         [PMU_CONTROL_W-1:0]                        pmu_control;
+  logic         [  PMU_IDLE_W-1:0]                         pmu_idle;
   logic                                                  rcv_reg_valid;
   logic                                                  rcv_reg_ready;
   logic                                                  rcv_reg_write;
@@ -177,7 +184,12 @@ module tb_dfh_csr;
       .o_ring_irq_ack    (ring_irq_ack),
       .i_ring_status     (ring_status),
       .i_dma_error       (dma_error),
-      .o_irq             (irq)
+      .o_irq             (irq),
+      .o_watermark       (watermark),
+      .i_free_records    (free_records),
+      .o_pmu_control     (pmu_control),
+      .o_pmu_idle        (pmu_idle),
+      .i_pmu_status      (PMU_STATUS_VALUE)
   );
 
   // bookkeeping
@@ -212,6 +224,8 @@ module tb_dfh_csr;
   logic [2:0] m_irq_enable;
   logic [31:0] m_class_share;
   logic [13:0] m_watermark;
+  logic [1:0] m_pmu_control;
+  logic [15:0] m_pmu_idle;
   logic m_halted_valid;
   logic [8:0] m_halted_channel;
   logic [31:0] m_key_src;
@@ -254,6 +268,8 @@ module tb_dfh_csr;
     m_irq_enable = '0;
     m_class_share = 32'h0808_0808;
     m_watermark = 14'd7936;
+    m_pmu_control = '0;
+    m_pmu_idle = 16'd256;
     m_halted_valid = 1'b0;
     m_halted_channel = '0;
     m_key_src = '0;
@@ -299,7 +315,8 @@ module tb_dfh_csr;
         A_ID, A_VERSION, A_CAPABILITY, A_CONTROL, A_STATUS, A_IRQ_STATUS, A_IRQ_ENABLE,
         A_CLASS_SHARE, A_WATERMARK, A_HALTED_CHANNEL, A_LKP_KEY_SRC, A_LKP_KEY_DST,
         A_LKP_KEY_PORT, A_LKP_VALUE, A_LKP_COMMAND, A_LKP_RESULT, A_LKP_ENTRIES,
-        A_CH_COMMAND, A_CH_COMMAND_STATUS, A_PMU_CONTROL, A_PMU_STATUS:
+        A_CH_COMMAND, A_CH_COMMAND_STATUS, A_PMU_CONTROL, A_PMU_STATUS, A_PMU_IDLE,
+        A_GAP_STATUS:
         return K_GLOBAL;
         default: return K_UNMAPPED;
       endcase
@@ -325,7 +342,7 @@ module tb_dfh_csr;
     })
       A_ID: return 32'h4446_4831;
       A_VERSION: return 32'h0001_0000;
-      A_CAPABILITY: return {8'd16, 8'd8, 4'd0, 1'b0, 1'b1, 1'b0, 9'd0};
+      A_CAPABILITY: return {8'd16, 8'd8, 4'd0, 1'b1, 1'b1, 1'b1, 9'd256};
       A_STATUS: return {29'd0, m_ch_busy, m_lkp_busy, init_done};
       A_IRQ_STATUS: return {29'd0, m_irq_status};
       A_IRQ_ENABLE: return {29'd0, m_irq_enable};
@@ -341,6 +358,10 @@ module tb_dfh_csr;
       A_LKP_ENTRIES: return {20'd0, lkp_entries};
       A_CH_COMMAND: return m_ch_command;
       A_CH_COMMAND_STATUS: return {30'd0, m_ch_done, m_ch_busy};
+      A_PMU_CONTROL: return {30'd0, m_pmu_control};
+      A_PMU_STATUS: return PMU_STATUS_VALUE;
+      A_PMU_IDLE: return {16'd0, m_pmu_idle};
+      A_GAP_STATUS: return {7'd0, free_records, 7'd0, free_records};
       default: return '0;
     endcase
   endfunction
@@ -350,7 +371,8 @@ module tb_dfh_csr;
       addr[19:2], 2'b00
     })
       A_CONTROL, A_IRQ_STATUS, A_IRQ_ENABLE, A_CLASS_SHARE, A_WATERMARK, A_LKP_KEY_SRC,
-      A_LKP_KEY_DST, A_LKP_KEY_PORT, A_LKP_VALUE, A_LKP_COMMAND, A_CH_COMMAND, A_PMU_CONTROL:
+      A_LKP_KEY_DST, A_LKP_KEY_PORT, A_LKP_VALUE, A_LKP_COMMAND, A_CH_COMMAND, A_PMU_CONTROL,
+      A_PMU_IDLE:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -371,6 +393,8 @@ module tb_dfh_csr;
       A_IRQ_ENABLE:   m_irq_enable = data[2:0];
       A_CLASS_SHARE:  m_class_share = data;
       A_WATERMARK:    m_watermark = data[13:0];
+      A_PMU_CONTROL:  m_pmu_control = data[1:0];
+      A_PMU_IDLE:     m_pmu_idle = data[15:0];
       A_LKP_KEY_SRC:  m_key_src = data;
       A_LKP_KEY_DST:  m_key_dst = data;
       A_LKP_KEY_PORT: m_key_port = data[18:0];
@@ -797,6 +821,9 @@ module tb_dfh_csr;
   end
 
   task automatic check_outputs();
+    if (watermark !== m_watermark || pmu_control !== m_pmu_control || pmu_idle !== m_pmu_idle) begin
+      $fatal(1, "watermark or power manager output differs from its register");
+    end
     for (int r = 0; r < NUM_RINGS; r++) begin
       if (ring_cfg[r].enable !== m_ring_enable[r] || ring_cfg[r].base !== m_ring_base[r] ||
           ring_cfg[r].size_log2 !== m_ring_size[r] || ring_cfg[r].consumer !== m_ring_consumer[r] ||
@@ -1442,6 +1469,26 @@ module tb_dfh_csr;
     expect_read(A_STATUS, 32'h1);
   endtask
 
+  // the fewest free gap records since the last read, then the current count again
+  task automatic test_gap_status();
+    free_records = 9'd200;
+    step(2);
+    expect_read(A_GAP_STATUS, {7'd0, 9'd200, 7'd0, 9'd200});
+    free_records = 9'd3;
+    step(2);
+    free_records = 9'd0;
+    step(1);
+    free_records = 9'd150;
+    step(2);
+    expect_read(A_GAP_STATUS, {7'd0, 9'd0, 7'd0, 9'd150});
+    step(2);
+    expect_read(A_GAP_STATUS, {7'd0, 9'd150, 7'd0, 9'd150});
+    free_records = 9'd200;
+    step(2);
+    expect_read(A_GAP_STATUS, {7'd0, 9'd150, 7'd0, 9'd200});
+    step(2);
+  endtask
+
   task automatic test_globals();
     logic [19:0] rw[$] = '{
         A_CONTROL,
@@ -1452,7 +1499,8 @@ module tb_dfh_csr;
         A_LKP_KEY_DST,
         A_LKP_KEY_PORT,
         A_LKP_VALUE,
-        A_PMU_CONTROL
+        A_PMU_CONTROL,
+        A_PMU_IDLE
     };
     logic [19:0] ro[$] = '{
         A_ID,
@@ -1463,15 +1511,15 @@ module tb_dfh_csr;
         A_LKP_RESULT,
         A_LKP_ENTRIES,
         A_CH_COMMAND_STATUS,
-        A_PMU_STATUS
+        A_PMU_STATUS,
+        A_GAP_STATUS
     };
     logic [19:0] unmapped[$] = '{
-        20'h00028,
         20'h0003C,
         20'h0005C,
         20'h00068,
         20'h0007C,
-        20'h00088,
+        20'h0008C,
         20'h00FFC,
         20'h01200,
         20'h01FFC,
@@ -2030,6 +2078,7 @@ module tb_dfh_csr;
     test_init_timing();
     wait_init();
     test_globals();
+    test_gap_status();
     test_tables();
     test_status();
     test_lookup();

@@ -80,7 +80,14 @@ module dfh_csr
     input  ring_status_t [  NUM_RINGS-1:0]      i_ring_status,
     input  logic                                i_dma_error,
 
-    output logic [NUM_IRQ-1:0] o_irq
+    output logic [NUM_IRQ-1:0] o_irq,
+
+    // gap path and power manager
+    output logic [  WATERMARK_W-1:0] o_watermark,
+    input  logic [     GAP_REC_W:0]  i_free_records,
+    output logic [PMU_CONTROL_W-1:0] o_pmu_control,
+    output logic [   PMU_IDLE_W-1:0] o_pmu_idle,
+    input  logic [   CSR_DATA_W-1:0] i_pmu_status
 );
 
   import dfh_csr_pkg::*;
@@ -146,6 +153,7 @@ module dfh_csr
   logic         [     CSR_DATA_W-1:0] rdata_r;
   logic         [     CSR_DATA_W-1:0] rdata_nxt;
   logic         [     CSR_DATA_W-1:0] global_rdata;
+  logic                               global_read_take;
   logic         [     CSR_DATA_W-1:0] ring_rdata;
   logic         [     CSR_DATA_W-1:0] port_cnt_rdata;
 
@@ -647,6 +655,7 @@ module dfh_csr
       .i_write_data      (w_data_r),
       .o_write_busy      (global_write_busy),
       .i_read_reg        (rd_access_r.global_reg),
+      .i_read_take       (global_read_take),
       .o_read_data       (global_rdata),
       .i_init_done       (init_done),
       .o_lkp_cmd_valid   (o_lkp_cmd_valid),
@@ -664,8 +673,15 @@ module dfh_csr
       .i_halt_channel    (i_halt_channel),
       .i_dma_error       (i_dma_error),
       .o_class_share     (o_class_share),
-      .o_irq             (global_irq)
+      .o_irq             (global_irq),
+      .o_watermark       (o_watermark),
+      .i_free_records    (i_free_records),
+      .o_pmu_control     (o_pmu_control),
+      .o_pmu_idle        (o_pmu_idle),
+      .i_pmu_status      (i_pmu_status)
   );
+
+  assign global_read_take = (rd_state_r == RD_REGISTER) && (rd_access_r.region == REGION_GLOBAL);
 
   dfh_csr_rings u_rings (
       .i_clk         (i_clk),

@@ -11,6 +11,7 @@ module dfh_csr_global
     output logic                         o_write_busy,
 
     input  global_reg_e                  i_read_reg,
+    input  logic                         i_read_take,
     output logic        [CSR_DATA_W-1:0] o_read_data,
 
     input logic i_init_done,
@@ -33,14 +34,23 @@ module dfh_csr_global
     input logic                 i_dma_error,
 
     output logic [NUM_CLASSES-1:0][7:0] o_class_share,
-    output logic                        o_irq
+    output logic                        o_irq,
+
+    // gap path
+    output logic [   WATERMARK_W-1:0] o_watermark,
+    input  logic [     GAP_REC_W:0]   i_free_records,
+
+    // power manager
+    output logic [PMU_CONTROL_W-1:0] o_pmu_control,
+    output logic [   PMU_IDLE_W-1:0] o_pmu_idle,
+    input  logic [   CSR_DATA_W-1:0] i_pmu_status
 );
 
   // build options
-  localparam int GAP_RECORDS_AVAILABLE = 0;
-  localparam bit BUFFER_PRESENT = 1'b0;
+  localparam int GAP_RECORDS_AVAILABLE = NUM_GAP_RECORDS;
+  localparam bit BUFFER_PRESENT = 1'b1;
   localparam bit RECOVERY_PRESENT = 1'b1;
-  localparam bit PMU_PRESENT = 1'b0;
+  localparam bit PMU_PRESENT = 1'b1;
   localparam logic [CSR_DATA_W-1:0] CAPABILITY = {
     8'(NUM_RINGS),
     8'(NUM_PORTS),
@@ -51,7 +61,7 @@ module dfh_csr_global
     9'(GAP_RECORDS_AVAILABLE)
   };
 
-  localparam int WATERMARK_W = 14;
+  localparam logic [PMU_IDLE_W-1:0] PMU_IDLE_RESET = PMU_IDLE_W'(256);
   localparam logic [CSR_DATA_W-1:0] CLASS_SHARE_RESET = 32'h0808_0808;
   localparam logic [WATERMARK_W-1:0] WATERMARK_RESET = WATERMARK_W'(7936);
 
@@ -119,6 +129,9 @@ module dfh_csr_global
   logic           [   IRQ_BITS-1:0] irq_enable_r;
   logic           [ CSR_DATA_W-1:0] class_share_r;
   logic           [WATERMARK_W-1:0] watermark_r;
+  logic           [PMU_CONTROL_W-1:0] pmu_control_r;
+  logic           [ PMU_IDLE_W-1:0] pmu_idle_r;
+  logic           [    GAP_REC_W:0] fewest_records_r;
   halted_reg_t                      halted_r;
   logic           [           31:0] key_src_r;
   logic           [           31:0] key_dst_r;
@@ -167,6 +180,8 @@ module dfh_csr_global
       irq_enable_r  <= '0;
       class_share_r <= CLASS_SHARE_RESET;
       watermark_r   <= WATERMARK_RESET;
+      pmu_control_r <= '0;
+      pmu_idle_r    <= PMU_IDLE_RESET;
       key_src_r     <= '0;
       key_dst_r     <= '0;
       key_port_r    <= '0;
@@ -177,6 +192,8 @@ module dfh_csr_global
         GLOBAL_IRQ_ENABLE:   irq_enable_r <= i_write_data[IRQ_BITS-1:0];
         GLOBAL_CLASS_SHARE:  class_share_r <= i_write_data;
         GLOBAL_WATERMARK:    watermark_r <= i_write_data[WATERMARK_W-1:0];
+        GLOBAL_PMU_CONTROL:  pmu_control_r <= i_write_data[PMU_CONTROL_W-1:0];
+        GLOBAL_PMU_IDLE:     pmu_idle_r <= i_write_data[PMU_IDLE_W-1:0];
         GLOBAL_LKP_KEY_SRC:  key_src_r <= i_write_data;
         GLOBAL_LKP_KEY_DST:  key_dst_r <= i_write_data;
         GLOBAL_LKP_KEY_PORT: key_port_r <= i_write_data[$bits(key_port_t)-1:0];
@@ -186,6 +203,21 @@ module dfh_csr_global
       endcase
     end
   end
+
+  // fewest free gap records since the last read of the gap status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fewest_records_r <= (GAP_REC_W + 1)'(NUM_GAP_RECORDS);
+    end else if (i_read_take && (i_read_reg == GLOBAL_GAP_STATUS)) begin
+      fewest_records_r <= i_free_records;
+    end else if (i_free_records < fewest_records_r) begin
+      fewest_records_r <= i_free_records;
+    end
+  end
+
+  assign o_watermark   = watermark_r;
+  assign o_pmu_control = pmu_control_r;
+  assign o_pmu_idle    = pmu_idle_r;
 
   // interrupt status, a new event wins over a clear in the same cycle
   always_comb begin
@@ -333,6 +365,11 @@ module dfh_csr_global
       GLOBAL_LKP_ENTRIES:       read_word = CSR_DATA_W'(i_lkp_entries);
       GLOBAL_CH_COMMAND:        read_word = CSR_DATA_W'(ch_command_r);
       GLOBAL_CH_COMMAND_STATUS: read_word = CSR_DATA_W'({ch_done_r, ch_busy});
+      GLOBAL_PMU_CONTROL:       read_word = CSR_DATA_W'(pmu_control_r);
+      GLOBAL_PMU_STATUS:        read_word = i_pmu_status;
+      GLOBAL_PMU_IDLE:          read_word = CSR_DATA_W'(pmu_idle_r);
+      GLOBAL_GAP_STATUS:
+      read_word = {7'd0, fewest_records_r, 7'd0, i_free_records};
       default:                  read_word = '0;
     endcase
   end

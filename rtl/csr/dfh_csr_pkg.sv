@@ -40,6 +40,8 @@ package dfh_csr_pkg;
     GLOBAL_CH_COMMAND_STATUS = 5'd18,
     GLOBAL_PMU_CONTROL = 5'd19,
     GLOBAL_PMU_STATUS = 5'd20,
+    GLOBAL_PMU_IDLE = 5'd21,
+    GLOBAL_GAP_STATUS = 5'd22,
     GLOBAL_NONE = 5'd31
   } global_reg_e;
 
@@ -126,6 +128,8 @@ package dfh_csr_pkg;
       REG_CH_COMMAND_STATUS: return GLOBAL_CH_COMMAND_STATUS;
       REG_PMU_CONTROL:       return GLOBAL_PMU_CONTROL;
       REG_PMU_STATUS:        return GLOBAL_PMU_STATUS;
+      REG_PMU_IDLE:          return GLOBAL_PMU_IDLE;
+      REG_GAP_STATUS:        return GLOBAL_GAP_STATUS;
       default:               return GLOBAL_NONE;
     endcase
   endfunction
@@ -133,7 +137,8 @@ package dfh_csr_pkg;
   function automatic logic global_read_only(input global_reg_e global_reg);
     case (global_reg)
       GLOBAL_ID, GLOBAL_VERSION, GLOBAL_CAPABILITY, GLOBAL_STATUS, GLOBAL_HALTED_CHANNEL,
-      GLOBAL_LKP_RESULT, GLOBAL_LKP_ENTRIES, GLOBAL_CH_COMMAND_STATUS, GLOBAL_PMU_STATUS:
+      GLOBAL_LKP_RESULT, GLOBAL_LKP_ENTRIES, GLOBAL_CH_COMMAND_STATUS, GLOBAL_PMU_STATUS,
+      GLOBAL_GAP_STATUS:
       return 1'b1;
       default: return 1'b0;
     endcase
