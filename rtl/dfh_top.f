@@ -38,6 +38,9 @@ rtl/out/dfh_out_pkg.sv
 rtl/out/dfh_out_queue.sv
 rtl/out/dfh_out_sched.sv
 rtl/out/dfh_out_rows.sv
+rtl/out/dfh_out_track.sv
+rtl/out/dfh_out_stage.sv
+rtl/out/dfh_out_relrow.sv
 rtl/out/dfh_out_walk.sv
 rtl/out/dfh_out_emit.sv
 rtl/out/dfh_out.sv

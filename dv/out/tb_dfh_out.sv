@@ -10,7 +10,7 @@ module tb_dfh_out;
   localparam int STALL_LEVEL = 32;
   // entries the unit can hold between its class queues and its outputs
   localparam int PIPE_ENTRIES = 14;
-  localparam int LATENCY_MAX = 6;
+  localparam int LATENCY_MAX = 7;
   localparam int SHARE_SPAN = 512;
   localparam int SHARE_SLACK = 4;
   localparam int BACKLOG_LEVEL = 20;
@@ -20,6 +20,9 @@ module tb_dfh_out;
   localparam int HALF_BEAT = OUT_KEEP_W - RECORD_BYTES;
   localparam int QUIESCE_OPEN_MAX = 4;
   localparam int MIN_RATE_PCT = 90;
+  localparam int POP_GUARD = 3;
+  localparam int MIN_RELEASE_PCT = 80;
+  localparam int CROSS_DELAY = 400;
 
   // payload shapes
   localparam int SHAPE_MIXED = 0;
@@ -30,12 +33,30 @@ module tb_dfh_out;
   // expected record, or a quiesce token, as it must leave one output
   class expect_c;
     bit token;
+    bit by_channel;
+    int index;
     int channel;
     int ring;
     int class_id;
     bit entry_last;
     longint order;
     byte unsigned data[$];
+  endclass
+
+  // release element of the model
+  class element_c;
+    bit rows_queued;
+    rel_entry_t entry;
+    item_header_t header;
+    byte unsigned payload[$];
+  endclass
+
+  // release row
+  class relrow_c;
+    logic [CELL_W-1:0] first_cell;
+    item_header_t header;
+    logic [ROW_W-1:0] data;
+    bit last;
   endclass
 
   // payload a port presents for one delivered packet
@@ -67,6 +88,16 @@ module tb_dfh_out;
   dma_beat_t dma;
   logic quiesced_valid;
   logic [CHANNEL_W-1:0] quiesced_channel;
+  logic rel_valid = 1'b0;
+  rel_entry_t rel;
+  logic [NUM_CLASSES-1:0] rel_room;
+  logic [NUM_CHANNELS-1:0] direct_busy;
+  logic relrow_valid = 1'b0;
+  logic relrow_ready;
+  logic [CELL_W-1:0] relrow_cell;
+  item_header_t relrow_header;
+  logic [ROW_W-1:0] relrow_data;
+  logic relrow_last;
 
   dfh_out u_dut (
       .i_clk             (clk),
@@ -79,6 +110,16 @@ module tb_dfh_out;
       .i_port_tag        (port_tag),
       .i_port_data       (port_data),
       .i_port_last       (port_last),
+      .i_rel_valid       (rel_valid),
+      .i_rel             (rel),
+      .o_rel_room        (rel_room),
+      .o_direct_busy     (direct_busy),
+      .i_relrow_valid    (relrow_valid),
+      .o_relrow_ready    (relrow_ready),
+      .i_relrow_cell     (relrow_cell),
+      .i_relrow_header   (relrow_header),
+      .i_relrow_data     (relrow_data),
+      .i_relrow_last     (relrow_last),
       .i_class_share     (class_share),
       .o_out_tvalid      (out_tvalid),
       .i_out_tready      (out_tready),
@@ -105,6 +146,31 @@ module tb_dfh_out;
   bit channel_session[CHANNELS];
   bit channel_quiescing[CHANNELS];
   int channel_index[int];
+
+  // release model
+  bit channel_release[CHANNELS];
+  element_c release_queue[CHANNELS][$];
+  expect_c expect_channel[OUTPUTS][CHANNELS][$];
+  int unsent_direct[CHANNELS];
+  longint last_direct_cycle[CHANNELS];
+  bit eager_pop[CHANNELS];
+  relrow_c relrow_queue[$];
+  logic [CELL_W-1:0] next_cell;
+  bit release_on;
+  bit reset_pop;
+  bit pop_first_cycle;
+  int forced_pop;
+  bit first_pop_taken;
+  int pop_pct;
+  int relrow_pct;
+  longint pops;
+  longint relrows_taken;
+  longint release_records_checked;
+  longint direct_during_flight;
+  longint room_refusals;
+  longint release_quiesces;
+  longint trims_planned;
+  longint all_below_planned;
 
   // stimulus and expectations
   dlv_entry_t send_queue[$];
@@ -205,6 +271,8 @@ module tb_dfh_out;
   function automatic expect_c copy_item(expect_c item);
     expect_c result = new();
     result.token = item.token;
+    result.by_channel = item.by_channel;
+    result.index = item.index;
     result.channel = item.channel;
     result.ring = item.ring;
     result.class_id = item.class_id;
@@ -220,6 +288,10 @@ module tb_dfh_out;
     int finisher;
     entry_order++;
     foreach (records[i]) records[i].order = entry_order;
+    if (channel_release[index]) begin
+      expect_by_channel(index, records, quiesce);
+      return;
+    end
     if (quiesce) begin
       for (int out = 0; out < OUTPUTS; out++) begin
         expect_c token = new();
@@ -246,6 +318,28 @@ module tb_dfh_out;
       end
     end
     pending[class_id]++;
+  endfunction
+
+  // a channel with release traffic is checked in its own sequence order
+  function automatic void expect_by_channel(int index, expect_c records[$], bit quiesce);
+    for (int out = 0; out < OUTPUTS; out++) begin
+      if (quiesce) begin
+        expect_c token = new();
+        token.token = 1'b1;
+        token.by_channel = 1'b1;
+        token.index = index;
+        token.channel = channel_number[index];
+        token.class_id = channel_class[index];
+        expect_channel[out][index].push_back(token);
+      end else if ((out == STREAM) ? channel_stream[index] : channel_ring_en[index]) begin
+        foreach (records[i]) begin
+          expect_c item = copy_item(records[i]);
+          item.by_channel = 1'b1;
+          item.index = index;
+          expect_channel[out][index].push_back(item);
+        end
+      end
+    end
   endfunction
 
   function automatic expect_c new_record(int index);
@@ -573,6 +667,152 @@ module tb_dfh_out;
     return entry;
   endfunction
 
+  function automatic rel_entry_t release_common(int index, elem_kind_e kind);
+    rel_entry_t entry = '0;
+    entry.elem_kind = kind;
+    entry.channel = CHANNEL_W'(channel_number[index]);
+    entry.class_id = CLASS_W'(channel_class[index]);
+    entry.dest_stream = channel_stream[index];
+    entry.dest_ring = channel_ring_en[index];
+    entry.ring = RING_W'(channel_ring[index]);
+    return entry;
+  endfunction
+
+  // a held packet, placed at or below the next sequence so that release trims it
+  function automatic void release_packet(int index, int shape, bit trim = 1'b1);
+    element_c element = new();
+    expect_c records[$];
+    framing_t framing;
+    dlv_entry_t view;
+    int messages;
+    int skip;
+    int count;
+    longint unsigned next = channel_next[index];
+    longint unsigned start = next;
+    int choice = trim ? pick(0, 99) : 100;
+    make_payload(element.payload, framing, messages, shape);
+    skip  = (messages > 1 && chance(20)) ? pick(0, messages - 1) : 0;
+    count = messages - skip;
+    if (count == 0) count = pick(1, 2);
+    if (choice < 15 && count > 1 && next > longint'(count)) begin
+      start = next - longint'(pick(1, count - 1));
+      trims_planned++;
+    end else if (choice < 25 && next > longint'(count + 8)) begin
+      start = next - longint'(count) - longint'(pick(0, 8));
+      all_below_planned++;
+    end
+    element.entry = release_common(index, ELEM_HELD);
+    element.entry.first_cell = next_cell;
+    next_cell++;
+    element.header = '0;
+    element.header.channel = CHANNEL_W'(channel_number[index]);
+    element.header.line = line_e'(pick(0, 3));
+    element.header.port = PORT_W'(pick(0, NUM_PORTS - 1));
+    element.header.flags = chance(70) ? 8'h00 : 8'(1 << pick(0, 2));
+    element.header.seq = start;
+    element.header.head_skip = COUNT_W'(skip);
+    element.header.count = COUNT_W'(count);
+    element.header.timestamp = random64();
+    element.header.payload_len = LEN_W'(element.payload.size());
+    element.header.framing = framing;
+
+    // records after the trim
+    view = '0;
+    view.port = element.header.port;
+    view.line = element.header.line;
+    view.flags = element.header.flags;
+    view.timestamp = element.header.timestamp;
+    view.framing = framing;
+    view.seq = start;
+    view.head_skip = COUNT_W'(skip);
+    view.count = SEQ_W'(count);
+    if (start + longint'(count) > next) begin
+      if (start < next) begin
+        view.seq = next;
+        view.head_skip = COUNT_W'(skip + int'(next - start));
+        view.count = SEQ_W'(count - int'(next - start));
+      end
+      model_packet(index, view, element.payload, records);
+      channel_next[index] = start + longint'(count);
+    end
+    release_queue[index].push_back(element);
+    expect_records(index, records, 1'b0);
+  endfunction
+
+  // a lost range, a session start, or both, carried by a gap record or a control element
+  function automatic void release_marker(int index);
+    element_c element = new();
+    expect_c records[$];
+    elem_record_t content = '0;
+    int line_port;
+    content.kind = ITEM_MARKER;
+    content.line = line_e'(pick(0, 3));
+    content.port = PORT_W'(pick(0, NUM_PORTS - 1));
+    content.timestamp = random64();
+    if (!channel_session[index] || chance(8)) begin
+      dlv_entry_t unused;
+      start_session(index, unused);
+      content.session_start = 1'b1;
+      content.count = chance(40) ? '0 : SEQ_W'(pick(1, 50));
+    end else begin
+      content.flags = chance(50) ? 8'h00 : 8'($urandom);
+      content.count = chance(85) ? SEQ_W'(pick(1, 50)) : (random64() >> 20);
+    end
+    content.seq = channel_next[index];
+    channel_next[index] = content.seq + content.count;
+    line_port = {content.port, content.line};
+    if (content.session_start) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_SESSION_START, 0, channel_number[index], line_port, 0, content.seq,
+                 content.timestamp, 0);
+      records.push_back(item);
+    end
+    if (content.count != 0) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_LOST, content.flags, channel_number[index], line_port, 0, content.seq,
+                 content.timestamp, content.count);
+      records.push_back(item);
+    end
+    element.entry = release_common(index, chance(50) ? ELEM_GAP : ELEM_CTRL);
+    element.entry.content = content;
+    release_queue[index].push_back(element);
+    expect_records(index, records, 1'b0);
+  endfunction
+
+  // a quiesce that had to queue behind the channel's release queue
+  function automatic void release_quiesce(int index);
+    element_c element = new();
+    expect_c records[$];
+    element.entry = release_common(index, ELEM_CTRL);
+    element.entry.content.kind = ITEM_QUIESCE;
+    element.entry.content.timestamp = random64();
+    channel_quiescing[index] = 1'b1;
+    release_queue[index].push_back(element);
+    expect_records(index, records, 1'b1);
+  endfunction
+
+  // the rows the reorder buffer reads out for a popped packet, realigned to byte 0
+  function automatic void queue_rows(element_c element);
+    int rows = (element.payload.size() + 63) / 64;
+    for (int r = 0; r < rows; r++) begin
+      relrow_c row = new();
+      row.first_cell = element.entry.first_cell;
+      row.header = element.header;
+      row.last = (r == rows - 1);
+      for (int i = 0; i < ROW_BYTES; i++) begin
+        int at = 64 * r + i;
+        row.data[8*i+:8] = (at < element.payload.size()) ? element.payload[at] : 8'($urandom);
+      end
+      relrow_queue.push_back(row);
+    end
+  endfunction
+
+  // direct work of a release channel is counted until it has been driven
+  function automatic void send_direct(int index, dlv_entry_t entry);
+    unsent_direct[index]++;
+    send_queue.push_back(entry);
+  endfunction
+
   function automatic void configure_channel(int index);
     int choice = pick(0, 9);
     channel_class[index] = pick(0, NUM_CLASSES - 1);
@@ -617,7 +857,15 @@ module tb_dfh_out;
     for (int i = 0; i < CHANNELS; i++) begin
       channel_session[i]   = 1'b0;
       channel_quiescing[i] = 1'b0;
+      release_queue[i].delete();
+      unsent_direct[i] = 0;
+      last_direct_cycle[i] = -100;
+      for (int out = 0; out < OUTPUTS; out++) begin
+        expect_channel[out][i].delete();
+      end
     end
+    relrow_queue.delete();
+    forced_pop = -1;
     latency_armed = 1'b0;
     sent_history.delete();
     sent_total = 0;
@@ -633,6 +881,13 @@ module tb_dfh_out;
     if (send_queue.size() != 0) return 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_queue[p].size() != 0) return 1'b0;
+    end
+    if (relrow_queue.size() != 0) return 1'b0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      if (release_queue[i].size() != 0) return 1'b0;
+      for (int out = 0; out < OUTPUTS; out++) begin
+        if (expect_channel[out][i].size() != 0) return 1'b0;
+      end
     end
     for (int out = 0; out < OUTPUTS; out++) begin
       if (current[out] != null) return 1'b0;
@@ -652,10 +907,24 @@ module tb_dfh_out;
     logic [OUT_KEEP_W-1:0] want_keep;
     if (current[out] == null) begin
       int channel = int'(data[31:16]);
-      int class_id;
       if (!channel_index.exists(channel)) begin
         $fatal(1, "output %0d: record of unknown channel %0d", out, channel);
       end
+      if (channel_release[channel_index[channel]]) begin
+        int index = channel_index[channel];
+        if (expect_channel[out][index].size() == 0) begin
+          $fatal(1, "output %0d: unexpected record of release channel %0d", out, channel);
+        end
+        if (expect_channel[out][index][0].token) begin
+          $fatal(1, "output %0d: record of channel %0d passed its own quiesce", out, channel);
+        end
+        current[out] = expect_channel[out][index][0];
+        current_beat[out] = 0;
+      end
+    end
+    if (current[out] == null) begin
+      int channel = int'(data[31:16]);
+      int class_id;
       class_id = channel_class[channel_index[channel]];
       if (expect_queue[out][class_id].size() == 0) begin
         $fatal(1, "output %0d: unexpected record of channel %0d", out, channel);
@@ -695,12 +964,17 @@ module tb_dfh_out;
       $fatal(1, "ring output channel %0d: ring %0d, expected %0d", item.channel, ring, item.ring);
     end
     current_beat[out]++;
-    if (last) begin
+    if (last && item.by_channel) begin
+      void'(expect_channel[out][item.index].pop_front());
+      if (out == STREAM) release_records_checked++;
+    end else if (last) begin
       void'(expect_queue[out][item.class_id].pop_front());
-      current[out] = null;
       if (item.entry_last) begin
         pending[item.class_id]--;
       end
+    end
+    if (last) begin
+      current[out] = null;
       if (out == STREAM) begin
         records_checked++;
         if (item.data[0] == REC_MESSAGE) messages_checked++;
@@ -718,6 +992,22 @@ module tb_dfh_out;
     end
     index = channel_index[channel];
     class_id = channel_class[index];
+    if (channel_release[index]) begin
+      for (int out = 0; out < OUTPUTS; out++) begin
+        if (current[out] != null && current[out].channel == channel) begin
+          $fatal(1, "quiesce of channel %0d inside one of its records", channel);
+        end
+        if (expect_channel[out][index].size() == 0 || !expect_channel[out][index][0].token) begin
+          $fatal(1, "quiesce of channel %0d before its earlier records left output %0d", channel,
+                 out);
+        end
+        void'(expect_channel[out][index].pop_front());
+      end
+      channel_quiescing[index] = 1'b0;
+      configure_channel(index);
+      quiesces_checked++;
+      return;
+    end
     for (int out = 0; out < OUTPUTS; out++) begin
       longint order;
       if (current[out] != null && current[out].class_id == class_id) begin
@@ -825,6 +1115,14 @@ module tb_dfh_out;
   longint cover_ram_path;
   longint cover_no_destination;
   longint cover_quiesce_wait;
+  longint cover_direct_wait;
+  longint cover_release_wait;
+  longint cover_trim_straddle;
+  longint cover_trim_below;
+  longint cover_back_to_back;
+  longint cover_release_quiesce;
+  longint cross_checked;
+  bit previous_cand_select;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -840,6 +1138,44 @@ module tb_dfh_out;
       end
       if (u_dut.u_emit.beat && !u_dut.cmd.dest_stream && !u_dut.cmd.dest_ring)
         cover_no_destination++;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (u_dut.head_valid[c] && u_dut.head_wait[c]) cover_direct_wait++;
+        if (u_dut.stage_valid[c] && u_dut.stage_waiting[c]) cover_release_wait++;
+      end
+      if (u_dut.cand_select && u_dut.u_relrow.all_below) cover_trim_below++;
+      if (u_dut.cand_select && u_dut.u_relrow.straddle && !u_dut.u_relrow.all_below)
+        cover_trim_straddle++;
+      if (u_dut.cand_select && previous_cand_select) cover_back_to_back++;
+      previous_cand_select = u_dut.cand_select;
+      if (u_dut.select_release && u_dut.selected_rel.elem_kind != ELEM_HELD
+          && u_dut.selected_rel.content.kind == ITEM_QUIESCE)
+        cover_release_quiesce++;
+    end
+  end
+
+  // +trace prints every selection and every record as the next-sequence check sees it
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (u_dut.select) begin
+        $display(
+            "%0d select rel %0d kind %0d ch %0d seq %0h count %0h skip %0d lost %0h start %0d",
+            cycle, u_dut.select_release, u_dut.selected.entry.kind, u_dut.selected.entry.channel,
+            u_dut.selected.entry.seq, u_dut.selected.entry.count, u_dut.selected.entry.head_skip,
+            u_dut.selected.entry.lost_before, u_dut.selected.entry.session_start);
+      end
+      if (u_dut.u_emit.record_check) begin
+        $display("%0d record ch %0d type %0d seq %0h count %0h expected %0h", cycle,
+                 u_dut.u_emit.s1_channel, u_dut.u_emit.s1_record.rec_type,
+                 u_dut.u_emit.s1_record.seq, u_dut.u_emit.s1_record.count,
+                 u_dut.u_emit.expected_seq);
+      end
+      if (rel_valid) begin
+        $display("%0d pop kind %0d ch %0d class %0d cell %0d", cycle, rel.elem_kind, rel.channel,
+                 rel.class_id, rel.first_cell);
+      end
     end
   end
 
@@ -869,6 +1205,10 @@ module tb_dfh_out;
       previous_tvalid = 1'b0;
       last_progress   = cycle;
     end else begin
+      if (pop_first_cycle) begin
+        pop_first_cycle = 1'b0;
+        first_pop_taken = rel_valid && relrow_valid && relrow_ready;
+      end
       if (latency_armed && out_tvalid) begin
         int latency = int'(cycle - latency_start);
         latency_armed = 1'b0;
@@ -964,12 +1304,73 @@ module tb_dfh_out;
     if (send_queue.size() != 0 && chance(
             send_pct
         ) && rst_n && (!dlv_stall || skid_budget > 0)) begin
+      dlv_entry_t entry = send_queue.pop_front();
+      int index = channel_index[int'(entry.channel)];
       if (dlv_stall) skid_budget--;
+      if (channel_release[index] && unsent_direct[index] > 0) begin
+        unsent_direct[index]--;
+        last_direct_cycle[index] = cycle;
+        if (u_dut.u_track.popped_count_r[entry.channel] != '0) direct_during_flight++;
+      end
       dlv_valid <= 1'b1;
-      dlv <= send_queue.pop_front();
+      dlv <= entry;
     end else begin
       dlv_valid <= 1'b0;
       dlv <= dlv_entry_t'({$urandom, $urandom, $urandom});
+    end
+
+    // release engine, one pop a cycle
+    rel_valid <= 1'b0;
+    rel <= rel_entry_t'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    });
+    if (rst_n && release_on && (chance(pop_pct) || forced_pop >= 0)) begin
+      int first = (forced_pop >= 0) ? forced_pop : pick(0, CHANNELS - 1);
+      for (int k = 0; k < ((forced_pop >= 0) ? 1 : CHANNELS); k++) begin
+        int index = (first + k) % CHANNELS;
+        int channel = channel_number[index];
+        if (release_queue[index].size() != 0 && unsent_direct[index] == 0
+            && (eager_pop[index] ? (cycle > last_direct_cycle[index]) : (!direct_busy[channel]
+            && cycle - last_direct_cycle[index] >= POP_GUARD))) begin
+          element_c element = release_queue[index][0];
+          if (!rel_room[element.entry.class_id]) begin
+            room_refusals++;
+            continue;
+          end
+          void'(release_queue[index].pop_front());
+          rel_valid <= 1'b1;
+          rel <= element.entry;
+          pops++;
+          if (element.entry.elem_kind == ELEM_HELD && !element.rows_queued) begin
+            queue_rows(element);
+          end
+          forced_pop = -1;
+          break;
+        end
+      end
+    end
+
+    // release rows keep valid and data until they are taken
+    if (rst_n && relrow_valid && relrow_ready) begin
+      void'(relrow_queue.pop_front());
+      relrows_taken++;
+      last_progress = cycle;
+    end
+    if (!(relrow_valid && !relrow_ready && rst_n)) begin
+      if (rst_n && relrow_queue.size() != 0 && chance(relrow_pct)) begin
+        relrow_valid  <= 1'b1;
+        relrow_cell   <= relrow_queue[0].first_cell;
+        relrow_header <= relrow_queue[0].header;
+        relrow_data   <= relrow_queue[0].data;
+        relrow_last   <= relrow_queue[0].last;
+      end else begin
+        relrow_valid <= 1'b0;
+        relrow_cell <= CELL_W'($urandom);
+        relrow_header <= item_header_t'({
+          $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+        });
+        relrow_last <= 1'($urandom);
+      end
     end
 
     // ports keep valid and data until they are taken
@@ -1005,6 +1406,27 @@ module tb_dfh_out;
     end else if (reset_cycles == 1) begin
       rst_n <= 1'b1;
       reset_cycles = 0;
+      if (reset_pop) begin
+        int index = pick_release_channel(-1);
+        element_c element;
+        reset_pop = 1'b0;
+        release_marker(index);
+        release_packet(index, SHAPE_TINY, 1'b0);
+        element = release_queue[index].pop_front();
+        rel_valid <= 1'b1;
+        rel <= element.entry;
+        pops++;
+        // the packet's first row comes a cycle ahead of its entry, which is popped next
+        queue_rows(release_queue[index][0]);
+        release_queue[index][0].rows_queued = 1'b1;
+        forced_pop = index;
+        relrow_valid  <= 1'b1;
+        relrow_cell   <= relrow_queue[0].first_cell;
+        relrow_header <= relrow_queue[0].header;
+        relrow_data   <= relrow_queue[0].data;
+        relrow_last   <= relrow_queue[0].last;
+        pop_first_cycle = 1'b1;
+      end
       if (reset_entry) begin
         int index = pick(0, CHANNELS - 1);
         channel_stream[index] = 1'b1;
@@ -1079,6 +1501,214 @@ module tb_dfh_out;
       end
       step();
     end
+  endtask
+
+  // a release channel appends while its release queue holds elements, and otherwise delivers
+  // directly or starts a new run of release elements
+  function automatic void release_step(int index, int lost_pct);
+    if (release_queue[index].size() != 0 || chance(35)) begin
+      int burst = (release_queue[index].size() != 0) ? 1 : pick(1, 5);
+      for (int b = 0; b < burst; b++) begin
+        int kind = pick(0, 99);
+        if (!channel_session[index] || (kind >= 70 && kind < 95)) begin
+          release_marker(index);
+        end else if (kind < 70) begin
+          release_packet(index, chance(40) ? SHAPE_TINY : SHAPE_MIXED);
+        end else if (quiesces_open() < QUIESCE_OPEN_MAX) begin
+          release_quiesce(index);
+          break;
+        end else begin
+          release_marker(index);
+        end
+      end
+    end else begin
+      int kind = pick(0, 99);
+      int delay = chance(50) ? 0 : pick(0, 30);
+      if (kind < 78) begin
+        send_direct(index, make_packet(
+                    index, chance(40) ? SHAPE_TINY : SHAPE_MIXED, delay, lost_pct, 25));
+      end else if (kind < 95 || quiesces_open() >= QUIESCE_OPEN_MAX) begin
+        send_direct(index, make_marker(index, 5));
+      end else begin
+        send_direct(index, make_quiesce(index));
+      end
+    end
+  endfunction
+
+  // release channels beside plain ones
+  task automatic release_traffic(int entries, int lost_pct);
+    int made = 0;
+    while (made < entries) begin
+      if (send_queue.size() < 3 && chance(60)) begin
+        int index = idle_channel();
+        if (index >= 0) begin
+          if (channel_release[index]) begin
+            release_step(index, lost_pct);
+          end else if (chance(85)) begin
+            send_queue.push_back(make_packet(
+                                 index,
+                                 chance(
+                                     40
+                                 ) ? SHAPE_TINY : SHAPE_MIXED,
+                                 chance(
+                                     50
+                                 ) ? 0 : pick(
+                                     0, 30
+                                 ),
+                                 lost_pct,
+                                 25
+                                 ));
+          end else begin
+            send_queue.push_back(make_marker(index, 5));
+          end
+          made++;
+        end
+      end
+      step();
+    end
+  endtask
+
+  task automatic release_phase(int rounds);
+    drain();
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_release[i] = (i % 3 != 2);
+    end
+    release_on = 1'b1;
+    for (int round = 0; round < rounds; round++) begin
+      tready_pct = (round == 0) ? 100 : pick(20, 100);
+      dma_ready_pct = (round == 0) ? 100 : pick(20, 100);
+      port_valid_pct = (round == 0) ? 100 : pick(30, 100);
+      send_pct = pick(30, 100);
+      pop_pct = (round % 3 == 0) ? 100 : pick(20, 100);
+      relrow_pct = (round % 3 == 0) ? 100 : pick(30, 100);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_share[c] <= 8'(pick(0, 40));
+      end
+      release_traffic(600, 15);
+    end
+    drain();
+    tready_pct = 100;
+    dma_ready_pct = 100;
+  endtask
+
+  function automatic int pick_release_channel(int avoid);
+    for (int tries = 0; tries < 100; tries++) begin
+      int index = pick(0, CHANNELS - 1);
+      if (channel_release[index] && index != avoid && !channel_quiescing[index]) return index;
+    end
+    $fatal(1, "no release channel free");
+    return -1;
+  endfunction
+
+  // a release element popped behind a direct entry of its channel waits for it, and a later
+  // direct entry waits for the element
+  task automatic wait_rule_trial();
+    int index = pick_release_channel(-1);
+    drain();
+    eager_pop[index] = 1'b1;
+    if (!channel_session[index]) begin
+      send_direct(index, make_marker(index, 0));
+      drain();
+    end
+    send_direct(index, make_packet(index, SHAPE_TINY, pick(20, 60), 0, 0));
+    release_marker(index);
+    release_packet(index, SHAPE_TINY);
+    while (release_queue[index].size() != 0) step();
+    send_direct(index, make_packet(index, SHAPE_TINY, 0, 0, 0));
+    drain();
+    eager_pop[index] = 1'b0;
+  endtask
+
+  // a waiting element of a low class does not hold back the release of a high class
+  task automatic cross_class_trial();
+    int low = pick_release_channel(-1);
+    int high = pick_release_channel(low);
+    longint deadline;
+    drain();
+    channel_class[low]   = NUM_CLASSES - 1;
+    channel_class[high]  = 0;
+    channel_stream[high] = 1'b1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_share[c] <= 8'd8;
+    end
+    pop_pct = 100;
+    relrow_pct = 100;
+    port_valid_pct = 100;
+    send_pct = 100;
+    if (!channel_session[low]) begin
+      send_direct(low, make_marker(low, 0));
+    end
+    if (!channel_session[high]) begin
+      send_direct(high, make_marker(high, 0));
+    end
+    drain();
+    eager_pop[low] = 1'b1;
+    send_direct(low, make_packet(low, SHAPE_TINY, CROSS_DELAY, 0, 0));
+    deadline = cycle + CROSS_DELAY;
+    release_marker(low);
+    while (release_queue[low].size() != 0) step();
+    run(4);
+    for (int n = 0; n < 12; n++) begin
+      if (n % 3 == 0) release_marker(high);
+      else release_packet(high, SHAPE_TINY);
+    end
+    while (expect_channel[STREAM][high].size() != 0) begin
+      step();
+      if (cycle > deadline) begin
+        $fatal(1, "release of class 0 held behind a waiting element of class %0d", NUM_CLASSES - 1);
+      end
+    end
+    cross_checked++;
+    drain();
+    eager_pop[low] = 1'b0;
+    configure_channel(low);
+    configure_channel(high);
+  endtask
+
+  // single-row held packets from every class leave at close to one record a cycle
+  task automatic release_rate_trial(int packets);
+    int rate_pct;
+    drain();
+    tready_pct = 100;
+    dma_ready_pct = 100;
+    pop_pct = 100;
+    relrow_pct = 100;
+    for (int i = 0; i < CHANNELS; i++) begin
+      if (channel_release[i]) begin
+        channel_stream[i] = 1'b1;
+        if (!channel_session[i]) begin
+          release_marker(i);
+        end
+      end
+    end
+    drain();
+    for (int n = 0; n < packets; n++) begin
+      int index = pick_release_channel(-1);
+      release_packet(index, SHAPE_SINGLE, 1'b0);
+    end
+    rate_phase = 1'b1;
+    rate_beats = 0;
+    drain();
+    rate_phase = 1'b0;
+    rate_pct   = int'(100 * rate_beats / (rate_last - rate_first + 1));
+    $display("tb_dfh_out: release, %0d stream beats at %0d%% of cycles", rate_beats, rate_pct);
+    if (rate_pct < MIN_RELEASE_PCT) begin
+      $fatal(1, "release rate %0d%%, expected at least %0d%%", rate_pct, MIN_RELEASE_PCT);
+    end
+  endtask
+
+  // reset in the middle of release traffic, then a pop and a row in the first cycle out of reset
+  task automatic release_reset_trial();
+    release_traffic(pick(50, 300), 15);
+    reset_cycles = pick(2, 7);
+    reset_entry  = 1'b0;
+    reset_pop    = 1'b1;
+    while (reset_cycles != 0) step();
+    step();
+    if (!first_pop_taken) begin
+      $fatal(1, "release entry or row not taken in the first cycle after reset");
+    end
+    drain();
   endtask
 
   // entry arrival to first stream beat with the port already presenting
@@ -1246,6 +1876,17 @@ module tb_dfh_out;
     forced_port = -1;
     stall_phase = 1'b0;
     share_phase = 1'b0;
+    release_on = 1'b0;
+    reset_pop = 1'b0;
+    pop_first_cycle = 1'b0;
+    forced_pop = -1;
+    pop_pct = 100;
+    relrow_pct = 100;
+    next_cell = '0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_release[i] = 1'b0;
+      eager_pop[i] = 1'b0;
+    end
     clear_model();
 
     class_share = {8'd8, 8'd8, 8'd8, 8'd8};
@@ -1307,6 +1948,39 @@ module tb_dfh_out;
 
     random_traffic(200, 20);
     drain();
+
+    // release stream beside direct delivery
+    release_phase(10);
+    for (int round = 0; round < 4; round++) begin
+      wait_rule_trial();
+      cross_class_trial();
+    end
+    release_phase(4);
+    release_rate_trial(600);
+    for (int round = 0; round < 4; round++) begin
+      tready_pct = pick(30, 100);
+      dma_ready_pct = pick(30, 100);
+      pop_pct = pick(30, 100);
+      relrow_pct = pick(30, 100);
+      release_reset_trial();
+    end
+    release_on = 1'b0;
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_release[i] = 1'b0;
+    end
+    $display(
+        "tb_dfh_out: release done at cycle %0d, %0d pops, %0d rows, %0d release-channel records",
+        cycle, pops, relrows_taken, release_records_checked);
+    $display(
+        "tb_dfh_out: cover direct wait %0d, release wait %0d, trim %0d (%0d planned), all below %0d (%0d planned), back to back %0d, release quiesce %0d, direct during flight %0d, room refusals %0d, cross class %0d",
+        cover_direct_wait, cover_release_wait, cover_trim_straddle, trims_planned,
+        cover_trim_below, all_below_planned, cover_back_to_back, cover_release_quiesce,
+        direct_during_flight, room_refusals, cross_checked);
+    if (cover_direct_wait == 0 || cover_release_wait == 0 || cover_trim_straddle == 0
+        || cover_trim_below == 0 || cover_back_to_back == 0 || cover_release_quiesce == 0
+        || direct_during_flight == 0 || room_refusals == 0 || cross_checked == 0) begin
+      $fatal(1, "coverage hole in the release stream");
+    end
 
     if (latency_runs == 0 || share_windows_checked == 0 || stall_rises == 0 || quiesces_checked == 0
         || malformed_checked == 0) begin

@@ -16,6 +16,20 @@ module dfh_out
     input  logic [NUM_PORTS-1:0][ROW_W-1:0] i_port_data,
     input  logic [NUM_PORTS-1:0]            i_port_last,
 
+    // popped elements from the release engine
+    input  logic                          i_rel_valid,
+    input  rel_entry_t                    i_rel,
+    output logic       [ NUM_CLASSES-1:0] o_rel_room,
+    output logic       [NUM_CHANNELS-1:0] o_direct_busy,
+
+    // rows of released packets from the reorder buffer
+    input  logic                      i_relrow_valid,
+    output logic                      o_relrow_ready,
+    input  logic         [CELL_W-1:0] i_relrow_cell,
+    input  item_header_t              i_relrow_header,
+    input  logic         [ ROW_W-1:0] i_relrow_data,
+    input  logic                      i_relrow_last,
+
     // minimum share per class, in beats out of 256
     input logic [NUM_CLASSES-1:0][7:0] i_class_share,
 
@@ -42,20 +56,70 @@ module dfh_out
 
   // class queues
   logic [NUM_CLASSES-1:0] queue_push;
-  dlv_entry_t queued;
+  live_entry_t queued;
   quiesce_mark_t arrive_mark;
   logic [NUM_CLASSES-1:0] queue_low_room;
   logic [NUM_CLASSES-1:0] head_valid;
+  live_entry_t [NUM_CLASSES-1:0] head_entry;
   dlv_entry_t [NUM_CLASSES-1:0] head;
+  logic [NUM_CLASSES-1:0][CHANNEL_W-1:0] head_channel;
+  logic [NUM_CLASSES-1:0] head_popped;
+  logic [NUM_CLASSES-1:0] head_wait;
   logic [NUM_CLASSES-1:0] head_pop;
   logic dlv_stall_r;
 
+  // per-channel counts
+  logic direct_after_pop;
+  logic [DIRECT_COUNT_W-1:0] release_older_direct;
+  logic leave;
+  logic leave_release;
+  logic [CHANNEL_W-1:0] leave_channel;
+
+  // release staging and rows
+  logic [NUM_CLASSES-1:0] stage_valid;
+  rel_entry_t [NUM_CLASSES-1:0] stage_head;
+  logic [NUM_CLASSES-1:0] stage_waiting;
+  logic [NUM_CLASSES-1:0] rel_ready;
+  logic [NUM_CLASSES-1:0] rel_rows;
+  logic [NUM_CLASSES-1:0] rel_pop;
+  logic [NUM_CLASSES-1:0] rel_room;
+  logic relrow_ready;
+  logic relrow_valid;
+  logic [ROW_W-1:0] relrow_data;
+  logic relrow_last;
+  logic relrow_take;
+  logic cand_valid;
+  logic [CELL_W-1:0] cand_cell;
+  // sequence and count reach the entry through the trim
+  /* verilator lint_off UNUSEDSIGNAL */
+  item_header_t cand_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SEQ_W-1:0] cand_seq;
+  logic [COUNT_W-1:0] cand_head_skip;
+  logic [SEQ_W-1:0] cand_count;
+  logic [SEQ_W-1:0] cand_end;
+  logic cand_select;
+
   // selected entry
-  dlv_entry_t selected;
+  dlv_entry_t selected_live;
+  // the first cell is matched at the staging head
+  /* verilator lint_off UNUSEDSIGNAL */
+  rel_entry_t selected_rel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  dlv_entry_t released;
+  walk_entry_t selected;
   logic select;
+  logic select_release;
+  logic sel_valid_r;
+  logic sel_release_r;
+  logic sel_held_r;
+  logic [CHANNEL_W-1:0] sel_channel_r;
+  logic [SEQ_W-1:0] sel_seq_r;
+  logic [SEQ_W-1:0] sel_count_r;
+  logic [SEQ_W-1:0] sel_end_r;
   logic entry_push_ready;
   logic entry_valid;
-  dlv_entry_t entry;
+  walk_entry_t entry;
   logic entry_pop;
   // occupancy of the entry and read fifos is not needed, only their ready
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,18 +159,42 @@ module dfh_out
   /* verilator lint_on UNUSEDSIGNAL */
   logic beat_pop;
   logic [BEAT_COUNT_W-1:0] beat_count;
-  logic stream_done_r;
-  logic ring_done_r;
-  logic stream_ok;
-  logic ring_ok;
+  logic stream_valid_r;
+  logic [OUT_DATA_W-1:0] stream_data_r;
+  logic [OUT_KEEP_W-1:0] stream_keep_r;
+  logic stream_last_r;
+  logic dma_valid_r;
+  dma_beat_t dma_r;
+  logic stream_free;
+  logic ring_free;
+  logic outputs_empty;
   logic quiesced_valid_r;
   logic [CHANNEL_W-1:0] quiesced_channel_r;
 
+  // per-channel counts of direct entries and popped elements
+  dfh_out_track u_track (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_direct_arrive       (i_dlv_valid),
+      .i_direct_channel      (i_dlv.channel),
+      .i_release_arrive      (i_rel_valid),
+      .i_release_channel     (i_rel.channel),
+      .i_leave               (leave),
+      .i_leave_release       (leave_release),
+      .i_leave_channel       (leave_channel),
+      .o_direct_after_pop    (direct_after_pop),
+      .o_release_older_direct(release_older_direct),
+      .i_head_channel        (head_channel),
+      .o_head_popped         (head_popped),
+      .o_direct_busy         (o_direct_busy)
+  );
+
   // a quiesce carries its tracker in the unused sequence field
   always_comb begin
-    queued = i_dlv;
+    queued.after_pop = direct_after_pop;
+    queued.entry = i_dlv;
     if (i_dlv.kind == ITEM_QUIESCE) begin
-      queued.seq = SEQ_W'(arrive_mark);
+      queued.entry.seq = SEQ_W'(arrive_mark);
     end
   end
 
@@ -114,7 +202,7 @@ module dfh_out
     assign queue_push[c] = i_dlv_valid && (i_dlv.class_id == CLASS_W'(c));
 
     dfh_out_queue #(
-        .WIDTH($bits(dlv_entry_t)),
+        .WIDTH($bits(live_entry_t)),
         .DEPTH(QUEUE_DEPTH),
         .SKID (DLV_SKID)
     ) u_queue (
@@ -123,10 +211,15 @@ module dfh_out
         .i_push      (queue_push[c]),
         .i_push_data (queued),
         .o_head_valid(head_valid[c]),
-        .o_head      (head[c]),
+        .o_head      (head_entry[c]),
         .i_pop       (head_pop[c]),
         .o_low_room  (queue_low_room[c])
     );
+
+    // a direct entry waits for the popped elements of its channel that arrived before it
+    assign head[c] = head_entry[c].entry;
+    assign head_channel[c] = head_entry[c].entry.channel;
+    assign head_wait[c] = head_entry[c].after_pop && head_popped[c];
   end
 
   always_ff @(posedge i_clk) begin
@@ -139,6 +232,60 @@ module dfh_out
 
   assign o_dlv_stall = dlv_stall_r;
 
+  // release staging per class
+  dfh_out_stage u_stage (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_rel_valid           (i_rel_valid),
+      .i_rel                 (i_rel),
+      .i_older_direct        (release_older_direct),
+      .o_rel_room            (rel_room),
+      .i_direct_leave        (leave && !leave_release),
+      .i_direct_leave_channel(leave_channel),
+      .o_head_valid          (stage_valid),
+      .o_head                (stage_head),
+      .o_head_waiting        (stage_waiting),
+      .i_pop                 (rel_pop)
+  );
+
+  dfh_out_relrow u_relrow (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_relrow_valid  (i_relrow_valid && i_rst_n),
+      .o_relrow_ready  (relrow_ready),
+      .i_relrow_cell   (i_relrow_cell),
+      .i_relrow_header (i_relrow_header),
+      .i_relrow_data   (i_relrow_data),
+      .i_relrow_last   (i_relrow_last),
+      .o_row_valid     (relrow_valid),
+      .o_row_data      (relrow_data),
+      .o_row_last      (relrow_last),
+      .i_row_take      (relrow_take),
+      .o_cand_valid    (cand_valid),
+      .o_cand_cell     (cand_cell),
+      .o_cand_header   (cand_header),
+      .o_cand_seq      (cand_seq),
+      .o_cand_head_skip(cand_head_skip),
+      .o_cand_count    (cand_count),
+      .o_cand_end      (cand_end),
+      .i_cand_select   (cand_select),
+      .i_sel_valid     (sel_valid_r),
+      .i_sel_held      (sel_held_r),
+      .i_sel_channel   (sel_channel_r),
+      .i_sel_seq       (sel_seq_r),
+      .i_sel_count     (sel_count_r),
+      .i_sel_end       (sel_end_r)
+  );
+
+  // a held packet leaves when the release row port presents its first cell
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rel_rows[c] = (stage_head[c].elem_kind == ELEM_HELD);
+      rel_ready[c] = stage_valid[c] && !stage_waiting[c]
+          && (!rel_rows[c] || (cand_valid && (cand_cell == stage_head[c].first_cell)));
+    end
+  end
+
   // class scheduling
   dfh_out_sched u_sched (
       .i_clk           (i_clk),
@@ -146,6 +293,10 @@ module dfh_out
       .i_head_valid    (head_valid),
       .i_head          (head),
       .o_pop           (head_pop),
+      .i_head_wait     (head_wait),
+      .i_rel_ready     (rel_ready),
+      .i_rel_rows      (rel_rows),
+      .o_rel_pop       (rel_pop),
       .i_port_valid    (i_port_valid),
       .i_port_tag      (i_port_tag),
       .i_arrive        (queue_push),
@@ -154,26 +305,86 @@ module dfh_out
       .i_entry_room    (entry_push_ready),
       .i_read_room     (read_push_ready),
       .i_class_share   (i_class_share),
-      .i_beat          (beat_push_valid && !beat_push.quiesce),
+      .i_beat          (beat_push_valid && (beat_push.to_stream || beat_push.to_ring)),
       .i_beat_class    (beat_push.class_id)
   );
 
   always_comb begin
-    selected = head[0];
+    selected_live = head[0];
+    selected_rel  = stage_head[0];
     for (int c = 1; c < NUM_CLASSES; c++) begin
       if (head_pop[c]) begin
-        selected = head[c];
+        selected_live = head[c];
+      end
+      if (rel_pop[c]) begin
+        selected_rel = stage_head[c];
       end
     end
   end
 
-  assign select = |head_pop;
-  assign read_push.port = selected.port;
-  assign read_push.tag = selected.tag;
-  assign read_push.payload_len = selected.payload_len;
+  // record fields of a held packet come from its item header, trimmed against the next sequence
+  always_comb begin
+    released = '0;
+    released.channel = selected_rel.channel;
+    released.class_id = selected_rel.class_id;
+    released.dest_stream = selected_rel.dest_stream;
+    released.dest_ring = selected_rel.dest_ring;
+    released.ring = selected_rel.ring;
+    if (selected_rel.elem_kind == ELEM_HELD) begin
+      released.kind = ITEM_PACKET;
+      released.line = cand_header.line;
+      released.port = cand_header.port;
+      released.flags = cand_header.flags;
+      released.seq = cand_seq;
+      released.count = cand_count;
+      released.head_skip = cand_head_skip;
+      released.timestamp = cand_header.timestamp;
+      released.payload_len = cand_header.payload_len;
+      released.framing = cand_header.framing;
+    end else begin
+      released.kind = selected_rel.content.kind;
+      released.session_start = selected_rel.content.session_start;
+      released.line = selected_rel.content.line;
+      released.port = selected_rel.content.port;
+      released.flags = selected_rel.content.flags;
+      released.seq = selected_rel.content.seq;
+      released.count = selected_rel.content.count;
+      released.timestamp = selected_rel.content.timestamp;
+    end
+  end
+
+  assign select_release = |rel_pop;
+  assign select = |head_pop || select_release;
+  assign cand_select = select_release && (selected_rel.elem_kind == ELEM_HELD);
+  assign selected.from_release = select_release;
+  assign selected.entry = select_release ? released : selected_live;
+  assign read_push.from_release = select_release;
+  assign read_push.port = selected.entry.port;
+  assign read_push.tag = selected.entry.tag;
+  assign read_push.payload_len = selected.entry.payload_len;
+
+  // the next sequence of the channel moves with every selection but a quiesce
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_valid_r <= 1'b0;
+    end else begin
+      sel_valid_r <= select && (selected.entry.kind != ITEM_QUIESCE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (select) begin
+      sel_release_r <= select_release;
+      sel_held_r    <= cand_select;
+      sel_channel_r <= selected.entry.channel;
+      sel_seq_r     <= selected.entry.seq;
+      sel_count_r   <= selected.entry.count;
+      sel_end_r     <= cand_end;
+    end
+  end
 
   dfh_fifo #(
-      .WIDTH($bits(dlv_entry_t)),
+      .WIDTH($bits(walk_entry_t)),
       .DEPTH(ENTRY_FIFO_DEPTH)
   ) u_entry_fifo (
       .i_clk       (i_clk),
@@ -193,7 +404,7 @@ module dfh_out
   ) u_read_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(select && (selected.kind == ITEM_PACKET)),
+      .i_push_valid(select && (selected.entry.kind == ITEM_PACKET)),
       .o_push_ready(read_push_ready),
       .i_push_data (read_push),
       .o_pop_valid (read_valid),
@@ -214,6 +425,10 @@ module dfh_out
       .i_port_tag   (i_port_tag),
       .i_port_data  (i_port_data),
       .i_port_last  (i_port_last),
+      .i_rel_valid  (relrow_valid),
+      .i_rel_data   (relrow_data),
+      .i_rel_last   (relrow_last),
+      .o_rel_take   (relrow_take),
       .i_release_row(release_row),
       .o_wr_row     (wr_row),
       .o_window_full(window_full),
@@ -282,43 +497,64 @@ module dfh_out
       .o_count     (beat_count)
   );
 
-  // a beat for both destinations leaves once each has taken it
-  // nothing is offered while the unit is in reset, including the first cycle of it
-  assign o_out_tvalid = i_rst_n && beat_valid && beat.to_stream && !stream_done_r;
-  assign o_out_tdata = beat.beat.data;
-  assign o_out_tkeep = beat.beat.keep;
-  assign o_out_tlast = beat.beat.last;
-  assign o_dma_valid = i_rst_n && beat_valid && beat.to_ring && !ring_done_r;
-  assign o_dma = beat.beat;
-
-  assign stream_ok = !beat.to_stream || stream_done_r || i_out_tready;
-  assign ring_ok = !beat.to_ring || ring_done_r || i_dma_ready;
-  assign beat_pop = beat_valid && stream_ok && ring_ok;
+  // output registers. a beat leaves the fifo once every destination register named by it
+  // can take it, and a quiesce only when both are empty
+  assign stream_free = !stream_valid_r || i_out_tready;
+  assign ring_free = !dma_valid_r || i_dma_ready;
+  assign outputs_empty = !stream_valid_r && !dma_valid_r;
+  assign beat_pop = beat_valid && (beat.quiesce ? outputs_empty
+      : ((!beat.to_stream || stream_free) && (!beat.to_ring || ring_free)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stream_done_r    <= 1'b0;
-      ring_done_r      <= 1'b0;
+      stream_valid_r   <= 1'b0;
+      dma_valid_r      <= 1'b0;
       quiesced_valid_r <= 1'b0;
     end else begin
-      if (beat_pop) begin
-        stream_done_r <= 1'b0;
-        ring_done_r   <= 1'b0;
-      end else begin
-        stream_done_r <= stream_done_r || o_out_tvalid && i_out_tready;
-        ring_done_r   <= ring_done_r || o_dma_valid && i_dma_ready;
+      if (beat_pop && beat.to_stream) begin
+        stream_valid_r <= 1'b1;
+      end else if (i_out_tready) begin
+        stream_valid_r <= 1'b0;
+      end
+      if (beat_pop && beat.to_ring) begin
+        dma_valid_r <= 1'b1;
+      end else if (i_dma_ready) begin
+        dma_valid_r <= 1'b0;
       end
       quiesced_valid_r <= beat_pop && beat.quiesce;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (beat_pop && beat.to_stream) begin
+      stream_data_r <= beat.beat.data;
+      stream_keep_r <= beat.beat.keep;
+      stream_last_r <= beat.beat.last;
+    end
+    if (beat_pop && beat.to_ring) begin
+      dma_r <= beat.beat;
+    end
     if (beat_pop && beat.quiesce) begin
       quiesced_channel_r <= beat.channel;
     end
   end
 
+  // nothing is offered while the unit is in reset, including the first cycle of it
+  assign o_out_tvalid = i_rst_n && stream_valid_r;
+  assign o_out_tdata = stream_data_r;
+  assign o_out_tkeep = stream_keep_r;
+  assign o_out_tlast = stream_last_r;
+  assign o_dma_valid = i_rst_n && dma_valid_r;
+  assign o_dma = dma_r;
+
+  // the last beat of an entry ends its count
+  assign leave = beat_pop && beat.entry_end;
+  assign leave_release = beat.from_release;
+  assign leave_channel = beat.channel;
+
   assign o_port_ready = i_rst_n ? port_ready : '0;
+  assign o_relrow_ready = i_rst_n && relrow_ready;
+  assign o_rel_room = i_rst_n ? rel_room : '0;
   assign o_quiesced_valid = quiesced_valid_r;
   assign o_quiesced_channel = quiesced_channel_r;
 
@@ -349,6 +585,34 @@ module dfh_out
   endproperty
   a_dma_held :
   assert property (p_dma_held);
+
+  property p_release_header_channel;
+    @(posedge i_clk) disable iff (!i_rst_n) cand_select |-> (cand_header.channel == selected_rel.channel);
+  endproperty
+  a_release_header_channel :
+  assert property (p_release_header_channel);
+
+  property p_release_element_kind;
+    @(posedge i_clk) disable iff (!i_rst_n) (select_release && (selected_rel.elem_kind != ELEM_HELD))
+        |-> (selected_rel.content.kind inside {ITEM_MARKER, ITEM_QUIESCE});
+  endproperty
+  a_release_element_kind :
+  assert property (p_release_element_kind);
+
+  // only release ends are forwarded into the trim, because a direct entry of the channel
+  // must have left before a release element of it can be selected
+  property p_no_direct_forward;
+    @(posedge i_clk) disable iff (!i_rst_n) select_release
+        |-> !(sel_valid_r && !sel_release_r && (sel_channel_r == selected_rel.channel));
+  endproperty
+  a_no_direct_forward :
+  assert property (p_no_direct_forward);
+
+  property p_relrow_held;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_relrow_valid && !o_relrow_ready) |=> i_relrow_valid;
+  endproperty
+  a_relrow_held :
+  assert property (p_relrow_held);
 
 `endif
 

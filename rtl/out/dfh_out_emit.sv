@@ -42,6 +42,10 @@ module dfh_out_emit
   logic s1_first_r;
   logic s1_has_record_r;
   record_t s1_record_r;
+  logic s1_subtract_r;
+  logic s1_carry_r;
+  logic [31:0] s1_back_high_r;
+  record_t s1_record;
   logic [OUT_KEEP_W-1:0] s1_keep_r;
   logic s1_last_r;
   logic s1_stream_r;
@@ -49,8 +53,12 @@ module dfh_out_emit
   logic [RING_W-1:0] s1_ring_r;
   logic [CLASS_W-1:0] s1_class_r;
   logic s1_quiesce_r;
+  logic s1_entry_end_r;
+  logic s1_release_r;
 
   logic is_message;
+  logic is_output;
+  logic [32:0] low_sum;
   logic first;
   logic [BYTE_INDEX_W-1:0] window_start;
   logic [LEN_W-1:0] remaining;
@@ -73,19 +81,13 @@ module dfh_out_emit
   logic [BEAT_GRANULES-1:0][GRANULE_W-1:0] granules;
   logic [GRANULE_INDEX_W-1:0] first_granule;
 
-  // next-sequence bookkeeping
-  logic [NUM_CHANNELS-1:0] known_r;
-  logic forward_valid_r;
-  logic [CHANNEL_W-1:0] forward_channel_r;
-  logic [SEQ_W-1:0] forward_seq_r;
-  logic [SEQ_W-1:0] stored_seq;
-  logic [SEQ_W-1:0] expected_seq;
-  logic [SEQ_W-1:0] following_seq;
-  logic [CHANNEL_W-1:0] s1_channel;
-  logic record_check;
-
   // beat position
   assign is_message = (i_cmd.kind == CMD_MESSAGE);
+  assign is_output = (i_cmd.kind == CMD_RECORD) || is_message;
+
+  // the record sequence is added in two 32-bit halves, the low one as the beat issues
+  assign low_sum = i_cmd.seq_subtract ? {1'b0, i_cmd.record.seq[31:0]} - {1'b0, i_cmd.seq_back[31:0]}
+      : {1'b0, i_cmd.record.seq[31:0]} + 33'(i_cmd.seq_index);
   assign first = (beat_r == '0);
   assign window_start = first ? i_cmd.start - BYTE_INDEX_W'(RECORD_BYTES) : window_start_r;
   assign remaining = first ? LEN_W'(i_cmd.record.msg_len) : remaining_r;
@@ -105,13 +107,14 @@ module dfh_out_emit
     if (i_cmd_valid) begin
       case (i_cmd.kind)
         CMD_MESSAGE: issue = credit && rows_ready;
-        CMD_FREE:    issue = 1'b1;
+        CMD_FREE:    issue = !i_cmd.entry_end || credit;
         default:     issue = credit;
       endcase
     end
   end
 
-  assign beat = issue && (i_cmd.kind != CMD_FREE);
+  // the end of every entry passes as a beat, without destination when it carries no record
+  assign beat = issue && ((i_cmd.kind != CMD_FREE) || i_cmd.entry_end);
   assign o_cmd_pop = issue && (!is_message || last);
 
   // bytes kept in this beat
@@ -163,15 +166,21 @@ module dfh_out_emit
       s1_granules_r   <= granules;
       s1_fine_r       <= window_start[2:0];
       s1_first_r      <= first;
-      s1_has_record_r <= first && (i_cmd.kind != CMD_QUIESCE);
+      s1_has_record_r <= first && is_output;
       s1_record_r     <= i_cmd.record;
+      s1_record_r.seq <= {i_cmd.record.seq[63:32], low_sum[31:0]};
+      s1_subtract_r   <= i_cmd.seq_subtract;
+      s1_carry_r      <= low_sum[32];
+      s1_back_high_r  <= i_cmd.seq_back[63:32];
       s1_keep_r       <= keep;
       s1_last_r       <= !is_message || last;
-      s1_stream_r     <= i_cmd.dest_stream && (i_cmd.kind != CMD_QUIESCE);
-      s1_ring_en_r    <= i_cmd.dest_ring && (i_cmd.kind != CMD_QUIESCE);
+      s1_stream_r     <= i_cmd.dest_stream && is_output;
+      s1_ring_en_r    <= i_cmd.dest_ring && is_output;
       s1_ring_r       <= i_cmd.ring;
       s1_class_r      <= i_cmd.class_id;
       s1_quiesce_r    <= (i_cmd.kind == CMD_QUIESCE);
+      s1_entry_end_r  <= i_cmd.entry_end && (!is_message || last);
+      s1_release_r    <= i_cmd.from_release;
     end
   end
 
@@ -194,12 +203,19 @@ module dfh_out_emit
   assign s1_bytes = s1_granules_r;
 
   always_comb begin
+    s1_record = s1_record_r;
+    s1_record.seq[63:32] = s1_subtract_r
+        ? s1_record_r.seq[63:32] - s1_back_high_r - 32'(s1_carry_r)
+        : s1_record_r.seq[63:32] + 32'(s1_carry_r);
+  end
+
+  always_comb begin
     logic [OUT_DATA_W-1:0] data;
     for (int lane = 0; lane < OUT_KEEP_W; lane++) begin
       data[8*lane+:8] = s1_bytes[lane+int'(s1_fine_r)];
     end
     if (s1_first_r) begin
-      data[8*RECORD_BYTES-1:0] = s1_record_r;
+      data[8*RECORD_BYTES-1:0] = s1_record;
     end
     for (int lane = 0; lane < OUT_KEEP_W; lane++) begin
       if (!s1_keep_r[lane]) begin
@@ -208,6 +224,8 @@ module dfh_out_emit
     end
     o_beat = '0;
     o_beat.quiesce = s1_quiesce_r;
+    o_beat.entry_end = s1_entry_end_r;
+    o_beat.from_release = s1_release_r;
     o_beat.channel = s1_record_r.channel[CHANNEL_W-1:0];
     o_beat.to_stream = s1_stream_r;
     o_beat.to_ring = s1_ring_en_r;
@@ -218,9 +236,20 @@ module dfh_out_emit
     o_beat.beat.ring = s1_ring_r;
   end
 
-  assign o_beat_valid = s1_valid_r && (s1_stream_r || s1_ring_en_r || s1_quiesce_r);
+  assign o_beat_valid = s1_valid_r && (s1_stream_r || s1_ring_en_r || s1_quiesce_r || s1_entry_end_r);
 
+`ifndef SYNTHESIS
   // next sequence per channel, read when the record issues and written a cycle later
+  logic [NUM_CHANNELS-1:0] known_r;
+  logic forward_valid_r;
+  logic [CHANNEL_W-1:0] forward_channel_r;
+  logic [SEQ_W-1:0] forward_seq_r;
+  logic [SEQ_W-1:0] stored_seq;
+  logic [SEQ_W-1:0] expected_seq;
+  logic [SEQ_W-1:0] following_seq;
+  logic [CHANNEL_W-1:0] s1_channel;
+  logic record_check;
+
   assign s1_channel   = s1_record_r.channel[CHANNEL_W-1:0];
   assign record_check = s1_valid_r && s1_has_record_r;
 
@@ -240,8 +269,8 @@ module dfh_out_emit
   );
 
   assign expected_seq = (forward_valid_r && (forward_channel_r == s1_channel)) ? forward_seq_r : stored_seq;
-  assign following_seq = (s1_record_r.rec_type == REC_SESSION_START) ? s1_record_r.seq
-      : s1_record_r.seq + s1_record_r.count;
+  assign following_seq = (s1_record.rec_type == REC_SESSION_START) ? s1_record.seq
+      : s1_record.seq + s1_record.count;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -262,10 +291,9 @@ module dfh_out_emit
     end
   end
 
-`ifndef SYNTHESIS
   property p_record_in_sequence;
     @(posedge i_clk) disable iff (!i_rst_n) record_check |->
-        (s1_record_r.rec_type == REC_SESSION_START) || (known_r[s1_channel] && (s1_record_r.seq == expected_seq));
+        (s1_record.rec_type == REC_SESSION_START) || (known_r[s1_channel] && (s1_record.seq == expected_seq));
   endproperty
   a_record_in_sequence :
   assert property (p_record_in_sequence);

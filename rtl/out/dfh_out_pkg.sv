@@ -6,6 +6,15 @@ package dfh_out_pkg;
   localparam int QUEUE_DEPTH = 64;
   localparam int DLV_SKID = 32;
 
+  // release staging per class, and rows of released packets ahead of the window
+  localparam int STAGE_DEPTH = 4;
+  localparam int STAGE_ROOM = 2;
+  localparam int RELROW_SLOTS = 2;
+
+  // per-channel counts of work inside the unit
+  localparam int DIRECT_COUNT_W = 7;
+  localparam int POPPED_COUNT_W = 5;
+
   // row window between the port reader and the walk
   localparam int WINDOW_ROWS = 8;
   localparam int WINDOW_SLOT_W = $clog2(WINDOW_ROWS);
@@ -44,6 +53,18 @@ package dfh_out_pkg;
     logic [TRACKER_W-1:0] index;
   } quiesce_mark_t;
 
+  // a class queue entry remembers whether popped elements of its channel were counted on arrival
+  typedef struct packed {
+    logic after_pop;
+    dlv_entry_t entry;
+  } live_entry_t;
+
+  // entry as the walk takes it
+  typedef struct packed {
+    logic from_release;
+    dlv_entry_t entry;
+  } walk_entry_t;
+
   // share accounting
   localparam int SHARE_WINDOW_W = 8;
 
@@ -55,9 +76,15 @@ package dfh_out_pkg;
   } cmd_kind_e;
 
   // one record, a message or a bookkeeping step, from the walk to the beat builder
+  // the record sequence is base + seq_index, or base - seq_back ahead of a packet
   typedef struct packed {
     cmd_kind_e kind;
     record_t record;
+    logic [WALK_COUNT_W-1:0] seq_index;
+    logic seq_subtract;
+    logic [SEQ_W-1:0] seq_back;
+    logic entry_end;
+    logic from_release;
     logic [BYTE_INDEX_W-1:0] start;
     logic free_valid;
     logic [ROW_INDEX_W-1:0] free_row;
@@ -69,6 +96,7 @@ package dfh_out_pkg;
 
   // port read request, one per selected packet
   typedef struct packed {
+    logic              from_release;
     logic [PORT_W-1:0] port;
     logic [TAG_W-1:0]  tag;
     logic [LEN_W-1:0]  payload_len;
@@ -77,6 +105,8 @@ package dfh_out_pkg;
   // finished beat on its way to the outputs
   typedef struct packed {
     logic quiesce;
+    logic entry_end;
+    logic from_release;
     logic [CHANNEL_W-1:0] channel;
     logic to_stream;
     logic to_ring;

@@ -9,6 +9,12 @@ module dfh_out_sched
     input  logic       [NUM_CLASSES-1:0] i_head_valid,
     input  dlv_entry_t [NUM_CLASSES-1:0] i_head,
     output logic       [NUM_CLASSES-1:0] o_pop,
+    input  logic       [NUM_CLASSES-1:0] i_head_wait,
+
+    // release staging heads that may leave, and those that need rows
+    input  logic [NUM_CLASSES-1:0] i_rel_ready,
+    input  logic [NUM_CLASSES-1:0] i_rel_rows,
+    output logic [NUM_CLASSES-1:0] o_rel_pop,
 
     // packets presented by the ports
     input logic [NUM_PORTS-1:0]            i_port_valid,
@@ -34,6 +40,8 @@ module dfh_out_sched
   logic [SHARE_WINDOW_W-1:0] window_beats_r;
   logic [NUM_CLASSES-1:0][SERVED_W-1:0] served_r;
 
+  logic [NUM_CLASSES-1:0] live_eligible;
+  logic [NUM_CLASSES-1:0] rel_eligible;
   logic [NUM_CLASSES-1:0] eligible;
   logic [NUM_CLASSES-1:0][HELD_W-1:0] held_r;
   logic [QUIESCE_TRACKERS-1:0] tracker_busy_r;
@@ -121,27 +129,32 @@ module dfh_out_sched
   // a packet entry waits for its own packet at its port
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      eligible[c] = i_head_valid[c] && i_entry_room;
+      live_eligible[c] = i_head_valid[c] && i_entry_room && !i_head_wait[c];
       if (i_head[c].kind == ITEM_PACKET) begin
-        eligible[c] = eligible[c] && i_read_room && i_port_valid[i_head[c].port]
+        live_eligible[c] = live_eligible[c] && i_read_room && i_port_valid[i_head[c].port]
             && (i_port_tag[i_head[c].port] == i_head[c].tag);
       end
       if (i_head[c].kind == ITEM_QUIESCE) begin
-        eligible[c] = eligible[c] && !older_left[c];
+        live_eligible[c] = live_eligible[c] && !older_left[c];
       end
+      rel_eligible[c] = i_rel_ready[c] && i_entry_room && (!i_rel_rows[c] || i_read_room);
+      eligible[c] = live_eligible[c] || rel_eligible[c];
       boosted[c] = eligible[c] && (served_r[c] < SERVED_W'(i_class_share[c]));
     end
   end
 
-  // classes short of their share first, then strict priority
+  // classes short of their share first, then strict priority, and live work before release
   assign candidates = (boosted != '0) ? boosted : eligible;
 
   always_comb begin
     o_pop = '0;
+    o_rel_pop = '0;
     for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
       if (candidates[c]) begin
         o_pop = '0;
-        o_pop[c] = 1'b1;
+        o_rel_pop = '0;
+        o_pop[c] = live_eligible[c];
+        o_rel_pop[c] = !live_eligible[c];
       end
     end
   end
@@ -170,17 +183,23 @@ module dfh_out_sched
 
   property p_one_pop;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        o_pop
+        {o_pop, o_rel_pop}
     );
   endproperty
   a_one_pop :
   assert property (p_one_pop);
 
   property p_pop_eligible;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_pop & ~eligible) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n) ((o_pop & ~live_eligible) | (o_rel_pop & ~eligible)) == '0;
   endproperty
   a_pop_eligible :
   assert property (p_pop_eligible);
+
+  property p_rel_pop_eligible;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_rel_pop & ~rel_eligible) == '0;
+  endproperty
+  a_rel_pop_eligible :
+  assert property (p_rel_pop_eligible);
 `endif
 
 endmodule

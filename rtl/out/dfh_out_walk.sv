@@ -6,12 +6,9 @@ module dfh_out_walk
     input logic i_rst_n,
 
     // selected entries, in service order
-    input  logic       i_entry_valid,
-    // the tag is checked where the rows are read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  dlv_entry_t i_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic       o_entry_pop,
+    input  logic        i_entry_valid,
+    input  walk_entry_t i_entry,
+    output logic        o_entry_pop,
 
     // row window
     input logic [WINDOW_ROWS-1:0][ROW_W-1:0] i_window,
@@ -34,12 +31,13 @@ module dfh_out_walk
   logic [7:0] flags_r;
   logic [7:0] lost_flags_r;
   logic [TIME_W-1:0] timestamp_r;
-  logic [SEQ_W-1:0] first_seq_r;
+  logic [SEQ_W-1:0] back_r;
   logic [SEQ_W-1:0] lost_count_r;
   logic dest_stream_r;
   logic dest_ring_r;
   logic [RING_W-1:0] ring_r;
   logic [CLASS_W-1:0] class_r;
+  logic release_r;
 
   // items still to send
   logic start_pending_r;
@@ -67,8 +65,13 @@ module dfh_out_walk
   logic [COUNT_W-1:0] head_skip_r;
   logic [WALK_COUNT_W-1:0] left_r;
   logic [SEQ_W-1:0] seq_r;
+  logic [WALK_COUNT_W-1:0] index_r;
 
   // entry decode
+  // the tag is checked where the rows are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  dlv_entry_t entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic entry_packet;
   logic entry_marker;
   logic entry_quiesce;
@@ -119,18 +122,19 @@ module dfh_out_walk
   logic take;
   logic advance;
 
-  assign entry_packet = (i_entry.kind == ITEM_PACKET);
-  assign entry_marker = (i_entry.kind == ITEM_MARKER);
-  assign entry_quiesce = (i_entry.kind == ITEM_QUIESCE);
-  assign entry_start = (entry_packet || entry_marker) && i_entry.session_start;
-  assign entry_lost = entry_packet ? (i_entry.lost_before != '0) : (entry_marker && (i_entry.count != '0));
-  assign entry_body = entry_packet && (i_entry.count != '0);
-  assign entry_free = entry_packet && (i_entry.count == '0);
+  assign entry = i_entry.entry;
+  assign entry_packet = (entry.kind == ITEM_PACKET);
+  assign entry_marker = (entry.kind == ITEM_MARKER);
+  assign entry_quiesce = (entry.kind == ITEM_QUIESCE);
+  assign entry_start = (entry_packet || entry_marker) && entry.session_start;
+  assign entry_lost = entry_packet ? (entry.lost_before != '0) : (entry_marker && (entry.count != '0));
+  assign entry_body = entry_packet && (entry.count != '0);
+  assign entry_free = entry_packet && (entry.count == '0);
   assign entry_empty = !(entry_start || entry_lost || entry_body || entry_free || entry_quiesce);
-  assign entry_field_bytes = (i_entry.framing.len_width == FIELD_1_BYTE) ? 2'd1 : 2'd2;
-  assign entry_rows = PACKET_ROWS_W'((i_entry.payload_len + LEN_W'(ROW_BYTES - 1)) >> 6);
-  assign entry_field_offset = 9'(i_entry.framing.first_msg_offset) + 9'(i_entry.framing.len_offset);
-  assign entry_remaining = {1'b0, i_entry.payload_len} - (LEN_W + 1)'(i_entry.framing.first_msg_offset);
+  assign entry_field_bytes = (entry.framing.len_width == FIELD_1_BYTE) ? 2'd1 : 2'd2;
+  assign entry_rows = PACKET_ROWS_W'((entry.payload_len + LEN_W'(ROW_BYTES - 1)) >> 6);
+  assign entry_field_offset = 9'(entry.framing.first_msg_offset) + 9'(entry.framing.len_offset);
+  assign entry_remaining = {1'b0, entry.payload_len} - (LEN_W + 1)'(entry.framing.first_msg_offset);
 
   // length field bytes from the window
   assign window_bytes = i_window;
@@ -204,6 +208,10 @@ module dfh_out_walk
     o_cmd.start = start_r;
     o_cmd.free_valid = (item_end && packet_r) || (item == ITEM_UNBLOCK);
     o_cmd.free_row = item_end ? free_row_r : start_r[BYTE_INDEX_W-1:6];
+    o_cmd.record.seq = seq_r;
+    o_cmd.seq_back = back_r;
+    o_cmd.entry_end = item_end;
+    o_cmd.from_release = release_r;
     o_cmd.dest_stream = dest_stream_r;
     o_cmd.dest_ring = dest_ring_r;
     o_cmd.ring = ring_r;
@@ -212,13 +220,13 @@ module dfh_out_walk
       ITEM_START: begin
         o_cmd.kind = CMD_RECORD;
         o_cmd.record.rec_type = REC_SESSION_START;
-        o_cmd.record.seq = first_seq_r;
+        o_cmd.seq_subtract = 1'b1;
       end
       ITEM_LOST: begin
         o_cmd.kind = CMD_RECORD;
         o_cmd.record.rec_type = REC_LOST;
         o_cmd.record.flags = lost_flags_r;
-        o_cmd.record.seq = first_seq_r;
+        o_cmd.seq_subtract = 1'b1;
         o_cmd.record.count = lost_count_r;
       end
       ITEM_MESSAGE: begin
@@ -226,14 +234,14 @@ module dfh_out_walk
         o_cmd.record.rec_type = REC_MESSAGE;
         o_cmd.record.flags = flags_r;
         o_cmd.record.msg_len = msg_len[MSG_LEN_W-1:0];
-        o_cmd.record.seq = seq_r;
+        o_cmd.seq_index = index_r;
         o_cmd.record.count = SEQ_W'(1);
       end
       ITEM_BAD_WALK: begin
         o_cmd.kind = CMD_RECORD;
         o_cmd.record.rec_type = REC_LOST;
         o_cmd.record.flags = 8'(1 << FLAG_MALFORMED);
-        o_cmd.record.seq = seq_r;
+        o_cmd.seq_index = index_r;
         o_cmd.record.count = SEQ_W'(left_r);
       end
       ITEM_QUIESCE_TOKEN: begin
@@ -278,11 +286,11 @@ module dfh_out_walk
         endcase
       end
       if (take) begin
-        busy_r            <= !entry_empty;
+        busy_r            <= 1'b1;
         start_pending_r   <= entry_start;
         lost_pending_r    <= entry_lost;
         body_pending_r    <= entry_body;
-        free_pending_r    <= entry_free;
+        free_pending_r    <= entry_free || entry_empty;
         quiesce_pending_r <= entry_quiesce;
         if (entry_packet) begin
           next_base_r <= next_base_r + ROW_INDEX_W'(entry_rows);
@@ -295,40 +303,42 @@ module dfh_out_walk
   always_ff @(posedge i_clk) begin
     if (take) begin
       packet_r      <= entry_packet;
-      channel_r     <= i_entry.channel;
-      line_port_r   <= {3'd0, i_entry.port, i_entry.line};
-      flags_r       <= i_entry.flags;
-      timestamp_r   <= i_entry.timestamp;
-      dest_stream_r <= i_entry.dest_stream;
-      dest_ring_r   <= i_entry.dest_ring;
-      ring_r        <= i_entry.ring;
-      class_r       <= i_entry.class_id;
+      channel_r     <= entry.channel;
+      line_port_r   <= {3'd0, entry.port, entry.line};
+      flags_r       <= entry.flags;
+      timestamp_r   <= entry.timestamp;
+      dest_stream_r <= entry.dest_stream;
+      dest_ring_r   <= entry.dest_ring;
+      ring_r        <= entry.ring;
+      class_r       <= entry.class_id;
+      release_r     <= i_entry.from_release;
+      seq_r         <= entry.seq;
       if (entry_packet) begin
-        first_seq_r  <= i_entry.seq - i_entry.lost_before;
-        lost_count_r <= i_entry.lost_before;
-        lost_flags_r <= i_entry.lost_flags;
+        back_r       <= entry.lost_before;
+        lost_count_r <= entry.lost_before;
+        lost_flags_r <= entry.lost_flags;
       end else begin
-        first_seq_r  <= i_entry.seq;
-        lost_count_r <= i_entry.count;
-        lost_flags_r <= i_entry.flags;
+        back_r       <= '0;
+        lost_count_r <= entry.count;
+        lost_flags_r <= entry.flags;
       end
-      per_message_r <= i_entry.framing.per_message;
+      per_message_r <= entry.framing.per_message;
       two_bytes_r <= (entry_field_bytes == 2'd2);
-      big_endian_r <= i_entry.framing.len_big_endian;
-      adder_r <= i_entry.framing.len_adder;
-      min_len_r <= MIN_LEN_W'(i_entry.framing.len_offset) + MIN_LEN_W'(entry_field_bytes);
-      payload_len_r <= i_entry.payload_len;
+      big_endian_r <= entry.framing.len_big_endian;
+      adder_r <= entry.framing.len_adder;
+      min_len_r <= MIN_LEN_W'(entry.framing.len_offset) + MIN_LEN_W'(entry_field_bytes);
+      payload_len_r <= entry.payload_len;
       remaining_r <= entry_remaining[LEN_W] ? '0 : entry_remaining[LEN_W-1:0];
       field_last_r <= REL_OFFSET_W'(entry_field_offset) + REL_OFFSET_W'(entry_field_bytes) - 1'b1;
       field_addr_r <= {next_base_r[WINDOW_SLOT_W-1:0], 6'd0} + entry_field_offset;
       field_next_addr_r <= {next_base_r[WINDOW_SLOT_W-1:0], 6'd0} + entry_field_offset + 1'b1;
-      start_r <= {next_base_r, 6'd0} + BYTE_INDEX_W'(i_entry.framing.first_msg_offset);
+      start_r <= {next_base_r, 6'd0} + BYTE_INDEX_W'(entry.framing.first_msg_offset);
       base_r <= next_base_r;
       free_row_r <= next_base_r + ROW_INDEX_W'(entry_rows);
       found_r <= '0;
-      head_skip_r <= i_entry.head_skip;
-      left_r <= WALK_COUNT_W'(i_entry.count);
-      seq_r <= i_entry.seq;
+      head_skip_r <= entry.head_skip;
+      left_r <= WALK_COUNT_W'(entry.count);
+      index_r <= '0;
     end else begin
       if (advance) begin
         remaining_r       <= remaining_r - LEN_W'(msg_len);
@@ -339,29 +349,29 @@ module dfh_out_walk
         found_r           <= found_r + 1'b1;
       end
       if (push && (item == ITEM_MESSAGE)) begin
-        seq_r  <= seq_r + 1'b1;
-        left_r <= left_r - 1'b1;
+        index_r <= index_r + 1'b1;
+        left_r  <= left_r - 1'b1;
       end
     end
   end
 
 `ifndef SYNTHESIS
   property p_no_reserved_kind;
-    @(posedge i_clk) disable iff (!i_rst_n) take |-> (i_entry.kind != ITEM_RESERVED);
+    @(posedge i_clk) disable iff (!i_rst_n) take |-> (entry.kind != ITEM_RESERVED);
   endproperty
   a_no_reserved_kind :
   assert property (p_no_reserved_kind);
 
   property p_walk_count_fits;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (take && entry_packet) |-> (i_entry.count < SEQ_W'(1 << COUNT_W));
+        (take && entry_packet) |-> (entry.count < SEQ_W'(1 << COUNT_W));
   endproperty
   a_walk_count_fits :
   assert property (p_walk_count_fits);
 
   property p_length_width;
-    @(posedge i_clk) disable iff (!i_rst_n) (take && entry_packet && i_entry.framing.per_message)
-        |-> (i_entry.framing.len_width inside {FIELD_1_BYTE, FIELD_2_BYTES});
+    @(posedge i_clk) disable iff (!i_rst_n) (take && entry_packet && entry.framing.per_message)
+        |-> (entry.framing.len_width inside {FIELD_1_BYTE, FIELD_2_BYTES});
   endproperty
   a_length_width :
   assert property (p_length_width);

@@ -1,0 +1,324 @@
+module dfh_out_relrow
+  import dfh_pkg::*;
+  import dfh_out_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // release row port
+    input  logic                      i_relrow_valid,
+    output logic                      o_relrow_ready,
+    input  logic         [CELL_W-1:0] i_relrow_cell,
+    input  item_header_t              i_relrow_header,
+    input  logic         [ ROW_W-1:0] i_relrow_data,
+    input  logic                      i_relrow_last,
+
+    // oldest row, read into the window
+    output logic             o_row_valid,
+    output logic [ROW_W-1:0] o_row_data,
+    output logic             o_row_last,
+    input  logic             i_row_take,
+
+    // first row of the next packet not yet selected, trimmed against the next sequence
+    output logic                       o_cand_valid,
+    output logic         [ CELL_W-1:0] o_cand_cell,
+    output item_header_t               o_cand_header,
+    output logic         [  SEQ_W-1:0] o_cand_seq,
+    output logic         [COUNT_W-1:0] o_cand_head_skip,
+    output logic         [  SEQ_W-1:0] o_cand_count,
+    output logic         [  SEQ_W-1:0] o_cand_end,
+    input  logic                       i_cand_select,
+
+    // entries selected in the previous cycle move the next sequence of their channel
+    input logic                 i_sel_valid,
+    input logic                 i_sel_held,
+    input logic [CHANNEL_W-1:0] i_sel_channel,
+    input logic [    SEQ_W-1:0] i_sel_seq,
+    input logic [    SEQ_W-1:0] i_sel_count,
+    input logic [    SEQ_W-1:0] i_sel_end
+);
+
+  localparam int SLOT_W = $clog2(RELROW_SLOTS);
+
+  typedef struct packed {
+    logic [CELL_W-1:0] first_cell;
+    item_header_t header;
+    logic [SEQ_W-1:0] end_seq;
+    logic [ROW_W-1:0] data;
+    logic last;
+    logic first;
+  } slot_t;
+
+  slot_t [RELROW_SLOTS-1:0] slot_r;
+  slot_t [RELROW_SLOTS-1:0] slot_nxt;
+  logic [RELROW_SLOTS-1:0] valid_r;
+  logic [RELROW_SLOTS-1:0] valid_nxt;
+  logic [RELROW_SLOTS-1:0] selected_r;
+  logic [RELROW_SLOTS-1:0] selected_nxt;
+  logic [RELROW_SLOTS-1:0][SEQ_W-1:0] next_r;
+  logic [RELROW_SLOTS-1:0][SEQ_W-1:0] next_nxt;
+  logic [RELROW_SLOTS-1:0] loaded_r;
+  logic [RELROW_SLOTS-1:0] loaded_nxt;
+  logic after_last_r;
+
+  logic push;
+  slot_t push_slot;
+  logic [32:0] push_low;
+  logic [31:0] push_high_next;
+  logic [32:0] sel_low;
+  logic write_valid_r;
+  logic write_held_r;
+  logic [CHANNEL_W-1:0] write_channel_r;
+  logic [31:0] write_low_r;
+  logic write_carry_r;
+  logic [31:0] write_seq_high_r;
+  logic [31:0] write_count_high_r;
+  logic [SEQ_W-1:0] write_end_r;
+  logic [SEQ_W-1:0] write_value;
+  logic cand_blocked;
+  logic [SEQ_W-1:0] table_data;
+  logic forward_valid_r;
+  logic [CHANNEL_W-1:0] forward_channel_r;
+  logic [SEQ_W-1:0] forward_value_r;
+  logic [RELROW_SLOTS-1:0][SEQ_W-1:0] base_next;
+  logic [RELROW_SLOTS-1:0] candidate;
+  logic [SLOT_W-1:0] cand_slot;
+  logic [SEQ_W-1:0] cand_next;
+
+  // trim
+  logic all_below;
+  logic straddle;
+  logic [COUNT_W:0] extra;
+
+  assign o_relrow_ready = !valid_r[RELROW_SLOTS-1] || i_row_take;
+  assign push = i_relrow_valid && o_relrow_ready;
+
+  // the end of the packet is added in halves that run side by side
+  assign push_low = {1'b0, i_relrow_header.seq[31:0]} + 33'(i_relrow_header.count);
+  assign push_high_next = i_relrow_header.seq[63:32] + 1'b1;
+
+  always_comb begin
+    push_slot = '0;
+    push_slot.first_cell = i_relrow_cell;
+    push_slot.header = i_relrow_header;
+    push_slot.end_seq = {
+      push_low[32] ? push_high_next : i_relrow_header.seq[63:32], push_low[31:0]
+    };
+    push_slot.data = i_relrow_data;
+    push_slot.last = i_relrow_last;
+    push_slot.first = after_last_r;
+  end
+
+  // next sequence per channel, in selection order. the end of a marker or direct entry is
+  // added in two halves over the two cycles after its selection, and a held packet of the
+  // channel waits for it. the end of a held packet comes from its trim and is forwarded
+  assign sel_low = {1'b0, i_sel_seq[31:0]} + {1'b0, i_sel_count[31:0]};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= i_sel_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_sel_valid) begin
+      write_held_r       <= i_sel_held;
+      write_channel_r    <= i_sel_channel;
+      write_low_r        <= sel_low[31:0];
+      write_carry_r      <= sel_low[32];
+      write_seq_high_r   <= i_sel_seq[63:32];
+      write_count_high_r <= i_sel_count[63:32];
+      write_end_r        <= i_sel_end;
+    end
+  end
+
+  assign write_value = write_held_r ? write_end_r
+      : {write_seq_high_r + write_count_high_r + 32'(write_carry_r), write_low_r};
+
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(SEQ_W),
+      .LANES(1)
+  ) u_next_seq (
+      .i_clk     (i_clk),
+      .i_wr_en   (write_valid_r),
+      .i_wr_addr (write_channel_r),
+      .i_wr_data (write_value),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (push),
+      .i_rd_addr (i_relrow_header.channel),
+      .o_rd_data (table_data)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      forward_valid_r <= 1'b0;
+    end else begin
+      forward_valid_r <= write_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_valid_r) begin
+      forward_channel_r <= write_channel_r;
+      forward_value_r   <= write_value;
+    end
+  end
+
+  // next sequence seen by each waiting row. a row pushed last cycle takes it from the table
+  always_comb begin
+    for (int s = 0; s < RELROW_SLOTS; s++) begin
+      if (loaded_r[s]) begin
+        base_next[s] = next_r[s];
+      end else if (forward_valid_r && (forward_channel_r == slot_r[s].header.channel)) begin
+        base_next[s] = forward_value_r;
+      end else begin
+        base_next[s] = table_data;
+      end
+    end
+  end
+
+  // the oldest first row whose packet is not selected yet
+  always_comb begin
+    for (int s = 0; s < RELROW_SLOTS; s++) begin
+      candidate[s] = valid_r[s] && slot_r[s].first && !selected_r[s];
+    end
+    cand_slot = '0;
+    for (int s = RELROW_SLOTS - 1; s >= 0; s--) begin
+      if (candidate[s]) begin
+        cand_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign cand_blocked = (i_sel_valid && !i_sel_held && (i_sel_channel == o_cand_header.channel))
+      || (write_valid_r && !write_held_r && (write_channel_r == o_cand_header.channel));
+  assign o_cand_valid = (candidate != '0) && !cand_blocked;
+  assign o_cand_cell = slot_r[cand_slot].first_cell;
+  assign o_cand_header = slot_r[cand_slot].header;
+
+  always_comb begin
+    if (i_sel_valid && i_sel_held && (i_sel_channel == o_cand_header.channel)) begin
+      cand_next = i_sel_end;
+    end else if (write_valid_r && write_held_r && (write_channel_r == o_cand_header.channel)) begin
+      cand_next = write_end_r;
+    end else begin
+      cand_next = base_next[cand_slot];
+    end
+  end
+
+  // messages below the next sequence are skipped, and a packet wholly below it emits nothing.
+  // the 64-bit compares are split into halves that run side by side
+  assign all_below = (cand_next[63:32] > slot_r[cand_slot].end_seq[63:32])
+      || ((cand_next[63:32] == slot_r[cand_slot].end_seq[63:32])
+      && (cand_next[31:0] >= slot_r[cand_slot].end_seq[31:0]));
+  assign straddle = (cand_next[63:32] > o_cand_header.seq[63:32])
+      || ((cand_next[63:32] == o_cand_header.seq[63:32]) && (cand_next[31:0] > o_cand_header.seq[31:0]));
+  assign extra = cand_next[COUNT_W:0] - o_cand_header.seq[COUNT_W:0];
+
+  always_comb begin
+    o_cand_seq       = o_cand_header.seq;
+    o_cand_head_skip = o_cand_header.head_skip;
+    o_cand_count     = SEQ_W'(o_cand_header.count);
+    o_cand_end       = slot_r[cand_slot].end_seq;
+    if (all_below) begin
+      o_cand_count = '0;
+      o_cand_end   = cand_next;
+    end else if (straddle) begin
+      o_cand_seq       = cand_next;
+      o_cand_head_skip = o_cand_header.head_skip + COUNT_W'(extra);
+      o_cand_count     = SEQ_W'(o_cand_header.count - COUNT_W'(extra));
+    end
+  end
+
+  // slot shift
+  always_comb begin
+    slot_nxt = slot_r;
+    valid_nxt = valid_r;
+    selected_nxt = selected_r;
+    loaded_nxt = '1;
+    for (int s = 0; s < RELROW_SLOTS; s++) begin
+      next_nxt[s] = (write_valid_r && (write_channel_r == slot_r[s].header.channel)) ? write_value
+          : base_next[s];
+    end
+    if (i_cand_select) begin
+      selected_nxt[cand_slot] = 1'b1;
+    end
+    if (i_row_take) begin
+      for (int s = 0; s < RELROW_SLOTS - 1; s++) begin
+        slot_nxt[s] = slot_r[s+1];
+        valid_nxt[s] = valid_r[s+1];
+        selected_nxt[s] = selected_nxt[s+1];
+        next_nxt[s] = next_nxt[s+1];
+      end
+      valid_nxt[RELROW_SLOTS-1] = 1'b0;
+      selected_nxt[RELROW_SLOTS-1] = 1'b0;
+    end
+    if (push) begin
+      for (int s = RELROW_SLOTS - 1; s >= 0; s--) begin
+        if (!valid_nxt[s] && ((s == 0) || valid_nxt[s-1])) begin
+          slot_nxt[s] = push_slot;
+          valid_nxt[s] = 1'b1;
+          selected_nxt[s] = 1'b0;
+          loaded_nxt[s] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r      <= '0;
+      selected_r   <= '0;
+      loaded_r     <= '1;
+      after_last_r <= 1'b1;
+    end else begin
+      valid_r    <= valid_nxt;
+      selected_r <= selected_nxt;
+      loaded_r   <= loaded_nxt;
+      if (push) begin
+        after_last_r <= i_relrow_last;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slot_r <= slot_nxt;
+    next_r <= next_nxt;
+  end
+
+  assign o_row_valid = valid_r[0];
+  assign o_row_data  = slot_r[0].data;
+  assign o_row_last  = slot_r[0].last;
+
+`ifndef SYNTHESIS
+  property p_take_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_row_take |-> valid_r[0];
+  endproperty
+  a_take_valid :
+  assert property (p_take_valid);
+
+  // rows leave only for a packet that was selected
+  property p_take_selected;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_row_take && slot_r[0].first) |-> selected_r[0];
+  endproperty
+  a_take_selected :
+  assert property (p_take_selected);
+
+  property p_select_candidate;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cand_select |-> o_cand_valid;
+  endproperty
+  a_select_candidate :
+  assert property (p_select_candidate);
+
+  property p_trim_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_cand_select && straddle && !all_below)
+        |-> (extra < (COUNT_W + 1)'(o_cand_header.count));
+  endproperty
+  a_trim_in_range :
+  assert property (p_trim_in_range);
+`endif
+
+endmodule

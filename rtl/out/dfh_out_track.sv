@@ -1,0 +1,133 @@
+module dfh_out_track
+  import dfh_pkg::*;
+  import dfh_out_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // arrivals
+    input logic                 i_direct_arrive,
+    input logic [CHANNEL_W-1:0] i_direct_channel,
+    input logic                 i_release_arrive,
+    input logic [CHANNEL_W-1:0] i_release_channel,
+
+    // last record of an entry has left
+    input logic                 i_leave,
+    input logic                 i_leave_release,
+    input logic [CHANNEL_W-1:0] i_leave_channel,
+
+    // what an arrival has to wait for
+    output logic                      o_direct_after_pop,
+    output logic [DIRECT_COUNT_W-1:0] o_release_older_direct,
+
+    // popped elements counted for the channel of each class queue head
+    input  logic [NUM_CLASSES-1:0][CHANNEL_W-1:0] i_head_channel,
+    output logic [NUM_CLASSES-1:0]                o_head_popped,
+
+    output logic [NUM_CHANNELS-1:0] o_direct_busy
+);
+
+  logic [NUM_CHANNELS-1:0][DIRECT_COUNT_W-1:0] direct_count_r;
+  logic [NUM_CHANNELS-1:0][POPPED_COUNT_W-1:0] popped_count_r;
+  logic [NUM_CHANNELS-1:0] direct_busy_r;
+  logic [NUM_CHANNELS-1:0] popped_busy_r;
+
+  logic direct_leave;
+  logic [NUM_CHANNELS-1:0] direct_up;
+  logic [NUM_CHANNELS-1:0] direct_down;
+  logic [NUM_CHANNELS-1:0] popped_up;
+  logic [NUM_CHANNELS-1:0] popped_down;
+  logic release_leave;
+
+  assign direct_leave  = i_leave && !i_leave_release;
+  assign release_leave = i_leave && i_leave_release;
+
+  // counts
+  always_comb begin
+    direct_up = '0;
+    direct_down = '0;
+    popped_up = '0;
+    popped_down = '0;
+    direct_up[i_direct_channel] = i_direct_arrive;
+    direct_down[i_leave_channel] = direct_leave;
+    popped_up[i_release_channel] = i_release_arrive;
+    popped_down[i_leave_channel] = release_leave;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      direct_count_r <= '0;
+      popped_count_r <= '0;
+      direct_busy_r  <= '0;
+      popped_busy_r  <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (direct_up[ch] && !direct_down[ch]) begin
+          direct_count_r[ch] <= direct_count_r[ch] + 1'b1;
+          direct_busy_r[ch]  <= 1'b1;
+        end else if (!direct_up[ch] && direct_down[ch]) begin
+          direct_count_r[ch] <= direct_count_r[ch] - 1'b1;
+          direct_busy_r[ch]  <= (direct_count_r[ch] != DIRECT_COUNT_W'(1));
+        end
+        if (popped_up[ch] && !popped_down[ch]) begin
+          popped_count_r[ch] <= popped_count_r[ch] + 1'b1;
+          popped_busy_r[ch]  <= 1'b1;
+        end else if (!popped_up[ch] && popped_down[ch]) begin
+          popped_count_r[ch] <= popped_count_r[ch] - 1'b1;
+          popped_busy_r[ch]  <= (popped_count_r[ch] != POPPED_COUNT_W'(1));
+        end
+      end
+    end
+  end
+
+  // the head and arrival checks read one flag per channel instead of the counts
+  assign o_direct_after_pop = popped_busy_r[i_direct_channel]
+      || (i_release_arrive && (i_release_channel == i_direct_channel));
+  assign o_release_older_direct = direct_count_r[i_release_channel]
+      - DIRECT_COUNT_W'(direct_leave && (i_leave_channel == i_release_channel));
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      o_head_popped[c] = popped_busy_r[i_head_channel[c]];
+    end
+  end
+
+  assign o_direct_busy = direct_busy_r;
+
+`ifndef SYNTHESIS
+  property p_direct_leave_counted;
+    @(posedge i_clk) disable iff (!i_rst_n) direct_leave |-> (direct_count_r[i_leave_channel] != '0);
+  endproperty
+  a_direct_leave_counted :
+  assert property (p_direct_leave_counted);
+
+  property p_release_leave_counted;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        release_leave |-> (popped_count_r[i_leave_channel] != '0);
+  endproperty
+  a_release_leave_counted :
+  assert property (p_release_leave_counted);
+
+  property p_direct_count_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) i_direct_arrive |-> (direct_count_r[i_direct_channel] != '1);
+  endproperty
+  a_direct_count_fits :
+  assert property (p_direct_count_fits);
+
+  property p_busy_flags;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (popped_busy_r[i_leave_channel] == (popped_count_r[i_leave_channel] != '0))
+        && (direct_busy_r[i_leave_channel] == (direct_count_r[i_leave_channel] != '0));
+  endproperty
+  a_busy_flags :
+  assert property (p_busy_flags);
+
+  property p_popped_count_fits;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_release_arrive |-> (popped_count_r[i_release_channel] != '1);
+  endproperty
+  a_popped_count_fits :
+  assert property (p_popped_count_fits);
+`endif
+
+endmodule
