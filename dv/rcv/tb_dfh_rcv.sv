@@ -690,8 +690,18 @@ module tb_dfh_rcv;
       return;
     end
     if (records[record].mode == RECOVERY_SNAPSHOT) begin
-      if (!c.snapshot_request || (records[record].frames != 0) || (seq != records[record].start)) begin
+      // like a retransmission request, one built just before a change still has the old start
+      if (!c.snapshot_request || (records[record].frames != 0) ||
+          ((seq != records[record].start) &&
+           ((seq != records[record].previous_start) ||
+            (cycle - records[record].change_cycle >= 64)))) begin
         $fatal(1, "snapshot request");
+      end
+      if ((count != ((records[record].end_seq - seq < c.max_count) ?
+                     records[record].end_seq - seq : c.max_count)) &&
+          (cycle - records[record].change_cycle >= 64)) begin
+        $fatal(1, "snapshot request %0d+%0d for gap [%0d, %0d)", seq, count, records[record].start,
+               records[record].end_seq);
       end
       if (records[record].timed) begin
         check_elapsed(record, "snapshot request", records[record].open_cycle,
@@ -1001,6 +1011,9 @@ module tb_dfh_rcv;
     reg_check('h0400, 32'h0);
     reg_check('h1800, 32'h0);
     default_sessions();
+    // the first offset past the sessions belongs to no session
+    reg_write_word('h0200, 32'hFFFF_FFFF);
+    reg_check('h0200, 32'h0);
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       for (int word = 0; word < 6; word++) reg_check('h20 * s + 4 * word, session_word(s, word));
     end
