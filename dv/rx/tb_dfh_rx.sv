@@ -104,11 +104,19 @@ module tb_dfh_rx;
   logic [ROW_W-1:0] hold_data;
   logic hold_last;
   logic [NUM_PORT_COUNTERS-1:0] cnt_inc;
+  logic test_mode;
+  logic clk_en;
+  logic wake;
+  logic busy;
 
   dfh_rx u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_init_done  (init_done),
+      .i_test_mode  (test_mode),
+      .i_clk_en     (clk_en),
+      .o_wake       (wake),
+      .o_busy       (busy),
       .i_ptp_time_ns(ptp_time),
       .i_rx_tvalid  (rx_tvalid),
       .i_rx_tdata   (rx_tdata),
@@ -144,6 +152,17 @@ module tb_dfh_rx;
   bit stall_watch = 1'b0;
   int sum_stall_permille = 0;
   int sum_stall_left = 0;
+
+  // clock enable as the power manager drives it: raised gate_delay cycles after a wake, held
+  // while busy, and lowered after gate_idle quiet cycles; a negative gate_idle never lowers it
+  int gate_idle = -1;
+  int gate_delay = 0;
+  bit gate_forced_off = 1'b0;
+  bit wake_history[$];
+  int quiet_cycles = 0;
+  int gated_cycles = 0;
+  int gate_wakes = 0;
+  bit clk_en_seen = 1'b1;
 
   // stimulus and model state
   item_t items[$];
@@ -655,7 +674,7 @@ module tb_dfh_rx;
           if (pkt.check_latency) begin
             sum_latency_checks++;
             if (cycle - pkt.last_cycle > sum_latency_max) sum_latency_max = cycle - pkt.last_cycle;
-            if (cycle - pkt.last_cycle > SUM_LATENCY) begin
+            if (cycle - pkt.last_cycle > SUM_LATENCY + gate_delay) begin
               $fatal(1, "summary tag %0d after %0d cycles", pkt.tag, cycle - pkt.last_cycle);
             end
           end
@@ -763,7 +782,28 @@ module tb_dfh_rx;
       $fatal(1, "no progress for %0d cycles", STALL_LIMIT);
     end
     if (cycle > MAX_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
+    gate_step();
   end
+
+  // the enable for the coming edge, after any reset decided above
+  task automatic gate_step();
+    bit requested;
+    wake_history.push_back(wake);
+    while (wake_history.size() > gate_delay + 1) void'(wake_history.pop_front());
+    requested = wake_history[0] || busy;
+    if (requested) quiet_cycles = 0;
+    else if (quiet_cycles < 1_000_000) quiet_cycles++;
+    if (!rst_n || reset_left > 0 || gate_idle < 0) begin
+      clk_en = 1'b1;
+    end else if (gate_forced_off) begin
+      clk_en = 1'b0;
+    end else begin
+      clk_en = requested || (quiet_cycles <= gate_idle);
+    end
+    if (!clk_en) gated_cycles++;
+    if (clk_en && !clk_en_seen) gate_wakes++;
+    clk_en_seen = clk_en;
+  endtask
 
   always @(negedge clk) begin
     if (rst_n && reset_left == 0 && u_dut.u_check.end_e_valid_r) begin
@@ -872,6 +912,8 @@ module tb_dfh_rx;
     ptp_base = {$urandom, $urandom};
     rst_n = 1'b0;
     init_done = 1'b0;
+    test_mode = 1'b0;
+    clk_en = 1'b1;
     rx_tvalid = 1'b0;
     sum_ready = 1'b0;
     dec_valid = 1'b0;
@@ -972,6 +1014,49 @@ module tb_dfh_rx;
     for (int i = 0; i < 200; i++) send_random(5, 3);
     sum_stall_permille = 0;
     wait_quiet();
+
+    // clock gating: idle until the gated stages stop, then a burst at line rate
+    sum_ready_pct = 100;
+    dlv_ready_pct = 100;
+    hold_ready_pct = 100;
+    decision_delay_max = 20;
+    gate_idle = 20;
+    for (int round = 0; round < 10; round++) begin
+      int stopped;
+      gate_delay = round % 5;
+      stopped = gated_cycles;
+      wait_cycles(80);
+      if (gated_cycles - stopped < 40) $fatal(1, "idle port not gated in round %0d", round);
+      check_no_stall(1'b1);
+      if (round % 2 == 0) begin
+        for (int i = 0; i < 300; i++) send_min(($urandom_range(0, 99) < 32) ? 7 : 6);
+      end else begin
+        for (int i = 0; i < 100; i++) send_min(0);
+      end
+      check_no_stall(1'b0);
+      wait_quiet();
+    end
+
+    // gating under mixed traffic with pauses long enough to stop the clock
+    sum_ready_pct  = 70;
+    dlv_ready_pct  = 70;
+    hold_ready_pct = 70;
+    for (int round = 0; round < 30; round++) begin
+      gate_delay = $urandom_range(0, 4);
+      for (int i = 0; i < 20; i++) send_random(10, ($urandom_range(0, 9) == 0) ? 120 : 4);
+      wait_quiet();
+    end
+
+    // test mode clocks the port whatever the enable says
+    test_mode = 1'b1;
+    gate_forced_off = 1'b1;
+    gate_delay = 0;
+    for (int i = 0; i < 200; i++) send_random(5, 3);
+    wait_quiet();
+    test_mode = 1'b0;
+    gate_forced_off = 1'b0;
+    $display("gating: %0d cycles stopped, %0d wakes", gated_cycles, gate_wakes);
+    if (gate_wakes < 20) $fatal(1, "too few wakes from a stopped clock");
 
     // reset in the middle of traffic, and a beat in the first cycle after it
     for (int round = 0; round < 6; round++) begin

@@ -4,6 +4,12 @@ module dfh_rx
     input logic i_clk,
     input logic i_rst_n,
     input logic i_init_done,
+    input logic i_test_mode,
+
+    // power manager
+    input  logic i_clk_en,
+    output logic o_wake,
+    output logic o_busy,
 
     input logic [TIME_W-1:0] i_ptp_time_ns,
 
@@ -43,24 +49,53 @@ module dfh_rx
 
   import dfh_rx_pkg::*;
 
-  // parse
-  logic   beat_valid;
-  beat_t  beat;
-  frame_t frame;
+  // everything past the input stage runs on the gated clock
+  logic clk_gated;
+  logic run;
 
-  dfh_rx_parse u_parse (
+  assign run = i_clk_en || i_test_mode;
+
+  dfh_clk_gate u_clk_gate (
+      .i_clk      (i_clk),
+      .i_enable   (i_clk_en),
+      .i_test_mode(i_test_mode),
+      .o_clk      (clk_gated)
+  );
+
+  // input stage, always clocked
+  logic      in_valid;
+  mac_beat_t in_beat;
+
+  dfh_rx_input u_input (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_init_done  (i_init_done),
+      .i_test_mode  (i_test_mode),
       .i_ptp_time_ns(i_ptp_time_ns),
       .i_rx_tvalid  (i_rx_tvalid),
       .i_rx_tdata   (i_rx_tdata),
       .i_rx_tkeep   (i_rx_tkeep),
       .i_rx_tlast   (i_rx_tlast),
       .i_rx_tuser   (i_rx_tuser),
-      .o_beat_valid (beat_valid),
-      .o_beat       (beat),
-      .o_frame      (frame)
+      .i_run        (run),
+      .o_beat_valid (in_valid),
+      .o_beat       (in_beat),
+      .o_wake       (o_wake)
+  );
+
+  // parse
+  logic   beat_valid;
+  beat_t  beat;
+  frame_t frame;
+
+  dfh_rx_parse u_parse (
+      .i_clk       (clk_gated),
+      .i_rst_n     (i_rst_n),
+      .i_in_valid  (in_valid),
+      .i_in_beat   (in_beat),
+      .o_beat_valid(beat_valid),
+      .o_beat      (beat),
+      .o_frame     (frame)
   );
 
   // checks and realignment
@@ -85,7 +120,7 @@ module dfh_rx
   assign desc_room = ((commit_ptr - done_ptr) < DESC_PTR_W'(RX_DESC_DEPTH));
 
   dfh_rx_check u_check (
-      .i_clk            (i_clk),
+      .i_clk            (clk_gated),
       .i_rst_n          (i_rst_n),
       .i_beat_valid     (beat_valid),
       .i_beat           (beat),
@@ -115,7 +150,7 @@ module dfh_rx
   logic [        ROW_W-1:0] first_row_data;
 
   dfh_rx_store u_store (
-      .i_clk            (i_clk),
+      .i_clk            (clk_gated),
       .i_rst_n          (i_rst_n),
       .i_chunk_valid    (chunk_valid),
       .i_chunk          (chunk),
@@ -154,7 +189,7 @@ module dfh_rx
     rd_addr         = drain_row_grant ? drain_row_addr : sum_row_addr;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_gated) begin
     if (!i_rst_n) begin
       prefer_sum_r <= 1'b0;
     end else if (drain_row_req && sum_row_req) begin
@@ -166,7 +201,7 @@ module dfh_rx
       .DEPTH(RX_FIFO_ROWS),
       .WIDTH(ROW_W)
   ) u_payload_ram (
-      .i_clk     (i_clk),
+      .i_clk     (clk_gated),
       .i_wr_en   (wr_en),
       .i_wr_addr (wr_addr),
       .i_wr_data (wr_data),
@@ -183,7 +218,7 @@ module dfh_rx
   assign desc.fields    = fields;
 
   dfh_rx_sum u_sum (
-      .i_clk           (i_clk),
+      .i_clk           (clk_gated),
       .i_rst_n         (i_rst_n),
       .i_accept        (accept),
       .i_desc          (desc),
@@ -207,7 +242,7 @@ module dfh_rx
   assign unused_dec_port = i_dec.port;
 
   dfh_rx_drain u_drain (
-      .i_clk        (i_clk),
+      .i_clk        (clk_gated),
       .i_rst_n      (i_rst_n),
       .i_accept     (accept),
       .i_accept_rows(rows),
@@ -238,7 +273,7 @@ module dfh_rx
   // counters
   logic [NUM_PORT_COUNTERS-1:0] cnt_inc_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_gated) begin
     if (!i_rst_n) begin
       cnt_inc_r <= '0;
     end else begin
@@ -248,17 +283,48 @@ module dfh_rx
 
   assign o_cnt_inc = cnt_inc_r;
 
+  // work in flight keeps the gated stages clocked
+  logic [DRAIN_COUNT_W-1:0] drain_count_r;
+
+  always_ff @(posedge clk_gated) begin
+    if (!i_rst_n) begin
+      drain_count_r <= '0;
+    end else if (in_valid) begin
+      drain_count_r <= DRAIN_COUNT_W'(DRAIN_CYCLES);
+    end else if (drain_count_r != '0) begin
+      drain_count_r <= drain_count_r - 1'b1;
+    end
+  end
+
+  assign o_busy = (drain_count_r != '0) || (wr_ptr != free_ptr) || (commit_ptr != done_ptr)
+      || o_sum_valid || o_dlv_valid || o_hold_valid || (cnt_inc_r != '0);
+
 `ifndef SYNTHESIS
   // summaries taken but not yet decided
   logic [DESC_PTR_W-1:0] taken_ptr_r;
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge clk_gated) begin
     if (!i_rst_n) begin
       taken_ptr_r <= '0;
     end else if (o_sum_valid && i_sum_ready) begin
       taken_ptr_r <= taken_ptr_r + 1'b1;
     end
   end
+
+  // the gated stages may stop only when their pipeline is empty and their outputs idle
+  property p_quiet_when_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> !(beat_valid || chunk_valid || frame_done
+        || accept || rewind || (check_cnt_inc != '0) || (drain_cnt_inc != '0) || i_dec_valid);
+  endproperty
+  a_quiet_when_idle :
+  assert property (p_quiet_when_idle);
+
+  property p_stopped_outputs_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !run |-> !(o_sum_valid || o_dlv_valid || o_hold_valid
+        || (o_cnt_inc != '0) || i_dec_valid);
+  endproperty
+  a_stopped_outputs_idle :
+  assert property (p_stopped_outputs_idle);
 
   property p_decision_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) i_dec_valid |-> (i_dec.tag == dec_ptr[TAG_W-1:0]);

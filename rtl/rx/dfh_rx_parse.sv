@@ -4,55 +4,31 @@ module dfh_rx_parse
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_init_done,
 
-    input logic [TIME_W-1:0] i_ptp_time_ns,
-
-    input logic                  i_rx_tvalid,
-    input logic [MAC_DATA_W-1:0] i_rx_tdata,
-    input logic [MAC_KEEP_W-1:0] i_rx_tkeep,
-    input logic                  i_rx_tlast,
-    input logic                  i_rx_tuser,
+    input logic      i_in_valid,
+    input mac_beat_t i_in_beat,
 
     output logic   o_beat_valid,
     output beat_t  o_beat,
     output frame_t o_frame
 );
 
-  // input register
-  logic                  in_valid_r;
-  logic [MAC_DATA_W-1:0] in_data_r;
-  logic [MAC_KEEP_W-1:0] in_keep_r;
-  logic                  in_last_r;
-  logic                  in_user_r;
-  logic                  in_init_done_r;
-  logic [    TIME_W-1:0] in_time_r;
-  logic [MAC_DATA_W-1:0] keep_bits;
+  // beat from the input stage
+  logic                  in_valid;
+  logic [MAC_DATA_W-1:0] in_data;
+  logic [MAC_KEEP_W-1:0] in_keep;
+  logic                  in_last;
+  logic                  in_user;
+  logic                  in_init_done;
+  logic [    TIME_W-1:0] in_time;
 
-  always_comb begin
-    for (int i = 0; i < MAC_KEEP_W; i++) begin
-      keep_bits[8*i+:8] = {8{i_rx_tkeep[i]}};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else begin
-      in_valid_r <= i_rx_tvalid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_rx_tvalid) begin
-      in_data_r      <= i_rx_tdata & keep_bits;
-      in_keep_r      <= i_rx_tkeep;
-      in_last_r      <= i_rx_tlast;
-      in_user_r      <= i_rx_tuser;
-      in_init_done_r <= i_init_done;
-      in_time_r      <= i_ptp_time_ns;
-    end
-  end
+  assign in_valid     = i_in_valid;
+  assign in_data      = i_in_beat.data;
+  assign in_keep      = i_in_beat.keep;
+  assign in_last      = i_in_beat.last;
+  assign in_user      = i_in_beat.user;
+  assign in_init_done = i_in_beat.init_done;
+  assign in_time      = i_in_beat.time_ns;
 
   // frame position
   logic                    expect_sof_r;
@@ -67,8 +43,8 @@ module dfh_rx_parse
     if (!i_rst_n) begin
       expect_sof_r <= 1'b1;
       next_index_r <= '0;
-    end else if (in_valid_r) begin
-      expect_sof_r <= in_last_r;
+    end else if (in_valid) begin
+      expect_sof_r <= in_last;
       if (index != '1) begin
         next_index_r <= index + 1'b1;
       end else begin
@@ -90,7 +66,7 @@ module dfh_rx_parse
 
   always_comb begin
     for (int j = 0; j < BEAT_WORDS; j++) begin
-      words[j] = {in_data_r[16*j+:8], in_data_r[16*j+8+:8]};
+      words[j] = {in_data[16*j+:8], in_data[16*j+8+:8]};
     end
   end
 
@@ -106,15 +82,15 @@ module dfh_rx_parse
   always_comb begin
     keep_count = '0;
     for (int i = 0; i < MAC_KEEP_W; i++) begin
-      keep_count = keep_count + 5'(in_keep_r[i]);
+      keep_count = keep_count + 5'(in_keep[i]);
     end
   end
 
   always_comb begin
     frame_nxt = sof ? '0 : frame_r;
     if (sof) begin
-      frame_nxt.init_discard = !in_init_done_r;
-      frame_nxt.timestamp    = in_time_r;
+      frame_nxt.init_discard = !in_init_done;
+      frame_nxt.timestamp    = in_time;
     end
 
     // vlan tags, the outer one from beat 0 and the inner one from beat 1
@@ -172,8 +148,8 @@ module dfh_rx_parse
       end
     end
 
-    if (in_last_r) begin
-      frame_nxt.fcs_bad   = in_user_r;
+    if (in_last) begin
+      frame_nxt.fcs_bad   = in_user;
       frame_nxt.frame_len = {index, 4'd0} + FRAME_LEN_W'(keep_count);
     end
   end
@@ -182,7 +158,7 @@ module dfh_rx_parse
     if (!i_rst_n) begin
       frame_r     <= '0;
       outer_tag_r <= 1'b0;
-    end else if (in_valid_r) begin
+    end else if (in_valid) begin
       frame_r     <= frame_nxt;
       outer_tag_r <= outer_tag_nxt;
     end
@@ -216,16 +192,16 @@ module dfh_rx_parse
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
     end else begin
-      beat_valid_r <= in_valid_r;
+      beat_valid_r <= in_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
+    if (in_valid) begin
       beat_r.sof           <= sof;
-      beat_r.last          <= in_last_r;
+      beat_r.last          <= in_last;
       beat_r.index         <= index;
-      beat_r.data          <= in_data_r;
+      beat_r.data          <= in_data;
       beat_r.vlans         <= frame_nxt.vlans;
       beat_r.ihl           <= frame_nxt.ihl;
       beat_r.udp_start     <= udp_start;
@@ -241,19 +217,5 @@ module dfh_rx_parse
   assign o_beat_valid = beat_valid_r;
   assign o_beat       = beat_r;
   assign o_frame      = frame_r;
-
-`ifndef SYNTHESIS
-  property p_keep_contiguous;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rx_tvalid |-> ((i_rx_tkeep & (i_rx_tkeep + 1'b1)) == '0);
-  endproperty
-  a_keep_contiguous :
-  assert property (p_keep_contiguous);
-
-  property p_full_beat_before_last;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_rx_tvalid && !i_rx_tlast) |-> (i_rx_tkeep == '1);
-  endproperty
-  a_full_beat_before_last :
-  assert property (p_full_beat_before_last);
-`endif
 
 endmodule

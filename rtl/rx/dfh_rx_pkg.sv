@@ -16,6 +16,12 @@ package dfh_rx_pkg;
   localparam int BEAT_SUM_W = 20;
   localparam int ACC_W = 32;
 
+  // beats held while the gated stages wake, and the cycles their pipeline needs to drain
+  localparam int HOLD_BEATS = 4;
+  localparam int HOLD_PTR_W = 3;
+  localparam int DRAIN_CYCLES = 8;
+  localparam int DRAIN_COUNT_W = 4;
+
   localparam int MIN_FRAME_BYTES = 60;
   localparam int ETH_HDR_BYTES = 14;
   localparam int UDP_HDR_BYTES = 8;
@@ -23,6 +29,16 @@ package dfh_rx_pkg;
   localparam logic [15:0] TPID_CTAG = 16'h8100;
   localparam logic [15:0] TPID_STAG = 16'h88A8;
   localparam logic [7:0] IP_PROTO_UDP = 8'd17;
+
+  // one beat of the mac stream as it arrived, with the time and init state of its cycle
+  typedef struct packed {
+    logic                  init_done;
+    logic [TIME_W-1:0]     time_ns;
+    logic                  user;
+    logic                  last;
+    logic [MAC_KEEP_W-1:0] keep;
+    logic [MAC_DATA_W-1:0] data;
+  } mac_beat_t;
 
   // one beat after parsing, with the frame geometry known so far
   typedef struct packed {

@@ -1,0 +1,5 @@
+rtl/dfh_pkg.sv
+rtl/pmu/dfh_pmu_pkg.sv
+rtl/pmu/dfh_pmu_idle.sv
+rtl/pmu/dfh_pmu.sv
+dv/pmu/tb_dfh_pmu.sv

@@ -1,0 +1,3 @@
+rtl/pmu/dfh_pmu_pkg.sv
+rtl/pmu/dfh_pmu_idle.sv
+rtl/pmu/dfh_pmu.sv
