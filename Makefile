@@ -2,7 +2,7 @@ SHELL := bash
 .SHELLFLAGS := -o pipefail -c
 .DEFAULT_GOAL := ci
 
-UNITS = rx lkp hdr seq out dma csr buf rcv
+UNITS = rx lkp hdr seq gap out dma csr buf rcv pmu
 MUTANT_UNITS = rx lkp hdr seq out dma csr buf
 MUTANT_JOBS ?= 2
 SEEDS ?= 1 2 3
@@ -27,7 +27,7 @@ SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
 
 UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
 
-.PHONY: ci lint lint-top lint-slang test test-top elab model mutants synth clean FORCE
+.PHONY: ci lint lint-top lint-slang test test-top elab model mutants synth power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
 
 define need_tool
@@ -168,6 +168,14 @@ synth:
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
 	@scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth
+
+# dynamic power of two workloads from their switching activity, outside ci
+
+power:
+	$(call need_tool,$(VERILATOR))
+	$(call need_tool,$(YOSYS))
+	$(call need_tool,openroad)
+	@scripts/power.sh $(BUILD)/power
 
 clean:
 	rm -rf $(BUILD) obj_dir

@@ -177,7 +177,7 @@ Record format
      - 0x01 message, 0x02 lost range, 0x03 session start.
    * - 1
      - flags
-     - Bit 0 snapshot, 1 recovered, 2 snapshot-covered, 3 malformed, 4 ring overflow, 5 gap bound, 6 session end, 7 reserved.
+     - Bit 0 snapshot, 1 recovered, 2 snapshot-covered, 3 malformed, 4 ring overflow, 5 gap bound, 6 session end, 7 quiesce.
    * - 2 to 3
      - channel
      - Channel number, 0 to 511.
@@ -199,6 +199,11 @@ Record format
    * - 24 to 31
      - count
      - Sequences covered: 1 for a message, the lost count for a lost range, 0 for a session start.
+
+A lost range made at a gap's bound carries the gap-bound flag. A lost range
+made at the line wait in mark-lost mode, at the retry limit, or for a range
+wider than ``max_gap`` carries no flag, and one made by a session change or a
+quiesce carries the session-end or quiesce flag.
 
 Per channel, the records ``[sequence, sequence + count)`` of messages and lost
 ranges tile the sequence space from the session's first sequence in strictly
@@ -327,6 +332,10 @@ Global registers
      - ``HALTED_CHANNEL``
      - RO
      - 8:0 last channel halted, 31 valid. Cleared by writing 1 to ``IRQ_STATUS`` bit 1.
+   * - 0x00028
+     - ``GAP_STATUS``
+     - RO
+     - 8:0 free gap records, 24:16 fewest free gap records since the last read of this register (256 after reset).
    * - 0x00040
      - ``LKP_KEY_SRC``
      - RW
@@ -366,11 +375,15 @@ Global registers
    * - 0x00080
      - ``PMU_CONTROL``
      - RW
-     - Power manager control. Reads zero without a power manager.
+     - 0 clock gating enable, 1 bank sleep enable (takes effect only with bit 0 set).
    * - 0x00084
      - ``PMU_STATUS``
      - RO
-     - Power manager status. Reads zero without a power manager.
+     - 7:0 ports gated, 15:8 units gated, 23:16 channel groups gated, 31:24 buffer banks asleep. Bit n of a field is port, unit, group or bank n, with the unit order of the power management table. The value is that of the previous cycle.
+   * - 0x00088
+     - ``PMU_IDLE``
+     - RW
+     - 15:0 idle cycles before a clock is stopped. Values below 16 act as 16. Reset 256.
 
 A command register written while its command is busy answers SLVERR.
 
@@ -444,9 +457,143 @@ Ring r's registers are at ``0x02000 + 0x40 r`` plus the offset below.
 Recovery sessions and templates
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Recovery session s is at ``0x03000 + 0x20 s`` and its 64-byte request template
-at ``0x04000 + 0x40 s``. Without a recovery engine (``CAPABILITY`` bit 10
-clear) both ranges read zero and ignore writes, answering OKAY.
+A channel in retransmission or snapshot recovery names one of 16 recovery
+sessions in its ``recovery_session`` field, and channels may share a session.
+Session s is eight words at ``0x03000 + 0x20 s`` and its 64-byte request
+template is at ``0x04000 + 0x40 s``. Template word w holds template bytes
+``4 w`` to ``4 w + 3``, byte ``4 w`` in bits 7:0. Both blocks read zero after
+reset. Words 6 and 7 of a session and the offsets between the two blocks
+(0x03200 to 0x03FFF and 0x04400 to 0x04FFF) read zero and ignore writes. A
+session must not be changed while a channel that uses it is in recovery,
+because a frame being built can mix old and new values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 0
+     - ``enable``
+     - Requests of the session are sent. When clear, no frame is sent and the timers run unchanged.
+   * - 0
+     - 1
+     - ``snapshot_request``
+     - Snapshot mode sends one request at the line wait.
+   * - 0
+     - 2
+     - ``insert_id``
+     - The channel's session ID is inserted.
+   * - 0
+     - 14:8
+     - ``template_len``
+     - Frame length in bytes, 1 to 64. Zero acts as 1 and values above 64 as 64.
+   * - 0
+     - 18:16
+     - ``egress_port``
+     - MAC port of the requests, given on ``o_req_tdest``.
+   * - 0
+     - 29:24
+     - ``ip_offset``
+     - Offset of the IPv4 header in the template, even (14 untagged, 18 with one VLAN tag).
+   * - 1
+     - 5:0
+     - ``seq_offset``
+     - Offset of the start sequence.
+   * - 1
+     - 8
+     - ``seq_64``
+     - The start sequence is 8 bytes, else its low 4 bytes.
+   * - 1
+     - 9
+     - ``seq_big_endian``
+     - Byte order of the start sequence.
+   * - 1
+     - 21:16
+     - ``count_offset``
+     - Offset of the count.
+   * - 1
+     - 24
+     - ``count_32``
+     - The count is 4 bytes, else 2.
+   * - 1
+     - 25
+     - ``count_big_endian``
+     - Byte order of the count.
+   * - 2
+     - 5:0
+     - ``id_offset``
+     - Offset of the session ID.
+   * - 2
+     - 12:8
+     - ``id_len``
+     - Session ID bytes inserted, 0 to 16, from its first byte.
+   * - 3
+     - 31:0
+     - ``max_count``
+     - Most sequences in one request. Zero acts as 1.
+   * - 4
+     - 7:0
+     - ``retry_limit``
+     - Requests of a gap after its first.
+   * - 4
+     - 31:8
+     - ``first_backoff_us``
+     - Wait after the first request, in microseconds. It doubles after every retry.
+   * - 5
+     - 15:0
+     - ``token_interval_us``
+     - One token is added every this many microseconds. Zero means no limit.
+   * - 5
+     - 23:16
+     - ``bucket_depth``
+     - Most tokens the bucket holds.
+
+The template is a complete frame: an Ethernet header, an IPv4 header at
+``ip_offset`` whose IHL is taken from its first byte, the UDP header behind it
+and the payload. A request is the template with these fields written, in this
+order, so that a later one wins where two overlap:
+
+#. the channel's session ID, when ``insert_id`` is set,
+#. the start sequence and then the count, each in its width and byte order,
+#. the IPv4 total length (``template_len - ip_offset``), the channel's
+   ``reply_port`` as the UDP source port and the UDP length
+   (``template_len`` less the UDP header offset), big endian,
+#. the IPv4 header checksum and the UDP checksum over the IPv4 pseudo-header,
+   header and payload. A UDP checksum that computes to zero is sent as 0xFFFF.
+
+Bytes of an inserted field past byte 63 are dropped. The frame leaves on
+``o_req`` in ``ceil(template_len / 16)`` beats with ``o_req_tkeep`` contiguous
+from byte 0, and the beat stays unchanged until ``i_req_tready``.
+
+A retransmission gap ``[start, end)`` is requested once its line wait has
+passed. The requests cover it from ``start`` in order, each for
+``min(end - start', max_count)`` sequences from the first sequence ``start'``
+not yet requested. When the gap is still open after ``first_backoff_us``, it is
+requested again from its start, and again after twice and four times that
+wait, up to ``retry_limit`` retries, with no wait above 16,711,680 us. A gap
+that is still open when the wait after its last retry ends expires at the retry
+limit. Requests made while the gap shrinks cover only what is still missing,
+except that a request built within a few cycles of a change can still use the
+old bounds. A gap in snapshot mode with ``snapshot_request`` set gets one
+request at its line wait, for ``min(end - start, max_count)`` sequences from
+its start. The upper part of a split gap keeps the lower part's opening time,
+retry count and backoff, and it is due at once when the split meets the lower
+part's expiry.
+
+Every request takes a token from its session. The bucket is empty after reset,
+gains a token every ``token_interval_us`` up to ``bucket_depth``, and a request
+without a token waits while other sessions' requests go ahead. A bucket of
+depth zero with a nonzero interval sends nothing.
+
+The timers count whole microseconds of 384 cycles. A gap's line wait, retries
+and bound expire between 1 us before and 8 us after their nominal time, counted
+from the cycle its gap opened, and the gap's expiry then waits for its slot in
+the channel pipeline. While eight expiries wait for slots, the block's later
+timers wait with them. A line wait or gap bound above 16,711,680 us acts as
+16,711,680 us.
 
 Descriptor table
 ~~~~~~~~~~~~~~~~
@@ -900,6 +1047,69 @@ session. Packets of the channel that reach the pipeline while ``enable`` is
 clear are dropped as disabled, and a reset-state command of an enabled channel
 takes effect between two of its packets.
 
+Power management
+----------------
+
+The power manager stops the clock of every block that has been idle for
+``PMU_IDLE`` consecutive cycles and restarts it in the first cycle that brings
+work. A block is a port's stages behind its input register, a central unit, or a
+group of 64 channels (group g holds channels 64 g to 64 g + 63). Gating is off
+after reset and is enabled by ``PMU_CONTROL`` bit 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Status bit
+     - Work that restarts or holds its clock
+   * - Port p
+     - p
+     - A MAC beat, a held beat, a frame or summary in the port FIFO, a row on its way out.
+   * - ``dfh_lkp``
+     - 8
+     - A summary offered by any port, a command, a lookup in flight.
+   * - ``dfh_hdr``
+     - 9
+     - A lookup result, an event or table access, a packet in flight.
+   * - ``dfh_seq``
+     - 10
+     - A packet or event from ``dfh_hdr``, a decision in flight.
+   * - ``dfh_gap``
+     - 11
+     - A list command, an open gap, a release in progress.
+   * - ``dfh_buf``
+     - 12
+     - A hold entry or row, a dequeue in progress, cells in use.
+   * - ``dfh_rcv``
+     - 13
+     - A gap update, an armed timer, a request frame in progress.
+   * - ``dfh_out``
+     - 14
+     - A delivery-order entry, a release entry, a record in progress.
+   * - ``dfh_dma``
+     - 15
+     - A message for a ring, a burst or write-back outstanding.
+   * - Channel group g
+     - 16 + g
+     - A pipeline slot for a channel of the group, an open gap in the group.
+
+A port keeps its input register and a buffer of four beats clocked at all
+times. The first beat of a frame at a gated port restarts the port's clock in
+the cycle it leaves the input register, so the frame is neither lost nor
+delayed. Beats that arrive before the clock runs are held in the buffer and
+replayed in order. A unit that is asked for work in a cycle is clocked in that
+cycle.
+
+A buffer bank with no cells in use is put to sleep after the same idle time
+when ``PMU_CONTROL`` bits 0 and 1 are set. A bank that holds cells never
+sleeps, and whenever no bank is partly used the lowest empty bank stays awake,
+so that an awake bank always has free cells. A sleeping bank is woken in the
+cycle ``dfh_buf`` asks for it, and ``dfh_buf`` never allocates a cell in a
+sleeping bank.
+
+``i_test_mode`` and ``i_rst_n`` low open every clock gate and wake every bank
+in the same cycle.
+
 Where requests meet
 -------------------
 
@@ -922,6 +1132,10 @@ Where requests meet
      - The snapshot is the channel state between two pipeline slots.
    * - Lookup command and channel command at once
      - Independent; they complete in any order.
+   * - ``PMU_CONTROL`` or ``PMU_IDLE`` write while blocks are gated
+     - The new value applies from the cycle after the write. Clearing bit 0 restarts every clock and bank at once. A larger ``PMU_IDLE`` restarts a block whose idle count is below it.
+   * - MAC beat in the cycle its port is gated
+     - The beat is held and replayed. The port's clock runs from the next cycle.
 
 Reset and initialization
 ------------------------

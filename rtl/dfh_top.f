@@ -4,6 +4,7 @@ rtl/common/dfh_ram_1p.sv
 rtl/common/dfh_fifo.sv
 rtl/common/dfh_clk_gate.sv
 rtl/rx/dfh_rx_pkg.sv
+rtl/rx/dfh_rx_input.sv
 rtl/rx/dfh_rx_parse.sv
 rtl/rx/dfh_rx_check.sv
 rtl/rx/dfh_rx_store.sv
@@ -22,6 +23,13 @@ rtl/seq/dfh_seq_view.sv
 rtl/seq/dfh_seq_event.sv
 rtl/seq/dfh_seq_decide.sv
 rtl/seq/dfh_seq.sv
+rtl/gap/dfh_gap_pkg.sv
+rtl/gap/dfh_gap_pick.sv
+rtl/gap/dfh_gap_queue.sv
+rtl/gap/dfh_gap_pool.sv
+rtl/gap/dfh_gap_cmd.sv
+rtl/gap/dfh_gap_rel.sv
+rtl/gap/dfh_gap.sv
 rtl/buf/dfh_buf_pkg.sv
 rtl/buf/dfh_buf_fifo.sv
 rtl/buf/dfh_buf_alloc.sv
@@ -57,4 +65,7 @@ rtl/csr/dfh_csr_port_cnt.sv
 rtl/csr/dfh_csr_rings.sv
 rtl/csr/dfh_csr_global.sv
 rtl/csr/dfh_csr.sv
+rtl/pmu/dfh_pmu_pkg.sv
+rtl/pmu/dfh_pmu_idle.sv
+rtl/pmu/dfh_pmu.sv
 rtl/dfh_top.sv

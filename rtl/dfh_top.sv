@@ -1,12 +1,10 @@
 module dfh_top
   import dfh_pkg::*;
+  import dfh_pmu_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
-    // clock gates come from the power manager, which this build does not contain
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_test_mode,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [TIME_W-1:0] i_ptp_time_ns,
 
@@ -26,10 +24,7 @@ module dfh_top
 
     // request frames
     output logic                  o_req_tvalid,
-    // request frames come from the recovery engine, which this build does not contain
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  i_req_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [REQ_DATA_W-1:0] o_req_tdata,
     output logic [REQ_KEEP_W-1:0] o_req_tkeep,
     output logic                  o_req_tlast,
@@ -84,6 +79,9 @@ module dfh_top
   logic                                                    lkp_init_done;
   logic                                                    hdr_init_done;
   logic                                                    seq_init_done;
+  logic                                                    gap_init_done;
+  logic                                                    buf_init_done;
+  logic                                                    rcv_init_done;
   logic                                                    units_init_done;
 
   logic           [  NUM_PORTS-1:0]                        sum_valid;
@@ -95,13 +93,11 @@ module dfh_top
   logic           [  NUM_PORTS-1:0][            TAG_W-1:0] dlv_tag;
   logic           [  NUM_PORTS-1:0][            ROW_W-1:0] dlv_data;
   logic           [  NUM_PORTS-1:0]                        dlv_last;
-  // held payload goes to the reorder buffer, which this build does not contain
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [  NUM_PORTS-1:0]                        hold_valid;
+  logic           [  NUM_PORTS-1:0]                        hold_ready;
   logic           [  NUM_PORTS-1:0][            TAG_W-1:0] hold_tag;
   logic           [  NUM_PORTS-1:0][            ROW_W-1:0] hold_data;
   logic           [  NUM_PORTS-1:0]                        hold_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           [  NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0] port_cnt_inc;
 
   logic                                                    res_valid;
@@ -113,9 +109,6 @@ module dfh_top
   lkp_reply_t                                              lkp_reply;
   logic           [           11:0]                        lkp_entries;
 
-  logic                                                    event_valid;
-  logic                                                    event_ready;
-  seq_event_t                                              event_in;
   logic                                                    tbl_valid;
   logic                                                    tbl_ready;
   logic                                                    tbl_write;
@@ -133,6 +126,97 @@ module dfh_top
   logic                                                    seq_dlv_valid;
   dlv_entry_t                                              seq_dlv;
   logic                                                    dlv_stall;
+  logic                                                    out_stall;
+  logic                                                    gap_stall;
+  logic                                                    csr_event_valid;
+  logic                                                    csr_event_ready;
+  seq_event_t                                              csr_event;
+  logic                                                    rcv_event_valid;
+  logic                                                    rcv_event_ready;
+  seq_event_t                                              rcv_event;
+
+  // gap path
+  logic           [           13:0]                        watermark;
+  logic                                                    cell_valid;
+  logic           [     CELL_W-1:0]                        offer_cell;
+  logic                                                    cell_take;
+  logic                                                    rec_valid;
+  logic           [  GAP_REC_W-1:0]                        rec;
+  logic           [      TAG_W-1:0]                        rec_tag;
+  logic                                                    rec_take;
+  logic                                                    ctrl_valid;
+  logic           [     CTRL_W-1:0]                        ctrl;
+  logic                                                    ctrl_take;
+  logic                                                    gap_rd_valid;
+  logic           [  CHANNEL_W-1:0]                        gap_rd_channel;
+  logic           [   APPEND_W-1:0]                        pop_count;
+  logic           [CELL_COUNT_W-1:0]                       freed_cells;
+  logic           [CELL_COUNT_W-1:0]                       freed_total;
+  logic                                                    gap_cmd_valid;
+  gap_cmd_t                                                gap_cmd;
+  logic                                                    hold_entry_valid;
+  hold_entry_t                                             hold_entry;
+  logic           [GAP_UPDATES-1:0]                        gap_upd_valid;
+  gap_update_t    [GAP_UPDATES-1:0]                        gap_upd;
+  logic           [     CELL_W-1:0]                        written_cell;
+  logic                                                    written;
+  logic                                                    deq_valid;
+  logic                                                    deq_ready;
+  logic           [     CELL_W-1:0]                        deq_cell;
+  logic                                                    deq_discard;
+  logic                                                    rel_valid;
+  rel_entry_t                                              rel;
+  logic           [NUM_CLASSES-1:0]                        rel_room;
+  logic           [NUM_CHANNELS-1:0]                       direct_busy;
+  logic                                                    relrow_valid;
+  logic                                                    relrow_ready;
+  logic           [     CELL_W-1:0]                        relrow_cell;
+  item_header_t                                            relrow_header;
+  logic           [      ROW_W-1:0]                        relrow_data;
+  logic                                                    relrow_last;
+  logic                                                    free_valid;
+  cell_free_t                                              cell_free;
+  logic           [  GAP_REC_W:0]                          free_records;
+  logic           [  GAP_REC_W:0]                          open_gaps;
+  logic           [  NUM_BANKS-1:0]                        bank_sleep;
+  logic           [  NUM_BANKS-1:0][CELL_W-BANK_W:0]       bank_cells;
+  logic           [  NUM_BANKS-1:0]                        bank_wake_req;
+
+  // power manager
+  logic           [  NUM_PORTS-1:0]                        port_wake;
+  logic           [  NUM_PORTS-1:0]                        port_busy;
+  logic           [  NUM_PORTS-1:0]                        port_clk_en;
+  logic           [  NUM_UNITS-1:0]                        unit_req;
+  logic           [  NUM_UNITS-1:0]                        unit_busy;
+  logic           [  NUM_UNITS-1:0]                        unit_clk_en;
+  logic           [ NUM_GROUPS-1:0]                        group_slot;
+  // channel groups have no gated state yet, because the sequence state is one ram
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [ NUM_GROUPS-1:0]                        group_clk_en;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [PMU_CONTROL_W-1:0]                      pmu_control;
+  logic           [ PMU_IDLE_W-1:0]                        pmu_idle;
+  pmu_status_t                                             pmu_status;
+  logic                                                    lkp_cmd_pending_r;
+  logic           [AXI_ID_W:0]                             dma_outstanding_r;
+  logic                                                    rings_enabled;
+  logic                                                    lkp_clk;
+  logic                                                    hdr_clk;
+  logic                                                    seq_clk;
+  logic                                                    gap_clk;
+  logic                                                    buf_clk;
+  logic                                                    rcv_clk;
+  logic                                                    out_clk;
+  logic                                                    dma_clk;
+
+  // recovery registers
+  logic                                                    rcv_reg_valid;
+  logic                                                    rcv_reg_ready;
+  logic                                                    rcv_reg_write;
+  logic           [           12:0]                        rcv_reg_addr;
+  logic           [           31:0]                        rcv_reg_wdata;
+  logic                                                    rcv_reg_rvalid;
+  logic           [           31:0]                        rcv_reg_rdata;
   logic                                                    cnt_valid;
   cnt_event_t                                              cnt;
   logic                                                    status_valid;
@@ -151,7 +235,9 @@ module dfh_top
   ring_status_t   [  NUM_RINGS-1:0]                        ring_status;
   logic                                                    dma_error;
 
-  assign units_init_done = lkp_init_done & hdr_init_done & seq_init_done;
+  assign units_init_done = lkp_init_done & hdr_init_done & seq_init_done & gap_init_done &
+      buf_init_done & rcv_init_done;
+  assign dlv_stall = out_stall | gap_stall;
 
   // ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -161,6 +247,10 @@ module dfh_top
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_init_done  (init_done),
+        .i_test_mode  (i_test_mode),
+        .i_clk_en     (port_clk_en[port]),
+        .o_wake       (port_wake[port]),
+        .o_busy       (port_busy[port]),
         .i_ptp_time_ns(i_ptp_time_ns),
         .i_rx_tvalid  (i_rx_tvalid[port]),
         .i_rx_tdata   (i_rx_tdata[port]),
@@ -178,7 +268,7 @@ module dfh_top
         .o_dlv_data   (dlv_data[port]),
         .o_dlv_last   (dlv_last[port]),
         .o_hold_valid (hold_valid[port]),
-        .i_hold_ready (1'b0),
+        .i_hold_ready (hold_ready[port]),
         .o_hold_tag   (hold_tag[port]),
         .o_hold_data  (hold_data[port]),
         .o_hold_last  (hold_last[port]),
@@ -188,7 +278,7 @@ module dfh_top
 
   // lookup
   dfh_lkp u_lkp (
-      .i_clk        (i_clk),
+      .i_clk        (lkp_clk),
       .i_rst_n      (i_rst_n),
       .o_init_done  (lkp_init_done),
       .i_sum_valid  (sum_valid),
@@ -207,14 +297,17 @@ module dfh_top
 
   // header extraction
   dfh_hdr u_hdr (
-      .i_clk        (i_clk),
+      .i_clk        (hdr_clk),
       .i_rst_n      (i_rst_n),
       .o_init_done  (hdr_init_done),
       .i_res_valid  (res_valid),
       .i_res        (res),
-      .i_event_valid(event_valid),
-      .o_event_ready(event_ready),
-      .i_event      (event_in),
+      .i_event_valid(csr_event_valid),
+      .o_event_ready(csr_event_ready),
+      .i_event      (csr_event),
+      .i_rcv_event_valid(rcv_event_valid),
+      .o_rcv_event_ready(rcv_event_ready),
+      .i_rcv_event      (rcv_event),
       .i_stall      (dlv_stall),
       .o_pkt_valid  (pkt_valid),
       .o_pkt        (pkt),
@@ -231,7 +324,7 @@ module dfh_top
 
   // sequencing
   dfh_seq u_seq (
-      .i_clk         (i_clk),
+      .i_clk         (seq_clk),
       .i_rst_n       (i_rst_n),
       .o_init_done   (seq_init_done),
       .i_pkt_valid   (pkt_valid),
@@ -245,16 +338,143 @@ module dfh_top
       .o_status_valid(status_valid),
       .o_status      (status),
       .o_halt_valid  (halt_valid),
-      .o_halt_channel(halt_channel)
+      .o_halt_channel(halt_channel),
+      .i_watermark     (watermark),
+      .i_cell_valid    (cell_valid),
+      .i_cell          (offer_cell),
+      .o_cell_take     (cell_take),
+      .i_rec_valid     (rec_valid),
+      .i_rec           (rec),
+      .i_rec_tag       (rec_tag),
+      .o_rec_take      (rec_take),
+      .i_ctrl_valid    (ctrl_valid),
+      .i_ctrl          (ctrl),
+      .o_ctrl_take     (ctrl_take),
+      .o_gap_rd_valid  (gap_rd_valid),
+      .o_gap_rd_channel(gap_rd_channel),
+      .i_pop_count     (pop_count),
+      .i_freed_cells   (freed_cells),
+      .i_freed_total   (freed_total),
+      .o_gap_cmd_valid (gap_cmd_valid),
+      .o_gap_cmd       (gap_cmd),
+      .o_hold_valid    (hold_entry_valid),
+      .o_hold          (hold_entry),
+      .o_gap_upd_valid (gap_upd_valid),
+      .o_gap_upd       (gap_upd)
+  );
+
+  // gap tracker and release engine
+  dfh_gap u_gap (
+      .i_clk         (gap_clk),
+      .i_rst_n       (i_rst_n),
+      .o_init_done   (gap_init_done),
+      .i_cmd_valid   (gap_cmd_valid),
+      .i_cmd         (gap_cmd),
+      .o_stall       (gap_stall),
+      .o_rec_valid   (rec_valid),
+      .o_rec         (rec),
+      .o_rec_tag     (rec_tag),
+      .i_rec_take    (rec_take),
+      .o_ctrl_valid  (ctrl_valid),
+      .o_ctrl        (ctrl),
+      .i_ctrl_take   (ctrl_take),
+      .i_rd_valid    (gap_rd_valid),
+      .i_rd_channel  (gap_rd_channel),
+      .o_pop_count   (pop_count),
+      .o_freed_cells (freed_cells),
+      .o_freed_total (freed_total),
+      .o_written_cell(written_cell),
+      .i_written     (written),
+      .o_deq_valid   (deq_valid),
+      .i_deq_ready   (deq_ready),
+      .o_deq_cell    (deq_cell),
+      .o_deq_discard (deq_discard),
+      .o_rel_valid   (rel_valid),
+      .o_rel         (rel),
+      .i_rel_room    (rel_room),
+      .i_direct_busy (direct_busy),
+      .i_free_valid  (free_valid),
+      .i_free        (cell_free),
+      .o_free_records(free_records)
+  );
+
+  // reorder buffer
+  dfh_buf u_buf (
+      .i_clk          (buf_clk),
+      .i_rst_n        (i_rst_n),
+      .o_init_done    (buf_init_done),
+      .o_cell_valid   (cell_valid),
+      .o_cell         (offer_cell),
+      .i_cell_take    (cell_take),
+      .i_hold_valid   (hold_entry_valid),
+      .i_hold         (hold_entry),
+      .i_port_valid   (hold_valid),
+      .o_port_ready   (hold_ready),
+      .i_port_tag     (hold_tag),
+      .i_port_data    (hold_data),
+      .i_port_last    (hold_last),
+      .i_written_cell (written_cell),
+      .o_written      (written),
+      .i_deq_valid    (deq_valid),
+      .o_deq_ready    (deq_ready),
+      .i_deq_cell     (deq_cell),
+      .i_deq_discard  (deq_discard),
+      .o_rel_valid    (relrow_valid),
+      .i_rel_ready    (relrow_ready),
+      .o_rel_cell     (relrow_cell),
+      .o_rel_header   (relrow_header),
+      .o_rel_data     (relrow_data),
+      .o_rel_last     (relrow_last),
+      .o_free_valid   (free_valid),
+      .o_free         (cell_free),
+      .i_bank_sleep   (bank_sleep),
+      .o_bank_cells   (bank_cells),
+      .o_bank_wake_req(bank_wake_req)
+  );
+
+  // recovery engine
+  dfh_rcv u_rcv (
+      .i_clk        (rcv_clk),
+      .i_rst_n      (i_rst_n),
+      .o_init_done  (rcv_init_done),
+      .i_upd_valid  (gap_upd_valid),
+      .i_upd        (gap_upd),
+      .o_event_valid(rcv_event_valid),
+      .i_event_ready(rcv_event_ready),
+      .o_event      (rcv_event),
+      .o_req_tvalid (o_req_tvalid),
+      .i_req_tready (i_req_tready),
+      .o_req_tdata  (o_req_tdata),
+      .o_req_tkeep  (o_req_tkeep),
+      .o_req_tlast  (o_req_tlast),
+      .o_req_tdest  (o_req_tdest),
+      .i_reg_valid  (rcv_reg_valid),
+      .o_reg_ready  (rcv_reg_ready),
+      .i_reg_write  (rcv_reg_write),
+      .i_reg_addr   (rcv_reg_addr),
+      .i_reg_wdata  (rcv_reg_wdata),
+      .o_reg_rvalid (rcv_reg_rvalid),
+      .o_reg_rdata  (rcv_reg_rdata),
+      .o_open_gaps  (open_gaps)
   );
 
   // message output
   dfh_out u_out (
-      .i_clk             (i_clk),
+      .i_clk             (out_clk),
       .i_rst_n           (i_rst_n),
       .i_dlv_valid       (seq_dlv_valid),
       .i_dlv             (seq_dlv),
-      .o_dlv_stall       (dlv_stall),
+      .o_dlv_stall       (out_stall),
+      .i_rel_valid       (rel_valid),
+      .i_rel             (rel),
+      .o_rel_room        (rel_room),
+      .o_direct_busy     (direct_busy),
+      .i_relrow_valid    (relrow_valid),
+      .o_relrow_ready    (relrow_ready),
+      .i_relrow_cell     (relrow_cell),
+      .i_relrow_header   (relrow_header),
+      .i_relrow_data     (relrow_data),
+      .i_relrow_last     (relrow_last),
       .i_port_valid      (dlv_valid),
       .o_port_ready      (dlv_ready),
       .i_port_tag        (dlv_tag),
@@ -275,7 +495,7 @@ module dfh_top
 
   // host rings
   dfh_dma u_dma (
-      .i_clk        (i_clk),
+      .i_clk        (dma_clk),
       .i_rst_n      (i_rst_n),
       .i_beat_valid (dma_valid),
       .o_beat_ready (dma_ready),
@@ -344,9 +564,21 @@ module dfh_top
       .o_tbl_wdata       (tbl_wdata),
       .i_tbl_rvalid      (tbl_rvalid),
       .i_tbl_rdata       (tbl_rdata),
-      .o_event_valid     (event_valid),
-      .i_event_ready     (event_ready),
-      .o_event           (event_in),
+      .o_event_valid     (csr_event_valid),
+      .i_event_ready     (csr_event_ready),
+      .o_event           (csr_event),
+      .o_rcv_reg_valid   (rcv_reg_valid),
+      .i_rcv_reg_ready   (rcv_reg_ready),
+      .o_rcv_reg_write   (rcv_reg_write),
+      .o_rcv_reg_addr    (rcv_reg_addr),
+      .o_rcv_reg_wdata   (rcv_reg_wdata),
+      .i_rcv_reg_rvalid  (rcv_reg_rvalid),
+      .i_rcv_reg_rdata   (rcv_reg_rdata),
+      .o_watermark       (watermark),
+      .i_free_records    (free_records),
+      .o_pmu_control     (pmu_control),
+      .o_pmu_idle        (pmu_idle),
+      .i_pmu_status      (CSR_DATA_W'(pmu_status)),
       .i_status_valid    (status_valid),
       .i_status          (status),
       .i_quiesced_valid  (quiesced_valid),
@@ -364,11 +596,133 @@ module dfh_top
       .o_irq             (o_irq)
   );
 
-  // no recovery engine, so no request frame
-  assign o_req_tvalid = 1'b0;
-  assign o_req_tdata  = '0;
-  assign o_req_tkeep  = '0;
-  assign o_req_tlast  = 1'b0;
-  assign o_req_tdest  = '0;
+  // activity seen by the power manager
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lkp_cmd_pending_r <= 1'b0;
+      dma_outstanding_r <= '0;
+    end else begin
+      if (lkp_cmd_valid && lkp_cmd_ready) begin
+        lkp_cmd_pending_r <= 1'b1;
+      end else if (lkp_reply_valid) begin
+        lkp_cmd_pending_r <= 1'b0;
+      end
+      dma_outstanding_r <= dma_outstanding_r + (AXI_ID_W + 1)'(o_axi_awvalid && i_axi_awready) -
+          (AXI_ID_W + 1)'(i_axi_bvalid && o_axi_bready);
+    end
+  end
+
+  // the gap tracker and the buffer hold list and cell state that moves without any input,
+  // so they stay clocked until they report their own idle state
+  always_comb begin
+    rings_enabled = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      rings_enabled = rings_enabled | ring_cfg[r].enable;
+    end
+
+    unit_req = '0;
+    unit_busy = '0;
+    unit_req[UNIT_LKP] = (sum_valid != '0) || lkp_cmd_valid;
+    unit_busy[UNIT_LKP] = !lkp_init_done || lkp_cmd_pending_r || res_valid;
+    unit_req[UNIT_HDR] = res_valid || csr_event_valid || rcv_event_valid || tbl_valid;
+    unit_busy[UNIT_HDR] = !hdr_init_done || pkt_valid || tbl_rvalid;
+    unit_req[UNIT_SEQ] = pkt_valid;
+    unit_busy[UNIT_SEQ] = !seq_init_done || seq_dec_valid || seq_dlv_valid || cnt_valid ||
+        status_valid || halt_valid || gap_cmd_valid || hold_entry_valid;
+    unit_req[UNIT_GAP] = gap_cmd_valid;
+    unit_busy[UNIT_GAP] = 1'b1;
+    unit_req[UNIT_BUF] = hold_entry_valid || (hold_valid != '0);
+    unit_busy[UNIT_BUF] = 1'b1;
+    unit_req[UNIT_RCV] = (gap_upd_valid != '0) || rcv_reg_valid;
+    unit_busy[UNIT_RCV] = !rcv_init_done || (open_gaps != '0) || o_req_tvalid || rcv_event_valid;
+    unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
+    unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || dlv_stall || quiesced_valid ||
+        (direct_busy != '0);
+    unit_req[UNIT_DMA] = dma_valid;
+    unit_busy[UNIT_DMA] = rings_enabled || o_axi_awvalid || o_axi_wvalid ||
+        (dma_outstanding_r != '0);
+
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      group_slot[group] = pkt_valid && (pkt.channel[CHANNEL_W-1-:3] == 3'(group));
+    end
+  end
+
+  // power manager and clock gates
+  dfh_pmu u_pmu (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_test_mode    (i_test_mode),
+      .i_control      (pmu_control_t'(CSR_DATA_W'(pmu_control))),
+      .i_idle_cycles  (pmu_idle),
+      .o_status       (pmu_status),
+      .i_port_wake    (port_wake),
+      .i_port_busy    (port_busy),
+      .o_port_clk_en  (port_clk_en),
+      .i_unit_req     (unit_req),
+      .i_unit_busy    (unit_busy),
+      .o_unit_clk_en  (unit_clk_en),
+      .i_group_slot   (group_slot),
+      .i_group_gaps   ('0),
+      .o_group_clk_en (group_clk_en),
+      .i_bank_cells   (bank_cells),
+      .i_bank_wake_req(bank_wake_req),
+      .o_bank_sleep   (bank_sleep)
+  );
+
+  dfh_clk_gate u_lkp_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_LKP]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (lkp_clk)
+  );
+
+  dfh_clk_gate u_hdr_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_HDR]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (hdr_clk)
+  );
+
+  dfh_clk_gate u_seq_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_SEQ]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (seq_clk)
+  );
+
+  dfh_clk_gate u_gap_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_GAP]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (gap_clk)
+  );
+
+  dfh_clk_gate u_buf_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_BUF]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (buf_clk)
+  );
+
+  dfh_clk_gate u_rcv_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_RCV]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (rcv_clk)
+  );
+
+  dfh_clk_gate u_out_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_OUT]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (out_clk)
+  );
+
+  dfh_clk_gate u_dma_gate (
+      .i_clk      (i_clk),
+      .i_enable   (unit_clk_en[UNIT_DMA]),
+      .i_test_mode(i_test_mode),
+      .o_clk      (dma_clk)
+  );
 
 endmodule

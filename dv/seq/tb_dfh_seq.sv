@@ -562,7 +562,7 @@ module tb_dfh_seq;
           k = index;
       end
       if (wanted && (k >= 0)) begin
-        gap_to_marker(p, st, k, FLAG_GAP_BOUND);
+        gap_to_marker(p, st, k, (why == EXPIRE_BOUND) ? FLAG_GAP_BOUND : -1);
         timer_markers++;
         c.due = due;
         c.value = '0;

@@ -302,7 +302,7 @@ module dfh_seq
     hi_cand[HI_SAME] = ahead_view_hi;
     hi_cand[HI_INC] = ahead_view_hi + 1'b1;
     hi_cand[HI_ZERO] = '0;
-    hi_cand[HI_ONE] = HALF_W'(1);
+    hi_cand[HI_ONE] = HALF_W'(1'b1);
 
     cand_frontier[BOUND_E] = s2_base.frontier;
     cand_frontier[BOUND_H] = s2_base.high_mark;

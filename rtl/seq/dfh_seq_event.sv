@@ -170,7 +170,7 @@ module dfh_seq_event
           make_record(
             ITEM_MARKER,
             1'b0,
-            8'(1 << FLAG_GAP_BOUND),
+            (expire_reason_e'(i_pkt.event_arg[9:8]) == EXPIRE_BOUND) ? 8'(1 << FLAG_GAP_BOUND) : 8'd0,
             i_pkt.line,
             i_pkt.port,
             i_pkt.timestamp,

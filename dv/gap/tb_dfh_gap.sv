@@ -1,0 +1,1173 @@
+module tb_dfh_gap;
+
+  import dfh_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 3_000_000;
+  localparam int DRAIN_CYCLES = 20_000;
+  localparam int NUM_ACTIVE = 16;
+  localparam int STAGING = 4;
+  localparam int MAX_PACKET_CELLS = 4;
+  localparam int STALL_LAG = 20;
+  localparam int ACTIVE[NUM_ACTIVE] = '{
+      0,
+      1,
+      7,
+      63,
+      64,
+      100,
+      200,
+      255,
+      256,
+      300,
+      383,
+      400,
+      448,
+      500,
+      510,
+      511
+  };
+
+  logic                          clk;
+  logic                          rst_n;
+  logic                          init_done;
+  logic                          cmd_valid;
+  gap_cmd_t                      cmd;
+  logic                          stall;
+  logic                          rec_valid;
+  logic       [   GAP_REC_W-1:0] rec;
+  logic       [       TAG_W-1:0] rec_tag;
+  logic                          rec_take;
+  logic                          ctrl_valid;
+  logic       [      CTRL_W-1:0] ctrl;
+  logic                          ctrl_take;
+  logic                          rd_valid;
+  logic       [   CHANNEL_W-1:0] rd_channel;
+  logic       [    APPEND_W-1:0] pop_count;
+  logic       [CELL_COUNT_W-1:0] freed_cells;
+  logic       [CELL_COUNT_W-1:0] freed_total;
+  logic       [      CELL_W-1:0] written_cell;
+  logic                          written;
+  logic                          deq_valid;
+  logic                          deq_ready;
+  logic       [      CELL_W-1:0] deq_cell;
+  logic                          deq_discard;
+  logic                          rel_valid;
+  rel_entry_t                    rel;
+  logic       [ NUM_CLASSES-1:0] rel_room;
+  logic       [NUM_CHANNELS-1:0] direct_busy;
+  logic                          free_valid;
+  cell_free_t                    free;
+  logic       [     GAP_REC_W:0] free_records;
+
+  dfh_gap dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .o_init_done   (init_done),
+      .i_cmd_valid   (cmd_valid),
+      .i_cmd         (cmd),
+      .o_stall       (stall),
+      .o_rec_valid   (rec_valid),
+      .o_rec         (rec),
+      .o_rec_tag     (rec_tag),
+      .i_rec_take    (rec_take),
+      .o_ctrl_valid  (ctrl_valid),
+      .o_ctrl        (ctrl),
+      .i_ctrl_take   (ctrl_take),
+      .i_rd_valid    (rd_valid),
+      .i_rd_channel  (rd_channel),
+      .o_pop_count   (pop_count),
+      .o_freed_cells (freed_cells),
+      .o_freed_total (freed_total),
+      .o_written_cell(written_cell),
+      .i_written     (written),
+      .o_deq_valid   (deq_valid),
+      .i_deq_ready   (deq_ready),
+      .o_deq_cell    (deq_cell),
+      .o_deq_discard (deq_discard),
+      .o_rel_valid   (rel_valid),
+      .o_rel         (rel),
+      .i_rel_room    (rel_room),
+      .i_direct_busy (direct_busy),
+      .i_free_valid  (free_valid),
+      .i_free        (free),
+      .o_free_records(free_records)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  longint cycle;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no end after %0d cycles", cycle);
+  end
+
+  // model of the lists, written from the list rules
+  typedef struct {
+    int           elem;
+    elem_kind_e   kind;
+    elem_record_t content;
+    int           cells;
+    longint       arrival;
+  } item_t;
+
+  class gap_c;
+    int record;
+    item_t seg[$];
+  endclass
+
+  item_t release_q[NUM_CHANNELS][$];
+  gap_c gaps[NUM_CHANNELS][$];
+  item_t discard_q[$];
+
+  bit rec_allocated[NUM_GAP_RECORDS];
+  logic [TAG_W-1:0] rec_last_tag[NUM_GAP_RECORDS];
+  bit ctrl_allocated[NUM_CTRL_ELEMS];
+
+  // channel table
+  logic [CLASS_W-1:0] chan_class[NUM_CHANNELS];
+  logic chan_stream[NUM_CHANNELS];
+  logic chan_ring_en[NUM_CHANNELS];
+  logic [RING_W-1:0] chan_ring[NUM_CHANNELS];
+
+  // dfh_buf stand-in
+  typedef struct {
+    longint due;
+    int channel;
+    int cells;
+    int first_cell;
+  } free_t;
+
+  typedef struct {
+    int first_cell;
+    int channel;
+    int cells;
+  } deq_t;
+
+  bit cell_busy[NUM_CELLS];
+  int cell_channel[NUM_CELLS];
+  int cell_cells[NUM_CELLS];
+  bit written_bits[NUM_CELLS];
+  longint written_due[NUM_CELLS];
+  int unwritten[$];
+  int recent_cells[$];
+  free_t frees[$];
+  deq_t expected_deq[$];
+
+  // dfh_out stand-in
+  int staging[NUM_CLASSES];
+  bit room_block[NUM_CLASSES];
+  longint busy_until[NUM_CHANNELS];
+  bit busy_force[NUM_CHANNELS];
+  int busy_rate;
+  int drain_rate;
+  int room_rate;
+  int deq_rate;
+  int written_delay;
+  int free_delay;
+
+  // counts and observations
+  int pops[NUM_CHANNELS];
+  int freed[NUM_CHANNELS];
+  int freed_sum;
+  longint pop_period[NUM_ELEMS];
+  int released;
+  int released_markers;
+  int released_ctrl;
+  int discarded;
+  int commands;
+  int steps;
+  int read_checks;
+  int hits_append_at_pop;
+  longint last_arrival;
+  int after_stall;
+  real release_rate_many;
+  real release_rate_one;
+  int stalled_cycles;
+  int max_queued;
+  longint shortest_wait;
+  int hits_ctrl_at_pop;
+  bit read_pending;
+  int read_channel;
+  int read_pops_floor;
+  int read_freed_floor;
+
+  assign written = written_bits[written_cell];
+
+  function automatic elem_record_t random_content();
+    elem_record_t content;
+    content.kind = ($urandom_range(0, 3) == 0) ? ITEM_QUIESCE : ITEM_MARKER;
+    content.session_start = 1'($urandom_range(0, 1));
+    content.flags = 8'($urandom());
+    content.line = line_e'($urandom_range(0, 3));
+    content.port = PORT_W'($urandom_range(0, NUM_PORTS - 1));
+    content.timestamp = {$urandom(), $urandom()};
+    content.seq = {$urandom(), $urandom()};
+    content.count = {32'h0, $urandom()};
+    return content;
+  endfunction
+
+  function automatic gap_uop_t make_uop(gap_op_e op, bit to_release, int list_record, int record,
+                                        int new_record, item_t item);
+    gap_uop_t uop;
+    uop = '0;
+    uop.op = op;
+    uop.to_release = to_release;
+    uop.list_record = GAP_REC_W'(list_record);
+    uop.record = GAP_REC_W'(record);
+    uop.new_record = GAP_REC_W'(new_record);
+    uop.elem_kind = item.kind;
+    uop.elem = ELEM_W'(item.elem);
+    uop.content = (item.kind == ELEM_HELD) ? '0 : item.content;
+    return uop;
+  endfunction
+
+  function automatic item_t no_item();
+    item_t item;
+    item.elem = 0;
+    item.kind = ELEM_NONE;
+    item.content = '0;
+    item.cells = 0;
+    item.arrival = 0;
+    return item;
+  endfunction
+
+  // one cycle of outputs, dfh_buf and dfh_out stand-ins, then cleared drives
+  task automatic step();
+    @(negedge clk);
+    if (!rst_n) return;
+    if (int'(dut.u_cmd.cmd_count) > max_queued) max_queued = int'(dut.u_cmd.cmd_count);
+
+    if (rel_valid) check_release();
+    if (read_pending) check_read();
+
+    // dequeue
+    deq_ready = ($urandom_range(0, 99) < deq_rate);
+    if (deq_valid && deq_ready) check_deq();
+
+    // free reports
+    free_valid = 1'b0;
+    free = '0;
+    for (int index = 0; index < frees.size(); index++) begin
+      if (frees[index].due <= cycle) begin
+        free_valid   = 1'b1;
+        free.channel = CHANNEL_W'(frees[index].channel);
+        free.cells   = PACKET_CELLS_W'(frees[index].cells);
+        freed[frees[index].channel] += frees[index].cells;
+        freed_sum += frees[index].cells;
+        cell_busy[frees[index].first_cell] = 0;
+        written_bits[frees[index].first_cell] = 0;
+        recent_cells.push_back(frees[index].first_cell);
+        if (recent_cells.size() > 16) void'(recent_cells.pop_front());
+        frees.delete(index);
+        break;
+      end
+    end
+
+    // written bits
+    for (int index = unwritten.size() - 1; index >= 0; index--) begin
+      if (written_due[unwritten[index]] <= cycle) begin
+        written_bits[unwritten[index]] = 1;
+        unwritten.delete(index);
+      end
+    end
+
+    // release staging and room
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      if ((staging[class_index] > 0) && ($urandom_range(0, 99) < drain_rate))
+        staging[class_index]--;
+      if ($urandom_range(0, 999) < room_rate) room_block[class_index] = !room_block[class_index];
+      rel_room[class_index] = ((STAGING - staging[class_index]) >= 2) && !room_block[class_index];
+    end
+
+    // direct deliveries outstanding
+    if ($urandom_range(0, 99) < busy_rate) begin
+      int channel;
+      channel = ACTIVE[$urandom_range(0, NUM_ACTIVE-1)];
+      busy_until[channel] = cycle + $urandom_range(1, 24);
+    end
+    for (int index = 0; index < NUM_ACTIVE; index++) begin
+      int channel;
+      channel = ACTIVE[index];
+      direct_busy[channel] = busy_force[channel] || (busy_until[channel] > cycle);
+    end
+
+    cmd_valid = 1'b0;
+    rec_take  = 1'b0;
+    ctrl_take = 1'b0;
+    rd_valid  = 1'b0;
+  endtask
+
+  task automatic check_release();
+    item_t expected;
+    int channel;
+    channel = int'(rel.channel);
+    if (!rel_room[rel.class_id])
+      $fatal(1, "cycle %0d: release on channel %0d without room", cycle, channel);
+    if (direct_busy[channel])
+      $fatal(
+          1, "cycle %0d: release on channel %0d with a direct delivery outstanding", cycle, channel
+      );
+    staging[rel.class_id]++;
+    if (staging[rel.class_id] > STAGING) $fatal(1, "cycle %0d: staging overflow", cycle);
+    if (release_q[channel].size() == 0)
+      $fatal(1, "cycle %0d: release on channel %0d with nothing queued", cycle, channel);
+    expected = release_q[channel].pop_front();
+    if (rel.elem_kind != expected.kind)
+      $fatal(
+          1,
+          "cycle %0d: channel %0d released kind %0d, expected %0d (element %0d)",
+          cycle,
+          channel,
+          rel.elem_kind,
+          expected.kind,
+          expected.elem
+      );
+    if ((rel.class_id != chan_class[channel]) || (rel.dest_stream != chan_stream[channel]) ||
+        (rel.dest_ring != chan_ring_en[channel]) || (rel.ring != chan_ring[channel]))
+      $fatal(1, "cycle %0d: channel %0d released with wrong class or destination", cycle, channel);
+    if ((cycle - expected.arrival) < 3)
+      $fatal(
+          1,
+          "cycle %0d: element %0d popped %0d cycles after its command",
+          cycle,
+          expected.elem,
+          cycle - expected.arrival
+      );
+    pop_period[expected.elem] = cycle;
+    if ((cycle - expected.arrival) < shortest_wait) shortest_wait = cycle - expected.arrival;
+    pops[channel]++;
+    released++;
+    case (expected.kind)
+      ELEM_HELD: begin
+        if (int'(rel.first_cell) != expected.elem)
+          $fatal(
+              1,
+              "cycle %0d: channel %0d released cell %0d, expected %0d",
+              cycle,
+              channel,
+              rel.first_cell,
+              expected.elem
+          );
+        if (!written_bits[expected.elem])
+          $fatal(
+              1, "cycle %0d: cell %0d released pops_before it was written", cycle, expected.elem
+          );
+        expected_deq.push_back('{first_cell: expected.elem, channel: channel,
+                               cells: expected.cells});
+      end
+      ELEM_GAP: begin
+        if (rel.content != expected.content)
+          $fatal(
+              1, "cycle %0d: channel %0d marker %0d content differs", cycle, channel, expected.elem
+          );
+        rec_allocated[expected.elem-int'(ELEM_GAP_BASE)] = 0;
+        released_markers++;
+      end
+      default: begin
+        if (rel.content != expected.content)
+          $fatal(
+              1,
+              "cycle %0d: channel %0d control element %0d content differs",
+              cycle,
+              channel,
+              expected.elem
+          );
+        ctrl_allocated[expected.elem-int'(ELEM_CTRL_BASE)] = 0;
+        released_ctrl++;
+      end
+    endcase
+  endtask
+
+  task automatic check_deq();
+    deq_t expected;
+    int   first_cell;
+    first_cell = int'(deq_cell);
+    if (!written_bits[first_cell])
+      $fatal(1, "cycle %0d: dequeue of unwritten cell %0d", cycle, first_cell);
+    if (deq_discard) begin
+      while ((discard_q.size() != 0) && (discard_q[0].kind != ELEM_HELD))
+      void'(discard_q.pop_front());
+      if (discard_q.size() == 0)
+        $fatal(1, "cycle %0d: discard of cell %0d not expected", cycle, first_cell);
+      if (discard_q[0].elem != first_cell)
+        $fatal(
+            1, "cycle %0d: discarded cell %0d, expected %0d", cycle, first_cell, discard_q[0].elem
+        );
+      expected = '{
+          first_cell: first_cell,
+          channel: cell_channel[first_cell],
+          cells: discard_q[0].cells
+      };
+      void'(discard_q.pop_front());
+      discarded++;
+    end else begin
+      if (expected_deq.size() == 0)
+        $fatal(1, "cycle %0d: dequeue of cell %0d not expected", cycle, first_cell);
+      expected = expected_deq.pop_front();
+      if (expected.first_cell != first_cell)
+        $fatal(
+            1,
+            "cycle %0d: dequeued cell %0d, release order expects %0d",
+            cycle,
+            first_cell,
+            expected.first_cell
+        );
+    end
+    frees.push_back('{due: cycle + $urandom_range(1, free_delay), channel: expected.channel,
+                    cells: expected.cells, first_cell: first_cell});
+  endtask
+
+  task automatic check_read();
+    read_pending = 0;
+    read_checks++;
+    if (int'(pop_count) != (read_pops_floor & 16'hFFFF))
+      $fatal(
+          1,
+          "cycle %0d: pop count %0d of channel %0d, model has %0d",
+          cycle,
+          pop_count,
+          read_channel,
+          read_pops_floor
+      );
+    if (int'(freed_cells) != (read_freed_floor & 16'hFFFF))
+      $fatal(
+          1,
+          "cycle %0d: freed cells %0d of channel %0d, model has %0d",
+          cycle,
+          freed_cells,
+          read_channel,
+          read_freed_floor
+      );
+  endtask
+
+  task automatic pipeline_read(int channel);
+    rd_valid = 1'b1;
+    rd_channel = CHANNEL_W'(channel);
+    read_pending = 1;
+    read_channel = channel;
+    read_pops_floor = pops[channel];
+    read_freed_floor = freed[channel] - ((free_valid && (int'(free.channel) == channel)) ?
+                                          int'(free.cells) : 0);
+  endtask
+
+  // resources
+  function automatic int alloc_cell(int channel, int delay);
+    int first_cell;
+    first_cell = -1;
+    if ((recent_cells.size() != 0) && ($urandom_range(0, 1) == 0)) begin
+      first_cell = recent_cells.pop_back();
+      if (cell_busy[first_cell]) first_cell = -1;
+    end
+    while (first_cell < 0) begin
+      first_cell = $urandom_range(0, NUM_CELLS - 1);
+      if (cell_busy[first_cell]) first_cell = -1;
+    end
+    cell_busy[first_cell] = 1;
+    cell_channel[first_cell] = channel;
+    cell_cells[first_cell] = $urandom_range(1, MAX_PACKET_CELLS);
+    written_bits[first_cell] = 0;
+    written_due[first_cell] = cycle + delay;
+    unwritten.push_back(first_cell);
+    return first_cell;
+  endfunction
+
+  function automatic item_t held_item(int channel, int first_cell);
+    item_t item;
+    item = no_item();
+    item.elem = first_cell;
+    item.kind = ELEM_HELD;
+    item.cells = cell_cells[first_cell];
+    item.arrival = cycle + 1;
+    return item;
+  endfunction
+
+  function automatic item_t marker_item(int record);
+    item_t item;
+    item = no_item();
+    item.elem = int'(ELEM_GAP_BASE) + record;
+    item.kind = ELEM_GAP;
+    item.content = random_content();
+    item.arrival = cycle + 1;
+    return item;
+  endfunction
+
+  function automatic item_t ctrl_item(int index);
+    item_t item;
+    item = no_item();
+    item.elem = int'(ELEM_CTRL_BASE) + index;
+    item.kind = ELEM_CTRL;
+    item.content = random_content();
+    item.arrival = cycle + 1;
+    return item;
+  endfunction
+
+  function automatic int take_record();
+    int record;
+    record = int'(rec);
+    if (rec_allocated[record])
+      $fatal(1, "cycle %0d: record %0d offered while allocated", cycle, record);
+    if (rec_tag == rec_last_tag[record])
+      $fatal(1, "cycle %0d: record %0d offered with its old tag", cycle, record);
+    rec_last_tag[record] = rec_tag;
+    rec_allocated[record] = 1;
+    rec_take = 1'b1;
+    return record;
+  endfunction
+
+  function automatic int take_ctrl();
+    int index;
+    index = int'(ctrl);
+    if (ctrl_allocated[index])
+      $fatal(1, "cycle %0d: control element %0d offered while allocated", cycle, index);
+    ctrl_allocated[index] = 1;
+    ctrl_take = 1'b1;
+    return index;
+  endfunction
+
+  // list rules of the model
+  function automatic void model_append(int channel, bit to_release, int list_index, item_t item);
+    item.arrival = cycle + 1;
+    if (to_release) release_q[channel].push_back(item);
+    else gaps[channel][list_index].seg.push_back(item);
+  endfunction
+
+  function automatic void model_splice(int channel, bit to_release, int list_index, gap_c gap);
+    while (gap.seg.size() != 0) model_append(channel, to_release, list_index, gap.seg.pop_front());
+  endfunction
+
+  function automatic gap_cmd_t new_cmd(int channel, int cells);
+    gap_cmd_t command;
+    command = '0;
+    command.channel = CHANNEL_W'(channel);
+    command.class_id = chan_class[channel];
+    command.dest_stream = chan_stream[channel];
+    command.dest_ring = chan_ring_en[channel];
+    command.ring = chan_ring[channel];
+    command.cells = CELL_COUNT_W'(cells);
+    return command;
+  endfunction
+
+  function automatic gap_cmd_t with_uop(gap_cmd_t command, gap_uop_t uop);
+    command.uops[command.uop_count] = uop;
+    command.uop_count = command.uop_count + 1'b1;
+    return command;
+  endfunction
+
+  task automatic send(gap_cmd_t command);
+    cmd_valid = 1'b1;
+    cmd = command;
+    last_arrival = cycle + 1;
+    commands++;
+    steps += int'(command.uop_count);
+    step();
+  endtask
+
+  task automatic wait_ready();
+    while (stall || !init_done) step();
+  endtask
+
+  // a close as marker of every open gap, then optionally a session start and a packet
+  task automatic restart_channel(int channel, bit with_start, bit with_packet, bit in_lag = 0);
+    gap_cmd_t command;
+    item_t item;
+    int cells;
+    if (!in_lag) wait_ready();
+    while (with_start && !ctrl_valid) step();
+    cells   = 0;
+    command = new_cmd(channel, 0);
+    while (gaps[channel].size() != 0) begin
+      gap_c gap;
+      gap = gaps[channel].pop_front();
+      item = marker_item(gap.record);
+      command = with_uop(command, make_uop(GOP_CLOSE, 1, 0, gap.record, 0, item));
+      model_append(channel, 1, 0, item);
+      model_splice(channel, 1, 0, gap);
+    end
+    if (with_start) begin
+      item = ctrl_item(take_ctrl());
+      command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+      model_append(channel, 1, 0, item);
+    end
+    if (with_packet) begin
+      item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+      cells = item.cells;
+      command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+      model_append(channel, 1, 0, item);
+    end
+    command.cells = CELL_COUNT_W'(cells);
+    if (command.uop_count != '0) send(command);
+  endtask
+
+  // one legal decision of the pipeline on a channel, sent in this cycle if possible
+  task automatic random_op(int channel, output bit sent);
+    gap_cmd_t command;
+    item_t item;
+    int open_gaps;
+    int pick;
+    int index;
+    int record;
+    sent = 0;
+    open_gaps = gaps[channel].size();
+    pick = $urandom_range(0, 99);
+    index = (open_gaps == 0) ? 0 : $urandom_range(0, open_gaps - 1);
+    command = new_cmd(channel, 0);
+
+    if (open_gaps == 0) begin
+      if (pick < 45) begin
+        item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+        command.cells = CELL_COUNT_W'(item.cells);
+        command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+        model_append(channel, 1, 0, item);
+      end else if (pick < 52) begin
+        if (!ctrl_valid) return;
+        item = ctrl_item(take_ctrl());
+        command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+        model_append(channel, 1, 0, item);
+      end else begin
+        gap_c gap;
+        if (!rec_valid) return;
+        record = take_record();
+        gap = new();
+        gap.record = record;
+        item = no_item();
+        if (pick < 90) begin
+          item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+          command.cells = CELL_COUNT_W'(item.cells);
+          gap.seg.push_back(item);
+        end
+        command = with_uop(command, make_uop(GOP_OPEN, 0, 0, record, 0, item));
+        gaps[channel].push_back(gap);
+      end
+    end else if (pick < 18) begin
+      // packet at the high mark joins the last segment
+      item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+      command.cells = CELL_COUNT_W'(item.cells);
+      command =
+          with_uop(command, make_uop(GOP_APPEND, 0, gaps[channel][open_gaps-1].record, 0, 0, item));
+      model_append(channel, 0, open_gaps - 1, item);
+    end else if (pick < 30) begin
+      // packet at the low end of a gap
+      item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+      command.cells = CELL_COUNT_W'(item.cells);
+      if (index == 0) begin
+        command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+        model_append(channel, 1, 0, item);
+      end else begin
+        command =
+            with_uop(command, make_uop(GOP_APPEND, 0, gaps[channel][index-1].record, 0, 0, item));
+        model_append(channel, 0, index - 1, item);
+      end
+    end else if (pick < 40) begin
+      // packet at the high end of a gap
+      item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+      command.cells = CELL_COUNT_W'(item.cells);
+      command =
+          with_uop(command, make_uop(GOP_PREPEND, 0, 0, gaps[channel][index].record, 0, item));
+      gaps[channel][index].seg.push_front(item);
+    end else if (pick < 50) begin
+      // packet inside a gap
+      gap_c upper;
+      if (!rec_valid || (open_gaps == GAPS_PER_CHANNEL)) return;
+      record = take_record();
+      item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+      command.cells = CELL_COUNT_W'(item.cells);
+      command =
+          with_uop(command, make_uop(GOP_SPLIT, 0, 0, gaps[channel][index].record, record, item));
+      upper = new();
+      upper.record = record;
+      upper.seg = gaps[channel][index].seg;
+      gaps[channel][index].seg.delete();
+      gaps[channel][index].seg.push_back(item);
+      gaps[channel].insert(index + 1, upper);
+    end else if (pick < 72) begin
+      // gap closed by a packet, by its marker, or by a direct delivery
+      gap_c gap;
+      int   list_record;
+      gap = gaps[channel][index];
+      list_record = (index == 0) ? 0 : gaps[channel][index-1].record;
+      if (pick < 58) begin
+        item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+        command.cells = CELL_COUNT_W'(item.cells);
+        rec_allocated[gap.record] = 0;
+      end else if ((pick < 68) || (index != 0)) begin
+        item = marker_item(gap.record);
+      end else begin
+        item = no_item();
+        rec_allocated[gap.record] = 0;
+      end
+      command =
+          with_uop(command, make_uop(GOP_CLOSE, index == 0, list_record, gap.record, 0, item));
+      if (item.kind != ELEM_NONE) model_append(channel, index == 0, index - 1, item);
+      model_splice(channel, index == 0, index - 1, gap);
+      gaps[channel].delete(index);
+    end else if (pick < 78) begin
+      // segment thrown away, markers in it return to their pools
+      command =
+          with_uop(command, make_uop(GOP_DISCARD, 0, 0, gaps[channel][index].record, 0, no_item()));
+      while (gaps[channel][index].seg.size() != 0) begin
+        item = gaps[channel][index].seg.pop_front();
+        if (item.kind == ELEM_GAP) rec_allocated[item.elem-int'(ELEM_GAP_BASE)] = 0;
+        if (item.kind == ELEM_CTRL) ctrl_allocated[item.elem-int'(ELEM_CTRL_BASE)] = 0;
+        discard_q.push_back(item);
+      end
+    end else if (pick < 86) begin
+      // wide range behind the last gap
+      if (!ctrl_valid) return;
+      item = ctrl_item(take_ctrl());
+      command =
+          with_uop(command, make_uop(GOP_APPEND, 0, gaps[channel][open_gaps-1].record, 0, 0, item));
+      model_append(channel, 0, open_gaps - 1, item);
+    end else if (pick < 90) begin
+      restart_channel(channel, ctrl_valid, 1, 1);
+      sent = 1;
+      return;
+    end else begin
+      gap_c gap;
+      if (!rec_valid || (open_gaps == GAPS_PER_CHANNEL)) return;
+      record = take_record();
+      gap = new();
+      gap.record = record;
+      item = held_item(channel, alloc_cell(channel, $urandom_range(0, written_delay)));
+      command.cells = CELL_COUNT_W'(item.cells);
+      gap.seg.push_back(item);
+      command = with_uop(command, make_uop(GOP_OPEN, 0, 0, record, 0, item));
+      gaps[channel].push_back(gap);
+    end
+    send(command);
+    sent = 1;
+  endtask
+
+  task automatic random_run(int cycles, int load);
+    longint stop;
+    bit sent;
+    stop = cycle + cycles;
+    while (cycle < stop) begin
+      if (stall) stalled_cycles++;
+      else after_stall = 0;
+      if ((!stall || (after_stall < STALL_LAG)) && init_done && ((cycle % 8) != 7) &&
+          ($urandom_range(
+              0, 99
+          ) < load)) begin
+        if (stall) after_stall++;
+        random_op(ACTIVE[$urandom_range(0, NUM_ACTIVE-1)], sent);
+        if (!sent) step();
+      end else begin
+        if ($urandom_range(0, 9) == 0) pipeline_read(ACTIVE[$urandom_range(0, NUM_ACTIVE-1)]);
+        step();
+      end
+    end
+  endtask
+
+  function automatic bit lists_empty();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      if (release_q[channel].size() != 0) return 0;
+    end
+    foreach (discard_q[index]) begin
+      if (discard_q[index].kind == ELEM_HELD) return 0;
+    end
+    return (expected_deq.size() == 0) && (frees.size() == 0) && !deq_valid;
+  endfunction
+
+  // every open gap becomes a marker and everything leaves
+  task automatic drain();
+    longint limit;
+    for (int index = 0; index < NUM_ACTIVE; index++) begin
+      if (gaps[ACTIVE[index]].size() != 0) restart_channel(ACTIVE[index], 0, 0);
+    end
+    for (int index = 0; index < NUM_ACTIVE; index++) busy_force[ACTIVE[index]] = 0;
+    limit = cycle + DRAIN_CYCLES;
+    while (!lists_empty()) begin
+      if (cycle > limit) $fatal(1, "cycle %0d: lists did not drain", cycle);
+      step();
+    end
+    repeat (20) step();
+    discard_q.delete();
+    if (int'(free_records) != NUM_GAP_RECORDS)
+      $fatal(1, "cycle %0d: %0d gap records free after the drain", cycle, free_records);
+    if (int'(freed_total) != (freed_sum & 16'hFFFF))
+      $fatal(1, "cycle %0d: freed total %0d, model has %0d", cycle, freed_total, freed_sum);
+    for (int index = 0; index < NUM_ACTIVE; index++) begin
+      pipeline_read(ACTIVE[index]);
+      step();
+      step();
+      if (int'(pop_count) != (pops[ACTIVE[index]] & 16'hFFFF))
+        $fatal(
+            1,
+            "cycle %0d: channel %0d pop count %0d, model has %0d",
+            cycle,
+            ACTIVE[index],
+            pop_count,
+            pops[ACTIVE[index]]
+        );
+    end
+  endtask
+
+  // every control element is offered again once all are back
+  task automatic check_ctrl_pool();
+    bit seen[NUM_CTRL_ELEMS];
+    int count;
+    longint limit;
+    count = 0;
+    limit = cycle + 1000;
+    while (count < NUM_CTRL_ELEMS) begin
+      if (cycle > limit) $fatal(1, "cycle %0d: only %0d control elements offered", cycle, count);
+      if (ctrl_valid) begin
+        if (seen[ctrl]) $fatal(1, "cycle %0d: control element %0d offered twice", cycle, ctrl);
+        seen[ctrl] = 1;
+        void'(take_ctrl());
+        count++;
+      end
+      step();
+    end
+    repeat (4) step();
+    if (ctrl_valid) $fatal(1, "cycle %0d: a 65th control element was offered", cycle);
+  endtask
+
+  function automatic void clear_model();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      release_q[channel].delete();
+      gaps[channel].delete();
+      pops[channel] = 0;
+      freed[channel] = 0;
+      busy_until[channel] = 0;
+      busy_force[channel] = 0;
+    end
+    discard_q.delete();
+    for (int record = 0; record < NUM_GAP_RECORDS; record++) begin
+      rec_allocated[record] = 0;
+      rec_last_tag[record]  = '0;
+    end
+    for (int index = 0; index < NUM_CTRL_ELEMS; index++) ctrl_allocated[index] = 0;
+    for (int first_cell = 0; first_cell < NUM_CELLS; first_cell++) begin
+      cell_busy[first_cell] = 0;
+      written_bits[first_cell] = 0;
+    end
+    unwritten.delete();
+    recent_cells.delete();
+    frees.delete();
+    expected_deq.delete();
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      staging[class_index] = 0;
+      room_block[class_index] = 0;
+    end
+    freed_sum = 0;
+    read_pending = 0;
+  endfunction
+
+  // reset, then a read in the first cycle after it and a command in the first cycle it is taken
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    rec_take = 1'b0;
+    ctrl_take = 1'b0;
+    rd_valid = 1'b0;
+    free_valid = 1'b0;
+    deq_ready = 1'b0;
+    repeat (cycles) @(negedge clk);
+    clear_model();
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) direct_busy[channel] = 1'b0;
+    rel_room = '1;
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (!stall || rec_valid || ctrl_valid || rel_valid || deq_valid)
+      $fatal(1, "cycle %0d: unit active in the first cycle after reset", cycle);
+    pipeline_read(ACTIVE[$urandom_range(0, NUM_ACTIVE-1)]);
+    step();
+    if ((pop_count != '0) || (freed_cells != '0) || (freed_total != '0))
+      $fatal(1, "cycle %0d: counts not clear after reset", cycle);
+    while (stall) step();
+    begin
+      bit sent;
+      sent = 0;
+      while (!sent) begin
+        random_op(ACTIVE[$urandom_range(0, NUM_ACTIVE-1)], sent);
+        if (!sent) step();
+      end
+    end
+  endtask
+
+  function automatic void set_rates(int busy, int room, int deq, int write_delay, int free_wait);
+    busy_rate = busy;
+    room_rate = room;
+    deq_rate = deq;
+    written_delay = write_delay;
+    free_delay = free_wait;
+  endfunction
+
+  task automatic append_held(int channel, int first_cell, int delay);
+    gap_cmd_t command;
+    item_t item;
+    wait_ready();
+    if (cell_busy[first_cell]) $fatal(1, "directed case wants cell %0d, which is busy", first_cell);
+    cell_busy[first_cell] = 1;
+    cell_channel[first_cell] = channel;
+    cell_cells[first_cell] = 1;
+    written_bits[first_cell] = 0;
+    written_due[first_cell] = cycle + delay;
+    unwritten.push_back(first_cell);
+    item = held_item(channel, first_cell);
+    command = new_cmd(channel, item.cells);
+    command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+    model_append(channel, 1, 0, item);
+    send(command);
+  endtask
+
+  task automatic append_ctrl(int channel, output int elem);
+    gap_cmd_t command;
+    item_t item;
+    wait_ready();
+    while (!ctrl_valid) step();
+    item = ctrl_item(take_ctrl());
+    elem = item.elem;
+    command = new_cmd(channel, 0);
+    command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+    model_append(channel, 1, 0, item);
+    send(command);
+  endtask
+
+  task automatic settle();
+    longint limit;
+    limit = cycle + DRAIN_CYCLES;
+    while (!lists_empty()) begin
+      if (cycle > limit) $fatal(1, "cycle %0d: directed case did not drain", cycle);
+      step();
+    end
+  endtask
+
+  // release rate with every head written and room everywhere
+  task automatic test_throughput();
+    longint start;
+    int total;
+    set_rates(0, 0, 100, 0, 2);
+    drain_rate = 100;
+    for (int index = 0; index < NUM_ACTIVE; index++) busy_force[ACTIVE[index]] = 1;
+    for (int round = 0; round < 24; round++) begin
+      for (int index = 0; index < NUM_ACTIVE; index++) begin
+        append_held(ACTIVE[index], 4096 + (round * NUM_ACTIVE) + index, 0);
+      end
+    end
+    repeat (8) step();
+    total = released;
+    start = cycle;
+    for (int index = 0; index < NUM_ACTIVE; index++) busy_force[ACTIVE[index]] = 0;
+    settle();
+    release_rate_many = real'(released - total) / real'(cycle - start);
+    repeat (8) step();
+
+    busy_force[ACTIVE[0]] = 1;
+    for (int round = 0; round < 48; round++) append_held(ACTIVE[0], 5000 + round, 0);
+    repeat (8) step();
+    total = released;
+    start = cycle;
+    busy_force[ACTIVE[0]] = 0;
+    settle();
+    release_rate_one = real'(released - total) / real'(cycle - start);
+    $display("release rate: %0.2f per cycle over %0d channels, %0.2f on one channel",
+             release_rate_many, NUM_ACTIVE, release_rate_one);
+    if ((release_rate_many < 0.8) || (release_rate_one < 0.25))
+      $fatal(1, "release rate below one pop per cycle over many channels");
+    drain_rate = 60;
+  endtask
+
+  // an append arrives in the cycle the only element is popped
+  task automatic test_append_at_pop();
+    int channel;
+    channel = 63;
+    set_rates(0, 0, 100, 0, 4);
+    for (int offset = 0; offset < 12; offset++) begin
+      int first;
+      int second;
+      longint arrival;
+      first  = 100 + offset;
+      second = 300 + offset;
+      append_held(channel, first, 0);
+      repeat (offset) step();
+      append_held(channel, second, 0);
+      arrival = last_arrival;
+      settle();
+      repeat (2) step();
+      if (pop_period[first] == arrival) hits_append_at_pop++;
+    end
+    if (hits_append_at_pop == 0) $fatal(1, "no append met the last pop");
+  endtask
+
+  // a cell popped on one channel is reused by another while the first links through its anchor
+  task automatic test_cell_reuse();
+    set_rates(0, 0, 100, 0, 1);
+    append_held(5, 40, 0);
+    settle();
+    repeat (4) step();
+    if (cell_busy[40]) $fatal(1, "cell 40 not freed");
+    append_held(9, 40, 0);
+    append_held(5, 200, 0);
+    append_held(9, 90, 0);
+    append_held(5, 201, 0);
+    settle();
+    if ((pops[5] != 3) || (pops[9] != 2))
+      $fatal(1, "cell reuse: pops %0d and %0d", pops[5], pops[9]);
+  endtask
+
+  // a queued lost range is popped in the cycle a second one is appended
+  task automatic test_marker_at_pop();
+    set_rates(0, 0, 100, 0, 4);
+    for (int offset = 0; offset < 12; offset++) begin
+      int first;
+      int second;
+      longint arrival;
+      append_ctrl(448, first);
+      repeat (offset) step();
+      append_ctrl(448, second);
+      arrival = last_arrival;
+      settle();
+      repeat (2) step();
+      if (pop_period[first] == arrival) hits_ctrl_at_pop++;
+    end
+    if (hits_ctrl_at_pop == 0) $fatal(1, "no second lost range met the pop of the first");
+  endtask
+
+  // a channel waiting for its payload or its direct delivery never holds up another
+  task automatic test_waiting_channel();
+    int pops_before;
+    int waiting_before;
+    set_rates(0, 0, 100, 0, 4);
+    waiting_before  = pops[7];
+    chan_class[7]   = 2'd1;
+    chan_class[100] = 2'd1;
+    append_held(7, 1000, 3000);
+    append_held(7, 1001, 0);
+    pops_before = pops[100];
+    for (int index = 0; index < 40; index++) begin
+      append_held(100, 2000 + index, $urandom_range(0, 8));
+      repeat ($urandom_range(0, 4)) step();
+    end
+    repeat (300) step();
+    if ((pops[100] - pops_before) != 40) $fatal(1, "channel 100 waited behind an unwritten head");
+    if (pops[7] != waiting_before) $fatal(1, "channel 7 released an unwritten head");
+    written_due[1000] = cycle;
+    settle();
+
+    busy_force[7] = 1;
+    append_held(7, 1002, 0);
+    pops_before = pops[100];
+    for (int index = 0; index < 40; index++) begin
+      append_held(100, 2100 + index, $urandom_range(0, 8));
+      repeat ($urandom_range(0, 4)) step();
+    end
+    repeat (300) step();
+    if ((pops[100] - pops_before) != 40) $fatal(1, "channel 100 waited behind a busy channel");
+    if (pops[7] != (waiting_before + 2))
+      $fatal(1, "channel 7 released while its direct delivery was outstanding");
+    busy_force[7] = 0;
+    settle();
+  endtask
+
+  // four gaps become markers, then a session start and the first packet, in one command
+  task automatic test_restart();
+    int channel;
+    int pops_before;
+    channel = 256;
+    pops_before = pops[channel];
+    set_rates(5, 5, 80, 20, 8);
+    while (gaps[channel].size() < GAPS_PER_CHANNEL) begin
+      gap_cmd_t command;
+      gap_c gap;
+      item_t item;
+      wait_ready();
+      while (!rec_valid) step();
+      gap = new();
+      gap.record = take_record();
+      item = held_item(channel, alloc_cell(channel, $urandom_range(0, 20)));
+      gap.seg.push_back(item);
+      command = new_cmd(channel, item.cells);
+      command = with_uop(command, make_uop(GOP_OPEN, 0, 0, gap.record, 0, item));
+      gaps[channel].push_back(gap);
+      send(command);
+      repeat (2) begin
+        item = held_item(channel, alloc_cell(channel, $urandom_range(0, 20)));
+        command = new_cmd(channel, item.cells);
+        wait_ready();
+        command = with_uop(command, make_uop(GOP_APPEND, 0, gap.record, 0, 0, item));
+        model_append(channel, 0, gaps[channel].size() - 1, item);
+        send(command);
+      end
+    end
+    restart_channel(channel, 1, 1);
+    settle();
+    if ((pops[channel] - pops_before) != 18)
+      $fatal(1, "restart released %0d elements, expected 18", pops[channel] - pops_before);
+  endtask
+
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    rec_take = 1'b0;
+    ctrl_take = 1'b0;
+    rd_valid = 1'b0;
+    rd_channel = '0;
+    deq_ready = 1'b0;
+    free_valid = 1'b0;
+    free = '0;
+    rel_room = '1;
+    direct_busy = '0;
+    released = 0;
+    released_markers = 0;
+    released_ctrl = 0;
+    discarded = 0;
+    commands = 0;
+    steps = 0;
+    read_checks = 0;
+    hits_append_at_pop = 0;
+    hits_ctrl_at_pop = 0;
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      chan_class[channel] = CLASS_W'($urandom_range(0, NUM_CLASSES - 1));
+      chan_stream[channel] = 1'($urandom_range(0, 1));
+      chan_ring_en[channel] = 1'($urandom_range(0, 1));
+      chan_ring[channel] = RING_W'($urandom_range(0, NUM_RINGS - 1));
+    end
+    set_rates(5, 5, 80, 20, 8);
+    drain_rate = 60;
+    after_stall = 0;
+    stalled_cycles = 0;
+    max_queued = 0;
+    shortest_wait = WATCHDOG_CYCLES;
+
+    do_reset(4);
+    test_throughput();
+    test_append_at_pop();
+    test_cell_reuse();
+    test_marker_at_pop();
+    test_waiting_channel();
+    test_restart();
+    drain();
+
+    set_rates(8, 10, 70, 40, 12);
+    random_run(20_000, 80);
+    do_reset(3);
+    set_rates(3, 3, 90, 10, 6);
+    random_run(40_000, 90);
+    drain();
+    set_rates(15, 30, 40, 80, 30);
+    random_run(30_000, 60);
+    drain();
+    check_ctrl_pool();
+
+    $display("commands %0d steps %0d released %0d markers %0d control %0d discarded %0d reads %0d",
+             commands, steps, released, released_markers, released_ctrl, discarded, read_checks);
+    $display("append at pop %0d, lost range at pop %0d, cycles with o_stall %0d, most queued %0d",
+             hits_append_at_pop, hits_ctrl_at_pop, stalled_cycles, max_queued);
+    $display("shortest command to pop %0d cycles", shortest_wait);
+    if ((released_markers == 0) || (released_ctrl == 0) || (discarded == 0))
+      $fatal(1, "a case class was never exercised");
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,412 @@
+module dfh_gap_cmd
+  import dfh_pkg::*;
+  import dfh_gap_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
+
+    // commands from the channel pipeline
+    input  logic     i_cmd_valid,
+    input  gap_cmd_t i_cmd,
+    output logic     o_stall,
+
+    // node allocation
+    input  logic              i_node_valid,
+    input  logic [NODE_W-1:0] i_node,
+    output logic              o_node_take,
+
+    // link ram write port
+    output logic                   o_link_wr,
+    output logic      [NODE_W-1:0] o_link_wr_node,
+    output gap_link_t              o_link_wr_data,
+
+    // marker and control element contents
+    output logic                         o_rec_content_wr,
+    output logic         [GAP_REC_W-1:0] o_rec_content_index,
+    output logic                         o_ctrl_content_wr,
+    output logic         [   CTRL_W-1:0] o_ctrl_content_index,
+    output elem_record_t                 o_content,
+
+    // channel delivery fields
+    output logic                      o_dest_wr,
+    output logic      [CHANNEL_W-1:0] o_dest_channel,
+    output gap_dest_t                 o_dest,
+
+    // append counts and classes seen by the release engine
+    output logic [  NUM_QUEUES-1:0][APPEND_W-1:0] o_appends,
+    output logic [NUM_CHANNELS-1:0][ CLASS_W-1:0] o_class,
+    output logic                                  o_wake,
+    output logic [     QUEUE_W-1:0]               o_wake_queue,
+
+    // a gap record closed by a packet or a direct delivery
+    output logic                 o_rec_free,
+    output logic [GAP_REC_W-1:0] o_rec_free_index,
+
+    // element linked and cells reserved, for the accounting checks
+    output logic                          o_linked,
+    output elem_kind_e                    o_linked_kind,
+    output logic       [      ELEM_W-1:0] o_linked_elem,
+    output logic                          o_cmd_done,
+    output logic       [   CHANNEL_W-1:0] o_cmd_channel,
+    output logic       [CELL_COUNT_W-1:0] o_cmd_cells,
+    output logic       [   SEG_COUNT_W:0] o_listed_delta
+);
+
+  localparam int CMD_W = $bits(gap_cmd_t);
+  localparam int QUEUE_COUNT_W = $clog2(CMD_DEPTH + 4);
+  localparam int STALL_LEVEL = CMD_DEPTH - CMD_STALL_FREE;
+
+  // per-queue tails and append counts, per-record segments
+  logic [NUM_QUEUES-1:0][NODE_W-1:0] tail_r;
+  logic [NUM_QUEUES-1:0][APPEND_W-1:0] append_r;
+  logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_r;
+  gap_seg_t [NUM_GAP_RECORDS-1:0] seg_r;
+
+  // command queue
+  logic cmd_valid;
+  gap_cmd_t cmd;
+  logic cmd_pop;
+  logic [QUEUE_COUNT_W-1:0] cmd_count;
+  logic stall_r;
+
+  // step in progress
+  logic [GAP_UOP_COUNT_W-1:0] step_r;
+  logic phase_r;
+  gap_uop_t uop;
+  logic has_elem;
+  logic need_node;
+  logic advance;
+  logic step_done;
+  logic last_step;
+  logic first_cycle;
+  logic [GAP_REC_W-1:0] record;
+  logic [GAP_REC_W-1:0] list_record;
+  logic [QUEUE_W-1:0] channel_queue;
+  gap_seg_t own_seg;
+  gap_seg_t list_seg;
+  gap_link_t new_link;
+  logic marker_close;
+
+  // writes of this cycle
+  logic seg_wr_a;
+  logic [GAP_REC_W-1:0] seg_wr_a_index;
+  gap_seg_t seg_wr_a_data;
+  logic seg_wr_b;
+  logic [GAP_REC_W-1:0] seg_wr_b_index;
+  gap_seg_t seg_wr_b_data;
+  logic queue_wr;
+  logic [QUEUE_W-1:0] queue_wr_index;
+  logic [NODE_W-1:0] queue_wr_tail;
+  logic [APPEND_W-1:0] queue_wr_appends;
+  logic phase_nxt;
+  logic [SEG_COUNT_W:0] listed_delta;
+
+  dfh_gap_queue #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_queue (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_push     (i_cmd_valid),
+      .i_push_data(i_cmd),
+      .o_pop_valid(cmd_valid),
+      .i_pop      (cmd_pop),
+      .o_pop_data (cmd),
+      .o_count    (cmd_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_r <= 1'b1;
+    end else begin
+      stall_r <= !i_init_done || (32'(cmd_count) + 32'(i_cmd_valid) >= STALL_LEVEL);
+    end
+  end
+
+  assign o_stall = stall_r;
+
+  // current step
+  assign uop = cmd.uops[step_r];
+  assign has_elem = (uop.elem_kind != ELEM_NONE);
+  assign record = uop.record;
+  assign list_record = uop.list_record;
+  assign channel_queue = QUEUE_W'(cmd.channel);
+  assign own_seg = seg_r[record];
+  assign list_seg = seg_r[list_record];
+  assign new_link = '{node: i_node, elem: uop.elem};
+  assign marker_close = (uop.elem_kind == ELEM_GAP) &&
+      (uop.elem == ELEM_GAP_BASE + ELEM_W'(record));
+  assign first_cycle = (step_r == '0) && !phase_r;
+  assign last_step = (32'(step_r) + 1 >= 32'(cmd.uop_count));
+
+  always_comb begin
+    need_node = 1'b0;
+    if (cmd_valid && (cmd.uop_count != '0) && has_elem) begin
+      case (uop.op)
+        GOP_APPEND, GOP_PREPEND, GOP_OPEN, GOP_SPLIT: need_node = 1'b1;
+        GOP_CLOSE: need_node = !phase_r;
+        default: need_node = 1'b0;
+      endcase
+    end
+  end
+
+  // a step that needs a node waits for one
+  assign advance = cmd_valid && (!need_node || i_node_valid);
+  assign o_node_take = advance && need_node;
+
+  // step effects
+  always_comb begin
+    seg_wr_a = 1'b0;
+    seg_wr_a_index = record;
+    seg_wr_a_data = own_seg;
+    seg_wr_b = 1'b0;
+    seg_wr_b_index = list_record;
+    seg_wr_b_data = list_seg;
+    queue_wr = 1'b0;
+    queue_wr_index = channel_queue;
+    queue_wr_tail = tail_r[channel_queue];
+    queue_wr_appends = append_r[channel_queue];
+    o_link_wr = 1'b0;
+    o_link_wr_node = tail_r[channel_queue];
+    o_link_wr_data = new_link;
+    o_rec_free = 1'b0;
+    o_rec_free_index = record;
+    o_linked = 1'b0;
+    step_done = 1'b1;
+    phase_nxt = 1'b0;
+    listed_delta = '0;
+
+    if (advance && (cmd.uop_count != '0)) begin
+      case (uop.op)
+        GOP_APPEND: begin
+          if (has_elem) begin
+            o_linked = 1'b1;
+            listed_delta = (SEG_COUNT_W + 1)'(1);
+            if (uop.to_release) begin
+              o_link_wr = 1'b1;
+              queue_wr = 1'b1;
+              queue_wr_tail = i_node;
+              queue_wr_appends = append_r[channel_queue] + 1'b1;
+            end else if (list_seg.count == '0) begin
+              seg_wr_b = 1'b1;
+              seg_wr_b_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
+            end else begin
+              o_link_wr = 1'b1;
+              o_link_wr_node = list_seg.tail;
+              seg_wr_b = 1'b1;
+              seg_wr_b_data.tail = i_node;
+              seg_wr_b_data.count = list_seg.count + 1'b1;
+            end
+          end
+        end
+
+        GOP_PREPEND: begin
+          if (has_elem) begin
+            o_linked = 1'b1;
+            listed_delta = (SEG_COUNT_W + 1)'(1);
+            seg_wr_a = 1'b1;
+            seg_wr_a_data.head = new_link;
+            seg_wr_a_data.count = own_seg.count + 1'b1;
+            if (own_seg.count == '0) begin
+              seg_wr_a_data.tail = i_node;
+            end else begin
+              o_link_wr = 1'b1;
+              o_link_wr_node = i_node;
+              o_link_wr_data = own_seg.head;
+            end
+          end
+        end
+
+        GOP_OPEN: begin
+          seg_wr_a = 1'b1;
+          seg_wr_a_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
+          o_linked = has_elem;
+          listed_delta = (SEG_COUNT_W + 1)'(has_elem);
+        end
+
+        GOP_SPLIT: begin
+          seg_wr_a = 1'b1;
+          seg_wr_a_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
+          seg_wr_b = 1'b1;
+          seg_wr_b_index = uop.new_record;
+          seg_wr_b_data = own_seg;
+          o_linked = has_elem;
+          listed_delta = (SEG_COUNT_W + 1)'(has_elem);
+        end
+
+        // element, then segment, two cycles when both move
+        GOP_CLOSE: begin
+          if (has_elem && !phase_r) begin
+            o_linked = 1'b1;
+            listed_delta = (SEG_COUNT_W + 1)'(1);
+            if (uop.to_release) begin
+              o_link_wr = 1'b1;
+              queue_wr = 1'b1;
+              queue_wr_tail = i_node;
+              queue_wr_appends = append_r[channel_queue] + 1'b1;
+            end else if (list_seg.count == '0) begin
+              seg_wr_b = 1'b1;
+              seg_wr_b_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
+            end else begin
+              o_link_wr = 1'b1;
+              o_link_wr_node = list_seg.tail;
+              seg_wr_b = 1'b1;
+              seg_wr_b_data.tail = i_node;
+              seg_wr_b_data.count = list_seg.count + 1'b1;
+            end
+            if (own_seg.count != '0) begin
+              step_done = 1'b0;
+              phase_nxt = 1'b1;
+            end
+          end else if (own_seg.count != '0) begin
+            o_link_wr_data = own_seg.head;
+            if (uop.to_release) begin
+              o_link_wr = 1'b1;
+              queue_wr = 1'b1;
+              queue_wr_tail = own_seg.tail;
+              queue_wr_appends = append_r[channel_queue] + APPEND_W'(own_seg.count);
+            end else if (list_seg.count == '0) begin
+              seg_wr_b = 1'b1;
+              seg_wr_b_data = own_seg;
+            end else begin
+              o_link_wr = 1'b1;
+              o_link_wr_node = list_seg.tail;
+              seg_wr_b = 1'b1;
+              seg_wr_b_data.tail = own_seg.tail;
+              seg_wr_b_data.count = list_seg.count + own_seg.count;
+            end
+          end
+          if (step_done) begin
+            o_rec_free = !marker_close;
+          end
+        end
+
+        GOP_DISCARD: begin
+          if (own_seg.count != '0) begin
+            o_link_wr = 1'b1;
+            o_link_wr_node = tail_r[DISCARD_QUEUE];
+            o_link_wr_data = own_seg.head;
+            queue_wr = 1'b1;
+            queue_wr_index = DISCARD_QUEUE;
+            queue_wr_tail = own_seg.tail;
+            queue_wr_appends = append_r[DISCARD_QUEUE] + APPEND_W'(own_seg.count);
+            seg_wr_a = 1'b1;
+            seg_wr_a_data.count = '0;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+  end
+
+  // command done
+  assign cmd_pop = advance && step_done && ((cmd.uop_count == '0) || last_step);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r  <= '0;
+      phase_r <= 1'b0;
+    end else if (advance) begin
+      phase_r <= phase_nxt;
+      if (cmd_pop) begin
+        step_r <= '0;
+      end else if (step_done) begin
+        step_r <= step_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seg_wr_a) seg_r[seg_wr_a_index] <= seg_wr_a_data;
+    if (seg_wr_b) seg_r[seg_wr_b_index] <= seg_wr_b_data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        tail_r[queue]   <= ANCHOR_BASE + NODE_W'(queue);
+        append_r[queue] <= '0;
+      end
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        class_r[channel] <= '0;
+      end
+    end else begin
+      if (queue_wr) begin
+        tail_r[queue_wr_index]   <= queue_wr_tail;
+        append_r[queue_wr_index] <= queue_wr_appends;
+      end
+      if (advance && first_cycle) begin
+        class_r[cmd.channel] <= cmd.class_id;
+      end
+    end
+  end
+
+  assign o_appends = append_r;
+  assign o_class = class_r;
+  assign o_wake = queue_wr;
+  assign o_wake_queue = queue_wr_index;
+
+  // contents travel with the step that links the element
+  assign o_content = uop.content;
+  assign o_rec_content_wr = o_linked && (uop.elem_kind == ELEM_GAP);
+  assign o_rec_content_index = GAP_REC_W'(uop.elem - ELEM_GAP_BASE);
+  assign o_ctrl_content_wr = o_linked && (uop.elem_kind == ELEM_CTRL);
+  assign o_ctrl_content_index = CTRL_W'(uop.elem - ELEM_CTRL_BASE);
+
+  assign o_dest_wr = advance && first_cycle;
+  assign o_dest_channel = cmd.channel;
+  assign o_dest = '{dest_stream: cmd.dest_stream, dest_ring: cmd.dest_ring, ring: cmd.ring};
+
+  assign o_linked_kind = uop.elem_kind;
+  assign o_linked_elem = uop.elem;
+  assign o_cmd_done = cmd_pop;
+  assign o_cmd_channel = cmd.channel;
+  assign o_cmd_cells = cmd.cells;
+  assign o_listed_delta = listed_delta;
+
+`ifndef SYNTHESIS
+  property p_no_command_in_init;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> i_init_done;
+  endproperty
+  a_no_command_in_init :
+  assert property (p_no_command_in_init);
+
+  property p_uop_count;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> (32'(i_cmd.uop_count) <= GAP_CMD_UOPS);
+  endproperty
+  a_uop_count :
+  assert property (p_uop_count);
+
+  property p_queue_room;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> (32'(cmd_count) < CMD_DEPTH);
+  endproperty
+  a_queue_room :
+  assert property (p_queue_room);
+
+  property p_elem_kind;
+    @(posedge i_clk) disable iff (!i_rst_n) o_linked |-> (elem_kind_of(
+        uop.elem
+    ) == uop.elem_kind);
+  endproperty
+  a_elem_kind :
+  assert property (p_elem_kind);
+
+  property p_step_op;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (cmd_valid && (cmd.uop_count != '0)) |-> (uop.op inside {GOP_APPEND, GOP_PREPEND, GOP_OPEN,
+                                                           GOP_SPLIT, GOP_CLOSE, GOP_DISCARD});
+  endproperty
+  a_step_op :
+  assert property (p_step_op);
+
+  property p_append_has_elem;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (cmd_valid && (cmd.uop_count != '0) && (uop.op inside {GOP_APPEND, GOP_PREPEND})) |-> has_elem;
+  endproperty
+  a_append_has_elem :
+  assert property (p_append_has_elem);
+`endif
+
+endmodule

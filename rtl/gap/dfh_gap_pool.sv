@@ -1,0 +1,118 @@
+module dfh_gap_pool #(
+    parameter  int SIZE    = 256,
+    localparam int INDEX_W = $clog2(SIZE),
+    localparam int COUNT_W = INDEX_W + 1
+) (
+    input  logic               i_clk,
+    input  logic               i_rst_n,
+    input  logic               i_enable,
+    output logic               o_offer_valid,
+    output logic [INDEX_W-1:0] o_offer,
+    input  logic               i_take,
+    input  logic               i_free_a,
+    input  logic [INDEX_W-1:0] i_free_a_index,
+    input  logic               i_free_b,
+    input  logic [INDEX_W-1:0] i_free_b_index,
+    output logic [COUNT_W-1:0] o_free_count
+);
+
+  logic [SIZE-1:0] free_r;
+  logic [SIZE-1:0] free_nxt;
+  logic offer_valid_r;
+  logic [INDEX_W-1:0] offer_r;
+  logic [COUNT_W-1:0] free_count_r;
+  logic [COUNT_W-1:0] free_count_nxt;
+  logic load;
+  logic next_valid;
+  logic [INDEX_W-1:0] next_index;
+
+  dfh_gap_pick #(
+      .WIDTH(SIZE)
+  ) u_pick (
+      .i_request(free_r),
+      .i_start  ('0),
+      .o_valid  (next_valid),
+      .o_index  (next_index)
+  );
+
+  // the offered entry leaves the bitmap, so a freed entry is offered only after it is free
+  assign load = i_enable && (!offer_valid_r || i_take);
+
+  always_comb begin
+    free_nxt = free_r;
+    if (load && next_valid) free_nxt[next_index] = 1'b0;
+    if (i_free_a) free_nxt[i_free_a_index] = 1'b1;
+    if (i_free_b) free_nxt[i_free_b_index] = 1'b1;
+  end
+
+  always_comb begin
+    free_count_nxt = free_count_r;
+    if (i_take && offer_valid_r) free_count_nxt = free_count_nxt - 1'b1;
+    if (i_free_a) free_count_nxt = free_count_nxt + 1'b1;
+    if (i_free_b) free_count_nxt = free_count_nxt + 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r        <= '1;
+      offer_valid_r <= 1'b0;
+      offer_r       <= '0;
+      free_count_r  <= COUNT_W'(SIZE);
+    end else begin
+      free_r       <= free_nxt;
+      free_count_r <= free_count_nxt;
+      if (load) begin
+        offer_valid_r <= next_valid;
+        offer_r       <= next_index;
+      end
+    end
+  end
+
+  assign o_offer_valid = offer_valid_r;
+  assign o_offer = offer_r;
+  assign o_free_count = free_count_r;
+
+`ifndef SYNTHESIS
+  logic [COUNT_W:0] bitmap_count;
+  always_comb begin
+    bitmap_count = (COUNT_W + 1)'(offer_valid_r);
+    for (int entry = 0; entry < SIZE; entry++) begin
+      bitmap_count = bitmap_count + (COUNT_W + 1)'(free_r[entry]);
+    end
+  end
+
+  property p_count_matches;
+    @(posedge i_clk) disable iff (!i_rst_n) bitmap_count == (COUNT_W + 1)'(free_count_r);
+  endproperty
+  a_count_matches :
+  assert property (p_count_matches);
+
+  property p_free_a_allocated;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_free_a |-> !free_r[i_free_a_index] && !(offer_valid_r && (offer_r == i_free_a_index));
+  endproperty
+  a_free_a_allocated :
+  assert property (p_free_a_allocated);
+
+  property p_free_b_allocated;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_free_b |-> !free_r[i_free_b_index] && !(offer_valid_r && (offer_r == i_free_b_index));
+  endproperty
+  a_free_b_allocated :
+  assert property (p_free_b_allocated);
+
+  property p_frees_differ;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_free_a && i_free_b) |-> (i_free_a_index != i_free_b_index);
+  endproperty
+  a_frees_differ :
+  assert property (p_frees_differ);
+
+  property p_take_offered;
+    @(posedge i_clk) disable iff (!i_rst_n) i_take |-> offer_valid_r;
+  endproperty
+  a_take_offered :
+  assert property (p_take_offered);
+`endif
+
+endmodule

@@ -1,0 +1,447 @@
+module dfh_gap_rel
+  import dfh_pkg::*;
+  import dfh_gap_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // command side state
+    input logic [  NUM_QUEUES-1:0][APPEND_W-1:0] i_appends,
+    input logic [NUM_CHANNELS-1:0][ CLASS_W-1:0] i_class,
+    input logic                                  i_wake,
+    input logic [     QUEUE_W-1:0]               i_wake_queue,
+
+    // link ram read port, data one cycle later
+    output logic                   o_link_rd,
+    output logic      [NODE_W-1:0] o_link_rd_node,
+    input  gap_link_t              i_link_rd_data,
+
+    // contents and delivery fields, data one cycle later
+    output logic                         o_content_rd,
+    output logic         [GAP_REC_W-1:0] o_rec_content_index,
+    output logic         [   CTRL_W-1:0] o_ctrl_content_index,
+    input  elem_record_t                 i_rec_content,
+    input  elem_record_t                 i_ctrl_content,
+    output logic                         o_dest_rd,
+    output logic         [CHANNEL_W-1:0] o_dest_channel,
+    input  gap_dest_t                    i_dest,
+
+    // pool returns
+    output logic                 o_node_free,
+    output logic [   NODE_W-1:0] o_node_free_node,
+    output logic                 o_rec_free,
+    output logic [GAP_REC_W-1:0] o_rec_free_index,
+    output logic                 o_ctrl_free,
+    output logic [   CTRL_W-1:0] o_ctrl_free_index,
+
+    // written bits in dfh_buf
+    output logic [CELL_W-1:0] o_written_cell,
+    input  logic              i_written,
+
+    // dequeue requests to dfh_buf
+    output logic              o_deq_valid,
+    input  logic              i_deq_ready,
+    output logic [CELL_W-1:0] o_deq_cell,
+    output logic              o_deq_discard,
+
+    // release entries to dfh_out
+    output logic                          o_rel_valid,
+    output rel_entry_t                    o_rel,
+    input  logic       [ NUM_CLASSES-1:0] i_rel_room,
+    input  logic       [NUM_CHANNELS-1:0] i_direct_busy,
+
+    // pop counts and pops, for the pipeline reads and the checks
+    output logic [NUM_QUEUES-1:0][APPEND_W-1:0] o_pops,
+    output logic                                o_popped,
+    output logic [   QUEUE_W-1:0]               o_popped_queue,
+    output logic [    ELEM_W-1:0]               o_popped_elem
+);
+
+  localparam int DEQ_W = CELL_W + 1;
+
+  // per-queue engine state
+  logic [NUM_QUEUES-1:0][NODE_W-1:0] anchor_r;
+  logic [NUM_QUEUES-1:0][APPEND_W-1:0] pop_r;
+  gap_link_t [NUM_QUEUES-1:0] head_r;
+  logic [NUM_QUEUES-1:0] head_valid_r;
+  logic [NUM_QUEUES-1:0] head_held_r;
+  logic [NUM_QUEUES-1:0] head_written_r;
+  logic [NUM_QUEUES-1:0] wake_r;
+  logic [NUM_QUEUES-1:0] fetching_r;
+
+  // fetch stages
+  logic [QUEUE_W-1:0] fetch_ptr_r;
+  logic fetch_pick_valid;
+  logic [QUEUE_W-1:0] fetch_pick;
+  logic f1_valid_r;
+  logic [QUEUE_W-1:0] f1_queue_r;
+  logic f1_nonempty;
+  logic f1_read;
+  logic f1_drop;
+  logic f2_valid_r;
+  logic [QUEUE_W-1:0] f2_queue_r;
+  logic f2_held;
+
+  // written poll
+  logic [QUEUE_W-1:0] poll_ptr_r;
+  logic poll_pick_valid;
+  logic [QUEUE_W-1:0] poll_pick;
+  logic poll_valid_r;
+  logic [QUEUE_W-1:0] poll_queue_r;
+
+  // class candidates
+  logic [NUM_CHANNELS-1:0] ready;
+  logic [NUM_CLASSES-1:0][NUM_CHANNELS-1:0] class_request;
+  logic [NUM_CLASSES-1:0][CHANNEL_W-1:0] class_ptr_r;
+  logic [NUM_CLASSES-1:0] class_pick_valid;
+  logic [NUM_CLASSES-1:0][CHANNEL_W-1:0] class_pick;
+  logic [NUM_CLASSES-1:0] cand_valid_r;
+  logic [NUM_CLASSES-1:0][CHANNEL_W-1:0] cand_channel_r;
+
+  // issue
+  logic [NUM_CLASSES-1:0] class_ok;
+  logic channel_issue;
+  logic [CLASS_W-1:0] issue_class;
+  logic discard_ready;
+  logic discard_turn;
+  logic last_discard_r;
+  logic pop;
+  logic [QUEUE_W-1:0] pop_queue;
+  gap_link_t pop_head;
+  elem_kind_e pop_kind;
+  logic [APPEND_W-1:0] pop_count_nxt;
+  logic refetch;
+  logic deq_push;
+  logic deq_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(DEQ_DEPTH+1)-1:0] deq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // release entry register
+  logic rel_valid_r;
+  elem_kind_e rel_kind_r;
+  logic [CELL_W-1:0] rel_cell_r;
+  logic [CHANNEL_W-1:0] rel_channel_r;
+  logic [CLASS_W-1:0] rel_class_r;
+
+  // fetch pick, queues with news and no head
+  dfh_gap_pick #(
+      .WIDTH(NUM_QUEUES)
+  ) u_fetch_pick (
+      .i_request(wake_r & ~head_valid_r & ~fetching_r),
+      .i_start  (fetch_ptr_r),
+      .o_valid  (fetch_pick_valid),
+      .o_index  (fetch_pick)
+  );
+
+  // f1, the anchor link is read only while pops are below appends
+  assign f1_nonempty = (pop_r[f1_queue_r] != i_appends[f1_queue_r]);
+  assign f1_read = f1_valid_r && f1_nonempty;
+  assign f1_drop = f1_read && refetch;
+  assign f2_held = (elem_kind_of(i_link_rd_data.elem) == ELEM_HELD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_ptr_r <= '0;
+      f1_valid_r  <= 1'b0;
+      f1_queue_r  <= '0;
+      f2_valid_r  <= 1'b0;
+      f2_queue_r  <= '0;
+    end else begin
+      f1_valid_r <= fetch_pick_valid;
+      f1_queue_r <= fetch_pick;
+      if (fetch_pick_valid) begin
+        fetch_ptr_r <= (fetch_pick == DISCARD_QUEUE) ? '0 : fetch_pick + 1'b1;
+      end
+      f2_valid_r <= refetch || f1_read;
+      f2_queue_r <= refetch ? pop_queue : f1_queue_r;
+    end
+  end
+
+  // written poll of held heads, a landing fetch asks first
+  dfh_gap_pick #(
+      .WIDTH(NUM_QUEUES)
+  ) u_poll_pick (
+      .i_request(head_valid_r & head_held_r & ~head_written_r),
+      .i_start  (poll_ptr_r),
+      .o_valid  (poll_pick_valid),
+      .o_index  (poll_pick)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poll_ptr_r   <= '0;
+      poll_valid_r <= 1'b0;
+      poll_queue_r <= '0;
+    end else begin
+      poll_valid_r <= poll_pick_valid;
+      poll_queue_r <= poll_pick;
+      if (poll_pick_valid) begin
+        poll_ptr_r <= (poll_pick == DISCARD_QUEUE) ? '0 : poll_pick + 1'b1;
+      end
+    end
+  end
+
+  assign o_written_cell = f2_valid_r ? i_link_rd_data.elem[CELL_W-1:0] :
+      head_r[poll_queue_r].elem[CELL_W-1:0];
+
+  // class picks, leaving out the current candidate so a class can pop every cycle
+  always_comb begin
+    for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+      ready[channel] = head_valid_r[channel] && (!head_held_r[channel] || head_written_r[channel])
+          && !i_direct_busy[channel];
+    end
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        class_request[class_index][channel] = ready[channel] &&
+            (i_class[channel] == CLASS_W'(class_index)) &&
+            !(cand_valid_r[class_index] && (cand_channel_r[class_index] == CHANNEL_W'(channel)));
+      end
+    end
+  end
+
+  for (genvar class_index = 0; class_index < NUM_CLASSES; class_index++) begin : g_class
+    dfh_gap_pick #(
+        .WIDTH(NUM_CHANNELS)
+    ) u_class_pick (
+        .i_request(class_request[class_index]),
+        .i_start  (class_ptr_r[class_index]),
+        .o_valid  (class_pick_valid[class_index]),
+        .o_index  (class_pick[class_index])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        cand_valid_r[class_index]   <= 1'b0;
+        cand_channel_r[class_index] <= '0;
+        class_ptr_r[class_index]    <= '0;
+      end
+    end else begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        cand_valid_r[class_index]   <= class_pick_valid[class_index];
+        cand_channel_r[class_index] <= class_pick[class_index];
+      end
+      if (channel_issue) begin
+        class_ptr_r[issue_class] <= cand_channel_r[issue_class] + 1'b1;
+      end
+    end
+  end
+
+  // issue, highest class first, room and busy checked in the popping cycle
+  always_comb begin
+    for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+      class_ok[class_index] = cand_valid_r[class_index] && i_rel_room[class_index] &&
+          !i_direct_busy[cand_channel_r[class_index]] &&
+          head_valid_r[QUEUE_W'(cand_channel_r[class_index])] &&
+          (!head_held_r[QUEUE_W'(cand_channel_r[class_index])] || deq_room);
+    end
+    issue_class = '0;
+    for (int class_index = NUM_CLASSES - 1; class_index >= 0; class_index--) begin
+      if (class_ok[class_index]) issue_class = CLASS_W'(class_index);
+    end
+  end
+
+  // the discard queue takes every other pop when both want one
+  assign discard_ready = head_valid_r[DISCARD_QUEUE] &&
+      (!head_held_r[DISCARD_QUEUE] || (head_written_r[DISCARD_QUEUE] && deq_room));
+  assign discard_turn = discard_ready && (!(|class_ok) || !last_discard_r);
+  assign channel_issue = (|class_ok) && !discard_turn;
+  assign pop = channel_issue || discard_turn;
+  assign pop_queue = discard_turn ? DISCARD_QUEUE : QUEUE_W'(cand_channel_r[issue_class]);
+  assign pop_head = head_r[pop_queue];
+  assign pop_kind = elem_kind_of(pop_head.elem);
+  assign pop_count_nxt = pop_r[pop_queue] + 1'b1;
+
+  // the popped element's node becomes the anchor, and its next link is read at once
+  assign refetch = pop && (pop_count_nxt != i_appends[pop_queue]);
+  assign o_link_rd = refetch || f1_read;
+  assign o_link_rd_node = refetch ? pop_head.node : anchor_r[f1_queue_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+        anchor_r[queue] <= ANCHOR_BASE + NODE_W'(queue);
+        pop_r[queue]    <= '0;
+      end
+      head_valid_r   <= '0;
+      head_held_r    <= '0;
+      head_written_r <= '0;
+      wake_r         <= '0;
+      fetching_r     <= '0;
+      last_discard_r <= 1'b0;
+    end else begin
+      if (pop) last_discard_r <= discard_turn;
+
+      // fetch
+      if (fetch_pick_valid) begin
+        wake_r[fetch_pick]     <= 1'b0;
+        fetching_r[fetch_pick] <= 1'b1;
+      end
+      if (f1_valid_r && (!f1_nonempty || f1_drop)) begin
+        fetching_r[f1_queue_r] <= 1'b0;
+      end
+      if (f1_drop) begin
+        wake_r[f1_queue_r] <= 1'b1;
+      end
+      if (f2_valid_r) begin
+        head_valid_r[f2_queue_r]   <= 1'b1;
+        head_held_r[f2_queue_r]    <= f2_held;
+        head_written_r[f2_queue_r] <= f2_held && i_written;
+        fetching_r[f2_queue_r]     <= 1'b0;
+      end else if (poll_valid_r && i_written && head_valid_r[poll_queue_r]) begin
+        head_written_r[poll_queue_r] <= 1'b1;
+      end
+
+      // pop
+      if (pop) begin
+        anchor_r[pop_queue]       <= pop_head.node;
+        pop_r[pop_queue]          <= pop_count_nxt;
+        head_valid_r[pop_queue]   <= 1'b0;
+        head_written_r[pop_queue] <= 1'b0;
+        if (refetch) begin
+          fetching_r[pop_queue] <= 1'b1;
+        end else begin
+          wake_r[pop_queue] <= 1'b1;
+        end
+      end
+
+      // new appends from the command side
+      if (i_wake) begin
+        wake_r[i_wake_queue] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (f2_valid_r) begin
+      head_r[f2_queue_r] <= i_link_rd_data;
+    end
+  end
+
+  // returns of the popped element and the old anchor node
+  assign o_node_free = pop;
+  assign o_node_free_node = anchor_r[pop_queue];
+  assign o_rec_free = pop && (pop_kind == ELEM_GAP);
+  assign o_rec_free_index = GAP_REC_W'(pop_head.elem - ELEM_GAP_BASE);
+  assign o_ctrl_free = pop && (pop_kind == ELEM_CTRL);
+  assign o_ctrl_free_index = CTRL_W'(pop_head.elem - ELEM_CTRL_BASE);
+
+  // dequeue requests wait in a short fifo, the release entry leaves in the next cycle
+  assign deq_push = pop && (pop_kind == ELEM_HELD);
+
+  dfh_fifo #(
+      .WIDTH(DEQ_W),
+      .DEPTH(DEQ_DEPTH)
+  ) u_deq_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(deq_push),
+      .o_push_ready(deq_room),
+      .i_push_data ({discard_turn, pop_head.elem[CELL_W-1:0]}),
+      .o_pop_valid (o_deq_valid),
+      .i_pop_ready (i_deq_ready),
+      .o_pop_data  ({o_deq_discard, o_deq_cell}),
+      .o_count     (deq_count)
+  );
+
+  assign o_content_rd = channel_issue && (pop_kind != ELEM_HELD);
+  assign o_rec_content_index = o_rec_free_index;
+  assign o_ctrl_content_index = o_ctrl_free_index;
+  assign o_dest_rd = channel_issue;
+  assign o_dest_channel = cand_channel_r[issue_class];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r   <= 1'b0;
+      rel_kind_r    <= ELEM_NONE;
+      rel_cell_r    <= '0;
+      rel_channel_r <= '0;
+      rel_class_r   <= '0;
+    end else begin
+      rel_valid_r <= channel_issue;
+      if (channel_issue) begin
+        rel_kind_r    <= pop_kind;
+        rel_cell_r    <= (pop_kind == ELEM_HELD) ? pop_head.elem[CELL_W-1:0] : '0;
+        rel_channel_r <= cand_channel_r[issue_class];
+        rel_class_r   <= issue_class;
+      end
+    end
+  end
+
+  always_comb begin
+    o_rel = '0;
+    o_rel.elem_kind = rel_kind_r;
+    o_rel.first_cell = rel_cell_r;
+    o_rel.channel = rel_channel_r;
+    o_rel.class_id = rel_class_r;
+    o_rel.dest_stream = i_dest.dest_stream;
+    o_rel.dest_ring = i_dest.dest_ring;
+    o_rel.ring = i_dest.ring;
+    if (rel_kind_r == ELEM_GAP) o_rel.content = i_rec_content;
+    if (rel_kind_r == ELEM_CTRL) o_rel.content = i_ctrl_content;
+  end
+
+  assign o_rel_valid = rel_valid_r;
+  assign o_pops = pop_r;
+  assign o_popped = pop;
+  assign o_popped_queue = pop_queue;
+  assign o_popped_elem = pop_head.elem;
+
+`ifndef SYNTHESIS
+  logic [APPEND_W-1:0] pop_backlog;
+  assign pop_backlog = i_appends[pop_queue] - pop_r[pop_queue];
+
+  property p_pop_below_appends;
+    @(posedge i_clk) disable iff (!i_rst_n) pop |-> (pop_backlog != '0) && !pop_backlog[APPEND_W-1];
+  endproperty
+  a_pop_below_appends :
+  assert property (p_pop_below_appends);
+
+  property p_pop_written;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (pop && (pop_kind == ELEM_HELD)) |-> head_written_r[pop_queue];
+  endproperty
+  a_pop_written :
+  assert property (p_pop_written);
+
+  property p_pop_not_busy;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    channel_issue |-> !i_direct_busy[cand_channel_r[issue_class]] && i_rel_room[issue_class];
+  endproperty
+  a_pop_not_busy :
+  assert property (p_pop_not_busy);
+
+  property p_pop_class;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    channel_issue |-> (i_class[cand_channel_r[issue_class]] == issue_class);
+  endproperty
+  a_pop_class :
+  assert property (p_pop_class);
+
+  property p_fetch_no_head;
+    @(posedge i_clk) disable iff (!i_rst_n) f2_valid_r |-> !head_valid_r[f2_queue_r];
+  endproperty
+  a_fetch_no_head :
+  assert property (p_fetch_no_head);
+
+  property p_deq_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_deq_valid && !i_deq_ready) |=> o_deq_valid && $stable(
+        o_deq_cell
+    ) && $stable(
+        o_deq_discard
+    );
+  endproperty
+  a_deq_stable :
+  assert property (p_deq_stable);
+
+  property p_deq_push_room;
+    @(posedge i_clk) disable iff (!i_rst_n) deq_push |-> deq_room;
+  endproperty
+  a_deq_push_room :
+  assert property (p_deq_push_room);
+`endif
+
+endmodule
