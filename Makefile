@@ -3,7 +3,7 @@ SHELL := bash
 .DEFAULT_GOAL := ci
 
 UNITS = rx lkp hdr seq gap out dma csr buf rcv pmu
-MUTANT_UNITS = rx lkp hdr seq out dma csr buf
+MUTANT_UNITS = rx lkp hdr seq gap out dma csr buf rcv pmu
 MUTANT_JOBS ?= 2
 SEEDS ?= 1 2 3
 SIM_TIMEOUT ?= 300

@@ -11,16 +11,23 @@ in the port's arrival order, and sends one delivery-order entry per decision to
 ``dfh_out``, which walks its messages, prepends the 32-byte record and sends
 each record to the message stream, to ``dfh_dma``, or to both.
 
+A held packet is copied from the port FIFO into ``dfh_buf``, and the release
+engine of ``dfh_gap`` later streams it from ``dfh_buf`` into ``dfh_out``.
+``dfh_rcv`` times every open gap and sends request frames on ``o_req``.
+``dfh_pmu`` stops the clocks of idle ports and units and puts empty buffer
+banks to sleep.
+
 .. code-block:: text
 
-   i_rx[0..7] -> dfh_rx x8 --summary--> dfh_lkp --> dfh_hdr --> dfh_seq
-                   |  ^                  (arbiter,   (tables,    |   |
-                   |  +---- decisions ----------------------------+   |
-                   |                      cuckoo)    extraction)     |
-                   +---- delivered rows ----> dfh_out <-- entries ---+
+   i_rx[0..7] -> dfh_rx x8 --summary--> dfh_lkp --> dfh_hdr --> dfh_seq ---> dfh_gap
+                   |  ^                            ^  (events)   |   |  \    | release
+                   |  +---- decisions -------------|-------------+   |   \   v engine
+                   |                               +-- dfh_rcv <-----+    +-> dfh_buf
+                   +---- held rows ---------------------------------------->    |
+                   +---- delivered rows ----> dfh_out <-- entries, release -----+
                                                |   |
                                   o_out (AXIS) <+   +--> dfh_dma --> AXI4 master
-   AXI4-Lite --> dfh_csr (registers, counters, commands, events into dfh_hdr)
+   AXI4-Lite --> dfh_csr (registers, counters, commands)     dfh_rcv --> o_req
 
 Units
 -----
@@ -38,8 +45,16 @@ Units
      - Channel and descriptor tables, field extraction, event insertion in free slots, table port for ``dfh_csr``.
    * - ``dfh_seq``
      - Channel state row with forwarding, session and arbitration rules, widening, trimming, lost ranges, decisions, delivery-order entries, counter events, status snapshots.
+   * - ``dfh_gap``
+     - Gap records and control elements with free lists, per-channel release queues and held segments in a node pool, command queue, release engine, freed-cell counts.
+   * - ``dfh_buf``
+     - Eight banks of 4096 x 512 bits, per-bank free lists and cell chains, first-cell offers, header writes, port hold arbitration, realigned dequeue, written bits, bank occupancy and sleep.
+   * - ``dfh_rcv``
+     - Gap timers in a two-level wheel, request builder with checksum fill, token buckets, backoff and retry limit, recovery session registers and templates.
    * - ``dfh_out``
-     - Delivery-order queues per class, port payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check.
+     - Delivery-order queues per class, release staging per class, port and release payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check and release trim.
+   * - ``dfh_pmu``
+     - Idle detection per port, central unit and channel group, clock enables for the gates at the top and in each port, bank sleep.
    * - ``dfh_dma``
      - Message staging, ring slot allocation, AXI4 bursts, producer write-back, per-channel ring-overflow ranges, interrupt moderation.
    * - ``dfh_csr``
@@ -157,6 +172,14 @@ dropped at release, which is how snapshot-covered data leaves. A discarded
 packet never reaches ``dfh_out``, because ``dfh_buf`` frees its cells without
 reading them out.
 
+``dfh_buf`` grants a port's hold stream for a whole packet and takes the
+ports in round robin between packets. A header write and a row for the same
+bank meet on one write port, so the header goes first and the row waits in a
+four-entry queue, which stalls the hold streams while it is full. Every first
+cell taken from the offer is followed by exactly one hold entry for it. A
+popped element is presented to ``dfh_out`` in the cycle after the pop, and the
+engine pops only on ``i_rel_room``.
+
 ``dfh_seq`` reports every gap it opens, changes, splits or closes to
 ``dfh_rcv`` as ``gap_update_t`` (up to four per decision). ``dfh_rcv`` arms the
 record's timer and sends its expiries and request outcomes back as
@@ -232,6 +255,15 @@ themselves.
    * - Next sequence per channel
      - 512 x 64 bits
      - ``dfh_out``
+   * - Buffer banks, x8
+     - 4096 x 512 bits
+     - ``dfh_buf``
+   * - Cell links and free lists
+     - 8192 x 13 bits
+     - ``dfh_buf``
+   * - Release-queue links
+     - 9025 nodes
+     - ``dfh_gap``
    * - Counters
      - 512 x 512 bits
      - ``dfh_csr``

@@ -4,9 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
 case, and the plan was changed. The test column names the test or run that
-covers the finding in this repository. A finding whose unit is not in this
-build is marked as not yet covered, and its rule is carried in the
-specification or the architecture.
+covers the finding in this repository. A named test that does not pass on
+this build is listed in ``dv/known_failures.txt`` with its reason.
 
 First review
 ------------
@@ -24,37 +23,37 @@ First review
      - Eight single-line ports at minimum size with every packet held overflow the port FIFOs, because one-port even/odd banks move one held packet per two cycles.
      - High
      - Each bank is a 1R1W RAM with four rows per cell, one beat in and one out per cycle.
-     - Not yet covered: the reorder buffer is not in this build. Planned top-level test: line rate on eight ports with every packet held for 50 us, then full release.
+     - ``make test-buf`` rate case (one beat in and one out per cycle with eight ports of one-row packets) and the top-level test ``gap_line_rate``.
    * - DR-2
      - An append in the cycle the release engine pops the last element is stranded.
      - High
      - Two-lock release queue with append and pop counts.
-     - ``make model`` (channel pipeline model). Unit test of the release queue not yet covered: the gap tracker is not in this build.
+     - ``make model`` (channel pipeline model), ``make test-gap`` (append in the cycle of the last pop) and the top-level test ``gap_last_pop``.
    * - DR-3
      - The release engine emits a cell whose payload has not yet been copied from a backed-up port FIFO.
      - High
      - Written bit on each first cell; a channel is eligible only when its head is written or is a marker.
-     - Not yet covered: the reorder buffer is not in this build.
+     - ``make test-buf`` (a dequeue of an unwritten packet is asserted against) and the top-level test ``gap_backlog_fill``.
    * - DR-4
      - A low-class channel's popped element waiting behind its own direct deliveries blocks a high-class channel's release.
      - High
      - Pop only channels without outstanding direct deliveries, and stage release work per class.
-     - Not yet covered: the release path is not in this build.
+     - ``make test-gap`` (a waiting channel beside a releasing one), ``make test-out`` (no cross-class blocking of release entries) and the top-level test ``gap_class_block``.
    * - DR-5
      - A line-rate channel never returns to direct delivery after one reorder.
      - High
      - The release queue is empty when append and pop counts are equal.
-     - ``make model`` (channel pipeline model). Top-level test not yet covered: the release path is not in this build.
+     - ``make model`` (channel pipeline model) and the top-level test ``gap_return_direct``.
    * - DR-6
      - A channel at its quota can never close its first gap, because the filling reply must be held.
      - High
      - A packet at the frontier is delivered directly whenever the release queue is empty.
-     - Not yet covered: holding is not in this build.
+     - ``make test-seq`` quota case and the top-level test ``gap_quota_reply``.
    * - DR-7
      - A lost range or session start behind a non-empty release queue has no element to carry it.
      - High
      - A pool of 64 control elements; with none free, the packet is dropped and H kept.
-     - ``make model`` (channel pipeline model). Not yet covered in RTL: the release queue is not in this build.
+     - ``make model`` (channel pipeline model), ``make test-seq`` no-control-element case and the top-level test ``gap_pool_empty``.
    * - DR-8
      - Old-session copies on the lagging line restart the channel again, and a new session started at its first seen packet loses its first sequences without a marker.
      - High
@@ -64,12 +63,12 @@ First review
      - A snapshot whose last-applied sequence lies below E or above H moves E backwards or lets a late live packet in.
      - High
      - Skip a snapshot with L + 1 at or below E; otherwise E = L + 1, H = max(H, E).
-     - ``make model`` (gap-recovery model). Not yet covered in RTL: snapshot recovery is not in this build.
+     - ``make model`` (gap-recovery model) and the top-level test ``gap_snapshot_bounds``.
    * - DR-10
      - Lazily cancelled timers hold gap records until their bound and empty the pool.
      - High
      - One wheel entry per record, doubly linked slot lists, immediate return of a closed gap's record.
-     - Not yet covered: the recovery engine is not in this build.
+     - ``make test-rcv`` (a close removes its timer entry at once) and the top-level test ``gap_sustained``, which reads ``GAP_STATUS``.
    * - DR-11
      - The single-cycle sequencing decision with 64-bit arithmetic does not fit 2.604 ns.
      - High
@@ -79,7 +78,7 @@ First review
      - Channels sharing a retransmission server cannot tell their replies apart, and a one-slot cuckoo table fills to only about half.
      - High
      - Per-channel reply port (and optional session ID) in requests; two-entry buckets.
-     - ``make test-lkp`` fill test and the top-level test ``all_channels`` with 1,536 keys. Request building not yet covered: the recovery engine is not in this build.
+     - ``make test-lkp`` fill test, the top-level test ``all_channels`` with 1,536 keys, ``make test-rcv`` (two channels sharing a session) and the top-level test ``gap_shared_session``.
 
 Second review
 -------------
@@ -97,17 +96,17 @@ Second review
      - The anchor element of a drained release queue is freed and reused by another channel, whose list is then spliced through it.
      - High
      - Links live in their own node pool, one node per element plus one per channel, and only the anchor node is kept.
-     - ``make model`` (channel pipeline model, anchor rule). Not yet covered in RTL: the gap tracker is not in this build.
+     - ``make model`` (channel pipeline model, anchor rule), ``make test-gap`` (cell reuse across two channels) and the top-level tests ``gap_anchor_reuse`` and ``cx_anchor_pool``.
    * - R2-2
      - A snapshot end after the gap was resolved moves E backwards and leaves the channel with no matching decision.
      - High
      - Compare L + 1 with E again at the end flag and change nothing when it is at or below E.
-     - ``make model`` (gap-recovery model). Not yet covered in RTL: snapshot recovery is not in this build.
+     - ``make model`` (gap-recovery model) and the top-level tests ``gap_snapshot_end`` and ``cx_snapshot_recheck``.
    * - R2-3
      - Extending a queued marker loses a range when the release engine pops that marker in the same cycle.
      - High
      - A queued marker is never modified; every later lost range appends its own control element.
-     - ``make model`` (channel pipeline model). Not yet covered in RTL: the release queue is not in this build.
+     - ``make model`` (channel pipeline model), ``make test-gap`` (a marker popped in the cycle of a second lost range) and the top-level tests ``gap_marker_pop`` and ``cx_new_marker``.
    * - R2-4
      - One ring-overflow marker cannot describe losses of several channels that share a ring.
      - High
@@ -117,7 +116,7 @@ Second review
      - A range too wide to recover is marked lost ahead of earlier open gaps.
      - High
      - While a gap is open, the lost range is appended behind the last gap's held segment.
-     - ``make model`` (channel pipeline model). Not yet covered in RTL: gaps are never open in this build.
+     - ``make test-seq`` wide-range case and the top-level test ``gap_wide_behind``.
    * - R2-6
      - A 32-bit channel restarting its session is widened against the old frontier and emits a false lost range of about 2^32.
      - High

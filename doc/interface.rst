@@ -215,8 +215,11 @@ Request frames
 
 Request frames are complete Ethernet frames built from a recovery session's
 template, with the IPv4 total length, header checksum, UDP length and UDP
-checksum filled in. This build contains no recovery engine and never asserts
-``o_req_tvalid``.
+checksum filled in, as "Recovery sessions and templates" describes. A frame
+leaves as consecutive beats of ``o_req`` with ``o_req_tkeep`` contiguous from
+byte 0, and only its last beat may be partial. ``o_req_tdest`` names the
+session's egress port. ``o_req_tvalid`` stays high and the beat unchanged until
+``i_req_tready``.
 
 Host memory
 ~~~~~~~~~~~
@@ -1076,10 +1079,10 @@ after reset and is enabled by ``PMU_CONTROL`` bit 0.
      - A packet or event from ``dfh_hdr``, a decision in flight.
    * - ``dfh_gap``
      - 11
-     - A list command, an open gap, a release in progress.
+     - Always clocked, because its release engine moves list state without any input.
    * - ``dfh_buf``
      - 12
-     - A hold entry or row, a dequeue in progress, cells in use.
+     - Always clocked, because its dequeue and cell frees run without any input.
    * - ``dfh_rcv``
      - 13
      - A gap update, an armed timer, a request frame in progress.
@@ -1091,7 +1094,7 @@ after reset and is enabled by ``PMU_CONTROL`` bit 0.
      - A message for a ring, a burst or write-back outstanding.
    * - Channel group g
      - 16 + g
-     - A pipeline slot for a channel of the group, an open gap in the group.
+     - A pipeline slot for a channel of the group. The enable is computed but gates nothing, because the channel state is one RAM.
 
 A port keeps its input register and a buffer of four beats clocked at all
 times. The first beat of a frame at a gated port restarts the port's clock in

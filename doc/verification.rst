@@ -102,10 +102,20 @@ they completed. It covers:
   gaps open, the reset-state command,
 * snapshot recovery (begin, skip when L + 1 is at or below E, snapshot
   messages, the check again at the end flag, the snapshot-covered range).
+  A begin flag is taken only while a gap of the channel is past its line
+  wait. Before that the snapshot is dropped.
 
 With a pool of zero records every missing range is lost at once, as the
 specification states, and the model reads the pool size at the start of each
 test, so the same model serves a block with or without the gap path.
+
+The tests written for the channel pipeline alone (ab_skew, lines, session,
+lookup_live, random, many, lookup_rate, quiesce_rate, counters_live and
+all_channels) give their channels ``max_gap`` 0. Every missing range is then
+wider than ``max_gap`` and is lost at once whatever the pool, so their records
+stay exact. With the defaults of ``quota_cells`` and ``line_wait_us`` at zero,
+a pool would open a gap that can hold nothing, drop the packets behind it and
+leave the outcome to the timer.
 
 Held packets leave the model as soon as everything below them has left. The
 block releases them some cycles later, which changes no record of the channel,
@@ -135,18 +145,30 @@ dependent when one of these happens:
      - none
    * - Two packets of the channel with different first sequences on two ports within 16 cycles, both new, one revealing a missing range
      - 16 cycles
+   * - A snapshot begin flag while the channel's only gaps are within 1 us before to 8 us after their line wait
+     - 1.5 us
 
-A test can also fix a channel's due time (``param deadline_us CHANNEL US``).
-A timing-dependent channel is checked by invariants only, and its
+A test can also fix a channel's due time (``param deadline_us CHANNEL US``). A
+timing-dependent channel is checked by invariants only, and its
 ``DUPLICATES``, ``GAPS``, ``RECOVERED`` and ``LOST`` counters and E are not
-compared. A direct delivery within 2 us of a release, or two new packets on two
-ports within 16 cycles, also makes the port counters ``DELIVERED``, ``HELD``
-and ``DROPPED`` free, and then only their sum is compared per port. A test can
-list channels that must stay exact (``param exact``), and it fails when one
-becomes timing dependent.
+compared, neither during traffic nor at the end. A direct delivery within 2 us
+of a release, or two new packets on two ports within 16 cycles, also makes the
+port counters ``DELIVERED``, ``HELD`` and ``DROPPED`` free, and then only
+their sum is compared per port. A test can list channels that must stay exact
+(``param exact``), and it fails when one becomes timing dependent.
 
 ``DUPLICATES`` is not compared for a channel that dropped a packet lying
 wholly in held data, because such a packet is neither delivered nor lost.
+A request must lie inside a range that the model saw missing. For a
+timing-dependent channel it must only lie between the channel's first missing
+sequence and H, because the block can refuse packets for room that the model
+held. Request i of a gap in the backoff check must leave between 1 us before
+and 9 us after the line wait plus ``first_backoff_us`` times 2^i - 1, counted
+from the decision that opened the gap. This is the timer tolerance of the
+specification with 1 us allowed for building the frame.
+
+The gap pool is polled through ``GAP_STATUS`` bits 24:16 every 2,000 cycles,
+which gives the fewest free records since the previous poll.
 Lost ranges made by a timer carry no fixed line, port and timestamp. The
 gap-bound flag of a marker made at the end of a retry schedule is free, and so
 is the quiesce flag (bit 7) of a marker made by a quiesce. The sequence of a
@@ -171,31 +193,13 @@ generator derives from what it sent (lost sequences, given lost ranges and
 their flags, recovered and snapshot messages, counters, request counts,
 retries, backoff, request rate).
 
-The interface specification does not yet lay out the recovery session
-registers. The testbench writes the session fields in the order below, at
-``0x03000 + 0x20 s``, and the template at ``0x04000 + 0x40 s``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Word
-     - Fields
-   * - 0
-     - 2:0 egress port, 8 insert session ID, 21:16 session ID offset
-   * - 1
-     - 5:0 start offset, 8 start is 8 bytes, 9 start big endian, 21:16 count offset, 24 count is 2 bytes, 25 count big endian
-   * - 2
-     - Maximum count of one request
-   * - 3
-     - Token bucket depth, requests
-   * - 4
-     - Nanoseconds per token
-   * - 5
-     - First backoff, microseconds
-   * - 6
-     - Retry limit
-   * - 7
-     - Template length, bytes
+Recovery sessions are programmed as the interface specification lays them
+out. Every session is enabled, its template is 64 bytes with the IPv4 header
+at byte 14, the start sequence is 8 bytes big endian at byte 44 and the count
+2 bytes big endian at byte 52. A session that inserts the channel's session ID
+puts its first 10 bytes at byte 54. The token interval is given in whole
+microseconds (``refill_us``), and the template is written before the session
+words.
 
 Framing descriptors used by the tests:
 
@@ -304,7 +308,10 @@ Tests
      - Covers
    * - csr
      - Identity and reset values, SLVERR for partial, read-only and unmapped
-       accesses, recovery and PMU ranges without their units, table and ring
+       accesses, ``PMU_CONTROL`` and ``PMU_STATUS`` zero while gating is off,
+       ``PMU_IDLE`` reset and read-back when ``CAPABILITY`` bit 11 is set,
+       ``GAP_STATUS`` at the pool size in both fields when the pool is not
+       empty, recovery ranges without the engine, table and ring
        register read-back, lookup insert, search, delete with every status,
        ``LKP_ENTRIES``, counter high-word latch.
      - every lookup status, W1C of the lookup-done bit
@@ -413,7 +420,9 @@ Tests
    * - axi_error
      - SLVERR on the sixth data burst of one ring, ``STATUS.stopped``,
        ``IRQ_STATUS`` bit 0 and ``o_irq[16]``, then re-enable. The stream and
-       a second ring continue.
+       a second ring continue. The ring's channel pauses around the
+       re-enable, because a record still in the pipeline at the enable may
+       be written or discarded.
      - stopped ring, re-enable from slot 0
      - AXI write error
    * - reset
@@ -563,7 +572,7 @@ Tests
      - quiesce lost ranges, no record after done
      - quiesce with gaps
    * - gap_recovery_modes
-     - One loss pattern under mark lost, retransmission and snapshot recovery.
+     - One loss pattern under mark lost, retransmission and snapshot recovery. Two snapshots come after a line wait and a third with no gap open.
      - each recovery mode, snapshot-covered range
      - recovery modes
    * - gap_lossy
@@ -611,7 +620,7 @@ Tests
      - snapshot skipped, E moved past H
      - DR-9
    * - gap_snapshot_end
-     - E = 100, gap [100, 110), the snapshot begins with L = 149, B fills the gap before the end flag.
+     - E = 100, gap [100, 110), the snapshot begins with L = 149 after the line wait, B fills the gap before the end flag.
      - no snapshot-covered range
      - R2-2
    * - gap_quiesce_recovery
@@ -643,7 +652,7 @@ Tests
      - lost range behind a gap
      - channel pipeline model
    * - cx_snapshot_recheck
-     - Packet 0 delivered, snapshot begins with L = 3, packet 5 marks [1, 5) lost, then the end flag.
+     - Gap [1, 2) past its line wait, snapshot begins with L = 3, packet 1 fills the gap, packet 5 marks [3, 5) lost at once, then the end flag.
      - check again at the end flag
      - R2-2, gap recovery model
    * - cx_expiry_tag
@@ -757,8 +766,6 @@ Not yet tested
 * The gap and recovery tests need the reorder buffer, the gap tracker and
   the recovery engine, and fail at once on a block whose ``CAPABILITY``
   reports none of them.
-* The recovery session register layout is the testbench's own until the
-  interface specification gives one.
 * Which frames a full port FIFO drops depends on cycle timing that the model
   does not follow. The overflow test therefore checks the tiling, the bytes of
   every message against the one sent with its sequence, and ``FRAMES``, and

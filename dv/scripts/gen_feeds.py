@@ -16,6 +16,8 @@ MIN_FRAME = 60
 LINE_A, LINE_B, LINE_RETRANS, LINE_SNAPSHOT = 0, 1, 2, 3
 ARB_FIRST, ARB_A_PRIMARY, ARB_SINGLE = 0, 1, 2
 RECOVERY_LOST, RECOVERY_RETRANS, RECOVERY_SNAPSHOT = 0, 1, 2
+# max_gap that marks every missing range lost at once, with or without a gap-record pool
+LOST_AT_ONCE = 0
 FLAG_COVERED, FLAG_GAP_BOUND, FLAG_SESSION_END = 0x04, 0x20, 0x40
 
 # framing descriptors, fields as in the descriptor table
@@ -174,9 +176,10 @@ def ip_value(text):
 #       Recovery session INDEX. Names: port (egress MAC, o_req_tdest), template (request frame
 #       in hex, its checksums zero), start_offset, start_width, start_big_endian, count_offset,
 #       count_width, count_big_endian (byte offsets into the frame), session_id_offset (-1 for
-#       none), max_count (largest count of one request), bucket (token bucket depth, requests),
-#       refill_ns (nanoseconds per token), backoff_us (first retry wait, doubled per retry),
-#       retry_limit (retries after the first request).
+#       none), session_id_len, snapshot_request, ip_offset, max_count (largest count of one
+#       request), bucket (token bucket depth, requests), refill_us (microseconds per token),
+#       backoff_us (first retry wait, doubled per retry), retry_limit (retries after the first
+#       request).
 #   server INDEX NAME=VALUE ...
 #       Retransmission server behind session INDEX. A request reaches it rtt_us / 2 after its
 #       last beat and its first reply frame leaves rtt_us / 2 later, then one frame every
@@ -208,7 +211,8 @@ def ip_value(text):
 #       request_count_max SESSION N every request asks for at most N sequences
 #       request_rate SESSION BURST REFILL_NS   no more than BURST + t / REFILL_NS in any window t
 #       retries CHANNEL FIRST N     requests starting at FIRST, exactly
-#       backoff CHANNEL FIRST US    repeats of FIRST at least US, 2 US, 4 US .. apart
+#       backoff CHANNEL FIRST US    request i of FIRST from 1 us before to 9 us after its due time,
+#                                   the line wait plus US (2^i - 1) after the gap opened
 #       no_request CHANNEL FIRST END       no request overlaps [FIRST, END)
 #       requests_valid              every request frame passes dv/scripts/check_requests.py
 class Case:
@@ -255,14 +259,16 @@ class Case:
         src, dst, dport = address or endpoint(channel, line, port)
         self.line("key", "%08x" % ip_value(src), "%08x" % ip_value(dst), dport, port, channel, line)
 
-    def recovery_session(self, index, port, max_count=64, bucket=8, refill_ns=500, backoff_us=30,
-                         retry_limit=3, session_id=False):
+    def recovery_session(self, index, port, max_count=64, bucket=8, refill_us=1, backoff_us=30,
+                         retry_limit=3, session_id=False, snapshot_request=0):
         self.line("session", index, "port=%d" % port,
                   "template=" + request_template(index, port).hex(),
                   "start_offset=%d" % REQUEST_START, "start_width=8", "start_big_endian=1",
                   "count_offset=%d" % REQUEST_COUNT, "count_width=2", "count_big_endian=1",
                   "session_id_offset=%d" % (REQUEST_SESSION if session_id else -1),
-                  "max_count=%d" % max_count, "bucket=%d" % bucket, "refill_ns=%d" % refill_ns,
+                  "session_id_len=%d" % (REQUEST_SESSION_LEN if session_id else 0),
+                  "snapshot_request=%d" % snapshot_request, "ip_offset=14",
+                  "max_count=%d" % max_count, "bucket=%d" % bucket, "refill_us=%d" % refill_us,
                   "backoff_us=%d" % backoff_us, "retry_limit=%d" % retry_limit)
 
     def server(self, index, rtt_us=4, spacing=40, req_drop=(), reply_drop=(), reply_drop_seq=(),
@@ -444,6 +450,7 @@ class Case:
 
 
 REQUEST_START, REQUEST_COUNT, REQUEST_SESSION = 44, 52, 54
+REQUEST_SESSION_LEN = 10
 
 
 def request_template(index, port):
@@ -526,8 +533,8 @@ def t_ab_skew(case):
     case.param("cover", "duplicate lost")
     case.descriptor(0, "mold")
     case.descriptor(1, "pp32le")
-    case.channel(2, "mold", 0)
-    case.channel(3, "pp32le", 1)
+    case.channel(2, "mold", 0, max_gap=LOST_AT_ONCE)
+    case.channel(3, "pp32le", 1, max_gap=LOST_AT_ONCE)
     for ch, (a, b) in ((2, (0, 1)), (3, (2, 3))):
         case.key(ch, LINE_A, a)
         case.key(ch, LINE_B, b)
@@ -541,7 +548,7 @@ def t_ab_skew(case):
     ab_feed(case, 3, (3, 2), 200, 11000, 48, 408, loss=(0.05, 0.05), reorder=0.02,
             duplicate=0.02, first=nxt, lines=(LINE_B, LINE_A))
     # a pair within one packet of each other samples the skew on every packet
-    case.channel(22, "pp32le", 1)
+    case.channel(22, "pp32le", 1, max_gap=LOST_AT_ONCE)
     case.key(22, LINE_A, 4)
     case.key(22, LINE_B, 5)
     nxt = ab_feed(case, 22, (4, 5), 80, 100, 96, 30)
@@ -579,7 +586,7 @@ def t_lines(case):
     case.descriptor(1, "moldle")
     case.descriptor(2, "pp32le")
     # replies use their own descriptor, snapshot packets are dropped without snapshot recovery
-    case.channel(20, "mold", 0, reply=1, snapshot=2)
+    case.channel(20, "mold", 0, reply=1, snapshot=2, max_gap=LOST_AT_ONCE)
     case.formats[20] = Format("mold")
     case.key(20, LINE_A, 4)
     case.key(20, LINE_B, 5)
@@ -607,7 +614,7 @@ def t_lines(case):
         seq += n
     # four copies of each packet within four cycles
     case.descriptor(3, "pp32le")
-    case.channel(21, "pp32le", 3)
+    case.channel(21, "pp32le", 3, max_gap=LOST_AT_ONCE)
     for port, line in ((0, LINE_A), (1, LINE_B), (2, LINE_A), (3, LINE_B)):
         case.key(21, line, port)
     case.close_copies = True
@@ -720,9 +727,9 @@ def t_session(case):
     case.param("cover", "halt restart stale lost")
     case.descriptor(0, "mold")
     case.descriptor(1, "pm32be")
-    case.channel(15, "mold", 0, first_seq=1)
-    case.channel(16, "pm32be", 1, halt=1, first_seq=1)
-    case.channel(17, "mold", 0, join=1, first_seq=1)
+    case.channel(15, "mold", 0, first_seq=1, max_gap=LOST_AT_ONCE)
+    case.channel(16, "pm32be", 1, halt=1, first_seq=1, max_gap=LOST_AT_ONCE)
+    case.channel(17, "mold", 0, join=1, first_seq=1, max_gap=LOST_AT_ONCE)
     case.key(15, LINE_A, 0)
     case.key(15, LINE_B, 1)
     case.key(16, LINE_A, 2)
@@ -1056,7 +1063,9 @@ def t_axi_error(case):
     case.ring(5, 0x600100000, 13, 0x7000180)
     case.key(32, LINE_A, 0)
     case.key(33, LINE_A, 1)
-    ab_feed(case, 32, (0, None), 300, 100, 40, 0)
+    # channel 32 pauses around the re-enable, because a record still in the pipeline at the
+    # enable may go either way
+    ab_feed(case, 32, (0, None), 300, 100, 40, 0, pauses=((6000, 600),))
     ab_feed(case, 33, (1, None), 300, 120, 40, 0)
     case.param("error_burst", "4 6")
     case.param("b_latency", "2 40")
@@ -1173,7 +1182,8 @@ def t_random(case):
         to_ring = int(rng.random() < 0.4)
         case.channel(ch, fmt, d, arb=arb, klass=rng.randrange(4), to_ring=to_ring,
                      ring=8 + i, stream=1 if not to_ring or rng.random() < 0.5 else 0,
-                     first_seq=rng.choice([1, 0xFFFFFF80]) if fmt.endswith("32le") or fmt.endswith("32be") else 1)
+                     first_seq=rng.choice([1, 0xFFFFFF80]) if fmt.endswith("32le") or fmt.endswith("32be") else 1,
+                     max_gap=LOST_AT_ONCE)
         if to_ring:
             case.ring(8 + i, 0x800000000 + (i << 20), 15, 0x7000200 + 0x40 * i)
         pa, pb = (2 * i) % 8, (2 * i + 1) % 8
@@ -1194,7 +1204,7 @@ def t_random(case):
 def t_lookup_live(case):
     case.descriptor(0, "pp32le")
     for i in range(5):
-        case.channel(70 + i, "pp32le", 0, arb=ARB_SINGLE)
+        case.channel(70 + i, "pp32le", 0, arb=ARB_SINGLE, max_gap=LOST_AT_ONCE)
         case.key(70 + i, LINE_A, i)
     for i in range(4):
         ab_feed(case, 70 + i, (i, None), 300, 100 + 9 * i, 40, 0)
@@ -1247,7 +1257,7 @@ def t_many(case):
         ch = 100 + 7 * i
         d = i % len(fmts)
         case.channel(ch, fmts[d], d, arb=rng.choice([ARB_FIRST, ARB_FIRST, ARB_SINGLE]),
-                     klass=rng.randrange(4))
+                     klass=rng.randrange(4), max_gap=LOST_AT_ONCE)
         pa = i % 8
         pb = (i + 3) % 8
         case.key(ch, LINE_A, pa)
@@ -1296,7 +1306,7 @@ def t_lookup_rate(case):
     case.param("cover", "lost")
     case.descriptor(0, "pp32le")
     for port in range(8):
-        case.channel(56 + port, "pp32le", 0, arb=ARB_SINGLE)
+        case.channel(56 + port, "pp32le", 0, arb=ARB_SINGLE, max_gap=LOST_AT_ONCE)
         case.key(56 + port, LINE_A, port)
     # port 7 pauses around each command on its own key, so no packet races the command
     pauses = ((4000, 700), (7000, 700))
@@ -1331,7 +1341,8 @@ def t_quiesce_rate(case):
     case.descriptor(0, "pp32le")
     case.descriptor(1, "pp32le")
     for port in range(8):
-        case.channel(56 + port, "pp32le", 1 if port == 3 else 0, arb=ARB_SINGLE, klass=port % 4)
+        case.channel(56 + port, "pp32le", 1 if port == 3 else 0, arb=ARB_SINGLE, klass=port % 4,
+                     max_gap=LOST_AT_ONCE)
         case.key(56 + port, LINE_A, port)
     for port in range(8):
         if port != 3:
@@ -1364,7 +1375,7 @@ def t_counters_live(case):
     chans = (92, 93, 300, 511)
     for i, ch in enumerate(chans):
         fmt = "mold" if i % 2 == 0 else "pp32le"
-        case.channel(ch, fmt, i % 2, klass=i)
+        case.channel(ch, fmt, i % 2, klass=i, max_gap=LOST_AT_ONCE)
         case.key(ch, LINE_A, 2 * i)
         case.key(ch, LINE_B, 2 * i + 1)
         ab_feed(case, ch, (2 * i, 2 * i + 1), 400, 100 + 11 * i, 40, 120, loss=(0.05, 0.05),
@@ -1458,7 +1469,7 @@ def t_all_channels(case):
         case.channel(ch, fmts[d], d, arb=rng.choice([ARB_FIRST, ARB_A_PRIMARY, ARB_SINGLE]),
                      staleness=4000, klass=rng.randrange(4), to_ring=to_ring,
                      ring=12 + rng.randrange(4), stream=1 if not to_ring or rng.random() < 0.5 else 0,
-                     join=int(rng.random() < 0.3))
+                     join=int(rng.random() < 0.3), max_gap=LOST_AT_ONCE)
         pa = rng.randrange(8)
         pb = (pa + 1 + rng.randrange(7)) % 8
         case.key(ch, LINE_A, pa)
@@ -1681,7 +1692,7 @@ def t_gap_anchor_reuse(case):
     # many channels in recovery reuse each other's freed cells and control elements
     case.descriptor(0, "pp32le")
     case.descriptor(1, "pm64le")
-    case.recovery_session(0, 7, max_count=16, bucket=16, refill_ns=200)
+    case.recovery_session(0, 7, max_count=16, bucket=16, refill_us=1)
     case.server(0, rtt_us=3)
     case.sizes = (4, 24)
     for i in range(48):
@@ -1858,9 +1869,9 @@ def t_gap_recovery_modes(case):
                          snapshot=1, gap_bound=300)
         send(case, ch, port, LINE_A, packetize(case, ch, 1, 200), 100, 100, drop=hole)
     case.serve(197, 0, 1, 201)
+    # snapshots only after the latest line-wait expiry of an open gap, and one with no gap
     case.key(198, LINE_SNAPSHOT, 3)
-    for k in range(1, 9):
-        cycle = 100 + 2500 * k
+    for cycle in (7000, 14000, 17000):
         case.snapshot(3, cycle, 198, (cycle - 300 - 100) // 100)
     case.check("lost", 196, len(hole))
     case.check("lost", 197, 0)
@@ -1968,7 +1979,7 @@ def t_gap_bound_first(case):
 def t_gap_token_bucket(case):
     # sixteen channels of one session open gaps together
     case.descriptor(0, "pp32le")
-    case.recovery_session(0, 7, bucket=4, refill_ns=2000)
+    case.recovery_session(0, 7, bucket=4, refill_us=2)
     case.server(0, rtt_us=4)
     for i in range(16):
         ch = 210 + i
@@ -2042,9 +2053,10 @@ def t_gap_snapshot_bounds(case):
     case.key(240, LINE_SNAPSHOT, 3)
     packets = packetize(case, 240, 1, 160)
     send(case, 240, 0, LINE_A, packets[:60], 100, 60, drop=set(range(41, 46)))
-    case.snapshot(3, 100 + 60 * 60 + 1200, 240, 30)
-    case.snapshot(3, 100 + 60 * 60 + 2400, 240, 80)
-    send(case, 240, 0, LINE_A, packets[60:], 100 + 60 * 60 + 4000, 60)
+    # both snapshots come after the latest line-wait expiry of the gap [41, 46)
+    case.snapshot(3, 100 + 60 * 60 + 3900, 240, 30)
+    case.snapshot(3, 100 + 60 * 60 + 4500, 240, 80)
+    send(case, 240, 0, LINE_A, packets[60:], 100 + 60 * 60 + 5800, 60)
     case.check("marker", 240, 41, 40, FLAG_COVERED)
     case.check("lost", 240, 40)
     case.check("snapshot", 240, 1)
@@ -2062,11 +2074,11 @@ def t_gap_snapshot_end(case):
     case.key(241, LINE_SNAPSHOT, 3)
     hole = set(range(100, 110))
     send(case, 241, 0, LINE_A, packetize(case, 241, 1, 260), 100, 20, drop=hole)
+    # the snapshot begins after the latest line-wait expiry, and b fills the gap before its end
     opened = 100 + 110 * 20
-    case.packet(1, opened + 900, 241, LINE_B, 100)
-    for seq in range(101, 110):
-        case.packet(1, opened + 900 + 20 * (seq - 100), 241, LINE_B, seq)
-    case.snapshot(3, opened + 600, 241, 149, packets=4, spacing=800)
+    for seq in range(100, 110):
+        case.packet(1, opened + 5000 + 20 * (seq - 100), 241, LINE_B, seq)
+    case.snapshot(3, opened + 4400, 241, 149, packets=4, spacing=800)
     case.check("no_marker_flag", 241, FLAG_COVERED)
     case.check("lost", 241, 0)
 
@@ -2199,7 +2211,8 @@ def t_cx_lost_behind_gap(case):
 
 
 def t_cx_snapshot_recheck(case):
-    # packet 0 delivered, snapshot begins with L = 3, packet 5 marks [1, 5) lost, then the end
+    # gap [1, 2) in recovery, snapshot begins with L = 3, packet 1 fills the gap, packet 5
+    # marks [3, 5) lost, then the end
     case.descriptor(0, "pp64le")
     case.descriptor(1, "snap64le")
     case.channel(250, "pp64le", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=1,
@@ -2207,12 +2220,14 @@ def t_cx_snapshot_recheck(case):
     case.key(250, LINE_A, 0)
     case.key(250, LINE_SNAPSHOT, 3)
     case.packet(0, 100, 250, LINE_A, 0, session=b"CX")
-    case.snapshot(3, 300, 250, 3, packets=2, spacing=600)
-    case.packet(0, 500, 250, LINE_A, 5, session=b"CX")
-    send(case, 250, 0, LINE_A, packetize(case, 250, 6, 20), 1500, 60, session=b"CX")
+    case.packet(0, 200, 250, LINE_A, 2, session=b"CX")
+    case.snapshot(3, 4900, 250, 3, packets=2, spacing=600)
+    case.packet(0, 5000, 250, LINE_A, 1, session=b"CX")
+    case.packet(0, 5100, 250, LINE_A, 5, session=b"CX")
+    send(case, 250, 0, LINE_A, packetize(case, 250, 6, 20), 6000, 60, session=b"CX")
     case.check("no_marker_flag", 250, FLAG_COVERED)
-    case.check("marker", 250, 1, 4, 0)
-    case.check("lost", 250, 4)
+    case.check("marker", 250, 3, 2, 0)
+    case.check("lost", 250, 2)
 
 
 def t_cx_expiry_tag(case):

@@ -1415,7 +1415,7 @@ void Bench::run_event(const std::vector<std::string>& args) {
     else if (value != remembered_[args.at(1)])
       error("0x%05x changed from %u to %u", number(1), remembered_[args.at(1)], value);
   } else if (op == "pool_min") {
-    uint32_t available = csr_read(0x8) & 0x1FF;
+    uint32_t available = (csr_read(0x28) >> 16) & 0x1FF;
     if (available < number(1))
       error("%u gap records available, at least %u expected", available, number(1));
   } else if (op == "consumer") {
@@ -1745,7 +1745,9 @@ void Bench::counters_live(int first, int second) {
       if (counter_seen_.count(key) && value < counter_seen_[key])
         error("channel %d counter %d went back from %" PRIu64 " to %" PRIu64, channel, k,
               counter_seen_[key], value);
-      if (value > ceiling || value < floor)
+      bool unchecked =
+          (!exact(*model_, channel) && k >= CH_DUPLICATES) || model_->counters_free.count(key);
+      if (!unchecked && (value > ceiling || value < floor))
         error("channel %d counter %d read %" PRIu64 " during traffic, model between %" PRIu64
               " and %" PRIu64, channel, k, value, floor, ceiling);
       counter_seen_[key] = value;
@@ -1823,38 +1825,34 @@ void Bench::send_frame(int port, uint64_t cycle, std::vector<uint8_t> bytes) {
   queue.insert(at, std::move(frame));
 }
 
-// the interface specification does not lay out the recovery session registers yet, so the
-// fields are written in this order and only this table changes when it does
 void Bench::program_sessions() {
   for (auto& [index, fields] : scenario_.sessions) {
-    auto value = [&](const char* name) {
+    auto value = [&](const char* name, long fallback = 0) {
       auto it = fields.find(name);
-      return it == fields.end() ? 0l : strtol(it->second.c_str(), nullptr, 0);
+      return it == fields.end() ? fallback : strtol(it->second.c_str(), nullptr, 0);
     };
-    long session_id_offset = value("session_id_offset");
-    uint32_t words[8] = {
-        uint32_t(value("port") & 7) | uint32_t(session_id_offset >= 0) << 8 |
-            uint32_t(session_id_offset & 0x3F) << 16,
-        uint32_t(value("start_offset") & 0x3F) | uint32_t(value("start_width") == 8) << 8 |
-            uint32_t(value("start_big_endian") & 1) << 9 | uint32_t(value("count_offset") & 0x3F) << 16 |
-            uint32_t(value("count_width") == 2) << 24 | uint32_t(value("count_big_endian") & 1) << 25,
-        uint32_t(value("max_count")),
-        uint32_t(value("bucket")),
-        uint32_t(value("refill_ns")),
-        uint32_t(value("backoff_us")),
-        uint32_t(value("retry_limit")),
-        0};
     std::vector<uint8_t> bytes;
     std::string hex = fields["template"];
     for (size_t i = 0; i + 1 < hex.size(); i += 2)
       bytes.push_back(uint8_t(strtoul(hex.substr(i, 2).c_str(), nullptr, 16)));
-    words[7] = uint32_t(bytes.size());
-    for (int w = 0; w < 8; w++) csr_write(0x3000 + 0x20 * index + 4 * w, words[w]);
+    long id_offset = value("session_id_offset", -1);
+    uint32_t words[6] = {
+        1u | uint32_t(value("snapshot_request") & 1) << 1 | uint32_t(id_offset >= 0) << 2 |
+            uint32_t(std::min<size_t>(bytes.size(), 64)) << 8 | uint32_t(value("port") & 7) << 16 |
+            uint32_t(value("ip_offset", 14) & 0x3F) << 24,
+        uint32_t(value("start_offset") & 0x3F) | uint32_t(value("start_width") == 8) << 8 |
+            uint32_t(value("start_big_endian") & 1) << 9 | uint32_t(value("count_offset") & 0x3F) << 16 |
+            uint32_t(value("count_width") == 4) << 24 | uint32_t(value("count_big_endian") & 1) << 25,
+        uint32_t(id_offset & 0x3F) | uint32_t(value("session_id_len") & 0x1F) << 8,
+        uint32_t(value("max_count")),
+        uint32_t(value("retry_limit") & 0xFF) | uint32_t(value("backoff_us") & 0xFFFFFF) << 8,
+        uint32_t(value("refill_us") & 0xFFFF) | uint32_t(value("bucket") & 0xFF) << 16};
     for (size_t i = 0; i < bytes.size() && i < 64; i += 4) {
       uint32_t word = 0;
       for (size_t b = 0; b < 4 && i + b < bytes.size(); b++) word |= uint32_t(bytes[i + b]) << (8 * b);
       csr_write(0x4000 + 0x40 * index + uint32_t(i), word);
     }
+    for (int w = 5; w >= 0; w--) csr_write(0x3000 + 0x20 * index + 4 * w, words[w]);
   }
 }
 
@@ -1939,7 +1937,15 @@ void Bench::on_request(const std::vector<uint8_t>& frame, unsigned dest) {
   if (count == 0 || (max_count && count > uint64_t(max_count)))
     error("request of channel %d for %" PRIu64 " sequences, the maximum is %ld", channel, count,
           max_count);
-  if (!model_->was_missing(channel, start, start + count))
+  // a timing-dependent channel may have refused packets that the model held, and their ranges
+  // joined a gap, so only the span from the first missing sequence to H is known
+  bool known = model_->was_missing(channel, start, start + count);
+  auto history = model_->missing_history.find(channel);
+  if (!known && !exact(*model_, channel) && history != model_->missing_history.end() &&
+      !history->second.empty())
+    known = start >= history->second.front().first &&
+            start + count <= model_->state[channel].high_mark;
+  if (!known)
     error("request of channel %d for [%" PRIu64 ", %" PRIu64 ") outside every missing range",
           channel, start, start + count);
 
@@ -2060,10 +2066,27 @@ void Bench::run_checks() {
         error("check%s: %zu requests start there", text.c_str(), cycles.size());
       if (kind == "backoff") {
         if (cycles.size() < 2) error("check%s: %zu requests, no backoff seen", text.c_str(), cycles.size());
-        for (size_t i = 1; i < cycles.size(); i++) {
-          uint64_t apart_ns = (cycles[i] - cycles[i - 1]) * 1000 / 384;
-          if (apart_ns < (arg(3) * 1000) << (i - 1))
-            error("check%s: repeat %zu only %" PRIu64 " ns after the last", text.c_str(), i, apart_ns);
+
+        // every timer may fire from 1 us early to 8 us late, counted from the gap's opening
+        const Model::Opened* gap = nullptr;
+        for (auto& o : model_->opened)
+          if (o.channel == int(arg(1)) && o.start == arg(2)) {
+            gap = &o;
+            break;
+          }
+        if (!gap) {
+          error("check%s: the model opened no gap there", text.c_str());
+          continue;
+        }
+        ChannelConfig config = ChannelConfig::decode(model_->channel_words[arg(1)]);
+        uint64_t due_us = config.line_wait_us;
+        for (size_t i = 0; i < cycles.size(); i++) {
+          if (i) due_us += (arg(3) << (i - 1));
+          uint64_t due_ns = gap->opened_ns + due_us * 1000;
+          uint64_t sent_ns = ptp_time(cycles[i]);
+          if (sent_ns + 1000 < due_ns || sent_ns > due_ns + 8000 + 1000)
+            error("check%s: request %zu sent %" PRId64 " ns from its due time", text.c_str(), i,
+                  int64_t(sent_ns - due_ns));
         }
       }
     } else if (kind == "no_request") {
@@ -2115,7 +2138,8 @@ void Bench::bound_check(bool final) {
 void Bench::pool_check() {
   if (!pool_poll_ || cycle_ - last_pool_poll_ < 2000) return;
   last_pool_poll_ = cycle_;
-  uint32_t available = csr_read(0x8) & 0x1FF;
+  // the fewest free records since the last read, so a dip between polls is seen
+  uint32_t available = (csr_read(0x28) >> 16) & 0x1FF;
   pool_low_ = std::min(pool_low_, available);
   if (available < uint32_t(scenario_.param_int("pool_floor", 0)))
     error("gap pool down to %u records", available);
@@ -2183,9 +2207,28 @@ void Bench::csr_checks() {
   csr_expect(0x20, 7936, ~0u, "WATERMARK reset");
   csr_expect(0x10, 1, 1, "STATUS init");
   uint32_t capability = csr_read(0x08);
-  if (capability & (1u << 11)) note("capability", "power manager present");
-  csr_expect(0x80, 0, ~0u, "PMU_CONTROL without a power manager");
-  csr_expect(0x84, 0, ~0u, "PMU_STATUS without a power manager");
+
+  // power manager, gating off since reset
+  csr_expect(0x80, 0, ~0u, "PMU_CONTROL reset");
+  csr_expect(0x84, 0, ~0u, "PMU_STATUS with gating off");
+  if (capability & (1u << 11)) {
+    note("capability", "power manager present");
+    csr_expect(0x88, 256, ~0u, "PMU_IDLE reset");
+    if (csr_write(0x88, 0xFFFF0013) != 0) error("PMU_IDLE write not OKAY");
+    csr_expect(0x88, 0x0013, ~0u, "PMU_IDLE");
+    csr_write(0x88, 256);
+    if (csr_write(0x80, 0xFFFFFFFC) != 0) error("PMU_CONTROL write not OKAY");
+    csr_expect(0x80, 0, ~0u, "PMU_CONTROL reserved bits");
+    if (csr_write(0x84, 0) != 2) error("write to PMU_STATUS did not answer SLVERR");
+  }
+
+  // gap records, none used yet
+  uint32_t pool = capability & 0x1FF;
+  if (pool) {
+    csr_expect(0x28, pool | pool << 16, ~0u, "GAP_STATUS reset");
+    csr_expect(0x28, pool | pool << 16, ~0u, "GAP_STATUS after a read");
+    if (csr_write(0x28, 0) != 2) error("write to GAP_STATUS did not answer SLVERR");
+  }
 
   if (csr_write(0x0C, 0x12345678) != 0) error("CONTROL write not OKAY");
   csr_expect(0x0C, 0, ~0u, "CONTROL reads zero");
@@ -2330,7 +2373,7 @@ void Bench::final_checks() {
     printf("measure requests: %" PRIu64 " request frames, written to %s\n", requests_,
            req_pcap_path_.c_str());
   if (pool_poll_ && pool_low_ != ~0u)
-    printf("measure gap pool: lowest CAPABILITY count %u\n", pool_low_);
+    printf("measure gap pool: fewest free records %u (GAP_STATUS)\n", pool_low_);
   if (scenario_.params.count("requests_min") &&
       requests_ < uint64_t(scenario_.param_int("requests_min", 0)))
     error("%" PRIu64 " request frames, at least %ld expected", requests_,

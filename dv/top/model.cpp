@@ -1078,6 +1078,7 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
     uint64_t start = std::max(first, st.high_mark);
     if (st.gaps.empty() && st.held.empty()) {
       if (start > first) cover["trim"]++;
+      if (packet.line == LINE_RETRANS) cover["recovered"]++;
       direct_after_release(packet, config);
       deliver(packet, config, desc, first, end - first, start - first);
       if (packet.line == LINE_RETRANS) counters[CH_RECOVERED] += end - start;
@@ -1095,6 +1096,7 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
     set_inexact(channel, "a packet refused for room");
     if (!st.gaps.empty() && st.gaps.back().end == st.high_mark &&
         st.held.lower_bound(st.gaps.back().end) == st.held.end()) {
+      missing_history[channel].push_back({st.gaps.back().end, end});
       st.gaps.back().end = end;
       st.high_mark = end;
     } else {
@@ -1150,6 +1152,20 @@ int Model::snapshot_packet(const Packet& packet, const ChannelConfig& config,
   int channel = packet.channel;
   ChannelState& st = state[channel];
   if (packet.snapshot_begin) {
+    // only a gap past its line wait takes a snapshot, and that timer fires from 1 us early
+    // to 8 us late
+    bool recovering = false, near = false;
+    for (const Gap& gap : st.gaps) {
+      uint64_t wait_ns = gap.opened_ns + uint64_t(config.line_wait_us) * 1000;
+      if (now_ns_ >= wait_ns + 8000 + timer_margin_ns) recovering = true;
+      else if (now_ns_ + 1000 + timer_margin_ns >= wait_ns) near = true;
+    }
+    if (!recovering && near) set_inexact(channel, "a snapshot began near a line wait");
+    if (!recovering && !near) {
+      cover["snapshot_early"]++;
+      st.snapshot_active = false;
+      return CNT_DROPPED;
+    }
     uint64_t last = widen(desc, packet.last_applied_raw, st.frontier);
     if (last + 1 <= st.frontier) {
       cover["snapshot_stale"]++;
