@@ -134,9 +134,14 @@ issue stall while its command queue is nearly full.
 The release queue is a two-lock queue. ``dfh_seq`` counts appends in the state
 row, including every element that a ``GOP_CLOSE`` into the release queue makes
 releasable, and ``dfh_gap`` counts pops. ``dfh_seq`` reads the pop count in
-stage 1 and treats the queue as empty when the counts are equal. The pop count
-can only be late, which makes the queue look non-empty and costs an extra
-append, never an order error. The release engine follows its own copy of the
+stage 1, adds the pops of the channel that ``dfh_gap`` reports (``o_pop_valid``
+and ``o_pop_channel``, one cycle after each pop) during stages 1 to 3, and
+treats the queue as empty when the counts are equal. The pop count can only be
+late, which makes the queue look non-empty and costs an extra append, never an
+order error. With the reports counted, a channel that receives one packet every
+10 cycles or more returns to direct delivery after a reorder, because a lone
+held element is popped 12 cycles after the stage-0 read of its packet, once its
+last row has set the written bit. The release engine follows its own copy of the
 append count, which counts the steps it has applied.
 
 ``dfh_seq`` takes resources in its decision cycle from offers that the owners

@@ -152,6 +152,8 @@ module dfh_top
   logic           [   APPEND_W-1:0]                        pop_count;
   logic           [CELL_COUNT_W-1:0]                       freed_cells;
   logic           [CELL_COUNT_W-1:0]                       freed_total;
+  logic                                                    pop_valid;
+  logic           [  CHANNEL_W-1:0]                        pop_channel;
   logic                                                    gap_cmd_valid;
   gap_cmd_t                                                gap_cmd;
   logic                                                    hold_entry_valid;
@@ -355,6 +357,8 @@ module dfh_top
       .i_pop_count     (pop_count),
       .i_freed_cells   (freed_cells),
       .i_freed_total   (freed_total),
+      .i_pop_valid     (pop_valid),
+      .i_pop_channel   (pop_channel),
       .o_gap_cmd_valid (gap_cmd_valid),
       .o_gap_cmd       (gap_cmd),
       .o_hold_valid    (hold_entry_valid),
@@ -383,6 +387,8 @@ module dfh_top
       .o_pop_count   (pop_count),
       .o_freed_cells (freed_cells),
       .o_freed_total (freed_total),
+      .o_pop_valid   (pop_valid),
+      .o_pop_channel (pop_channel),
       .o_written_cell(written_cell),
       .i_written     (written),
       .o_deq_valid   (deq_valid),

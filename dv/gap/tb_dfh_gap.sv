@@ -45,6 +45,8 @@ module tb_dfh_gap;
   logic       [    APPEND_W-1:0] pop_count;
   logic       [CELL_COUNT_W-1:0] freed_cells;
   logic       [CELL_COUNT_W-1:0] freed_total;
+  logic                          pop_valid;
+  logic       [   CHANNEL_W-1:0] pop_channel;
   logic       [      CELL_W-1:0] written_cell;
   logic                          written;
   logic                          deq_valid;
@@ -78,6 +80,8 @@ module tb_dfh_gap;
       .o_pop_count   (pop_count),
       .o_freed_cells (freed_cells),
       .o_freed_total (freed_total),
+      .o_pop_valid   (pop_valid),
+      .o_pop_channel (pop_channel),
       .o_written_cell(written_cell),
       .i_written     (written),
       .o_deq_valid   (deq_valid),

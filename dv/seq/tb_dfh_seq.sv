@@ -76,6 +76,8 @@ module tb_dfh_seq;
       .i_pop_count     (pop_data),
       .i_freed_cells   (freed_data),
       .i_freed_total   (freed_total_data),
+      .i_pop_valid     (1'b0),
+      .i_pop_channel   ('0),
       .o_gap_cmd_valid (gap_cmd_valid),
       .o_gap_cmd       (gap_cmd),
       .o_hold_valid    (hold_valid),

@@ -27,6 +27,10 @@ module dfh_gap
     output logic [CELL_COUNT_W-1:0] o_freed_cells,
     output logic [CELL_COUNT_W-1:0] o_freed_total,
 
+    // channel pops, one cycle after the pop
+    output logic                 o_pop_valid,
+    output logic [CHANNEL_W-1:0] o_pop_channel,
+
     // written bits in dfh_buf
     output logic [CELL_W-1:0] o_written_cell,
     input  logic              i_written,
@@ -77,6 +81,7 @@ module dfh_gap
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] classes;
   logic wake;
   logic [QUEUE_W-1:0] wake_queue;
+  gap_link_t wake_link;
   logic cmd_rec_free;
   logic [GAP_REC_W-1:0] cmd_rec_free_index;
   logic linked;
@@ -161,6 +166,7 @@ module dfh_gap
       .o_class             (classes),
       .o_wake              (wake),
       .o_wake_queue        (wake_queue),
+      .o_wake_link         (wake_link),
       .o_rec_free          (cmd_rec_free),
       .o_rec_free_index    (cmd_rec_free_index),
       .o_linked            (linked),
@@ -179,6 +185,7 @@ module dfh_gap
       .i_class             (classes),
       .i_wake              (wake),
       .i_wake_queue        (wake_queue),
+      .i_wake_link         (wake_link),
       .o_link_rd           (link_rd),
       .o_link_rd_node      (link_rd_node),
       .i_link_rd_data      (link_rd_data),
@@ -368,6 +375,16 @@ module dfh_gap
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pop_valid   <= 1'b0;
+      o_pop_channel <= '0;
+    end else begin
+      o_pop_valid   <= popped && (popped_queue != DISCARD_QUEUE);
+      o_pop_channel <= CHANNEL_W'(popped_queue);
+    end
+  end
+
   assign o_pop_count   = rd_pops_r;
   assign o_freed_cells = rd_freed_r;
   assign o_freed_total = freed_total_r;
@@ -508,6 +525,14 @@ module dfh_gap
   endproperty
   a_rel_kind :
   assert property (p_rel_kind);
+
+  // every channel pop is reported with its release entry
+  property p_pop_reported;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (o_pop_valid == o_rel_valid) && (!o_pop_valid || (o_pop_channel == o_rel.channel));
+  endproperty
+  a_pop_reported :
+  assert property (p_pop_reported);
 
   property p_no_offer_in_init;
     @(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !o_rec_valid && !o_ctrl_valid && o_stall;

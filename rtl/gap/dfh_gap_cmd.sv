@@ -34,10 +34,11 @@ module dfh_gap_cmd
     output gap_dest_t                 o_dest,
 
     // append counts and classes seen by the release engine
-    output logic [  NUM_QUEUES-1:0][APPEND_W-1:0] o_appends,
-    output logic [NUM_CHANNELS-1:0][ CLASS_W-1:0] o_class,
-    output logic                                  o_wake,
-    output logic [     QUEUE_W-1:0]               o_wake_queue,
+    output logic      [  NUM_QUEUES-1:0][APPEND_W-1:0] o_appends,
+    output logic      [NUM_CHANNELS-1:0][ CLASS_W-1:0] o_class,
+    output logic                                       o_wake,
+    output logic      [     QUEUE_W-1:0]               o_wake_queue,
+    output gap_link_t                                  o_wake_link,
 
     // a gap record closed by a packet or a direct delivery
     output logic                 o_rec_free,
@@ -103,8 +104,9 @@ module dfh_gap_cmd
   logic [SEG_COUNT_W:0] listed_delta;
 
   dfh_gap_queue #(
-      .WIDTH(CMD_W),
-      .DEPTH(CMD_DEPTH)
+      .WIDTH (CMD_W),
+      .DEPTH (CMD_DEPTH),
+      .BYPASS(1'b1)
   ) u_cmd_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -347,6 +349,7 @@ module dfh_gap_cmd
   assign o_class = class_r;
   assign o_wake = queue_wr;
   assign o_wake_queue = queue_wr_index;
+  assign o_wake_link = o_link_wr_data;
 
   // contents travel with the step that links the element
   assign o_content = uop.content;
@@ -384,6 +387,14 @@ module dfh_gap_cmd
   endproperty
   a_queue_room :
   assert property (p_queue_room);
+
+  // the release engine takes the link written at the old tail as the head of an empty queue
+  property p_wake_links_tail;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    queue_wr |-> o_link_wr && (o_link_wr_node == tail_r[queue_wr_index]);
+  endproperty
+  a_wake_links_tail :
+  assert property (p_wake_links_tail);
 
   property p_elem_kind;
     @(posedge i_clk) disable iff (!i_rst_n) o_linked |-> (elem_kind_of(

@@ -1,6 +1,7 @@
 module dfh_gap_queue #(
     parameter  int WIDTH   = 32,
     parameter  int DEPTH   = 32,
+    parameter  bit BYPASS  = 1'b0,
     localparam int ADDR_W  = $clog2(DEPTH),
     localparam int COUNT_W = $clog2(DEPTH + 4)
 ) (
@@ -21,18 +22,25 @@ module dfh_gap_queue #(
   logic [COUNT_W-1:0] stored_r;
   logic [COUNT_W-1:0] stored_nxt;
   logic read_issue;
+  logic bypass;
+  logic stored_push;
   logic read_pending_r;
   logic [WIDTH-1:0] ram_rd_data;
   logic out_push_ready;
   logic [1:0] out_count;
   logic [1:0] out_claimed;
 
+  // With BYPASS set, a push into an idle queue goes straight to the output stage, which saves
+  // the two cycles of the ram write and read.
+  assign bypass = BYPASS && (stored_r == '0) && !read_pending_r && (out_count < 2'(OUT_DEPTH));
+  assign stored_push = i_push && !bypass;
+
   dfh_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
   ) u_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && i_push),
+      .i_wr_en   (i_rst_n && stored_push),
       .i_wr_addr (wr_ptr_r),
       .i_wr_data (i_push_data),
       .i_wr_lanes(1'b1),
@@ -47,7 +55,7 @@ module dfh_gap_queue #(
 
   always_comb begin
     stored_nxt = stored_r;
-    if (i_push) stored_nxt = stored_nxt + 1'b1;
+    if (stored_push) stored_nxt = stored_nxt + 1'b1;
     if (read_issue) stored_nxt = stored_nxt - 1'b1;
   end
 
@@ -60,7 +68,7 @@ module dfh_gap_queue #(
     end else begin
       stored_r       <= stored_nxt;
       read_pending_r <= read_issue;
-      if (i_push) begin
+      if (stored_push) begin
         wr_ptr_r <= (32'(wr_ptr_r) == DEPTH - 1) ? '0 : wr_ptr_r + 1'b1;
       end
       if (read_issue) begin
@@ -75,9 +83,9 @@ module dfh_gap_queue #(
   ) u_out (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(read_pending_r),
+      .i_push_valid(read_pending_r || (i_push && bypass)),
       .o_push_ready(out_push_ready),
-      .i_push_data (ram_rd_data),
+      .i_push_data (read_pending_r ? ram_rd_data : i_push_data),
       .o_pop_valid (o_pop_valid),
       .i_pop_ready (i_pop),
       .o_pop_data  (o_pop_data),
@@ -88,7 +96,7 @@ module dfh_gap_queue #(
 
 `ifndef SYNTHESIS
   property p_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> (32'(stored_r) < DEPTH);
+    @(posedge i_clk) disable iff (!i_rst_n) stored_push |-> (32'(stored_r) < DEPTH);
   endproperty
   a_no_overflow :
   assert property (p_no_overflow);
@@ -98,6 +106,12 @@ module dfh_gap_queue #(
   endproperty
   a_read_lands :
   assert property (p_read_lands);
+
+  property p_bypass_lands;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_push && bypass) |-> out_push_ready;
+  endproperty
+  a_bypass_lands :
+  assert property (p_bypass_lands);
 
   property p_pop_valid;
     @(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_pop_valid;

@@ -6,10 +6,11 @@ module dfh_gap_rel
     input logic i_rst_n,
 
     // command side state
-    input logic [  NUM_QUEUES-1:0][APPEND_W-1:0] i_appends,
-    input logic [NUM_CHANNELS-1:0][ CLASS_W-1:0] i_class,
-    input logic                                  i_wake,
-    input logic [     QUEUE_W-1:0]               i_wake_queue,
+    input logic      [  NUM_QUEUES-1:0][APPEND_W-1:0] i_appends,
+    input logic      [NUM_CHANNELS-1:0][ CLASS_W-1:0] i_class,
+    input logic                                       i_wake,
+    input logic      [     QUEUE_W-1:0]               i_wake_queue,
+    input gap_link_t                                  i_wake_link,
 
     // link ram read port, data one cycle later
     output logic                   o_link_rd,
@@ -81,6 +82,12 @@ module dfh_gap_rel
   logic f2_valid_r;
   logic [QUEUE_W-1:0] f2_queue_r;
   logic f2_held;
+
+  // head taken straight from an append to an empty queue
+  logic install;
+  logic install_valid_r;
+  logic [QUEUE_W-1:0] install_queue_r;
+  logic [CELL_W-1:0] install_cell_r;
 
   // written poll
   logic [QUEUE_W-1:0] poll_ptr_r;
@@ -182,8 +189,26 @@ module dfh_gap_rel
     end
   end
 
+  // An append to an idle queue links its element behind the anchor, so that link is the new
+  // head. Taking it here skips the fetch and its link read.
+  assign install = i_wake && !head_valid_r[i_wake_queue] && !fetching_r[i_wake_queue] &&
+      !wake_r[i_wake_queue] && (pop_r[i_wake_queue] == i_appends[i_wake_queue]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      install_valid_r <= 1'b0;
+      install_queue_r <= '0;
+      install_cell_r  <= '0;
+    end else begin
+      install_valid_r <= install && (elem_kind_of(i_wake_link.elem) == ELEM_HELD);
+      install_queue_r <= i_wake_queue;
+      install_cell_r  <= i_wake_link.elem[CELL_W-1:0];
+    end
+  end
+
+  // written check, a landing fetch first, then an installed head, then the poll
   assign o_written_cell = f2_valid_r ? i_link_rd_data.elem[CELL_W-1:0] :
-      head_r[poll_queue_r].elem[CELL_W-1:0];
+      install_valid_r ? install_cell_r : head_r[poll_queue_r].elem[CELL_W-1:0];
 
   // class picks, leaving out the current candidate so a class can pop every cycle
   always_comb begin
@@ -290,6 +315,10 @@ module dfh_gap_rel
         head_held_r[f2_queue_r]    <= f2_held;
         head_written_r[f2_queue_r] <= f2_held && i_written;
         fetching_r[f2_queue_r]     <= 1'b0;
+      end else if (install_valid_r) begin
+        if (i_written && head_valid_r[install_queue_r]) begin
+          head_written_r[install_queue_r] <= 1'b1;
+        end
       end else if (poll_valid_r && i_written && head_valid_r[poll_queue_r]) begin
         head_written_r[poll_queue_r] <= 1'b1;
       end
@@ -308,7 +337,11 @@ module dfh_gap_rel
       end
 
       // new appends from the command side
-      if (i_wake) begin
+      if (install) begin
+        head_valid_r[i_wake_queue]   <= 1'b1;
+        head_held_r[i_wake_queue]    <= (elem_kind_of(i_wake_link.elem) == ELEM_HELD);
+        head_written_r[i_wake_queue] <= 1'b0;
+      end else if (i_wake) begin
         wake_r[i_wake_queue] <= 1'b1;
       end
     end
@@ -317,6 +350,9 @@ module dfh_gap_rel
   always_ff @(posedge i_clk) begin
     if (f2_valid_r) begin
       head_r[f2_queue_r] <= i_link_rd_data;
+    end
+    if (install) begin
+      head_r[i_wake_queue] <= i_wake_link;
     end
   end
 
@@ -436,6 +472,13 @@ module dfh_gap_rel
   endproperty
   a_deq_stable :
   assert property (p_deq_stable);
+
+  property p_install_alone;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    install |-> !(f2_valid_r && (f2_queue_r == i_wake_queue)) && !(pop && (pop_queue == i_wake_queue));
+  endproperty
+  a_install_alone :
+  assert property (p_install_alone);
 
   property p_deq_push_room;
     @(posedge i_clk) disable iff (!i_rst_n) deq_push |-> deq_room;

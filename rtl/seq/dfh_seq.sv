@@ -51,6 +51,10 @@ module dfh_seq
     input  logic [CELL_COUNT_W-1:0] i_freed_cells,
     input  logic [CELL_COUNT_W-1:0] i_freed_total,
 
+    // pops from dfh_gap, one cycle after the pop
+    input logic                 i_pop_valid,
+    input logic [CHANNEL_W-1:0] i_pop_channel,
+
     // to dfh_gap, dfh_buf and dfh_rcv, in pipeline order with o_dec
     output logic                          o_gap_cmd_valid,
     output gap_cmd_t                      o_gap_cmd,
@@ -94,6 +98,7 @@ module dfh_seq
   logic           [       SEQ_W-1:0] s2_end_r;
   logic           [      NEED_W-1:0] s2_need_r;
   logic           [    APPEND_W-1:0] s2_pop_r;
+  logic           [    APPEND_W-1:0] s2_pops;
   logic           [CELL_COUNT_W-1:0] s2_freed_r;
   logic           [CELL_COUNT_W-1:0] s2_freed_total_r;
   logic           [CELL_COUNT_W-1:0] reserved_total_r;
@@ -113,6 +118,7 @@ module dfh_seq
   logic                              s3_valid_r;
   seq_pkt_t                          s3_pkt_r;
   seq_prep_t                         s3_prep_r;
+  seq_prep_t                         s3_prep;
   seq_core_t                         s3_base_r;
   seq_line_t                         s3_line_r;
   logic                              s4_match_t;
@@ -275,7 +281,7 @@ module dfh_seq
     s2_narrow_r <= s1_narrow_r;
     s2_end_r    <= s1_end_r;
     s2_need_r   <= s1_need_r;
-    s2_pop_r    <= i_pop_count;
+    s2_pop_r    <= i_pop_count + APPEND_W'(i_pop_valid && (i_pop_channel == s1_pkt_r.channel));
     s2_freed_r  <= i_freed_cells;
     s2_freed_total_r <= i_freed_total;
     s2_row_r    <= s1_row;
@@ -352,6 +358,10 @@ module dfh_seq
   assign held_cells = s2_base.reserved - s2_freed_r;
   assign held_total = reserved_total_r - s2_freed_total_r;
 
+  // Pops reported after the stage-0 read are counted here and in stage 3. Each is counted once
+  // and only after it has happened, so the queue can look fuller than it is but never emptier.
+  assign s2_pops = s2_pop_r + APPEND_W'(i_pop_valid && (i_pop_channel == s2_pkt_r.channel));
+
   function automatic logic fits(input logic [CELL_COUNT_W-1:0] held, input logic [NEED_W-1:0] need,
                                 input logic [NEED_W-1:0] extra, input logic [13:0] limit);
     logic [ROOM_W-1:0] total;
@@ -362,7 +372,8 @@ module dfh_seq
   always_comb begin
     s2_prep.narrow = s2_narrow_r;
     s2_prep.need = s2_need_r;
-    s2_prep.queue_empty = (s2_base.appends == s2_pop_r);
+    s2_prep.queue_empty = (s2_base.appends == s2_pops);
+    s2_prep.queue_one = (s2_base.appends == s2_pops + 1'b1);
     s2_prep.quota_base = fits(held_cells, s2_need_r, '0, s2_pkt_r.cfg.quota_cells);
     s2_prep.quota_ahead = fits(held_cells, s2_need_r, s3_prep_r.need, s2_pkt_r.cfg.quota_cells);
     s2_prep.room_base = fits(held_total, s2_need_r, '0, watermark_r);
@@ -394,10 +405,16 @@ module dfh_seq
   end
 
   // stage 3, the decision selects among compare results
+  always_comb begin
+    s3_prep = s3_prep_r;
+    s3_prep.queue_empty = s3_prep_r.queue_empty ||
+        (s3_prep_r.queue_one && i_pop_valid && (i_pop_channel == s3_pkt_r.channel));
+  end
+
   dfh_seq_decide u_decide (
       .i_valid        (s3_valid_r),
       .i_pkt          (s3_pkt_r),
-      .i_prep         (s3_prep_r),
+      .i_prep         (s3_prep),
       .i_base         (s3_base_r),
       .i_ahead_core   (d_core_r),
       .i_ahead_outcome(d_outcome_r),

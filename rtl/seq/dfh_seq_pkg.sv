@@ -119,6 +119,7 @@ package dfh_seq_pkg;
     logic                     fresh_base;
     logic                     fresh_ahead;
     logic                     queue_empty;
+    logic                     queue_one;
     logic                     quota_base;
     logic                     quota_ahead;
     logic                     room_base;

@@ -100,7 +100,8 @@ Figures from this build. Each names the make target that measured it.
 | Reorder buffer, eight ports of one-row packets held and released at once | one beat in and one out per cycle | 1,000 beats in and 1,000 rows out per 1,000 cycles (`dfh_buf` rate case) | `make test-buf` |
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles | 771 to 772 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | 70 of 75 pass, 5 listed in `dv/known_failures.txt` | `make test` |
+| Top-level tests | every test passes | 71 of 75 pass, 4 listed in `dv/known_failures.txt` | `make test` |
+| Mutants killed by their unit tests | 30 drawn, at most 2 waived | 46 drawn, 41 killed, 2 waived as equivalent, 3 dropped because their lines are gone | `make mutants` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 
 ## Known issues
@@ -108,12 +109,9 @@ Figures from this build. Each names the make target that measured it.
 - Snapshot recovery is not built. Snapshot-line packets are dropped by line
   policy, and the tests `gap_snapshot_bounds`, `gap_snapshot_end`,
   `cx_snapshot_recheck` and the snapshot channel of `gap_recovery_modes` fail.
-- A channel that runs at line rate with minimum frames does not return to
-  direct delivery after one reorder (test `gap_return_direct`, review finding
-  DR-5). From a packet's decision to the pop of its held element takes about 12
-  cycles, against one packet every 10.32 cycles, so each frontier packet finds
-  the release queue not yet empty and is held too. Delivery stays correct and
-  in order, only through the buffer.
+- A channel at line rate with minimum frames returns to direct delivery after
+  a reorder with no cycle to spare (test `gap_return_direct`). Packets that
+  bunch closer than 10 cycles apart cost one more held packet each time.
 - `dfh_gap` and `dfh_buf` stay clocked at all times, and the channel-group
   clock enables gate nothing because the channel state is one RAM. The power
   requirement (session-closed dynamic power at most 10% of full load) has not
