@@ -29,6 +29,7 @@ UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
 
 .PHONY: ci lint lint-top lint-slang test test-top elab model mutants synth power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
+.PHONY: $(addprefix synth-,$(UNITS))
 
 define need_tool
 	@command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH"; exit 1; }
@@ -168,6 +169,15 @@ synth:
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
 	@scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth
+
+# one unit alone, from the rtl lines of its testbench list, with the same flow and clock
+$(addprefix synth-,$(UNITS)): synth-%:
+	$(call need_tool,$(YOSYS))
+	$(call need_tool,openroad)
+	@test -f dv/$*/tb.f || { echo "error: dv/$*/tb.f is missing"; exit 1; }
+	@mkdir -p $(BUILD)/synth-$*
+	@grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/$*/tb.f > $(BUILD)/synth-$*/rtl.f
+	@scripts/synth.sh dfh_$* $(BUILD)/synth-$*/rtl.f $(BUILD)/synth-$*
 
 # dynamic power of two workloads from their switching activity, outside ci
 

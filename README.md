@@ -102,6 +102,7 @@ Figures from this build. Each names the make target that measured it.
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles | 771 to 772 cycles (test `dma`) | `make test` |
 | Top-level tests | every test passes | 71 of 75 pass, 4 listed in `dv/known_failures.txt` | `make test` |
 | Mutants killed by their unit tests | 30 drawn, at most 2 waived | 46 drawn, 41 killed, 2 waived as equivalent, 3 dropped because their lines are gone | `make mutants` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, unit alone with 520 ps on its ports | at least 0 ps | `dfh_seq` -1,687 ps, `dfh_dma` +197 ps, `dfh_out` +386 ps | `make synth-seq`, `make synth-dma`, `make synth-out` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 
 ## Known issues
@@ -118,9 +119,15 @@ Figures from this build. Each names the make target that measured it.
   been measured on this build with `make power`.
 - The per-channel counts of `dfh_out` and the per-queue and per-record tables
   of `dfh_gap` are flops (about 57,000 and 60,000 cells), not RAMs.
-- In `dfh_seq`, the decision cycle still compares the high words of a 4-byte
-  packet's widened sequence against the gap bounds, H and E, which the
-  architecture wants one stage earlier. Its timing is given by `make synth`.
+- Timing at 384 MHz is not met in `dfh_seq` (`make synth-seq`, one attempt).
+  The output stage turns up to six range ends into counts and sums the lost
+  count in one cycle (-1,687 ps), and the decision cycle takes about 3.6 ns
+  from the compare results to the offer takes, because it still compares the
+  high words of a 4-byte packet's widened sequence against the gap bounds, H
+  and E, which the architecture wants one stage earlier (review finding DR-11).
+  `make synth` of the whole block was stopped after 50 minutes in Yosys, so no
+  whole-block figure exists for this build, and `dfh_gap`, `dfh_buf`,
+  `dfh_rcv` and `dfh_pmu` have not been timed.
 - The port arbiter admits packets in port round-robin order. Under sustained
   output overload this evens out the classes, and the minimum shares and
   priorities act only on records already admitted.
