@@ -73,7 +73,7 @@ First review
      - The single-cycle sequencing decision with 64-bit arithmetic does not fit 2.604 ns.
      - High
      - Arithmetic one stage earlier, also against the same-channel packet one cycle ahead; the decision only selects.
-     - ``make test-seq`` forwarding cases at full rate; timing by ``make synth`` (see the known issues in the README).
+     - ``make test-seq`` forwarding cases at full rate; timing by ``make synth-seq``, which does not meet 2.604 ns on this build (see the known issues in the README).
    * - DR-12
      - Channels sharing a retransmission server cannot tell their replies apart, and a one-slot cuckoo table fills to only about half.
      - High
