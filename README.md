@@ -104,6 +104,7 @@ Figures from this build. Each names the make target that measured it.
 | Mutants killed by their unit tests | 30 drawn, at most 2 waived | 46 drawn, 41 killed, 2 waived as equivalent, 3 dropped because their lines are gone | `make mutants` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, unit alone with 520 ps on its ports | at least 0 ps | `dfh_seq` -1,687 ps, `dfh_dma` +197 ps, `dfh_out` +386 ps | `make synth-seq`, `make synth-dma`, `make synth-out` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
+| CI run in a fresh clone | aims at ten minutes | 24 min 55 s on eight cores | `.ci/run` |
 
 ## Known issues
 
@@ -139,4 +140,7 @@ Figures from this build. Each names the make target that measured it.
 - The gap-recovery model checks one full channel, and the second channel only
   takes and returns gap records, because two full channels pass 30 million
   states within the five-minute limit (`model/README.rst`).
+- CI takes about 25 minutes on eight cores, past its ten-minute aim. The
+  builds of eleven unit testbenches, 75 top-level tests and 46 mutant builds
+  take most of it.
 - Not yet run: coverage, formal proofs and `make pnr`.
