@@ -618,8 +618,7 @@ module dfh_top
     end
   end
 
-  // the gap tracker and the buffer hold list and cell state that moves without any input,
-  // so they stay clocked until they report their own idle state
+  // unit requests and busy states
   always_comb begin
     rings_enabled = 1'b0;
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -635,6 +634,8 @@ module dfh_top
     unit_req[UNIT_SEQ] = pkt_valid;
     unit_busy[UNIT_SEQ] = !seq_init_done || seq_dec_valid || seq_dlv_valid || cnt_valid ||
         status_valid || halt_valid || gap_cmd_valid || hold_entry_valid;
+    // the gap tracker and the buffer move list and cell state without any input, so they
+    // stay clocked until they report their own idle state
     unit_req[UNIT_GAP] = gap_cmd_valid;
     unit_busy[UNIT_GAP] = 1'b1;
     unit_req[UNIT_BUF] = hold_entry_valid || (hold_valid != '0);
