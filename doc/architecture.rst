@@ -46,15 +46,15 @@ Units
    * - ``dfh_seq``
      - Channel state row with forwarding, session and arbitration rules, widening, trimming, lost ranges, decisions, delivery-order entries, counter events, status snapshots.
    * - ``dfh_gap``
-     - Gap records and control elements with free lists, per-channel release queues and held segments in a node pool, command queue, release engine, freed-cell counts.
+     - Gap records and control elements with free lists, per-channel release queues and held segments in a node pool, command queue, release engine, freed-cell counts, exact busy line, one clock gate per channel group for the per-channel flops.
    * - ``dfh_buf``
-     - Eight banks of 4096 x 512 bits, per-bank free lists and cell chains, first-cell offers, header writes, port hold arbitration, realigned dequeue, written bits, bank occupancy and sleep.
+     - Eight banks of 4096 x 512 bits, per-bank free lists and cell chains, first-cell offers, header writes, port hold arbitration, realigned dequeue, written bits, bank occupancy and sleep, exact busy line.
    * - ``dfh_rcv``
      - Gap timers in a two-level wheel, request builder with checksum fill, token buckets, backoff and retry limit, recovery session registers and templates.
    * - ``dfh_out``
-     - Delivery-order queues per class, release staging per class, port and release payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check and release trim.
+     - Delivery-order queues per class, release staging per class, port and release payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check and release trim, per-channel counts behind one clock gate per channel group.
    * - ``dfh_pmu``
-     - Idle detection per port, central unit and channel group, clock enables for the gates at the top and in each port, bank sleep.
+     - Idle detection per port and central unit, clock enables for the gates at the top and in each port, permission for the channel-group gates in ``dfh_gap`` and ``dfh_out``, status, bank sleep.
    * - ``dfh_dma``
      - Message staging, ring slot allocation, AXI4 bursts, producer write-back, per-channel ring-overflow ranges, interrupt moderation.
    * - ``dfh_csr``

@@ -382,7 +382,7 @@ Global registers
    * - 0x00084
      - ``PMU_STATUS``
      - RO
-     - 7:0 ports gated, 15:8 units gated, 23:16 channel groups gated, 31:24 buffer banks asleep. Bit n of a field is port, unit, group or bank n, with the unit order of the power management table. The value is that of the previous cycle.
+     - 7:0 ports gated, 15:8 units gated, 23:16 channel groups with no per-channel flop clocked, 31:24 buffer banks asleep. Bit n of a field is port, unit, group or bank n, with the unit order of the power management table. The value is that of the previous cycle.
    * - 0x00088
      - ``PMU_IDLE``
      - RW
@@ -1053,65 +1053,140 @@ takes effect between two of its packets.
 Power management
 ----------------
 
-The power manager stops the clock of every block that has been idle for
-``PMU_IDLE`` consecutive cycles and restarts it in the first cycle that brings
-work. A block is a port's stages behind its input register, a central unit, or a
-group of 64 channels (group g holds channels 64 g to 64 g + 63). Gating is off
+The power manager stops the clock of every port and central unit that has been
+idle for ``PMU_IDLE`` consecutive cycles and restarts it in the first cycle
+that brings work. A port is gated behind its input register. Gating is off
 after reset and is enabled by ``PMU_CONTROL`` bit 0.
+
+A block counts as idle in a cycle in which it is neither asked for work nor
+busy. A request opens the clock in its own cycle, so a unit that is asked for
+work in a cycle is clocked in that cycle. The busy lines of ``dfh_gap`` and
+``dfh_buf`` are exact: each is set whenever the unit's state would change at
+the next edge without a request. The other blocks report the work they hold
+at their boundaries, and ``PMU_IDLE`` values below 16 act as 16 so that their
+pipelines drain before the clock stops.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
      - Status bit
-     - Work that restarts or holds its clock
+     - Requests
+     - Busy
    * - Port p
      - p
-     - A MAC beat, a held beat, a frame or summary in the port FIFO, a row on its way out.
+     - A MAC beat.
+     - A held beat, a frame or summary in the port FIFO, a row on its way out.
    * - ``dfh_lkp``
      - 8
-     - A summary offered by any port, a command, a lookup in flight.
+     - A summary offered by any port, a command.
+     - Initialization, a command or lookup in flight.
    * - ``dfh_hdr``
      - 9
-     - A lookup result, an event or table access, a packet in flight.
+     - A lookup result, an event, a table access.
+     - Initialization, a packet or table read in flight.
    * - ``dfh_seq``
      - 10
-     - A packet or event from ``dfh_hdr``, a decision in flight.
+     - A packet or event from ``dfh_hdr``.
+     - Initialization, a decision or any of its outputs in flight.
    * - ``dfh_gap``
      - 11
-     - Always clocked, because its release engine moves list state without any input.
+     - A command, a gap record or control element taken, a pipeline read,
+       freed cells from ``dfh_buf``.
+     - Initialization, a queued command, a release queue with elements (head,
+       fetch, written-bit poll or candidate), a pop, dequeue request or
+       release entry in flight, a node read, an empty offer with free entries.
    * - ``dfh_buf``
      - 12
-     - Always clocked, because its dequeue and cell frees run without any input.
+     - A first cell taken, a hold entry, a hold row from any port, a dequeue
+       request.
+     - Initialization, a header or row write waiting in the skid, a tail row,
+       a packet being read or discarded, release rows not yet taken, cells or
+       a packet report being freed, a free-list or offer refill, a bank wake
+       request.
    * - ``dfh_rcv``
      - 13
-     - A gap update, an armed timer, a request frame in progress.
+     - A gap update, a register access.
+     - Initialization, an open gap with its timer, a request frame or event
+       in progress.
    * - ``dfh_out``
      - 14
-     - A delivery-order entry, a release entry, a record in progress.
+     - A delivery-order entry, a delivered row, a release entry or row.
+     - A record in progress, a stall, a quiesce report, a direct delivery
+       outstanding.
    * - ``dfh_dma``
      - 15
-     - A message for a ring, a burst or write-back outstanding.
-   * - Channel group g
-     - 16 + g
-     - A pipeline slot for a channel of the group. The enable is computed but gates nothing, because the channel state is one RAM.
+     - A message for a ring.
+     - Any ring enabled, a burst or write-back outstanding.
 
 A port keeps its input register and a buffer of four beats clocked at all
 times. The first beat of a frame at a gated port restarts the port's clock in
 the cycle it leaves the input register, so the frame is neither lost nor
 delayed. Beats that arrive before the clock runs are held in the buffer and
-replayed in order. A unit that is asked for work in a cycle is clocked in that
-cycle.
+replayed in order.
+
+Channel groups
+~~~~~~~~~~~~~~
+
+The per-channel flops of ``dfh_gap`` (release-queue heads, anchors, tails,
+append and pop counts, queue flags, freed-cell counts and priority classes)
+and of ``dfh_out`` (direct and popped counts) sit behind one clock gate per
+group of 64 channels in each unit. Group g holds channels 64 g to 64 g + 63.
+The enable of a group's gate is the OR of that group's write enables in the
+cycle, so the gate is open exactly in the cycles that may write one of its
+channels and needs no idle time. The gates close only while ``PMU_CONTROL``
+bit 0 is set, and every gate in a unit is closed while the unit's own clock is
+stopped.
+
+``PMU_STATUS`` bit 16 + g is set for a cycle in which no per-channel flop of
+group g was clocked. Under traffic the bit changes from cycle to cycle. The
+channel state RAM of ``dfh_seq`` and the other per-channel RAMs are not gated
+by group.
+
+Bank sleep
+~~~~~~~~~~
 
 A buffer bank with no cells in use is put to sleep after the same idle time
 when ``PMU_CONTROL`` bits 0 and 1 are set. A bank that holds cells never
-sleeps, and whenever no bank is partly used the lowest empty bank stays awake,
-so that an awake bank always has free cells. A sleeping bank is woken in the
-cycle ``dfh_buf`` asks for it, and ``dfh_buf`` never allocates a cell in a
-sleeping bank.
+sleeps. Two banks with free cells stay awake, the partly used banks and then
+the lowest empty ones, because ``dfh_buf`` asks for a wake whenever fewer than
+two awake banks have free cells or fewer than 256 free cells are awake. The
+offered first cell and the enqueue spare count as used, so the banks that hold
+them are partly used even when the buffer holds no packet, and which two banks
+stay awake depends on where those cells were taken. A sleeping bank is
+woken in the cycle ``dfh_buf`` asks for it, and ``dfh_buf`` never allocates a
+cell in a sleeping bank.
 
-``i_test_mode`` and ``i_rst_n`` low open every clock gate and wake every bank
-in the same cycle.
+``i_test_mode`` and ``i_rst_n`` low open every clock gate, including the group
+gates, and wake every bank in the same cycle.
+
+Closed session
+~~~~~~~~~~~~~~
+
+With heartbeats every 100 us on two ports and nothing else, the following
+stay clocked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Logic
+     - Why
+   * - Power manager, ``dfh_csr``, the input register and beat buffer of
+       every port, the clock-gate latches
+     - Never gated, because they must see arriving work and register
+       accesses.
+   * - ``dfh_dma``
+     - Busy while any ring is enabled.
+   * - Two buffer banks
+     - Kept awake for the next allocation.
+
+Each heartbeat clocks its port, ``dfh_lkp``, ``dfh_hdr``, ``dfh_seq`` and
+``dfh_gap`` (one pipeline read), each for ``PMU_IDLE`` idle cycles after its
+last work, and ``dfh_out`` when the heartbeat produces a marker. ``dfh_rcv`` is
+clocked only while a gap that a heartbeat opened is waiting. ``dfh_buf`` stays
+gated unless packets are held. A channel group is clocked only in the cycles in
+which an entry of one of its channels arrives at or leaves ``dfh_out``, or
+``dfh_gap`` writes one of its channels.
 
 Where requests meet
 -------------------

@@ -22,6 +22,9 @@ package dfh_pkg;
   localparam int NUM_CELLS = 8192;
   localparam int CELL_W = 13;
   localparam int NUM_BANKS = 8;
+  localparam int CHANNELS_PER_GROUP = 64;
+  localparam int NUM_GROUPS = NUM_CHANNELS / CHANNELS_PER_GROUP;
+  localparam int GROUP_W = 3;
 
   // widths
   localparam int SEQ_W = 64;

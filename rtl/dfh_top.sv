@@ -191,11 +191,12 @@ module dfh_top
   logic           [  NUM_UNITS-1:0]                        unit_req;
   logic           [  NUM_UNITS-1:0]                        unit_busy;
   logic           [  NUM_UNITS-1:0]                        unit_clk_en;
-  logic           [ NUM_GROUPS-1:0]                        group_slot;
-  // channel groups have no gated state yet, because the sequence state is one ram
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                    gap_busy;
+  logic                                                    buf_busy;
+  logic                                                    group_gating;
+  logic           [ NUM_GROUPS-1:0]                        gap_group_clk_en;
+  logic           [ NUM_GROUPS-1:0]                        out_group_clk_en;
   logic           [ NUM_GROUPS-1:0]                        group_clk_en;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           [PMU_CONTROL_W-1:0]                      pmu_control;
   logic           [ PMU_IDLE_W-1:0]                        pmu_idle;
   pmu_status_t                                             pmu_status;
@@ -371,7 +372,11 @@ module dfh_top
   dfh_gap u_gap (
       .i_clk         (gap_clk),
       .i_rst_n       (i_rst_n),
+      .i_test_mode   (i_test_mode),
       .o_init_done   (gap_init_done),
+      .i_group_gating(group_gating),
+      .o_group_clk_en(gap_group_clk_en),
+      .o_busy        (gap_busy),
       .i_cmd_valid   (gap_cmd_valid),
       .i_cmd         (gap_cmd),
       .o_stall       (gap_stall),
@@ -435,7 +440,8 @@ module dfh_top
       .o_free         (cell_free),
       .i_bank_sleep   (bank_sleep),
       .o_bank_cells   (bank_cells),
-      .o_bank_wake_req(bank_wake_req)
+      .o_bank_wake_req(bank_wake_req),
+      .o_busy         (buf_busy)
   );
 
   // recovery engine
@@ -468,6 +474,9 @@ module dfh_top
   dfh_out u_out (
       .i_clk             (out_clk),
       .i_rst_n           (i_rst_n),
+      .i_test_mode       (i_test_mode),
+      .i_group_gating    (group_gating),
+      .o_group_clk_en    (out_group_clk_en),
       .i_dlv_valid       (seq_dlv_valid),
       .i_dlv             (seq_dlv),
       .o_dlv_stall       (out_stall),
@@ -634,12 +643,10 @@ module dfh_top
     unit_req[UNIT_SEQ] = pkt_valid;
     unit_busy[UNIT_SEQ] = !seq_init_done || seq_dec_valid || seq_dlv_valid || cnt_valid ||
         status_valid || halt_valid || gap_cmd_valid || hold_entry_valid;
-    // the gap tracker and the buffer move list and cell state without any input, so they
-    // stay clocked until they report their own idle state
-    unit_req[UNIT_GAP] = gap_cmd_valid;
-    unit_busy[UNIT_GAP] = 1'b1;
-    unit_req[UNIT_BUF] = hold_entry_valid || (hold_valid != '0);
-    unit_busy[UNIT_BUF] = 1'b1;
+    unit_req[UNIT_GAP] = gap_cmd_valid || rec_take || ctrl_take || gap_rd_valid || free_valid;
+    unit_busy[UNIT_GAP] = gap_busy;
+    unit_req[UNIT_BUF] = cell_take || hold_entry_valid || (hold_valid != '0) || deq_valid;
+    unit_busy[UNIT_BUF] = buf_busy;
     unit_req[UNIT_RCV] = (gap_upd_valid != '0) || rcv_reg_valid;
     unit_busy[UNIT_RCV] = !rcv_init_done || (open_gaps != '0) || o_req_tvalid || rcv_event_valid;
     unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
@@ -648,11 +655,28 @@ module dfh_top
     unit_req[UNIT_DMA] = dma_valid;
     unit_busy[UNIT_DMA] = rings_enabled || o_axi_awvalid || o_axi_wvalid ||
         (dma_outstanding_r != '0);
-
-    for (int group = 0; group < NUM_GROUPS; group++) begin
-      group_slot[group] = pkt_valid && (pkt.channel[CHANNEL_W-1-:3] == 3'(group));
-    end
   end
+
+  // a group is clocked when the gate of either unit that holds its flops is open
+  assign group_clk_en = (gap_group_clk_en & {NUM_GROUPS{unit_clk_en[UNIT_GAP]}}) |
+      (out_group_clk_en & {NUM_GROUPS{unit_clk_en[UNIT_OUT]}});
+
+`ifndef SYNTHESIS
+  // a gated gap tracker or buffer is offered no work and has none of its own
+  property p_gap_gated_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) !unit_clk_en[UNIT_GAP] |-> !gap_busy && !gap_cmd_valid
+        && !rec_take && !ctrl_take && !gap_rd_valid && !free_valid;
+  endproperty
+  a_gap_gated_quiet :
+  assert property (p_gap_gated_quiet);
+
+  property p_buf_gated_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) !unit_clk_en[UNIT_BUF] |-> !buf_busy && !cell_take
+        && !hold_entry_valid && (hold_valid == '0) && !deq_valid;
+  endproperty
+  a_buf_gated_quiet :
+  assert property (p_buf_gated_quiet);
+`endif
 
   // power manager and clock gates
   dfh_pmu u_pmu (
@@ -668,9 +692,8 @@ module dfh_top
       .i_unit_req     (unit_req),
       .i_unit_busy    (unit_busy),
       .o_unit_clk_en  (unit_clk_en),
-      .i_group_slot   (group_slot),
-      .i_group_gaps   ('0),
-      .o_group_clk_en (group_clk_en),
+      .o_group_gating (group_gating),
+      .i_group_clk_en (group_clk_en),
       .i_bank_cells   (bank_cells),
       .i_bank_wake_req(bank_wake_req),
       .o_bank_sleep   (bank_sleep)

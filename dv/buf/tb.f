@@ -1,5 +1,6 @@
 rtl/dfh_pkg.sv
 rtl/common/dfh_ram_1r1w.sv
+rtl/common/dfh_clk_gate.sv
 rtl/buf/dfh_buf_pkg.sv
 rtl/buf/dfh_buf_fifo.sv
 rtl/buf/dfh_buf_alloc.sv

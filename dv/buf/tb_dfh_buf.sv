@@ -15,6 +15,8 @@ module tb_dfh_buf;
   localparam int WAKE_FREE_CELLS = 256;
   localparam int CALM_HOLD = 500;
   localparam int EAGER_HOLD = 64;
+  localparam int QUIET_LIMIT = 64;
+  localparam int QUIET_CYCLES = 200;
 
   // payload length mixes
   localparam int LEN_MIXED = 0;
@@ -67,8 +69,33 @@ module tb_dfh_buf;
   logic [NUM_BANKS-1:0][CELL_W-BANK_W:0] bank_cells;
   logic [NUM_BANKS-1:0] bank_wake_req;
 
+  // The unit runs on a clock that is gated like the power manager does it, open for busy,
+  // requests and a random share of idle cycles.
+  logic gating;
+  logic unit_busy;
+  logic unit_request;
+  logic idle_open;
+  logic unit_clk_en;
+  logic dut_clk;
+  longint gated_cycles;
+
+  assign unit_request = cell_take || hold_valid || (port_valid != '0) || deq_valid;
+  assign unit_clk_en  = !gating || !rst_n || unit_busy || unit_request || idle_open;
+
+  dfh_clk_gate u_gate (
+      .i_clk      (clk),
+      .i_enable   (unit_clk_en),
+      .i_test_mode(1'b0),
+      .o_clk      (dut_clk)
+  );
+
+  always @(posedge clk) begin
+    idle_open <= ($urandom_range(0, 99) < 20);
+    if (!unit_clk_en) gated_cycles <= gated_cycles + 1;
+  end
+
   dfh_buf u_dut (
-      .i_clk          (clk),
+      .i_clk          (dut_clk),
       .i_rst_n        (rst_n),
       .o_init_done    (init_done),
       .o_cell_valid   (cell_valid),
@@ -97,7 +124,8 @@ module tb_dfh_buf;
       .o_free         (free),
       .i_bank_sleep   (bank_sleep),
       .o_bank_cells   (bank_cells),
-      .o_bank_wake_req(bank_wake_req)
+      .o_bank_wake_req(bank_wake_req),
+      .o_busy         (unit_busy)
   );
 
   initial clk = 1'b0;
@@ -531,6 +559,25 @@ module tb_dfh_buf;
     for (int bank = 0; bank < NUM_BANKS; bank++) sum += int'(bank_cells[bank]);
     // the offer and the enqueue spare stay outside the free lists
     if (sum > 2) $fatal(1, "%0d cells still in use after the drain", sum);
+    check_quiet();
+  endtask
+
+  // an empty buffer must report idle once its free lists are topped up, so its clock can stop
+  task automatic check_quiet();
+    longint gated_before;
+    int waited = 0;
+    while (unit_busy) begin
+      waited++;
+      if (waited > QUIET_LIMIT)
+        $fatal(1, "cycle %0d: still busy %0d cycles after the drain", cycle, waited);
+      @(posedge clk);
+    end
+    gated_before = gated_cycles;
+    run(QUIET_CYCLES);
+    if (gating && (gated_cycles - gated_before < QUIET_CYCLES / 2)) begin
+      $fatal(1, "cycle %0d: clock gated in %0d of %0d idle cycles", cycle,
+             gated_cycles - gated_before, QUIET_CYCLES);
+    end
   endtask
 
   // reset, then an access in the first cycle after it
@@ -652,8 +699,11 @@ module tb_dfh_buf;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("gating=%d", gating)) gating = 1'b1;
     void'($urandom(seed));
     $display("seed %0d", seed);
+    idle_open = 1'b1;
+    gated_cycles = 0;
     cycle = 0;
     traffic_on = 1'b0;
     next_id = 0;
@@ -689,6 +739,13 @@ module tb_dfh_buf;
     drain(200000);
     check_empty();
 
+    // sparse traffic, so that most requests meet a stopped clock
+    set_mixed();
+    decide_permille = 4;
+    run(30000);
+    drain(200000);
+    check_empty();
+
     rate_test(1'b0);
     rate_test(1'b1);
     fill_test();
@@ -707,10 +764,12 @@ module tb_dfh_buf;
              cover_header_wait, cover_two_rows, cover_tail_new_cell);
     $display("covered: discard chain steps %0d, skid full %0d, wake requests %0d, wakes %0d",
              cover_discard_chain, cover_skid_full, cover_wake, wakes);
+    $display("unit clock gated in %0d cycles", gated_cycles);
     if (cover_header_wait == 0 || cover_two_rows == 0 || cover_tail_new_cell == 0
         || cover_discard_chain == 0 || cover_wake == 0) begin
       $fatal(1, "a corner case was not reached");
     end
+    if (gating && (gated_cycles == 0)) $fatal(1, "clock gating was never exercised");
     $display("PASS");
     $finish;
   end

@@ -8,6 +8,8 @@ module tb_dfh_gap;
   localparam int STAGING = 4;
   localparam int MAX_PACKET_CELLS = 4;
   localparam int STALL_LAG = 20;
+  localparam int QUIET_LIMIT = 16;
+  localparam int QUIET_CYCLES = 200;
   localparam int ACTIVE[NUM_ACTIVE] = '{
       0,
       1,
@@ -61,9 +63,45 @@ module tb_dfh_gap;
   cell_free_t                    free;
   logic       [     GAP_REC_W:0] free_records;
 
+  // The unit runs on a clock that is gated like the power manager does it, open for busy,
+  // requests and a random share of idle cycles.
+  logic                          gating;
+  logic                          unit_busy;
+  logic                          unit_request;
+  logic                          idle_open;
+  logic                          unit_clk_en;
+  logic                          dut_clk;
+  logic       [  NUM_GROUPS-1:0] group_clk_en;
+  longint                        gated_cycles;
+  longint                        group_gated_cycles;
+
+  assign unit_request = cmd_valid || rec_take || ctrl_take || rd_valid || free_valid;
+  assign unit_clk_en  = !gating || !rst_n || unit_busy || unit_request || idle_open;
+
+  dfh_clk_gate u_gate (
+      .i_clk      (clk),
+      .i_enable   (unit_clk_en),
+      .i_test_mode(1'b0),
+      .o_clk      (dut_clk)
+  );
+
+  always @(posedge clk) begin
+    idle_open <= ($urandom_range(0, 99) < 20);
+    if (!unit_clk_en) gated_cycles <= gated_cycles + 1;
+    if (unit_clk_en && rst_n) begin
+      for (int group = 0; group < NUM_GROUPS; group++) begin
+        if (!group_clk_en[group]) group_gated_cycles <= group_gated_cycles + 1;
+      end
+    end
+  end
+
   dfh_gap dut (
-      .i_clk         (clk),
+      .i_clk         (dut_clk),
       .i_rst_n       (rst_n),
+      .i_test_mode   (1'b0),
+      .i_group_gating(gating),
+      .o_group_clk_en(group_clk_en),
+      .o_busy        (unit_busy),
       .o_init_done   (init_done),
       .i_cmd_valid   (cmd_valid),
       .i_cmd         (cmd),
@@ -774,6 +812,24 @@ module tb_dfh_gap;
   endfunction
 
   // every open gap becomes a marker and everything leaves
+  // with the lists empty the unit must report idle, so its clock can stop
+  task automatic check_quiet();
+    longint gated_before;
+    int waited = 0;
+    while (unit_busy) begin
+      waited++;
+      if (waited > QUIET_LIMIT)
+        $fatal(1, "cycle %0d: still busy %0d cycles after the drain", cycle, waited);
+      step();
+    end
+    gated_before = gated_cycles;
+    repeat (QUIET_CYCLES) step();
+    if (gating && (gated_cycles - gated_before < QUIET_CYCLES / 2)) begin
+      $fatal(1, "cycle %0d: clock gated in %0d of %0d idle cycles", cycle,
+             gated_cycles - gated_before, QUIET_CYCLES);
+    end
+  endtask
+
   task automatic drain();
     longint limit;
     for (int index = 0; index < NUM_ACTIVE; index++) begin
@@ -786,6 +842,7 @@ module tb_dfh_gap;
       step();
     end
     repeat (20) step();
+    check_quiet();
     discard_q.delete();
     if (int'(free_records) != NUM_GAP_RECORDS)
       $fatal(1, "cycle %0d: %0d gap records free after the drain", cycle, free_records);
@@ -1107,8 +1164,12 @@ module tb_dfh_gap;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("gating=%d", gating)) gating = 1'b1;
     void'($urandom(seed));
     cycle = 0;
+    idle_open = 1'b1;
+    gated_cycles = 0;
+    group_gated_cycles = 0;
     rst_n = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
@@ -1161,6 +1222,11 @@ module tb_dfh_gap;
     set_rates(15, 30, 40, 80, 30);
     random_run(30_000, 60);
     drain();
+
+    // sparse commands, so that most of them meet a stopped clock
+    set_rates(5, 5, 80, 20, 8);
+    random_run(30_000, 2);
+    drain();
     check_ctrl_pool();
 
     $display("commands %0d steps %0d released %0d markers %0d control %0d discarded %0d reads %0d",
@@ -1168,8 +1234,12 @@ module tb_dfh_gap;
     $display("append at pop %0d, lost range at pop %0d, cycles with o_stall %0d, most queued %0d",
              hits_append_at_pop, hits_ctrl_at_pop, stalled_cycles, max_queued);
     $display("shortest command to pop %0d cycles", shortest_wait);
+    $display("unit clock gated in %0d cycles, group clocks in %0d group-cycles", gated_cycles,
+             group_gated_cycles);
     if ((released_markers == 0) || (released_ctrl == 0) || (discarded == 0))
       $fatal(1, "a case class was never exercised");
+    if (gating && ((gated_cycles == 0) || (group_gated_cycles == 0)))
+      $fatal(1, "clock gating was never exercised");
     $display("PASS");
     $finish;
   end

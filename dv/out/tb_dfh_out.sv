@@ -102,6 +102,9 @@ module tb_dfh_out;
   dfh_out u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_test_mode       (1'b0),
+      .i_group_gating    (1'b1),
+      .o_group_clk_en    (),
       .i_dlv_valid       (dlv_valid),
       .i_dlv             (dlv),
       .o_dlv_stall       (dlv_stall),

@@ -2,7 +2,7 @@ module tb_dfh_pmu;
   import dfh_pkg::*;
   import dfh_pmu_pkg::*;
 
-  localparam int DOMAINS = NUM_PORTS + NUM_UNITS + NUM_GROUPS;
+  localparam int DOMAINS = NUM_PORTS + NUM_UNITS;
   localparam int RANDOM_CYCLES = 60_000;
 
   logic clk = 1'b0;
@@ -19,8 +19,7 @@ module tb_dfh_pmu;
   logic         [ NUM_PORTS-1:0]                   port_busy;
   logic         [ NUM_UNITS-1:0]                   unit_req;
   logic         [ NUM_UNITS-1:0]                   unit_busy;
-  logic         [NUM_GROUPS-1:0]                   group_slot;
-  logic         [NUM_GROUPS-1:0]                   group_gaps;
+  logic         [NUM_GROUPS-1:0]                   group_write;
   logic         [ NUM_BANKS-1:0][BANK_CELLS_W-1:0] bank_cells;
   logic         [ NUM_BANKS-1:0]                   bank_wake_req;
 
@@ -28,6 +27,7 @@ module tb_dfh_pmu;
   logic         [ NUM_PORTS-1:0]                   port_clk_en;
   logic         [ NUM_UNITS-1:0]                   unit_clk_en;
   logic         [NUM_GROUPS-1:0]                   group_clk_en;
+  logic                                            group_gating;
   logic         [ NUM_BANKS-1:0]                   bank_sleep;
 
   dfh_pmu u_dut (
@@ -43,13 +43,15 @@ module tb_dfh_pmu;
       .i_unit_req     (unit_req),
       .i_unit_busy    (unit_busy),
       .o_unit_clk_en  (unit_clk_en),
-      .i_group_slot   (group_slot),
-      .i_group_gaps   (group_gaps),
-      .o_group_clk_en (group_clk_en),
+      .o_group_gating (group_gating),
+      .i_group_clk_en (group_clk_en),
       .i_bank_cells   (bank_cells),
       .i_bank_wake_req(bank_wake_req),
       .o_bank_sleep   (bank_sleep)
   );
+
+  // group gates of the units open on their own writes, and all of them without permission
+  assign group_clk_en = group_write | {NUM_GROUPS{!group_gating}};
 
   // reference model: a block stops once its idle count reaches the threshold (at least 16) and
   // runs again in the first cycle with a request or busy; the count stops at the threshold
@@ -77,21 +79,20 @@ module tb_dfh_pmu;
   endfunction
 
   function automatic logic [DOMAINS-1:0] activity();
-    activity = {group_slot | group_gaps, unit_req | unit_busy, port_wake | port_busy};
+    activity = {unit_req | unit_busy, port_wake | port_busy};
   endfunction
 
+  // partly used banks and then the lowest empty banks, until two banks with free cells are awake
   function automatic logic [NUM_BANKS-1:0] spare_bank();
-    bit partial = 0;
+    int wanted = 2;
     spare_bank = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bank_cells[b] != 0 && bank_cells[b] != CELLS_PER_BANK) partial = 1;
+      if (bank_cells[b] != 0 && bank_cells[b] != CELLS_PER_BANK) wanted--;
     end
-    if (!partial) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (bank_cells[b] == 0) begin
-          spare_bank[b] = 1'b1;
-          break;
-        end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_cells[b] == 0 && wanted > 0) begin
+        spare_bank[b] = 1'b1;
+        wanted--;
       end
     end
   endfunction
@@ -122,7 +123,10 @@ module tb_dfh_pmu;
     // outputs of this cycle
     expected = ~(model_gated & ~active &{DOMAINS{allow}});
     expected_sleep = model_asleep & ~bank_active & {NUM_BANKS{allow_sleep}};
-    actual = {group_clk_en, unit_clk_en, port_clk_en};
+    actual = {unit_clk_en, port_clk_en};
+    if (group_gating !== allow) begin
+      $fatal(1, "cycle %0d: group gating %b, expected %b", cycle, group_gating, allow);
+    end
     if (actual !== expected) begin
       $fatal(1, "cycle %0d: enables %h, expected %h", cycle, actual, expected);
     end
@@ -189,8 +193,7 @@ module tb_dfh_pmu;
     port_busy = '0;
     unit_req = '0;
     unit_busy = '0;
-    group_slot = '0;
-    group_gaps = '0;
+    group_write = '0;
     bank_wake_req = '0;
   endtask
 
@@ -201,12 +204,11 @@ module tb_dfh_pmu;
   endfunction
 
   task automatic random_inputs(input int pct);
-    port_wake  = NUM_PORTS'(sparse(pct));
-    port_busy  = NUM_PORTS'(sparse(pct));
-    unit_req   = NUM_UNITS'(sparse(pct));
-    unit_busy  = NUM_UNITS'(sparse(pct));
-    group_slot = NUM_GROUPS'(sparse(pct));
-    group_gaps = NUM_GROUPS'(sparse(pct));
+    port_wake = NUM_PORTS'(sparse(pct));
+    port_busy = NUM_PORTS'(sparse(pct));
+    unit_req = NUM_UNITS'(sparse(pct));
+    unit_busy = NUM_UNITS'(sparse(pct));
+    group_write = NUM_GROUPS'(sparse(pct));
   endtask
 
   task automatic next_cycle();
@@ -267,14 +269,15 @@ module tb_dfh_pmu;
     quiet_inputs();
     port_wake[3] = 1'b1;
     unit_req[UNIT_SEQ] = 1'b1;
-    group_slot[5] = 1'b1;
+    group_write[5] = 1'b1;
     next_cycle();
     quiet_inputs();
     repeat (40) next_cycle();
     if (port_clk_en != '0 || unit_clk_en != '0 || group_clk_en != '0) begin
       $fatal(1, "blocks still clocked after 40 idle cycles");
     end
-    if (bank_sleep != 8'hFE) $fatal(1, "banks %b asleep, expected all but bank 0", bank_sleep);
+    if (bank_sleep != 8'hFC)
+      $fatal(1, "banks %b asleep, expected all but banks 0 and 1", bank_sleep);
 
     // thresholds
     foreach (thresholds[i]) measure_threshold(thresholds[i]);
@@ -293,7 +296,7 @@ module tb_dfh_pmu;
     // test mode opens every gate at once
     test_mode = 1'b1;
     next_cycle();
-    if (port_clk_en != '1 || unit_clk_en != '1 || group_clk_en != '1 || bank_sleep != '0) begin
+    if (port_clk_en != '1 || unit_clk_en != '1 || group_gating || bank_sleep != '0) begin
       $fatal(1, "test mode left a gate closed");
     end
     repeat (50) next_cycle();
@@ -305,8 +308,8 @@ module tb_dfh_pmu;
     next_cycle();
     bank_cells[0] = BANK_CELLS_W'(CELLS_PER_BANK);
     repeat (30) next_cycle();
-    if (bank_sleep[0] || bank_sleep[2] || bank_sleep[1])
-      $fatal(1, "full banks or the spare asleep");
+    if (bank_sleep[0] || bank_sleep[2] || bank_sleep[1] || bank_sleep[3])
+      $fatal(1, "full banks or the spares asleep");
     bank_wake_req[6] = 1'b1;
     next_cycle();
     if (bank_sleep[6]) $fatal(1, "bank 6 asleep in the cycle of its wake request");

@@ -47,7 +47,8 @@ module dfh_buf
     // power manager
     input  logic [NUM_BANKS-1:0]                  i_bank_sleep,
     output logic [NUM_BANKS-1:0][CELL_W-BANK_W:0] o_bank_cells,
-    output logic [NUM_BANKS-1:0]                  o_bank_wake_req
+    output logic [NUM_BANKS-1:0]                  o_bank_wake_req,
+    output logic                                  o_busy
 );
 
   logic init_done;
@@ -77,6 +78,10 @@ module dfh_buf
   logic written_set;
   logic [CELL_W-1:0] written_set_cell;
 
+  logic alloc_busy;
+  logic enq_busy;
+  logic deq_busy;
+
   dfh_buf_alloc u_alloc (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -92,7 +97,8 @@ module dfh_buf
       .i_bank_sleep   (i_bank_sleep),
       .o_bank_cells   (o_bank_cells),
       .o_bank_wake_req(o_bank_wake_req),
-      .o_free_cells   (free_cells)
+      .o_free_cells   (free_cells),
+      .o_busy         (alloc_busy)
   );
 
   dfh_buf_enq u_enq (
@@ -117,7 +123,8 @@ module dfh_buf
       .o_link_wr_cell (link_wr_cell),
       .o_link_wr_next (link_wr_next),
       .o_written_valid(written_set),
-      .o_written_cell (written_set_cell)
+      .o_written_cell (written_set_cell),
+      .o_busy         (enq_busy)
   );
 
   dfh_buf_deq u_deq (
@@ -146,7 +153,8 @@ module dfh_buf
       .i_rd_data        (rd_data),
       .o_cell_free_valid(cell_free_valid),
       .o_cell_free      (cell_free),
-      .o_cell_free_first(cell_free_first)
+      .o_cell_free_first(cell_free_first),
+      .o_busy           (deq_busy)
   );
 
   // banks, 1,024 cells of four rows each
@@ -198,8 +206,12 @@ module dfh_buf
     end
   end
 
-  assign o_written   = written_r[i_written_cell];
+  assign o_written = written_r[i_written_cell];
   assign o_init_done = init_done;
+
+  // Busy covers every change that needs no input. Cell takes, hold entries, port rows and
+  // dequeue requests are requests, which the power manager serves in their own cycle.
+  assign o_busy = alloc_busy || enq_busy || deq_busy;
 
   // taken first cells and used spares, until freed
   logic [FREE_COUNT_W-1:0] held_r;
@@ -220,6 +232,15 @@ module dfh_buf
   endproperty
   a_cells_add_up :
   assert property (p_cells_add_up);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_cell_take && !i_hold_valid
+        && (i_port_valid == '0) && !i_deq_valid) |=> $stable(
+        {written_r, held_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 
   property p_deq_written;
     @(posedge i_clk) disable iff (!i_rst_n) i_deq_valid && o_deq_ready |-> written_r[i_deq_cell];

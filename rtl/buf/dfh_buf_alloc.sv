@@ -23,7 +23,8 @@ module dfh_buf_alloc
     input  logic [   NUM_BANKS-1:0]                   i_bank_sleep,
     output logic [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] o_bank_cells,
     output logic [   NUM_BANKS-1:0]                   o_bank_wake_req,
-    output logic [FREE_COUNT_W-1:0]                   o_free_cells
+    output logic [FREE_COUNT_W-1:0]                   o_free_cells,
+    output logic                                      o_busy
 );
 
   logic init_done_r;
@@ -44,6 +45,7 @@ module dfh_buf_alloc
   logic [NUM_BANKS-1:0][CELL_IN_BANK_W-1:0] list_head_cell;
   logic [NUM_BANKS-1:0] list_pop;
   logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] list_count;
+  logic [NUM_BANKS-1:0] list_busy;
 
   // round-robin pick of the first set bit at or after the pointer
   function automatic logic [BANK_W:0] pick(input logic [NUM_BANKS-1:0] mask,
@@ -80,7 +82,8 @@ module dfh_buf_alloc
         .o_pop_valid (list_head_valid[bank]),
         .i_pop_ready (list_pop[bank]),
         .o_pop_data  (list_head_cell[bank]),
-        .o_count     (list_count[bank])
+        .o_count     (list_count[bank]),
+        .o_busy      (list_busy[bank])
     );
   end
 
@@ -175,6 +178,7 @@ module dfh_buf_alloc
   logic [BANK_W:0] awake_banks;
   logic [BANK_W:0] sleeper;
   logic short;
+  logic wake_set;
 
   always_comb begin
     awake_free  = '0;
@@ -198,6 +202,7 @@ module dfh_buf_alloc
   // a second awake bank keeps header and row writes apart
   assign short = (awake_free < FREE_COUNT_W'(WAKE_FREE_CELLS))
       || (awake_banks < (BANK_W + 1)'(MIN_AWAKE_BANKS));
+  assign wake_set = init_done_r && sleeper[BANK_W] && short;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,7 +212,7 @@ module dfh_buf_alloc
       end
     end else begin
       wake_req_r <= '0;
-      if (init_done_r && sleeper[BANK_W] && short) begin
+      if (wake_set) begin
         wake_req_r[sleeper[BANK_W-1:0]] <= 1'b1;
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -226,12 +231,27 @@ module dfh_buf_alloc
   assign o_bank_wake_req = wake_req_r;
   assign o_free_cells = all_free;
 
+  // a refill, a wake request or a free-list read is the only change without a take or a free
+  assign o_busy = !init_done_r || spare_fill || offer_fill || (wake_req_r != '0) || wake_set ||
+      (list_busy != '0);
+
 `ifndef SYNTHESIS
   property p_list_room;
     @(posedge i_clk) disable iff (!i_rst_n) &(list_push_ready | ~list_push);
   endproperty
   a_list_room :
   assert property (p_list_room);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_cell_take && !i_spare_take
+        && !i_free_valid) |=> $stable(
+        {init_done_r, init_cell_r, offer_valid_r, offer_cell_r, spare_valid_r, spare_cell_r}
+    ) && $stable(
+        {offer_ptr_r, spare_ptr_r, bank_cells_r, wake_req_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 
   property p_take_offered;
     @(posedge i_clk) disable iff (!i_rst_n) i_cell_take |-> offer_valid_r;

@@ -44,7 +44,9 @@ module dfh_buf_deq
     // cells going back to the free lists
     output logic              o_cell_free_valid,
     output logic [CELL_W-1:0] o_cell_free,
-    output logic              o_cell_free_first
+    output logic              o_cell_free_first,
+
+    output logic o_busy
 );
 
   // packet lengths
@@ -240,8 +242,10 @@ module dfh_buf_deq
   end
 
   always_ff @(posedge i_clk) begin
-    free_cell_r  <= cell_now;
-    free_first_r <= (cur_row_r[PACKET_ROWS_W-1:ROW_IN_CELL_W] == '0);
+    if (discard || (read && cell_done)) begin
+      free_cell_r  <= cell_now;
+      free_first_r <= (cur_row_r[PACKET_ROWS_W-1:ROW_IN_CELL_W] == '0);
+    end
     if (cur_done) begin
       report_r.channel <= cur_channel_r;
       report_r.cells   <= packet_cells;
@@ -350,11 +354,15 @@ module dfh_buf_deq
     end
   end
 
-  assign o_rel_valid  = (rel_count_r != '0);
-  assign o_rel_cell   = rel_fifo_r[rel_rd_r].first_cell;
+  assign o_rel_valid = (rel_count_r != '0);
+  assign o_rel_cell = rel_fifo_r[rel_rd_r].first_cell;
   assign o_rel_header = rel_fifo_r[rel_rd_r].header;
-  assign o_rel_data   = rel_fifo_r[rel_rd_r].data;
-  assign o_rel_last   = rel_fifo_r[rel_rd_r].last;
+  assign o_rel_data = rel_fifo_r[rel_rd_r].data;
+  assign o_rel_last = rel_fifo_r[rel_rd_r].last;
+
+  // rows waiting for dfh_out count as work, because their pop is not a request of its own
+  assign o_busy = q_valid_r || cur_valid_r || link_pending_r || free_valid_r || report_valid_r ||
+      m1_valid_r || m2_valid_r || o_rel_valid;
 
 `ifndef SYNTHESIS
   property p_rel_stable;
@@ -371,6 +379,20 @@ module dfh_buf_deq
   endproperty
   a_rel_stable :
   assert property (p_rel_stable);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_hold_valid && !i_deq_valid) |=> $stable(
+        {q_valid_r, q_discard_r, q_cell_r, cur_valid_r, cur_discard_r, cur_first_r, cur_cell_r}
+    ) && $stable(
+        {cur_from_link_r, cur_row_r, cur_rows_r, cur_tail_r, cur_channel_r, link_pending_r}
+    ) && $stable(
+        {free_valid_r, free_cell_r, free_first_r, report_valid_r, report_r, m1_valid_r, m2_valid_r}
+    ) && $stable(
+        {m1_emit_r, m2_emit_r, header_r, upper_r, rel_count_r, rel_wr_r, rel_rd_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 
   property p_rel_room;
     @(posedge i_clk) disable iff (!i_rst_n) rel_count_r <= REL_COUNT_W'(REL_FIFO_DEPTH);

@@ -38,7 +38,9 @@ module dfh_buf_enq
 
     // last stored row of a packet has been written
     output logic              o_written_valid,
-    output logic [CELL_W-1:0] o_written_cell
+    output logic [CELL_W-1:0] o_written_cell,
+
+    output logic o_busy
 );
 
   // per-port hold queues
@@ -52,6 +54,7 @@ module dfh_buf_enq
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0][$clog2(HOLD_QUEUE_DEPTH+1)-1:0] slot_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] slot_busy;
 
   always_comb begin
     slot_in.tag        = i_hold.tag;
@@ -75,7 +78,8 @@ module dfh_buf_enq
         .o_pop_valid (slot_valid[port]),
         .i_pop_ready (slot_pop[port]),
         .o_pop_data  (slot_head[port]),
-        .o_count     (slot_count[port])
+        .o_count     (slot_count[port]),
+        .o_busy      (slot_busy[port])
     );
   end
 
@@ -318,7 +322,11 @@ module dfh_buf_enq
   end
 
   assign o_written_valid = skid_pop && skid_head.last;
-  assign o_written_cell  = skid_head.first_cell;
+  assign o_written_cell = skid_head.first_cell;
+
+  // a packet waiting for its next port row changes nothing until the row arrives
+  assign o_busy = (slot_busy != '0) || header_valid_r || tail_row_r || (skid_count_r != '0) ||
+      link_valid_r;
 
 `ifndef SYNTHESIS
   property p_queue_room;
@@ -326,6 +334,17 @@ module dfh_buf_enq
   endproperty
   a_queue_room :
   assert property (p_queue_room);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_hold_valid && (i_port_valid == '0))
+        |=> $stable(
+        {busy_r, tail_row_r, port_r, rr_ptr_r, row_r, in_left_r, extra_row_r, skid_count_r}
+    ) && $stable(
+        {skid_wr_r, skid_rd_r, header_valid_r, link_valid_r, cell_r, carry_r, first_cell_r, tag_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 
   property p_one_ready;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(

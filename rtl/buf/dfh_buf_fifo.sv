@@ -12,7 +12,8 @@ module dfh_buf_fifo #(
     output logic               o_pop_valid,
     input  logic               i_pop_ready,
     output logic [  WIDTH-1:0] o_pop_data,
-    output logic [COUNT_W-1:0] o_count
+    output logic [COUNT_W-1:0] o_count,
+    output logic               o_busy
 );
 
   localparam int HEAD_DEPTH = 4;
@@ -52,6 +53,9 @@ module dfh_buf_fifo #(
   assign ram_read = (stored_r != '0) && head_room;
 
   assign insert = bypass || read_pending_r;
+
+  // a full head with rows behind it waits without any change
+  assign o_busy = ram_read || read_pending_r;
   assign insert_data = read_pending_r ? ram_rd_data : i_push_data;
 
   dfh_ram_1r1w #(
@@ -112,6 +116,14 @@ module dfh_buf_fifo #(
   endproperty
   a_count_adds_up :
   assert property (p_count_adds_up);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_push_valid && !pop) |=> $stable(
+        {count_r, stored_r, wr_ptr_r, rd_ptr_r, read_pending_r, head_index_r, head_count_r, head_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 
   property p_head_limit;
     @(posedge i_clk) disable iff (!i_rst_n) head_count_r <= 3'(HEAD_DEPTH);

@@ -4,7 +4,13 @@ module dfh_gap
 (
     input  logic i_clk,
     input  logic i_rst_n,
+    input  logic i_test_mode,
     output logic o_init_done,
+
+    // power manager
+    input  logic                  i_group_gating,
+    output logic [NUM_GROUPS-1:0] o_group_clk_en,
+    output logic                  o_busy,
 
     // commands from the channel pipeline
     input  logic     i_cmd_valid,
@@ -124,8 +130,20 @@ module dfh_gap
   logic [NODE_W-1:0] fresh_r;
   logic fresh_valid;
 
+  // activity and channel group clocks
+  logic cmd_busy;
+  logic rel_busy;
+  logic node_busy;
+  logic rec_busy;
+  logic ctrl_busy;
+  logic [NUM_GROUPS-1:0] cmd_group_write;
+  logic [NUM_GROUPS-1:0] rel_group_write;
+  logic [NUM_GROUPS-1:0] freed_group_write;
+  logic [NUM_GROUPS-1:0] group_clk;
+
   // cell accounting and pipeline reads
   logic [NUM_CHANNELS-1:0][CELL_COUNT_W-1:0] freed_r;
+  logic [NUM_CHANNELS-1:0][CELL_COUNT_W-1:0] freed_nxt;
   logic [CELL_COUNT_W-1:0] freed_total_r;
   logic [APPEND_W-1:0] rd_pops_r;
   logic [CELL_COUNT_W-1:0] rd_freed_r;
@@ -145,6 +163,9 @@ module dfh_gap
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_init_done         (init_done_r),
+      .i_group_clk         (group_clk),
+      .o_group_write       (cmd_group_write),
+      .o_busy              (cmd_busy),
       .i_cmd_valid         (i_cmd_valid),
       .i_cmd               (i_cmd),
       .o_stall             (o_stall),
@@ -181,6 +202,9 @@ module dfh_gap
   dfh_gap_rel u_rel (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
+      .i_group_clk         (group_clk),
+      .o_group_write       (rel_group_write),
+      .o_busy              (rel_busy),
       .i_appends           (appends),
       .i_class             (classes),
       .i_wake              (wake),
@@ -293,7 +317,8 @@ module dfh_gap
       .i_free_a_index(cmd_rec_free_index),
       .i_free_b      (rel_rec_free),
       .i_free_b_index(rel_rec_free_index),
-      .o_free_count  (o_free_records)
+      .o_free_count  (o_free_records),
+      .o_busy        (rec_busy)
   );
 
   assign o_rec_tag = rec_tag_r[o_rec] + 1'b1;
@@ -321,7 +346,8 @@ module dfh_gap
       .i_free_a_index(rel_ctrl_free_index),
       .i_free_b      (1'b0),
       .i_free_b_index('0),
-      .o_free_count  (ctrl_free_count)
+      .o_free_count  (ctrl_free_count),
+      .o_busy        (ctrl_busy)
   );
 
   // untouched nodes from a counter, returned ones from a ram queue
@@ -336,7 +362,8 @@ module dfh_gap
       .o_pop_valid(recycled_valid),
       .i_pop      (node_take && recycled_valid),
       .o_pop_data (recycled_node),
-      .o_count    (recycled_count)
+      .o_count    (recycled_count),
+      .o_busy     (node_busy)
   );
 
   assign fresh_valid = (fresh_r != ANCHOR_BASE);
@@ -352,16 +379,48 @@ module dfh_gap
   end
 
   // freed cells per channel and in total
+  always_comb begin
+    freed_nxt = freed_r;
+    if (i_free_valid) begin
+      freed_nxt[i_free.channel] = freed_r[i_free.channel] + CELL_COUNT_W'(i_free.cells);
+    end
+  end
+
+  assign freed_group_write = group_hit(i_free_valid, QUEUE_W'(i_free.channel));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        freed_r[channel] <= '0;
-      end
       freed_total_r <= '0;
     end else if (i_free_valid) begin
-      freed_r[i_free.channel] <= freed_r[i_free.channel] + CELL_COUNT_W'(i_free.cells);
       freed_total_r <= freed_total_r + CELL_COUNT_W'(i_free.cells);
     end
+  end
+
+  // channel groups, each gate open only in cycles that write one of its channels
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    logic [CHANNELS_PER_GROUP-1:0][CELL_COUNT_W-1:0] freed_group_r;
+
+    assign o_group_clk_en[group] = cmd_group_write[group] || rel_group_write[group] ||
+        freed_group_write[group] || !i_group_gating || !i_rst_n;
+
+    dfh_clk_gate u_gate (
+        .i_clk      (i_clk),
+        .i_enable   (o_group_clk_en[group]),
+        .i_test_mode(i_test_mode),
+        .o_clk      (group_clk[group])
+    );
+
+    always_ff @(posedge group_clk[group]) begin
+      if (!i_rst_n) begin
+        freed_group_r <= '0;
+      end else begin
+        freed_group_r <= freed_nxt[BASE+:CHANNELS_PER_GROUP];
+      end
+    end
+
+    assign freed_r[BASE+:CHANNELS_PER_GROUP] = freed_group_r;
   end
 
   // pipeline reads
@@ -380,12 +439,19 @@ module dfh_gap
       o_pop_valid   <= 1'b0;
       o_pop_channel <= '0;
     end else begin
-      o_pop_valid   <= popped && (popped_queue != DISCARD_QUEUE);
-      o_pop_channel <= CHANNEL_W'(popped_queue);
+      o_pop_valid <= popped && (popped_queue != DISCARD_QUEUE);
+      if (popped) begin
+        o_pop_channel <= CHANNEL_W'(popped_queue);
+      end
     end
   end
 
-  assign o_pop_count   = rd_pops_r;
+  // Busy covers every change that needs no input. Commands, offer takes, pipeline reads and
+  // freed cells are requests, which the power manager serves in their own cycle.
+  assign o_busy = !init_done_r || cmd_busy || rel_busy || node_busy || rec_busy || ctrl_busy ||
+      o_pop_valid;
+
+  assign o_pop_count = rd_pops_r;
   assign o_freed_cells = rd_freed_r;
   assign o_freed_total = freed_total_r;
 
@@ -437,6 +503,30 @@ module dfh_gap
         reserved_total_r <= reserved_total_r + cmd_cells;
       end
     end
+  end
+
+  // with no request and nothing in flight the unit keeps its state
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (!o_busy && !i_cmd_valid && !i_rec_take && !i_ctrl_take && !i_rd_valid && !i_free_valid) |=>
+        $stable(
+        {init_done_r, rec_tag_r, fresh_r, freed_r, freed_total_r}
+    ) && $stable(
+        {rd_pops_r, rd_freed_r, o_pop_valid, o_pop_channel}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    property p_group_unwritten;
+      @(posedge i_clk) disable iff (!i_rst_n) !freed_group_write[group] |->
+          (freed_nxt[BASE+:CHANNELS_PER_GROUP] == freed_r[BASE+:CHANNELS_PER_GROUP]);
+    endproperty
+    a_group_unwritten :
+    assert property (p_group_unwritten);
   end
 
   property p_records_conserved;

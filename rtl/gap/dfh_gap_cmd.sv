@@ -6,6 +6,11 @@ module dfh_gap_cmd
     input logic i_rst_n,
     input logic i_init_done,
 
+    // channel group clocks, and the groups written in this cycle
+    input  logic [NUM_GROUPS-1:0] i_group_clk,
+    output logic [NUM_GROUPS-1:0] o_group_write,
+    output logic                  o_busy,
+
     // commands from the channel pipeline
     input  logic     i_cmd_valid,
     input  gap_cmd_t i_cmd,
@@ -62,6 +67,10 @@ module dfh_gap_cmd
   logic [NUM_QUEUES-1:0][NODE_W-1:0] tail_r;
   logic [NUM_QUEUES-1:0][APPEND_W-1:0] append_r;
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_r;
+  logic [NUM_QUEUES-1:0][NODE_W-1:0] tail_nxt;
+  logic [NUM_QUEUES-1:0][APPEND_W-1:0] append_nxt;
+  logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_nxt;
+  logic class_wr;
   gap_seg_t [NUM_GAP_RECORDS-1:0] seg_r;
 
   // command queue
@@ -69,6 +78,7 @@ module dfh_gap_cmd
   gap_cmd_t cmd;
   logic cmd_pop;
   logic [QUEUE_COUNT_W-1:0] cmd_count;
+  logic queue_busy;
   logic stall_r;
 
   // step in progress
@@ -115,7 +125,8 @@ module dfh_gap_cmd
       .o_pop_valid(cmd_valid),
       .i_pop      (cmd_pop),
       .o_pop_data (cmd),
-      .o_count    (cmd_count)
+      .o_count    (cmd_count),
+      .o_busy     (queue_busy)
   );
 
   always_ff @(posedge i_clk) begin
@@ -325,25 +336,74 @@ module dfh_gap_cmd
     if (seg_wr_b) seg_r[seg_wr_b_index] <= seg_wr_b_data;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        tail_r[queue]   <= ANCHOR_BASE + NODE_W'(queue);
-        append_r[queue] <= '0;
-      end
-      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
-        class_r[channel] <= '0;
-      end
-    end else begin
-      if (queue_wr) begin
-        tail_r[queue_wr_index]   <= queue_wr_tail;
-        append_r[queue_wr_index] <= queue_wr_appends;
-      end
-      if (advance && first_cycle) begin
-        class_r[cmd.channel] <= cmd.class_id;
-      end
+  // queue tails, append counts and classes, through the next-state copy
+  assign class_wr = advance && first_cycle;
+
+  always_comb begin
+    tail_nxt   = tail_r;
+    append_nxt = append_r;
+    class_nxt  = class_r;
+    if (queue_wr) begin
+      tail_nxt[queue_wr_index]   = queue_wr_tail;
+      append_nxt[queue_wr_index] = queue_wr_appends;
+    end
+    if (class_wr) begin
+      class_nxt[cmd.channel] = cmd.class_id;
     end
   end
+
+  assign o_group_write = group_hit(
+      queue_wr, queue_wr_index
+  ) | group_hit(
+      class_wr, QUEUE_W'(cmd.channel)
+  );
+
+  // the discard queue stays on the unit clock
+  logic [  NODE_W-1:0] discard_tail_r;
+  logic [APPEND_W-1:0] discard_append_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_tail_r   <= ANCHOR_BASE + NODE_W'(DISCARD_QUEUE);
+      discard_append_r <= '0;
+    end else begin
+      discard_tail_r   <= tail_nxt[DISCARD_QUEUE];
+      discard_append_r <= append_nxt[DISCARD_QUEUE];
+    end
+  end
+
+  assign tail_r[DISCARD_QUEUE]   = discard_tail_r;
+  assign append_r[DISCARD_QUEUE] = discard_append_r;
+
+  // channel queues, one gated clock per group
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    logic [CHANNELS_PER_GROUP-1:0][  NODE_W-1:0] tail_group_r;
+    logic [CHANNELS_PER_GROUP-1:0][APPEND_W-1:0] append_group_r;
+    logic [CHANNELS_PER_GROUP-1:0][ CLASS_W-1:0] class_group_r;
+
+    always_ff @(posedge i_group_clk[group]) begin
+      if (!i_rst_n) begin
+        for (int queue = 0; queue < CHANNELS_PER_GROUP; queue++) begin
+          tail_group_r[queue] <= ANCHOR_BASE + NODE_W'(BASE + queue);
+        end
+        append_group_r <= '0;
+        class_group_r  <= '0;
+      end else begin
+        tail_group_r   <= tail_nxt[BASE+:CHANNELS_PER_GROUP];
+        append_group_r <= append_nxt[BASE+:CHANNELS_PER_GROUP];
+        class_group_r  <= class_nxt[BASE+:CHANNELS_PER_GROUP];
+      end
+    end
+
+    assign tail_r[BASE+:CHANNELS_PER_GROUP]   = tail_group_r;
+    assign append_r[BASE+:CHANNELS_PER_GROUP] = append_group_r;
+    assign class_r[BASE+:CHANNELS_PER_GROUP]  = class_group_r;
+  end
+
+  // only a queued command or a stall flag that has yet to fall changes state
+  assign o_busy = queue_busy || (cmd_count != '0) || stall_r;
 
   assign o_appends = append_r;
   assign o_class = class_r;
@@ -395,6 +455,29 @@ module dfh_gap_cmd
   endproperty
   a_wake_links_tail :
   assert property (p_wake_links_tail);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_cmd_valid) |=> $stable(
+        {tail_r, append_r, class_r, seg_r}
+    ) && $stable(
+        {cmd_count, stall_r, step_r, phase_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    property p_group_unwritten;
+      @(posedge i_clk) disable iff (!i_rst_n) !o_group_write[group] |->
+          (tail_nxt[BASE+:CHANNELS_PER_GROUP] == tail_r[BASE+:CHANNELS_PER_GROUP])
+          && (append_nxt[BASE+:CHANNELS_PER_GROUP] == append_r[BASE+:CHANNELS_PER_GROUP])
+          && (class_nxt[BASE+:CHANNELS_PER_GROUP] == class_r[BASE+:CHANNELS_PER_GROUP]);
+    endproperty
+    a_group_unwritten :
+    assert property (p_group_unwritten);
+  end
 
   property p_elem_kind;
     @(posedge i_clk) disable iff (!i_rst_n) o_linked |-> (elem_kind_of(

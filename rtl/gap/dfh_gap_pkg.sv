@@ -46,4 +46,12 @@ package dfh_gap_pkg;
     return ELEM_CTRL;
   endfunction
 
+  // channel group of a queue, none for the discard queue
+  function automatic logic [NUM_GROUPS-1:0] group_hit(logic valid, logic [QUEUE_W-1:0] queue);
+    logic [NUM_GROUPS-1:0] hit;
+    hit = '0;
+    if (valid && !queue[QUEUE_W-1]) hit[queue[CHANNEL_W-1-:GROUP_W]] = 1'b1;
+    return hit;
+  endfunction
+
 endpackage

@@ -13,7 +13,8 @@ module dfh_gap_pool #(
     input  logic [INDEX_W-1:0] i_free_a_index,
     input  logic               i_free_b,
     input  logic [INDEX_W-1:0] i_free_b_index,
-    output logic [COUNT_W-1:0] o_free_count
+    output logic [COUNT_W-1:0] o_free_count,
+    output logic               o_busy
 );
 
   logic [SIZE-1:0] free_r;
@@ -63,7 +64,9 @@ module dfh_gap_pool #(
       free_count_r <= free_count_nxt;
       if (load) begin
         offer_valid_r <= next_valid;
-        offer_r       <= next_index;
+      end
+      if (load && next_valid) begin
+        offer_r <= next_index;
       end
     end
   end
@@ -71,6 +74,9 @@ module dfh_gap_pool #(
   assign o_offer_valid = offer_valid_r;
   assign o_offer = offer_r;
   assign o_free_count = free_count_r;
+
+  // an empty offer is refilled once the bitmap holds a free entry
+  assign o_busy = i_enable && !offer_valid_r && (free_count_r != '0);
 
 `ifndef SYNTHESIS
   logic [COUNT_W:0] bitmap_count;
@@ -107,6 +113,15 @@ module dfh_gap_pool #(
   endproperty
   a_frees_differ :
   assert property (p_frees_differ);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_take && !i_free_a && !i_free_b) |=>
+        $stable(
+        {free_r, offer_valid_r, offer_r, free_count_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 
   property p_take_offered;
     @(posedge i_clk) disable iff (!i_rst_n) i_take |-> offer_valid_r;

@@ -12,7 +12,8 @@ module dfh_gap_queue #(
     output logic               o_pop_valid,
     input  logic               i_pop,
     output logic [  WIDTH-1:0] o_pop_data,
-    output logic [COUNT_W-1:0] o_count
+    output logic [COUNT_W-1:0] o_count,
+    output logic               o_busy
 );
 
   localparam int OUT_DEPTH = 2;
@@ -94,6 +95,9 @@ module dfh_gap_queue #(
 
   assign o_count = stored_r + COUNT_W'(read_pending_r) + COUNT_W'(out_count);
 
+  // a full output stage with rows behind it waits without any change
+  assign o_busy  = read_issue || read_pending_r;
+
 `ifndef SYNTHESIS
   property p_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n) stored_push |-> (32'(stored_r) < DEPTH);
@@ -112,6 +116,14 @@ module dfh_gap_queue #(
   endproperty
   a_bypass_lands :
   assert property (p_bypass_lands);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_push && !i_pop) |=> $stable(
+        {wr_ptr_r, rd_ptr_r, stored_r, read_pending_r, out_count, o_pop_data}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 
   property p_pop_valid;
     @(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_pop_valid;

@@ -5,6 +5,11 @@ module dfh_gap_rel
     input logic i_clk,
     input logic i_rst_n,
 
+    // channel group clocks, and the groups written in this cycle
+    input  logic [NUM_GROUPS-1:0] i_group_clk,
+    output logic [NUM_GROUPS-1:0] o_group_write,
+    output logic                  o_busy,
+
     // command side state
     input logic      [  NUM_QUEUES-1:0][APPEND_W-1:0] i_appends,
     input logic      [NUM_CHANNELS-1:0][ CLASS_W-1:0] i_class,
@@ -69,6 +74,14 @@ module dfh_gap_rel
   logic [NUM_QUEUES-1:0] head_written_r;
   logic [NUM_QUEUES-1:0] wake_r;
   logic [NUM_QUEUES-1:0] fetching_r;
+  logic [NUM_QUEUES-1:0][NODE_W-1:0] anchor_nxt;
+  logic [NUM_QUEUES-1:0][APPEND_W-1:0] pop_nxt;
+  gap_link_t [NUM_QUEUES-1:0] head_nxt;
+  logic [NUM_QUEUES-1:0] head_valid_nxt;
+  logic [NUM_QUEUES-1:0] head_held_nxt;
+  logic [NUM_QUEUES-1:0] head_written_nxt;
+  logic [NUM_QUEUES-1:0] wake_nxt;
+  logic [NUM_QUEUES-1:0] fetching_nxt;
 
   // fetch stages
   logic [QUEUE_W-1:0] fetch_ptr_r;
@@ -156,12 +169,14 @@ module dfh_gap_rel
       f2_queue_r  <= '0;
     end else begin
       f1_valid_r <= fetch_pick_valid;
-      f1_queue_r <= fetch_pick;
       if (fetch_pick_valid) begin
+        f1_queue_r  <= fetch_pick;
         fetch_ptr_r <= (fetch_pick == DISCARD_QUEUE) ? '0 : fetch_pick + 1'b1;
       end
       f2_valid_r <= refetch || f1_read;
-      f2_queue_r <= refetch ? pop_queue : f1_queue_r;
+      if (refetch || f1_read) begin
+        f2_queue_r <= refetch ? pop_queue : f1_queue_r;
+      end
     end
   end
 
@@ -182,9 +197,9 @@ module dfh_gap_rel
       poll_queue_r <= '0;
     end else begin
       poll_valid_r <= poll_pick_valid;
-      poll_queue_r <= poll_pick;
       if (poll_pick_valid) begin
-        poll_ptr_r <= (poll_pick == DISCARD_QUEUE) ? '0 : poll_pick + 1'b1;
+        poll_queue_r <= poll_pick;
+        poll_ptr_r   <= (poll_pick == DISCARD_QUEUE) ? '0 : poll_pick + 1'b1;
       end
     end
   end
@@ -201,8 +216,10 @@ module dfh_gap_rel
       install_cell_r  <= '0;
     end else begin
       install_valid_r <= install && (elem_kind_of(i_wake_link.elem) == ELEM_HELD);
-      install_queue_r <= i_wake_queue;
-      install_cell_r  <= i_wake_link.elem[CELL_W-1:0];
+      if (install) begin
+        install_queue_r <= i_wake_queue;
+        install_cell_r  <= i_wake_link.elem[CELL_W-1:0];
+      end
     end
   end
 
@@ -245,8 +262,10 @@ module dfh_gap_rel
       end
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
-        cand_valid_r[class_index]   <= class_pick_valid[class_index];
-        cand_channel_r[class_index] <= class_pick[class_index];
+        cand_valid_r[class_index] <= class_pick_valid[class_index];
+        if (class_pick_valid[class_index]) begin
+          cand_channel_r[class_index] <= class_pick[class_index];
+        end
       end
       if (channel_issue) begin
         class_ptr_r[issue_class] <= cand_channel_r[issue_class] + 1'b1;
@@ -286,74 +305,168 @@ module dfh_gap_rel
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        anchor_r[queue] <= ANCHOR_BASE + NODE_W'(queue);
-        pop_r[queue]    <= '0;
-      end
-      head_valid_r   <= '0;
-      head_held_r    <= '0;
-      head_written_r <= '0;
-      wake_r         <= '0;
-      fetching_r     <= '0;
       last_discard_r <= 1'b0;
+    end else if (pop) begin
+      last_discard_r <= discard_turn;
+    end
+  end
+
+  // per-queue state, written through the next-state copy
+  always_comb begin
+    anchor_nxt       = anchor_r;
+    pop_nxt          = pop_r;
+    head_nxt         = head_r;
+    head_valid_nxt   = head_valid_r;
+    head_held_nxt    = head_held_r;
+    head_written_nxt = head_written_r;
+    wake_nxt         = wake_r;
+    fetching_nxt     = fetching_r;
+
+    // fetch
+    if (fetch_pick_valid) begin
+      wake_nxt[fetch_pick]     = 1'b0;
+      fetching_nxt[fetch_pick] = 1'b1;
+    end
+    if (f1_valid_r && (!f1_nonempty || f1_drop)) begin
+      fetching_nxt[f1_queue_r] = 1'b0;
+    end
+    if (f1_drop) begin
+      wake_nxt[f1_queue_r] = 1'b1;
+    end
+    if (f2_valid_r) begin
+      head_nxt[f2_queue_r]         = i_link_rd_data;
+      head_valid_nxt[f2_queue_r]   = 1'b1;
+      head_held_nxt[f2_queue_r]    = f2_held;
+      head_written_nxt[f2_queue_r] = f2_held && i_written;
+      fetching_nxt[f2_queue_r]     = 1'b0;
+    end else if (install_valid_r) begin
+      if (i_written && head_valid_r[install_queue_r]) begin
+        head_written_nxt[install_queue_r] = 1'b1;
+      end
+    end else if (poll_valid_r && i_written && head_valid_r[poll_queue_r]) begin
+      head_written_nxt[poll_queue_r] = 1'b1;
+    end
+
+    // pop
+    if (pop) begin
+      anchor_nxt[pop_queue]       = pop_head.node;
+      pop_nxt[pop_queue]          = pop_count_nxt;
+      head_valid_nxt[pop_queue]   = 1'b0;
+      head_written_nxt[pop_queue] = 1'b0;
+      if (refetch) begin
+        fetching_nxt[pop_queue] = 1'b1;
+      end else begin
+        wake_nxt[pop_queue] = 1'b1;
+      end
+    end
+
+    // new appends from the command side
+    if (install) begin
+      head_nxt[i_wake_queue]         = i_wake_link;
+      head_valid_nxt[i_wake_queue]   = 1'b1;
+      head_held_nxt[i_wake_queue]    = (elem_kind_of(i_wake_link.elem) == ELEM_HELD);
+      head_written_nxt[i_wake_queue] = 1'b0;
+    end else if (i_wake) begin
+      wake_nxt[i_wake_queue] = 1'b1;
+    end
+  end
+
+  // groups touched in this cycle, a superset of the entries that change
+  always_comb begin
+    o_group_write = '0;
+    o_group_write = o_group_write | group_hit(fetch_pick_valid, fetch_pick);
+    o_group_write = o_group_write | group_hit(f1_valid_r, f1_queue_r);
+    o_group_write = o_group_write | group_hit(f2_valid_r, f2_queue_r);
+    o_group_write = o_group_write | group_hit(install_valid_r, install_queue_r);
+    o_group_write = o_group_write | group_hit(poll_valid_r, poll_queue_r);
+    o_group_write = o_group_write | group_hit(pop, pop_queue);
+    o_group_write = o_group_write | group_hit(i_wake, i_wake_queue);
+  end
+
+  // the discard queue stays on the unit clock
+  logic [NODE_W-1:0] discard_anchor_r;
+  logic [APPEND_W-1:0] discard_pop_r;
+  gap_link_t discard_head_r;
+  logic [4:0] discard_flags_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_anchor_r <= ANCHOR_BASE + NODE_W'(DISCARD_QUEUE);
+      discard_pop_r    <= '0;
+      discard_flags_r  <= '0;
     end else begin
-      if (pop) last_discard_r <= discard_turn;
-
-      // fetch
-      if (fetch_pick_valid) begin
-        wake_r[fetch_pick]     <= 1'b0;
-        fetching_r[fetch_pick] <= 1'b1;
-      end
-      if (f1_valid_r && (!f1_nonempty || f1_drop)) begin
-        fetching_r[f1_queue_r] <= 1'b0;
-      end
-      if (f1_drop) begin
-        wake_r[f1_queue_r] <= 1'b1;
-      end
-      if (f2_valid_r) begin
-        head_valid_r[f2_queue_r]   <= 1'b1;
-        head_held_r[f2_queue_r]    <= f2_held;
-        head_written_r[f2_queue_r] <= f2_held && i_written;
-        fetching_r[f2_queue_r]     <= 1'b0;
-      end else if (install_valid_r) begin
-        if (i_written && head_valid_r[install_queue_r]) begin
-          head_written_r[install_queue_r] <= 1'b1;
-        end
-      end else if (poll_valid_r && i_written && head_valid_r[poll_queue_r]) begin
-        head_written_r[poll_queue_r] <= 1'b1;
-      end
-
-      // pop
-      if (pop) begin
-        anchor_r[pop_queue]       <= pop_head.node;
-        pop_r[pop_queue]          <= pop_count_nxt;
-        head_valid_r[pop_queue]   <= 1'b0;
-        head_written_r[pop_queue] <= 1'b0;
-        if (refetch) begin
-          fetching_r[pop_queue] <= 1'b1;
-        end else begin
-          wake_r[pop_queue] <= 1'b1;
-        end
-      end
-
-      // new appends from the command side
-      if (install) begin
-        head_valid_r[i_wake_queue]   <= 1'b1;
-        head_held_r[i_wake_queue]    <= (elem_kind_of(i_wake_link.elem) == ELEM_HELD);
-        head_written_r[i_wake_queue] <= 1'b0;
-      end else if (i_wake) begin
-        wake_r[i_wake_queue] <= 1'b1;
-      end
+      discard_anchor_r <= anchor_nxt[DISCARD_QUEUE];
+      discard_pop_r <= pop_nxt[DISCARD_QUEUE];
+      discard_flags_r <= {
+        head_valid_nxt[DISCARD_QUEUE],
+        head_held_nxt[DISCARD_QUEUE],
+        head_written_nxt[DISCARD_QUEUE],
+        wake_nxt[DISCARD_QUEUE],
+        fetching_nxt[DISCARD_QUEUE]
+      };
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (f2_valid_r) begin
-      head_r[f2_queue_r] <= i_link_rd_data;
+    discard_head_r <= head_nxt[DISCARD_QUEUE];
+  end
+
+  assign anchor_r[DISCARD_QUEUE] = discard_anchor_r;
+  assign pop_r[DISCARD_QUEUE] = discard_pop_r;
+  assign head_r[DISCARD_QUEUE] = discard_head_r;
+  assign head_valid_r[DISCARD_QUEUE] = discard_flags_r[4];
+  assign head_held_r[DISCARD_QUEUE] = discard_flags_r[3];
+  assign head_written_r[DISCARD_QUEUE] = discard_flags_r[2];
+  assign wake_r[DISCARD_QUEUE] = discard_flags_r[1];
+  assign fetching_r[DISCARD_QUEUE] = discard_flags_r[0];
+
+  // channel queues, one gated clock per group
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    logic [CHANNELS_PER_GROUP-1:0][NODE_W-1:0] anchor_group_r;
+    logic [CHANNELS_PER_GROUP-1:0][APPEND_W-1:0] pop_group_r;
+    gap_link_t [CHANNELS_PER_GROUP-1:0] head_group_r;
+    logic [CHANNELS_PER_GROUP-1:0] head_valid_group_r;
+    logic [CHANNELS_PER_GROUP-1:0] head_held_group_r;
+    logic [CHANNELS_PER_GROUP-1:0] head_written_group_r;
+    logic [CHANNELS_PER_GROUP-1:0] wake_group_r;
+    logic [CHANNELS_PER_GROUP-1:0] fetching_group_r;
+
+    always_ff @(posedge i_group_clk[group]) begin
+      if (!i_rst_n) begin
+        for (int queue = 0; queue < CHANNELS_PER_GROUP; queue++) begin
+          anchor_group_r[queue] <= ANCHOR_BASE + NODE_W'(BASE + queue);
+        end
+        pop_group_r          <= '0;
+        head_valid_group_r   <= '0;
+        head_held_group_r    <= '0;
+        head_written_group_r <= '0;
+        wake_group_r         <= '0;
+        fetching_group_r     <= '0;
+      end else begin
+        anchor_group_r       <= anchor_nxt[BASE+:CHANNELS_PER_GROUP];
+        pop_group_r          <= pop_nxt[BASE+:CHANNELS_PER_GROUP];
+        head_valid_group_r   <= head_valid_nxt[BASE+:CHANNELS_PER_GROUP];
+        head_held_group_r    <= head_held_nxt[BASE+:CHANNELS_PER_GROUP];
+        head_written_group_r <= head_written_nxt[BASE+:CHANNELS_PER_GROUP];
+        wake_group_r         <= wake_nxt[BASE+:CHANNELS_PER_GROUP];
+        fetching_group_r     <= fetching_nxt[BASE+:CHANNELS_PER_GROUP];
+      end
     end
-    if (install) begin
-      head_r[i_wake_queue] <= i_wake_link;
+
+    always_ff @(posedge i_group_clk[group]) begin
+      head_group_r <= head_nxt[BASE+:CHANNELS_PER_GROUP];
     end
+
+    assign anchor_r[BASE+:CHANNELS_PER_GROUP] = anchor_group_r;
+    assign pop_r[BASE+:CHANNELS_PER_GROUP] = pop_group_r;
+    assign head_r[BASE+:CHANNELS_PER_GROUP] = head_group_r;
+    assign head_valid_r[BASE+:CHANNELS_PER_GROUP] = head_valid_group_r;
+    assign head_held_r[BASE+:CHANNELS_PER_GROUP] = head_held_group_r;
+    assign head_written_r[BASE+:CHANNELS_PER_GROUP] = head_written_group_r;
+    assign wake_r[BASE+:CHANNELS_PER_GROUP] = wake_group_r;
+    assign fetching_r[BASE+:CHANNELS_PER_GROUP] = fetching_group_r;
   end
 
   // returns of the popped element and the old anchor node
@@ -420,6 +533,10 @@ module dfh_gap_rel
   end
 
   assign o_rel_valid = rel_valid_r;
+  // every state change needs a head, a fetch, a poll, a candidate or an output in flight
+  assign o_busy = (|head_valid_r) || (|wake_r) || (|fetching_r) || f1_valid_r || f2_valid_r ||
+      install_valid_r || poll_valid_r || (|cand_valid_r) || rel_valid_r || o_deq_valid;
+
   assign o_pops = pop_r;
   assign o_popped = pop;
   assign o_popped_queue = pop_queue;
@@ -479,6 +596,43 @@ module dfh_gap_rel
   endproperty
   a_install_alone :
   assert property (p_install_alone);
+
+  // an idle engine with no append keeps its state
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_wake) |=> $stable(
+        {anchor_r, pop_r, head_r, head_valid_r, head_held_r, head_written_r, wake_r, fetching_r}
+    ) && $stable(
+        {fetch_ptr_r, f1_valid_r, f1_queue_r, f2_valid_r, f2_queue_r, poll_ptr_r, poll_valid_r}
+    ) && $stable(
+        {poll_queue_r, install_valid_r, install_queue_r, install_cell_r, class_ptr_r, cand_valid_r}
+    ) && $stable(
+        {cand_channel_r, last_discard_r, rel_valid_r, rel_kind_r, rel_cell_r, rel_channel_r}
+    ) && $stable(
+        {rel_class_r, o_deq_valid}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
+
+  // a group whose gate stays closed keeps its entries
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    property p_group_unwritten;
+      @(posedge i_clk) disable iff (!i_rst_n) !o_group_write[group] |->
+          (anchor_nxt[BASE+:CHANNELS_PER_GROUP] == anchor_r[BASE+:CHANNELS_PER_GROUP])
+          && (pop_nxt[BASE+:CHANNELS_PER_GROUP] == pop_r[BASE+:CHANNELS_PER_GROUP])
+          && (head_nxt[BASE+:CHANNELS_PER_GROUP] == head_r[BASE+:CHANNELS_PER_GROUP])
+          && (head_valid_nxt[BASE+:CHANNELS_PER_GROUP] == head_valid_r[BASE+:CHANNELS_PER_GROUP])
+          && (head_held_nxt[BASE+:CHANNELS_PER_GROUP] == head_held_r[BASE+:CHANNELS_PER_GROUP])
+          && (head_written_nxt[BASE+:CHANNELS_PER_GROUP] ==
+              head_written_r[BASE+:CHANNELS_PER_GROUP])
+          && (wake_nxt[BASE+:CHANNELS_PER_GROUP] == wake_r[BASE+:CHANNELS_PER_GROUP])
+          && (fetching_nxt[BASE+:CHANNELS_PER_GROUP] == fetching_r[BASE+:CHANNELS_PER_GROUP]);
+    endproperty
+    a_group_unwritten :
+    assert property (p_group_unwritten);
+  end
 
   property p_deq_push_room;
     @(posedge i_clk) disable iff (!i_rst_n) deq_push |-> deq_room;

@@ -3,6 +3,11 @@ module dfh_out
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
+
+    // channel group gates of the per-channel counts
+    input  logic                  i_group_gating,
+    output logic [NUM_GROUPS-1:0] o_group_clk_en,
 
     // delivery-order entries from the channel pipeline
     input  logic       i_dlv_valid,
@@ -175,6 +180,9 @@ module dfh_out
   dfh_out_track u_track (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
+      .i_test_mode           (i_test_mode),
+      .i_group_gating        (i_group_gating),
+      .o_group_clk_en        (o_group_clk_en),
       .i_direct_arrive       (i_dlv_valid),
       .i_direct_channel      (i_dlv.channel),
       .i_release_arrive      (i_rel_valid),

@@ -4,6 +4,11 @@ module dfh_out_track
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_mode,
+
+    // channel group clocks open only in cycles that write the group
+    input  logic                  i_group_gating,
+    output logic [NUM_GROUPS-1:0] o_group_clk_en,
 
     // arrivals
     input logic                 i_direct_arrive,
@@ -31,6 +36,12 @@ module dfh_out_track
   logic [NUM_CHANNELS-1:0][POPPED_COUNT_W-1:0] popped_count_r;
   logic [NUM_CHANNELS-1:0] direct_busy_r;
   logic [NUM_CHANNELS-1:0] popped_busy_r;
+  logic [NUM_CHANNELS-1:0][DIRECT_COUNT_W-1:0] direct_count_nxt;
+  logic [NUM_CHANNELS-1:0][POPPED_COUNT_W-1:0] popped_count_nxt;
+  logic [NUM_CHANNELS-1:0] direct_busy_nxt;
+  logic [NUM_CHANNELS-1:0] popped_busy_nxt;
+  logic [NUM_GROUPS-1:0] group_write;
+  logic [NUM_GROUPS-1:0] group_clk;
 
   logic direct_leave;
   logic [NUM_CHANNELS-1:0] direct_up;
@@ -54,30 +65,72 @@ module dfh_out_track
     popped_down[i_leave_channel] = release_leave;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      direct_count_r <= '0;
-      popped_count_r <= '0;
-      direct_busy_r  <= '0;
-      popped_busy_r  <= '0;
-    end else begin
-      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        if (direct_up[ch] && !direct_down[ch]) begin
-          direct_count_r[ch] <= direct_count_r[ch] + 1'b1;
-          direct_busy_r[ch]  <= 1'b1;
-        end else if (!direct_up[ch] && direct_down[ch]) begin
-          direct_count_r[ch] <= direct_count_r[ch] - 1'b1;
-          direct_busy_r[ch]  <= (direct_count_r[ch] != DIRECT_COUNT_W'(1));
-        end
-        if (popped_up[ch] && !popped_down[ch]) begin
-          popped_count_r[ch] <= popped_count_r[ch] + 1'b1;
-          popped_busy_r[ch]  <= 1'b1;
-        end else if (!popped_up[ch] && popped_down[ch]) begin
-          popped_count_r[ch] <= popped_count_r[ch] - 1'b1;
-          popped_busy_r[ch]  <= (popped_count_r[ch] != POPPED_COUNT_W'(1));
-        end
+  always_comb begin
+    direct_count_nxt = direct_count_r;
+    popped_count_nxt = popped_count_r;
+    direct_busy_nxt  = direct_busy_r;
+    popped_busy_nxt  = popped_busy_r;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (direct_up[ch] && !direct_down[ch]) begin
+        direct_count_nxt[ch] = direct_count_r[ch] + 1'b1;
+        direct_busy_nxt[ch]  = 1'b1;
+      end else if (!direct_up[ch] && direct_down[ch]) begin
+        direct_count_nxt[ch] = direct_count_r[ch] - 1'b1;
+        direct_busy_nxt[ch]  = (direct_count_r[ch] != DIRECT_COUNT_W'(1));
+      end
+      if (popped_up[ch] && !popped_down[ch]) begin
+        popped_count_nxt[ch] = popped_count_r[ch] + 1'b1;
+        popped_busy_nxt[ch]  = 1'b1;
+      end else if (!popped_up[ch] && popped_down[ch]) begin
+        popped_count_nxt[ch] = popped_count_r[ch] - 1'b1;
+        popped_busy_nxt[ch]  = (popped_count_r[ch] != POPPED_COUNT_W'(1));
       end
     end
+  end
+
+  // groups written in this cycle
+  always_comb begin
+    group_write = '0;
+    if (i_direct_arrive) group_write[i_direct_channel[CHANNEL_W-1-:GROUP_W]] = 1'b1;
+    if (i_release_arrive) group_write[i_release_channel[CHANNEL_W-1-:GROUP_W]] = 1'b1;
+    if (i_leave) group_write[i_leave_channel[CHANNEL_W-1-:GROUP_W]] = 1'b1;
+  end
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    logic [CHANNELS_PER_GROUP-1:0][DIRECT_COUNT_W-1:0] direct_count_group_r;
+    logic [CHANNELS_PER_GROUP-1:0][POPPED_COUNT_W-1:0] popped_count_group_r;
+    logic [CHANNELS_PER_GROUP-1:0] direct_busy_group_r;
+    logic [CHANNELS_PER_GROUP-1:0] popped_busy_group_r;
+
+    assign o_group_clk_en[group] = group_write[group] || !i_group_gating || !i_rst_n;
+
+    dfh_clk_gate u_gate (
+        .i_clk      (i_clk),
+        .i_enable   (o_group_clk_en[group]),
+        .i_test_mode(i_test_mode),
+        .o_clk      (group_clk[group])
+    );
+
+    always_ff @(posedge group_clk[group]) begin
+      if (!i_rst_n) begin
+        direct_count_group_r <= '0;
+        popped_count_group_r <= '0;
+        direct_busy_group_r  <= '0;
+        popped_busy_group_r  <= '0;
+      end else begin
+        direct_count_group_r <= direct_count_nxt[BASE+:CHANNELS_PER_GROUP];
+        popped_count_group_r <= popped_count_nxt[BASE+:CHANNELS_PER_GROUP];
+        direct_busy_group_r  <= direct_busy_nxt[BASE+:CHANNELS_PER_GROUP];
+        popped_busy_group_r  <= popped_busy_nxt[BASE+:CHANNELS_PER_GROUP];
+      end
+    end
+
+    assign direct_count_r[BASE+:CHANNELS_PER_GROUP] = direct_count_group_r;
+    assign popped_count_r[BASE+:CHANNELS_PER_GROUP] = popped_count_group_r;
+    assign direct_busy_r[BASE+:CHANNELS_PER_GROUP]  = direct_busy_group_r;
+    assign popped_busy_r[BASE+:CHANNELS_PER_GROUP]  = popped_busy_group_r;
   end
 
   // the head and arrival checks read one flag per channel instead of the counts
@@ -121,6 +174,22 @@ module dfh_out_track
   endproperty
   a_busy_flags :
   assert property (p_busy_flags);
+
+  // a group whose gate stays closed keeps its counts
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
+    localparam int BASE = group * CHANNELS_PER_GROUP;
+
+    property p_group_unwritten;
+      @(posedge i_clk) disable iff (!i_rst_n) !group_write[group] |->
+          (direct_count_nxt[BASE+:CHANNELS_PER_GROUP] == direct_count_r[BASE+:CHANNELS_PER_GROUP])
+          && (popped_count_nxt[BASE+:CHANNELS_PER_GROUP] ==
+              popped_count_r[BASE+:CHANNELS_PER_GROUP])
+          && (direct_busy_nxt[BASE+:CHANNELS_PER_GROUP] == direct_busy_r[BASE+:CHANNELS_PER_GROUP])
+          && (popped_busy_nxt[BASE+:CHANNELS_PER_GROUP] == popped_busy_r[BASE+:CHANNELS_PER_GROUP]);
+    endproperty
+    a_group_unwritten :
+    assert property (p_group_unwritten);
+  end
 
   property p_popped_count_fits;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -21,10 +21,9 @@ module dfh_pmu
     input  logic [NUM_UNITS-1:0] i_unit_busy,
     output logic [NUM_UNITS-1:0] o_unit_clk_en,
 
-    // channel groups of 64
-    input  logic [NUM_GROUPS-1:0] i_group_slot,
-    input  logic [NUM_GROUPS-1:0] i_group_gaps,
-    output logic [NUM_GROUPS-1:0] o_group_clk_en,
+    // channel groups of 64, gated by their own write enables in the units
+    output logic                  o_group_gating,
+    input  logic [NUM_GROUPS-1:0] i_group_clk_en,
 
     // buffer banks
     input  logic [NUM_BANKS-1:0][BANK_CELLS_W-1:0] i_bank_cells,
@@ -69,23 +68,19 @@ module dfh_pmu
     );
   end
 
-  // channel groups
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
-    dfh_pmu_idle u_idle (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_allow  (allow_gate),
-        .i_limit  (limit),
-        .i_request(i_group_slot[g]),
-        .i_busy   (i_group_gaps[g]),
-        .o_enable (o_group_clk_en[g])
-    );
-  end
+  // A group gate opens exactly in the cycles that write the group, which the units know and
+  // the power manager does not, so only the permission is given here.
+  assign o_group_gating = allow_gate;
 
   // bank occupancy
   logic [NUM_BANKS-1:0] bank_empty;
   logic [NUM_BANKS-1:0] bank_partial;
   logic [NUM_BANKS-1:0] spare;
+  logic [NUM_BANKS-1:0] first_empty;
+  logic [NUM_BANKS-1:0] second_empty;
+  logic [NUM_BANKS-1:0] other_empty;
+  logic no_partial;
+  logic one_partial;
   logic [NUM_BANKS-1:0] bank_awake;
 
   always_comb begin
@@ -95,13 +90,14 @@ module dfh_pmu
     end
   end
 
-  // without a partly used bank, the lowest empty bank stays awake for the next allocation
-  always_comb begin
-    spare = '0;
-    if (bank_partial == '0) begin
-      spare = bank_empty & (~bank_empty + 1'b1);
-    end
-  end
+  // Two banks with free cells stay awake, partly used ones first and then the lowest empty
+  // ones. With fewer, dfh_buf asks for a wake every time the idle count expires.
+  assign first_empty = bank_empty & (~bank_empty + 1'b1);
+  assign other_empty = bank_empty & ~first_empty;
+  assign second_empty = other_empty & (~other_empty + 1'b1);
+  assign no_partial = (bank_partial == '0);
+  assign one_partial = ((bank_partial & (bank_partial - 1'b1)) == '0);
+  assign spare = (one_partial ? first_empty : '0) | (no_partial ? second_empty : '0);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     dfh_pmu_idle u_idle (
@@ -126,7 +122,7 @@ module dfh_pmu
     end else begin
       status_r.ports_gated  <= ~o_port_clk_en;
       status_r.units_gated  <= ~o_unit_clk_en;
-      status_r.groups_gated <= ~o_group_clk_en;
+      status_r.groups_gated <= ~i_group_clk_en;
       status_r.banks_asleep <= o_bank_sleep;
     end
   end
@@ -140,14 +136,14 @@ module dfh_pmu
 `ifndef SYNTHESIS
   // reset and test mode open every gate
   property p_reset_opens;
-    @(posedge i_clk) !i_rst_n |-> (&o_port_clk_en && &o_unit_clk_en && &o_group_clk_en
+    @(posedge i_clk) !i_rst_n |-> (&o_port_clk_en && &o_unit_clk_en && !o_group_gating
         && (o_bank_sleep == '0));
   endproperty
   a_reset_opens :
   assert property (p_reset_opens);
 
   property p_test_mode_opens;
-    @(posedge i_clk) i_test_mode |-> (&o_port_clk_en && &o_unit_clk_en && &o_group_clk_en
+    @(posedge i_clk) i_test_mode |-> (&o_port_clk_en && &o_unit_clk_en && !o_group_gating
         && (o_bank_sleep == '0));
   endproperty
   a_test_mode_opens :
@@ -166,11 +162,12 @@ module dfh_pmu
   a_unit_req_served :
   assert property (p_unit_req_served);
 
-  property p_group_slot_served;
-    @(posedge i_clk) disable iff (!i_rst_n) ((i_group_slot | i_group_gaps) & ~o_group_clk_en) == '0;
+  // without permission every group gate is open
+  property p_groups_open;
+    @(posedge i_clk) !o_group_gating |-> &i_group_clk_en;
   endproperty
-  a_group_slot_served :
-  assert property (p_group_slot_served);
+  a_groups_open :
+  assert property (p_groups_open);
 
   // a bank that holds cells or asks to wake is awake
   property p_held_bank_awake;

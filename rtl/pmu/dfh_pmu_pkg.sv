@@ -2,8 +2,6 @@ package dfh_pmu_pkg;
   import dfh_pkg::*;
 
   localparam int NUM_UNITS = 8;
-  localparam int CHANNELS_PER_GROUP = 64;
-  localparam int NUM_GROUPS = NUM_CHANNELS / CHANNELS_PER_GROUP;
   localparam int IDLE_W = 16;
   localparam int BANK_CELLS_W = CELL_W - BANK_W + 1;
 
