@@ -92,12 +92,13 @@ Each channel has a release queue, which holds elements that are in order and
 may leave, and one held segment behind each open gap. An element is a held
 packet (named by its first cell), a gap record that has become a marker, or a
 control element (a lost range, a session start or a quiesce that had to queue).
-``dfh_seq`` keeps E, H, the open gaps in order with their record numbers and
-the element count of each gap's segment, the cells it has reserved for the
-channel, and the channel's release-queue append count. It sends ``dfh_gap`` one
-``gap_cmd_t`` per decision that changes a list. A command is a short ordered
-list of steps (``gap_uop_t``), each on the channel's release queue or on the
-segment behind one gap record:
+``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
+element count of each gap's segment and a bit that marks the gap as waiting
+for a snapshot, the cells it has reserved for the channel, the channel's
+release-queue append count, and whether a snapshot is in progress with its
+C = L + 1. It sends ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a
+list. A command is a short ordered list of steps (``gap_uop_t``), each on the
+channel's release queue or on the segment behind one gap record:
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +191,20 @@ engine pops only on ``i_rel_room``.
 record's timer and sends its expiries and request outcomes back as
 ``seq_event_t`` through the event slot. An expiry carries the record and its
 tag in ``event_arg``, and the pipeline ignores it when the record is not open
-on that channel with that tag.
+on that channel with that tag. The line wait of a gap in snapshot recovery
+sends an expiry with the reason ``EXPIRE_SNAPSHOT_WAIT``, which makes no marker
+and only sets the gap's waiting bit. When a request is also due, the expiry
+goes first and the gap comes back due at once for its request, because one
+wheel decision carries an event or a request job, never both.
+
+A snapshot packet's C is compared in stage 2, like the packet's own range,
+against every value that a bound can take after the decision one stage ahead,
+that decision's own C included. A packet with the begin flag takes its own L,
+widened in stage 1 against E as read. Any other packet takes the stored C, or
+the C of a begin packet of its channel one stage ahead. If that begin packet is
+then dropped, an end packet right behind it is dropped for lack of room,
+because its compares were made against the wrong C. The decision cycle selects
+the gaps that C closes and the one it straddles from these compares.
 
 Latency budget
 --------------

@@ -203,10 +203,16 @@ Record format
 A lost range made at a gap's bound carries the gap-bound flag. A lost range
 made at the line wait in mark-lost mode, at the retry limit, or for a range
 wider than ``max_gap`` carries no flag, and one made by a session change or a
-quiesce carries the session-end or quiesce flag.
+quiesce carries the session-end or quiesce flag. The lost range written at the
+end of a snapshot carries the snapshot-covered flag.
 
-Per channel, the records ``[sequence, sequence + count)`` of messages and lost
-ranges tile the sequence space from the session's first sequence in strictly
+A message from a snapshot packet carries the snapshot flag and the snapshot
+packet's own sequence ``s + i``. Snapshot messages are not part of the channel's
+sequence space, so they are never trimmed and the rule below does not apply to
+them.
+
+Per channel, the records ``[sequence, sequence + count)`` of other messages and
+lost ranges tile the sequence space from the session's first sequence in strictly
 increasing order, without overlap or hole. A session-start record precedes the
 first record of every session, including the first after channel reset.
 
@@ -1026,8 +1032,8 @@ Arbitration
 
 Retransmission-line packets are sequenced like live packets and their messages
 carry the recovered flag. Snapshot-line packets are sequenced only by a channel
-in snapshot recovery, as the architecture describes; otherwise they are dropped
-by line policy.
+in snapshot recovery, as described below. Otherwise they are dropped by line
+policy.
 
 Skew. When a packet's first sequence equals the first sequence of the last
 packet of the other line, the skew ``B arrival - A arrival`` is sampled into
@@ -1035,6 +1041,63 @@ the channel status. Arrival times and skew are updated by every A or B packet
 that passes the lookup, enable and malformed checks, whatever its decision.
 Status bit ``A stale`` shows whether the last B packet found A stale, and an
 A packet clears it.
+
+Snapshot recovery
+~~~~~~~~~~~~~~~~~
+
+In snapshot recovery (``recovery_mode`` 2) a gap whose line wait has passed is
+marked as waiting for a snapshot, and a request is sent when the session's
+``snapshot_request`` is set. The mark stays with the gap until it closes, and
+both parts of a split gap keep it. Snapshot-line packets are framed by the
+channel's ``snapshot_desc``, and their last-applied sequence L is widened like
+the sequence, to the value nearest to E. The begin and end flags may be carried
+by one packet.
+
+A snapshot-line packet is dropped when the channel has no session, and when its
+session ID is neither zero nor the current session's. An ID field of zero, which
+is what a descriptor with ``session_len`` 0 gives, matches any session.
+
+A packet with the begin flag is dropped, and a snapshot in progress ends, when
+no open gap of the channel is waiting for a snapshot or when L + 1 is at or
+below E. Otherwise a snapshot is in progress with C = L + 1, which replaces the
+C of an earlier begin flag.
+
+While a snapshot is in progress, every snapshot-line packet, including the
+packets with the begin and end flags, is delivered at the frontier. It goes out
+directly when the channel's release queue is empty and is otherwise queued
+behind its elements as a held packet, within the channel's quota. Its messages
+carry the snapshot flag and count in ``RECOVERED``. E and H do not move. A
+snapshot-line packet that arrives while no snapshot is in progress is dropped.
+
+At the end flag the snapshot ends and C is compared with E again, because live
+packets or expiries can have moved E since the begin flag. When C is at or below
+E nothing else changes. Otherwise, behind the end packet's own messages:
+
+#. one lost range ``[E, C)`` with the snapshot-covered flag is queued behind
+   every element queued before it, and ``C - E`` is added to ``LOST``,
+#. every gap that ends at or below C closes, and the packets held behind it
+   are released,
+#. a gap that straddles C then starts at C,
+#. E becomes the start of the first remaining gap, or the larger of H and C when
+   no gap remains, and H becomes the larger of H and C.
+
+Released messages below C are dropped, and a released packet that straddles C
+leaves from its first message at C. The lost range takes the first gap's
+record, or a control element when the first gap straddles C or no gap is open.
+With no control element free, the end packet is dropped and the snapshot stays
+in progress.
+
+A session restart, a quiesce and a reset-state command end a snapshot in
+progress. A snapshot-line packet dropped for lack of room changes nothing, and
+a snapshot-line heartbeat has no messages, so its flags take effect and the
+packet itself is dropped.
+
+Two cases follow from the pipeline. A 4-byte L is widened against E as it
+stood before the two pipeline slots ahead of the packet, which gives a different
+value only if one of those slots moved E by about 2^31. A packet with the end
+flag alone that follows, in the next pipeline slot, a begin packet of the same
+channel that passed the checks before sequencing and was then dropped is itself
+dropped for lack of room.
 
 Quiesce and reset-state
 ~~~~~~~~~~~~~~~~~~~~~~~

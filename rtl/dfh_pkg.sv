@@ -589,7 +589,7 @@ package dfh_pkg;
     EXPIRE_LINE_WAIT   = 2'd0,
     EXPIRE_RETRY_LIMIT = 2'd1,
     EXPIRE_BOUND       = 2'd2,
-    EXPIRE_RESERVED    = 2'd3
+    EXPIRE_SNAPSHOT_WAIT = 2'd3
   } expire_reason_e;
 
   // ---------------------------------------------------------------------------

@@ -374,7 +374,7 @@ module tb_dfh_out;
     entry.timestamp = random64();
     entry.line = line_e'(pick(0, 3));
     entry.port = (forced_port >= 0) ? PORT_W'(forced_port) : PORT_W'(pick(0, NUM_PORTS - 1));
-    entry.flags = chance(70) ? 8'h00 : 8'(1 << pick(0, 2));
+    entry.flags = chance(70) ? 8'h00 : 8'(1 << pick(1, 2));
   endfunction
 
   // payload of one packet, its framing, and the number of messages it really holds
@@ -711,7 +711,7 @@ module tb_dfh_out;
     element.header.channel = CHANNEL_W'(channel_number[index]);
     element.header.line = line_e'(pick(0, 3));
     element.header.port = PORT_W'(pick(0, NUM_PORTS - 1));
-    element.header.flags = chance(70) ? 8'h00 : 8'(1 << pick(0, 2));
+    element.header.flags = chance(70) ? 8'h00 : 8'(1 << pick(1, 2));
     element.header.seq = start;
     element.header.head_skip = COUNT_W'(skip);
     element.header.count = COUNT_W'(count);

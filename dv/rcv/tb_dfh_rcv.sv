@@ -411,6 +411,7 @@ module tb_dfh_rcv;
   longint bound_events;
   longint line_wait_events;
   longint retry_limit_events;
+  longint snapshot_wait_events;
   int close_delay[$];
   int close_record[$];
 
@@ -485,10 +486,22 @@ module tb_dfh_rcv;
             retry_limit_events++;
             records[record].final_seen = 1'b1;
           end
-          default: $fatal(1, "reserved expiry reason");
+          EXPIRE_SNAPSHOT_WAIT: begin
+            if ((records[record].mode != RECOVERY_SNAPSHOT) || (records[record].attempts != 0)) begin
+              $fatal(1, "snapshot wait of record %0d in mode %0d", record, records[record].mode);
+            end
+            check_elapsed(record, "snapshot wait", records[record].open_cycle,
+                          (records[record].line_wait < records[record].bound) ?
+                              records[record].line_wait : records[record].bound);
+            records[record].attempts = 1;
+            snapshot_wait_events++;
+          end
+          default: $fatal(1, "unknown expiry reason");
         endcase
-        // the pipeline turns the gap into a marker a little later
-        if ((reason != EXPIRE_LINE_WAIT) || records[record].close_on_line_wait) begin
+        // the pipeline turns the gap into a marker a little later, but a snapshot wait only
+        // marks the gap
+        if ((reason == EXPIRE_BOUND) || (reason == EXPIRE_RETRY_LIMIT) ||
+            ((reason == EXPIRE_LINE_WAIT) && records[record].close_on_line_wait)) begin
           records[record].final_seen = 1'b1;
           close_record.push_back(record);
           close_delay.push_back(int'(cycle) + $urandom_range(1, 40));
@@ -645,6 +658,19 @@ module tb_dfh_rcv;
       offset = (seq - records[candidate].start) & (c.seq_64 ? -64'sd1 : 64'hFFFF_FFFF);
       if (records[candidate].open && (records[candidate].channel == channel) &&
           (records[candidate].session == s) &&
+          (offset < 64'(records[candidate].end_seq - records[candidate].start))) begin
+        record   = candidate;
+        full_seq = records[candidate].start + offset;
+      end
+    end
+    // then a record closed just now whose last range holds it, ahead of the wider range that
+    // the lower part of a split still keeps from its opening
+    for (int candidate = 0; (candidate < RECORDS) && (record < 0); candidate++) begin
+      logic [63:0] offset;
+      offset = (seq - records[candidate].start) & (c.seq_64 ? -64'sd1 : 64'hFFFF_FFFF);
+      if (!records[candidate].open && (records[candidate].channel == channel) &&
+          (records[candidate].session == s) &&
+          (cycle - records[candidate].close_cycle < STALE_GRACE) &&
           (offset < 64'(records[candidate].end_seq - records[candidate].start))) begin
         record   = candidate;
         full_seq = records[candidate].start + offset;
@@ -940,6 +966,7 @@ module tb_dfh_rcv;
     bound_events = 0;
     line_wait_events = 0;
     retry_limit_events = 0;
+    snapshot_wait_events = 0;
     frames_checked = 0;
     attempts_checked = 0;
     stale_frames = 0;
@@ -1326,12 +1353,15 @@ module tb_dfh_rcv;
              cascades_l1, cascades_l2, split_due_now, token_waits);
     if ((events_checked < 300) || (frames_checked < 300) || (attempts_checked < 50) ||
         (split_frames < 20) || (bound_events < 50) || (retry_limit_events < 20) ||
+        (snapshot_wait_events < 4) ||
         (cascades_l1 < 20) || (cascades_l2 < 6) || (token_waits < 20) || (open_gap_checks < 100)) begin
       $fatal(1, "too few checks: %0d events, %0d frames, %0d attempts, %0d splits", events_checked,
              frames_checked, attempts_checked, split_frames);
     end
-    $display("%0d expiries (%0d line wait, %0d retry limit, %0d bound), %0d stale", events_checked,
-             line_wait_events, retry_limit_events, bound_events, stale_events);
+    $display(
+        "%0d expiries (%0d line wait, %0d snapshot wait, %0d retry limit, %0d bound), %0d stale",
+        events_checked, line_wait_events, snapshot_wait_events, retry_limit_events, bound_events,
+        stale_events);
     $display("%0d request frames (%0d timed attempts, %0d after close), %0d splits, %0d reads",
              frames_checked, attempts_checked, stale_frames, split_frames, reads_checked);
     foreach (cases[name]) $display("case %s", name);

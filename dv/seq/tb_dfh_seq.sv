@@ -103,6 +103,7 @@ module tb_dfh_seq;
     int record;
     int tag;
     logic [APPEND_W-1:0] segment;
+    bit waiting;
   } model_gap_t;
 
   typedef struct {
@@ -125,6 +126,8 @@ module tb_dfh_seq;
     longint unsigned last_a_seq;
     longint unsigned last_b_seq;
     logic [31:0] skew_ns;
+    bit snap_active;
+    longint unsigned snap_cover;
   } model_state_t;
 
   model_state_t model[NUM_CHANNELS];
@@ -198,6 +201,27 @@ module tb_dfh_seq;
   longint no_room;
   longint timer_markers;
   longint stale_timers;
+  longint snapshot_waits;
+  longint snap_session;
+  longint snap_early;
+  longint snap_stale;
+  longint snap_inactive;
+  longint snap_delivered;
+  longint snap_held;
+  longint snap_no_room;
+  longint snap_no_ctrl;
+  longint snap_unchanged;
+  longint snap_covered;
+  longint snap_straddle;
+  longint snap_cover_stale;
+
+  // the two slots ahead of the one being modelled, because a 4-byte last-applied sequence is
+  // widened against E as read, before their decisions, and a begin ahead lends its cover
+  longint hist_due[2];
+  int hist_channel[2];
+  longint unsigned hist_frontier[2];
+  bit hist_begin[2];
+  bit hist_cover_set[2];
 
   // offers from dfh_buf and dfh_gap, decided ahead for each decision cycle
   typedef struct {
@@ -501,9 +525,29 @@ module tb_dfh_seq;
     logic [CELL_COUNT_W-1:0] held;
     logic [CELL_COUNT_W-1:0] held_total;
     int limit;
+    longint unsigned e_read;
+    bit cover_stale;
 
     st = model[p.channel];
     appends_before = st.appends;
+
+    // E as read by the slot, and a refused begin packet one slot ahead
+    e_read = st.frontier;
+    if ((hist_due[0] == due - 1) && (hist_channel[0] == int'(p.channel))) e_read = hist_frontier[0];
+    if ((hist_due[1] == due - 2) && (hist_channel[1] == int'(p.channel))) e_read = hist_frontier[1];
+    cover_stale = (hist_due[0] == due - 1) && (hist_channel[0] == int'(p.channel)) && hist_begin[0] &&
+        !hist_cover_set[0];
+    hist_due[1] = hist_due[0];
+    hist_channel[1] = hist_channel[0];
+    hist_frontier[1] = hist_frontier[0];
+    hist_begin[1] = hist_begin[0];
+    hist_cover_set[1] = hist_cover_set[0];
+    hist_due[0] = due;
+    hist_channel[0] = int'(p.channel);
+    hist_frontier[0] = st.frontier;
+    hist_begin[0] = (p.kind == EVENT_NONE) && p.hit && !p.malformed && p.cfg.enable &&
+        (p.line == LINE_SNAPSHOT) && p.snap_begin && (p.cfg.recovery_mode == RECOVERY_SNAPSHOT);
+    hist_cover_set[0] = 0;
     o = offer_at.exists(due - 2) ? offer_at[due-2] : '{default: 0};
     tk = '{default: 0};
     begin_slot(p);
@@ -541,6 +585,7 @@ module tb_dfh_seq;
         tk.ctrl = 1;
       end
       st.frontier = st.high;
+      st.snap_active = 0;
       if (had_gaps) begin
         c.due = due;
         c.value = '0;
@@ -572,6 +617,9 @@ module tb_dfh_seq;
         c.value.line = p.line;
         c.value.lost = lost_now;
         exp_cnt.push_back(c);
+      end else if ((why == EXPIRE_SNAPSHOT_WAIT) && (k >= 0)) begin
+        st.gaps[k].waiting = 1;
+        snapshot_waits++;
       end else begin
         stale_timers++;
       end
@@ -654,7 +702,7 @@ module tb_dfh_seq;
       st.b_seen = 1;
       st.a_stale = !fresh;
     end
-    line_drop = (p.line == LINE_SNAPSHOT) ||
+    line_drop = ((p.line == LINE_SNAPSHOT) && (p.cfg.recovery_mode != RECOVERY_SNAPSHOT)) ||
         ((p.line == LINE_B) && ((p.cfg.arb_mode == ARB_SINGLE_LINE) ||
                                 ((p.cfg.arb_mode == ARB_A_PRIMARY) && fresh && !in_gap)));
 
@@ -665,6 +713,8 @@ module tb_dfh_seq;
     if (line_drop) begin
       d.value.reason = DROP_LINE_POLICY;
       line_drops++;
+    end else if (p.line == LINE_SNAPSHOT) begin
+      // sequenced below, without sessions
     end else if (!st.session_valid) begin
       start = 1;
     end else if (p.session_id == st.current_id) begin
@@ -712,6 +762,7 @@ module tb_dfh_seq;
         st.previous_id = st.current_id;
         restarts++;
       end
+      st.snap_active = 0;
       st.session_valid = 1;
       st.current_id = p.session_id;
       st.frontier = start_seq;
@@ -747,7 +798,8 @@ module tb_dfh_seq;
               stop: first,
               record: o.rec,
               tag: o.rec_tag,
-              segment: 0
+              segment: 0,
+              waiting: 0
           };
           add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
           st.open++;
@@ -858,7 +910,8 @@ module tb_dfh_seq;
                 stop: g.stop,
                 record: o.rec,
                 tag: o.rec_tag,
-                segment: g.segment
+                segment: g.segment,
+                waiting: g.waiting
             };
             st.gaps[target].stop = first;
             st.gaps[target].segment = 1;
@@ -902,7 +955,8 @@ module tb_dfh_seq;
                 stop: first,
                 record: o.rec,
                 tag: o.rec_tag,
-                segment: 1
+                segment: 1,
+                waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
             st.open++;
@@ -916,7 +970,8 @@ module tb_dfh_seq;
                 stop: last,
                 record: o.rec,
                 tag: o.rec_tag,
-                segment: 0
+                segment: 0,
+                waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
             st.open++;
@@ -984,6 +1039,113 @@ module tb_dfh_seq;
       end else if (start_direct) begin
         marker_entry(p, st.frontier, 0, 1, due);
       end
+    end else if (!line_drop && (p.line == LINE_SNAPSHOT)) begin
+      // snapshot line, delivered at the frontier with C = L + 1 kept for the end flag
+      bit waiting_any;
+      bit session_ok;
+      bit covers;
+      int closed_gaps;
+      longint unsigned cover_end;
+      waiting_any = 0;
+      for (int k = 0; k < st.open; k++) if (st.gaps[k].waiting) waiting_any = 1;
+      session_ok = st.session_valid && ((p.session_id == st.current_id) || (p.session_id == '0));
+      if (p.snap_begin) begin
+        cover_end = (p.seq_64 ? p.last_applied : widen(e_read, p.last_applied[31:0])) + 1;
+      end else begin
+        cover_end = st.snap_cover;
+      end
+      closed_gaps = 0;
+      for (int k = 0; k < st.open; k++) if (st.gaps[k].stop <= cover_end) closed_gaps = k + 1;
+      covers = p.snap_end && (cover_end > st.frontier);
+      if (!session_ok) begin
+        d.value.reason = DROP_STALE_SESSION;
+        snap_session++;
+      end else if (p.snap_begin && !waiting_any) begin
+        d.value.reason = DROP_LINE_POLICY;
+        st.snap_active = 0;
+        snap_early++;
+      end else if (p.snap_begin && (cover_end <= st.frontier)) begin
+        d.value.reason = DROP_LINE_POLICY;
+        st.snap_active = 0;
+        snap_stale++;
+      end else if (!p.snap_begin && !st.snap_active) begin
+        d.value.reason = DROP_LINE_POLICY;
+        snap_inactive++;
+      end else if (!p.snap_begin && p.snap_end && cover_stale) begin
+        d.value.reason = DROP_NO_ROOM;
+        snap_cover_stale++;
+      end else if (!p.heartbeat && !queue_empty && !can_hold) begin
+        d.value.reason = DROP_NO_ROOM;
+        snap_no_room++;
+      end else if (covers && (closed_gaps == 0) && !o.ctrl_valid) begin
+        d.value.reason = DROP_NO_ROOM;
+        snap_no_ctrl++;
+      end else begin
+        if (p.snap_begin) begin
+          st.snap_active = 1;
+          st.snap_cover = cover_end;
+          hist_cover_set[0] = 1;
+        end
+        if (!p.heartbeat) begin
+          kept = 1;
+          kept_start = first;
+          kept_end = last;
+          if (queue_empty) begin
+            deliver = 1;
+            entry.kind = ITEM_PACKET;
+            entry.flags[FLAG_SNAPSHOT] = 1'b1;
+            entry.seq = first;
+            entry.count = last - first;
+            entry.payload_len = p.payload_len;
+            entry.framing = p.framing;
+            expect_dlv(entry, due);
+            d.value.action = ACTION_DELIVER;
+            snap_delivered++;
+          end else begin
+            hold = 1;
+            add_step(GOP_APPEND, 1, 0, 0, 0, ELEM_HELD, o.first_cell);
+            st.appends++;
+            snap_held++;
+          end
+        end
+        if (p.snap_end) begin
+          st.snap_active = 0;
+          if (!covers) begin
+            snap_unchanged++;
+          end else begin
+            elem_record_t content;
+            content = range_record(p, ITEM_MARKER, 0, FLAG_SNAPSHOT_COVERED, st.frontier, cover_end);
+            if (closed_gaps > 0) begin
+              add_step(GOP_CLOSE, 1, 0, st.gaps[0].record, 0, ELEM_GAP,
+                       int'(ELEM_GAP_BASE) + st.gaps[0].record, content);
+              st.appends += 1 + st.gaps[0].segment;
+            end else begin
+              add_step(GOP_APPEND, 1, 0, 0, 0, ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, content);
+              st.appends++;
+              tk.ctrl = 1;
+            end
+            for (int k = 1; k < closed_gaps; k++) begin
+              add_step(GOP_CLOSE, 1, 0, st.gaps[k].record, 0, ELEM_NONE, 0);
+              st.appends += st.gaps[k].segment;
+            end
+            for (int k = 0; k < closed_gaps; k++) begin
+              add_update(p, GUPD_CLOSE, st.gaps[k].record, st.gaps[k].tag, 0, st.gaps[k].start,
+                         st.gaps[k].stop);
+              free_record(st.gaps[k].record);
+            end
+            for (int k = 0; k < closed_gaps; k++) remove_gap(st, 0);
+            if ((st.open != 0) && (st.gaps[0].start < cover_end)) begin
+              st.gaps[0].start = cover_end;
+              add_update(p, GUPD_CHANGE, st.gaps[0].record, st.gaps[0].tag, 0, cover_end,
+                         st.gaps[0].stop);
+              snap_straddle++;
+            end
+            if (cover_end > st.high) st.high = cover_end;
+            st.frontier = (st.open != 0) ? st.gaps[0].start : st.high;
+            snap_covered++;
+          end
+        end
+      end
     end
 
     if (hold) begin
@@ -998,6 +1160,7 @@ module tb_dfh_seq;
       hold_entry.header.line = p.line;
       hold_entry.header.port = p.port;
       hold_entry.header.flags[FLAG_RECOVERED] = (p.line == LINE_RETRANS);
+      hold_entry.header.flags[FLAG_SNAPSHOT] = (p.line == LINE_SNAPSHOT);
       hold_entry.header.seq = kept_start;
       hold_entry.header.head_skip = COUNT_W'(kept_start - first);
       hold_entry.header.count = COUNT_W'(kept_end - kept_start);
@@ -1015,7 +1178,7 @@ module tb_dfh_seq;
 
     c.value.gap  = gap_found;
     c.value.lost = lost_now;
-    if (kept && (deliver || hold) && (p.line == LINE_RETRANS))
+    if (kept && (deliver || hold) && ((p.line == LINE_RETRANS) || (p.line == LINE_SNAPSHOT)))
       c.value.recovered = COUNT_W'(kept_end - kept_start);
 
     // skew against the other line
@@ -1364,6 +1527,17 @@ module tb_dfh_seq;
     drive(make_pkt(channel, line, next, 0, 1, session_id, now_ns));
   endfunction
 
+  function automatic void snap(int channel, longint unsigned seq, int count, bit begin_flag,
+                               bit end_flag, longint unsigned last_applied,
+                               logic [SESSION_ID_W-1:0] session_id = 0, bit empty = 0);
+    seq_pkt_t p;
+    p = make_pkt(channel, LINE_SNAPSHOT, seq, empty ? 0 : count, empty, session_id, now_ns);
+    p.snap_begin = begin_flag;
+    p.snap_end = end_flag;
+    p.last_applied = p.seq_64 ? last_applied : {32'd0, last_applied[31:0]};
+    drive(p);
+  endfunction
+
   task automatic drain();
     idle(LATENCY + 2);
     if (exp_dec.size() || exp_dlv.size() || exp_cnt.size() || exp_status.size() || exp_halt.size() ||
@@ -1441,6 +1615,11 @@ module tb_dfh_seq;
       freed[channel] = '0;
       visible_reserved[channel] = '0;
       busy_flag[channel] = 0;
+    end
+    for (int index = 0; index < 2; index++) begin
+      hist_due[index] = -10;
+      hist_begin[index] = 0;
+      hist_cover_set[index] = 0;
     end
     rst_n <= 1'b1;
     first_drive_cycle = -1;
@@ -1776,8 +1955,28 @@ module tb_dfh_seq;
     if (gap_mode) begin
       cfg[channel].max_gap = $urandom_range(4, 3000);
       cfg[channel].quota_cells = $urandom_range(2, 300);
-      cfg[channel].recovery_mode = recovery_mode_e'($urandom_range(0, 1));
+      cfg[channel].recovery_mode = recovery_mode_e'($urandom_range(0, 2));
     end
+  endfunction
+
+  // snapshot waits, and snapshot packets around the frontier with the session ID, none, or
+  // a wrong one
+  function automatic void random_snapshot(int channel, int index, int count);
+    logic [SESSION_ID_W-1:0] id;
+    if ((model[channel].open != 0) && ($urandom_range(0, 3) == 0)) begin
+      timer(channel, $urandom_range(0, model[channel].open - 1), 0, EXPIRE_SNAPSHOT_WAIT);
+      return;
+    end
+    case ($urandom_range(
+        0, 7
+    ))
+      0: id = feed_session[index] + 1;
+      1, 2, 3: id = feed_session[index];
+      default: id = '0;
+    endcase
+    snap(channel, $urandom_range(0, 100), count, $urandom_range(0, 2) == 0, $urandom_range(0, 2
+         ) == 0, behind(model[channel].frontier, $urandom_range(0, 4)) + $urandom_range(0, 60), id,
+         $urandom_range(0, 9) == 0);
   endfunction
 
   task automatic random_run(int slots, longint stop_cycle = -1);
@@ -1809,6 +2008,12 @@ module tb_dfh_seq;
         send(channel, line, s, count, feed_session[index]);
         if ($urandom_range(0, 1) == 0)
           send(channel, (line == LINE_A) ? LINE_B : LINE_A, s, count, feed_session[index]);
+        continue;
+      end
+      if (gap_mode && (cfg[channel].recovery_mode == RECOVERY_SNAPSHOT) && ($urandom_range(
+              0, 7
+          ) == 0)) begin
+        random_snapshot(channel, index, count);
         continue;
       end
       if (pick < 40) begin
@@ -1978,7 +2183,7 @@ module tb_dfh_seq;
     check_state(60, 118, 5001, 3);
     timer(60, 0, 0, EXPIRE_RETRY_LIMIT);
     check_state(60, 152, 5001, 2);
-    timer(60, 1, 0, EXPIRE_RESERVED);
+    timer(60, 1, 0, EXPIRE_SNAPSHOT_WAIT);
     drive(make_event(EVENT_QUIESCE, 60));
     check_state(60, 5001, 5001, 0);
     pop_pct = 50;
@@ -2121,6 +2326,133 @@ module tb_dfh_seq;
     drain();
   endtask
 
+  // the expiry names the gap as the model holds it once the packets ahead are in
+  task automatic await_snapshot(int channel, int gap);
+    wait_idle();
+    timer(channel, gap, 0, EXPIRE_SNAPSHOT_WAIT);
+  endtask
+
+  // snapshot recovery, one step for each of its rules
+  task automatic test_gap_snapshot();
+    set_offers(100, 100, 100);
+    pop_pct   = 0;
+    fixed_len = 100;
+    set_gap_channel(73, 0, 100, 1000);
+    set_gap_channel(72, 0, 100, 1000);
+    cfg[72].recovery_mode = RECOVERY_SNAPSHOT;
+
+    // line policy, no session, no waiting gap, stale, inactive, wrong session
+    snap(73, 1, 1, 1, 1, 50);
+    snap(72, 1, 1, 1, 0, 50);
+    send(72, LINE_A, 100, 2);
+    send(72, LINE_A, 110, 2);
+    check_state(72, 102, 112, 1);
+    snap(72, 1, 2, 1, 0, 120);
+    await_snapshot(72, 0);
+    snap(72, 1, 2, 1, 0, 101);
+    snap(72, 1, 2, 0, 0, 0);
+    snap(72, 1, 2, 1, 0, 104, 'h5);
+
+    // delivered, held and refused, then an end at or below E changes nothing
+    snap(72, 1, 2, 1, 0, 104, 'h1);
+    snap(72, 3, 2, 0, 0, 0);
+    send(72, LINE_A, 102, 8);
+    check_state(72, 112, 112, 0);
+    send(72, LINE_A, 120, 2);
+    snap(72, 5, 2, 0, 0, 0);
+    set_offers(0, 100, 100);
+    snap(72, 7, 1, 0, 0, 0);
+    set_offers(100, 100, 100);
+    snap(72, 8, 1, 0, 1, 0);
+    check_state(72, 112, 122, 1);
+    snap(72, 9, 1, 0, 1, 0);
+
+    // begin and end in one packet: two gaps close and the third straddles C
+    send(72, LINE_A, 125, 2);
+    send(72, LINE_A, 130, 2);
+    check_state(72, 112, 132, 3);
+    await_snapshot(72, 2);
+    snap(72, 11, 1, 1, 1, 127);
+    check_state(72, 128, 132, 1);
+
+    // the straddled gap needs a control element for the marker
+    snap(72, 12, 1, 1, 0, 128);
+    set_offers(100, 100, 0);
+    snap(72, 13, 1, 0, 1, 0);
+    check_state(72, 128, 132, 1);
+    set_offers(100, 100, 100);
+    snap(72, 14, 1, 0, 1, 0);
+    check_state(72, 129, 132, 1);
+
+    // a split keeps the waiting bit in both parts, and L lies above H at the end
+    send(72, LINE_A, 140, 1);
+    await_snapshot(72, 1);
+    send(72, LINE_B, 135, 1);
+    send(72, LINE_B, 129, 1);
+    send(72, LINE_A, 132, 3);
+    check_state(72, 136, 141, 1);
+    snap(72, 15, 1, 1, 0, 150);
+    send(72, LINE_B, 136, 4);
+    check_state(72, 141, 141, 0);
+    snap(72, 16, 1, 0, 1, 0);
+    check_state(72, 151, 151, 0);
+
+    // quiesce, restart and reset-state end the snapshot
+    send(72, LINE_A, 160, 1);
+    await_snapshot(72, 0);
+    snap(72, 17, 1, 1, 0, 155);
+    drive(make_event(EVENT_QUIESCE, 72));
+    snap(72, 18, 1, 0, 1, 0);
+    check_state(72, 161, 161, 0);
+    send(72, LINE_A, 170, 1);
+    await_snapshot(72, 0);
+    snap(72, 19, 1, 1, 0, 165);
+    send(72, LINE_A, 100, 1, 'h2);
+    snap(72, 20, 1, 0, 1, 0);
+    check_state(72, 101, 101, 0);
+    send(72, LINE_A, 110, 1, 'h2);
+    await_snapshot(72, 0);
+    snap(72, 21, 1, 1, 0, 105);
+    drive(make_event(EVENT_CHANNEL_RESET, 72));
+    send(72, LINE_A, 100, 1, 'h3);
+    snap(72, 22, 1, 0, 1, 0);
+    check_state(72, 101, 101, 0);
+
+    // begin, end and a live packet of the channel on consecutive cycles
+    send(72, LINE_A, 110, 1, 'h3);
+    await_snapshot(72, 0);
+    align();
+    snap(72, 23, 1, 1, 0, 104);
+    snap(72, 24, 1, 0, 1, 0);
+    send(72, LINE_A, 105, 1, 'h3);
+    send(72, LINE_B, 104, 2, 'h3);
+    check_state(72, 106, 111, 1);
+
+    // an end right behind a begin that was refused for its session
+    snap(72, 25, 1, 1, 0, 107);
+    align();
+    snap(72, 26, 1, 1, 0, 108, 'h9);
+    snap(72, 27, 1, 0, 1, 0);
+    check_state(72, 106, 111, 1);
+    snap(72, 28, 1, 0, 1, 0);
+    check_state(72, 108, 111, 1);
+
+    // 4-byte last-applied sequences across the wrap
+    set_gap_channel(74, 0, 32'hFFFF_FFF0, 1000);
+    cfg[74].recovery_mode = RECOVERY_SNAPSHOT;
+    send(74, LINE_A, 32'hFFFF_FFF0, 2);
+    send(74, LINE_A, 32'h0000_0004, 1);
+    check_state(74, 64'hFFFF_FFF2, 64'h1_0000_0005, 1);
+    await_snapshot(74, 0);
+    snap(74, 1, 1, 1, 1, 32'h0000_0001);
+    check_state(74, 64'h1_0000_0002, 64'h1_0000_0005, 1);
+    snap(74, 2, 1, 1, 1, 32'hFFFF_FFFF);
+    snap(74, 3, 1, 1, 1, 32'h0000_0003, '0, 1);
+    check_state(74, 64'h1_0000_0005, 64'h1_0000_0005, 0);
+    pop_pct = 50;
+    drain();
+  endtask
+
   // reset in mid-traffic, then a packet in the first cycle that takes one
   task automatic test_reset();
     random_run(1000, cycle + 300);
@@ -2180,6 +2512,7 @@ module tb_dfh_seq;
     test_gap_limits();
     test_gap_sessions();
     test_gap_forwarding();
+    test_gap_snapshot();
     gap_mode = 1;
     set_offers(90, 80, 85);
     random_run(120_000);
@@ -2207,9 +2540,19 @@ module tb_dfh_seq;
              holds, opens, fills[3], fills[2], fills[1], fills[0], merges, queued_lost, no_room);
     $display("list commands %0d timer markers %0d stale timers %0d", checked_cmd, timer_markers,
              stale_timers);
+    $display("snapshot waits %0d, session %0d early %0d stale %0d inactive %0d cover %0d drops",
+             snapshot_waits, snap_session, snap_early, snap_stale, snap_inactive, snap_cover_stale);
+    $display(
+        "snapshot delivered %0d held %0d no room %0d no control %0d unchanged %0d covered %0d straddled %0d",
+        snap_delivered, snap_held, snap_no_room, snap_no_ctrl, snap_unchanged, snap_covered,
+        snap_straddle);
     if ((trims == 0) || (restarts == 0) || (stale_drops == 0) || (skews == 0) || (markers == 0) ||
         (holds == 0) || (merges == 0) || (queued_lost == 0) || (no_room == 0) ||
-        (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0))
+        (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0) || (snapshot_waits == 0) ||
+        (snap_session == 0) || (snap_early == 0) || (snap_stale == 0) || (snap_inactive == 0) ||
+        (snap_cover_stale == 0) || (snap_delivered == 0) || (snap_held == 0) ||
+        (snap_no_room == 0) || (snap_no_ctrl == 0) || (snap_unchanged == 0) ||
+        (snap_covered == 0) || (snap_straddle == 0))
       $fatal(1, "a case class was never exercised");
     $display("PASS tb_dfh_seq");
     $finish;

@@ -250,8 +250,10 @@ module dfh_out_emit
   logic [CHANNEL_W-1:0] s1_channel;
   logic record_check;
 
-  assign s1_channel   = s1_record_r.channel[CHANNEL_W-1:0];
-  assign record_check = s1_valid_r && s1_has_record_r;
+  assign s1_channel = s1_record_r.channel[CHANNEL_W-1:0];
+  // snapshot messages carry the snapshot's own sequences and stay out of the channel's order
+  assign record_check = s1_valid_r && s1_has_record_r &&
+      !((s1_record_r.rec_type == REC_MESSAGE) && s1_record_r.flags[FLAG_SNAPSHOT]);
 
   dfh_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),

@@ -66,6 +66,8 @@ module dfh_out_relrow
   logic [32:0] push_low;
   logic [31:0] push_high_next;
   logic [32:0] sel_low;
+  logic snapshot_sel_r;
+  logic sel_moves;
   logic write_valid_r;
   logic write_held_r;
   logic [CHANNEL_W-1:0] write_channel_r;
@@ -114,16 +116,27 @@ module dfh_out_relrow
   // channel waits for it. the end of a held packet comes from its trim and is forwarded
   assign sel_low = {1'b0, i_sel_seq[31:0]} + {1'b0, i_sel_count[31:0]};
 
+  // a held snapshot packet was selected last cycle and leaves the next sequence alone
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snapshot_sel_r <= 1'b0;
+    end else begin
+      snapshot_sel_r <= i_cand_select && o_cand_header.flags[FLAG_SNAPSHOT];
+    end
+  end
+
+  assign sel_moves = i_sel_valid && !(i_sel_held && snapshot_sel_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_valid_r <= 1'b0;
     end else begin
-      write_valid_r <= i_sel_valid;
+      write_valid_r <= sel_moves;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_sel_valid) begin
+    if (sel_moves) begin
       write_held_r       <= i_sel_held;
       write_channel_r    <= i_sel_channel;
       write_low_r        <= sel_low[31:0];
@@ -200,7 +213,7 @@ module dfh_out_relrow
   assign o_cand_header = slot_r[cand_slot].header;
 
   always_comb begin
-    if (i_sel_valid && i_sel_held && (i_sel_channel == o_cand_header.channel)) begin
+    if (sel_moves && i_sel_held && (i_sel_channel == o_cand_header.channel)) begin
       cand_next = i_sel_end;
     end else if (write_valid_r && write_held_r && (write_channel_r == o_cand_header.channel)) begin
       cand_next = write_end_r;
@@ -218,18 +231,21 @@ module dfh_out_relrow
       || ((cand_next[63:32] == o_cand_header.seq[63:32]) && (cand_next[31:0] > o_cand_header.seq[31:0]));
   assign extra = cand_next[COUNT_W:0] - o_cand_header.seq[COUNT_W:0];
 
+  // snapshot packets are never trimmed
   always_comb begin
     o_cand_seq       = o_cand_header.seq;
     o_cand_head_skip = o_cand_header.head_skip;
     o_cand_count     = SEQ_W'(o_cand_header.count);
     o_cand_end       = slot_r[cand_slot].end_seq;
-    if (all_below) begin
-      o_cand_count = '0;
-      o_cand_end   = cand_next;
-    end else if (straddle) begin
-      o_cand_seq       = cand_next;
-      o_cand_head_skip = o_cand_header.head_skip + COUNT_W'(extra);
-      o_cand_count     = SEQ_W'(o_cand_header.count - COUNT_W'(extra));
+    if (!o_cand_header.flags[FLAG_SNAPSHOT]) begin
+      if (all_below) begin
+        o_cand_count = '0;
+        o_cand_end   = cand_next;
+      end else if (straddle) begin
+        o_cand_seq       = cand_next;
+        o_cand_head_skip = o_cand_header.head_skip + COUNT_W'(extra);
+        o_cand_count     = SEQ_W'(o_cand_header.count - COUNT_W'(extra));
+      end
     end
   end
 
@@ -313,8 +329,16 @@ module dfh_out_relrow
   a_select_candidate :
   assert property (p_select_candidate);
 
+  property p_snapshot_untrimmed;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_cand_select && o_cand_header.flags[FLAG_SNAPSHOT])
+        |-> ((o_cand_seq == o_cand_header.seq) && (o_cand_count == SEQ_W'(o_cand_header.count)));
+  endproperty
+  a_snapshot_untrimmed :
+  assert property (p_snapshot_untrimmed);
+
   property p_trim_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_cand_select && straddle && !all_below)
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (i_cand_select && straddle && !all_below && !o_cand_header.flags[FLAG_SNAPSHOT])
         |-> (extra < (COUNT_W + 1)'(o_cand_header.count));
   endproperty
   a_trim_in_range :

@@ -480,8 +480,19 @@ module dfh_rcv_wheel
                 dec_deadline_r <= retry_at;
               end
               RECOVERY_SNAPSHOT: begin
-                dec_job_r   <= walk_snapshot_request_r;
-                dec_phase_r <= PHASE_BOUND_WAIT;
+                // one decision carries an event or a job, never both, so with a request the
+                // gap is marked first and comes back due at once for its request.
+                if (walk_attempts_r == '0) begin
+                  dec_event_r  <= 1'b1;
+                  dec_reason_r <= EXPIRE_SNAPSHOT_WAIT;
+                end
+                if ((walk_attempts_r == '0) && walk_snapshot_request_r) begin
+                  dec_attempts_r <= ATTEMPT_W'(1);
+                  dec_deadline_r <= now_r;
+                end else begin
+                  dec_job_r   <= walk_snapshot_request_r && (walk_attempts_r != '0);
+                  dec_phase_r <= PHASE_BOUND_WAIT;
+                end
               end
               default: begin
                 dec_event_r  <= 1'b1;

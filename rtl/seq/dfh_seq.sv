@@ -68,6 +68,7 @@ module dfh_seq
   localparam int STALE_W = TIME_W + 2;
   localparam int ROOM_W = CELL_COUNT_W + 1;
   localparam logic [13:0] WATERMARK_CAP = 14'(NUM_CELLS - 8);
+  localparam logic [HALF_W-1:0] HI_TWO = 2;
 
   // initialization walk
   logic                              init_active_r;
@@ -90,6 +91,16 @@ module dfh_seq
   logic                              s1_match_t_r;
   logic                              s1_match_h1_r;
   logic                              s1_same_r;
+  logic           [       SEQ_W-1:0] s1_last_plus_r;
+  logic                              s1_last_carry_r;
+  logic           [      HALF_W-1:0] s1_last_diff;
+  logic                              s1_last_tie;
+  logic                              s1_last_ahead;
+  logic                              s1_last_behind;
+  logic                              s1_last_forward;
+  logic           [      HALF_W-1:0] s1_frontier_hi;
+  logic           [      HALF_W-1:0] s1_cover_hi;
+  logic           [       SEQ_W-1:0] s1_own_cover;
 
   // stage 2, compares
   logic                              s2_valid_r;
@@ -108,6 +119,8 @@ module dfh_seq
   seq_row_t                          s2_row_r;
   logic                              s2_match_d_r;
   logic                              s2_same_r;
+  logic           [       SEQ_W-1:0] s2_own_cover_r;
+  logic                              s2_ahead_cover;
   seq_core_t                         s2_base;
   seq_prep_t                         s2_prep;
   logic           [       SEQ_W-1:0] cand_frontier    [NUM_CANDS];
@@ -243,10 +256,12 @@ module dfh_seq
   end
 
   always_ff @(posedge i_clk) begin
-    s1_pkt_r    <= i_pkt;
+    s1_pkt_r <= i_pkt;
     s1_narrow_r <= !i_pkt.seq_64;
-    s1_end_r    <= i_pkt.seq + (i_pkt.heartbeat ? SEQ_W'(0) : SEQ_W'(i_pkt.count));
-    s1_need_r   <= NEED_W'((LEN_W'(ITEM_HEADER_BYTES + CELL_BYTES - 1) + i_pkt.payload_len) >> 8);
+    s1_end_r <= i_pkt.seq + (i_pkt.heartbeat ? SEQ_W'(0) : SEQ_W'(i_pkt.count));
+    s1_need_r <= NEED_W'((LEN_W'(ITEM_HEADER_BYTES + CELL_BYTES - 1) + i_pkt.payload_len) >> 8);
+    s1_last_plus_r <= i_pkt.last_applied + 1'b1;
+    s1_last_carry_r <= &i_pkt.last_applied[HALF_W-1:0];
   end
 
   // pop and freed counts of the packet's channel
@@ -268,6 +283,33 @@ module dfh_seq
     end
   end
 
+  // A 4-byte last-applied sequence is widened here against E as read, which lacks the two
+  // decisions still ahead in stages 2 and 3. They would have to move E by about 2^31 to change it.
+  always_comb begin
+    s1_frontier_hi = s1_row.core.frontier[SEQ_W-1:HALF_W];
+    s1_last_diff = s1_pkt_r.last_applied[HALF_W-1:0] - s1_row.core.frontier[HALF_W-1:0];
+    s1_last_tie = (s1_last_diff == {1'b1, {(HALF_W - 1) {1'b0}}});
+    s1_last_ahead = (s1_last_diff != '0) && (!s1_last_diff[HALF_W-1] || s1_last_tie);
+    s1_last_behind = s1_last_diff[HALF_W-1] && !s1_last_tie;
+    s1_last_forward = s1_last_ahead || (s1_last_behind && (s1_frontier_hi == '0) &&
+        (s1_pkt_r.last_applied[HALF_W-1:0] > s1_row.core.frontier[HALF_W-1:0]));
+
+    // high word of L + 1, the carry of the low word included
+    case ({
+      s1_last_ahead && (s1_pkt_r.last_applied[HALF_W-1:0] < s1_row.core.frontier[HALF_W-1:0]),
+      !s1_last_forward && (s1_pkt_r.last_applied[HALF_W-1:0] > s1_row.core.frontier[HALF_W-1:0]),
+      s1_last_carry_r
+    })
+      3'b100:  s1_cover_hi = s1_frontier_hi + 1'b1;
+      3'b101:  s1_cover_hi = s1_frontier_hi + HI_TWO;
+      3'b010:  s1_cover_hi = s1_frontier_hi - 1'b1;
+      3'b001:  s1_cover_hi = s1_frontier_hi + 1'b1;
+      default: s1_cover_hi = s1_frontier_hi;
+    endcase
+
+    s1_own_cover = s1_pkt_r.seq_64 ? s1_last_plus_r : {s1_cover_hi, s1_last_plus_r[HALF_W-1:0]};
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
@@ -287,6 +329,7 @@ module dfh_seq
     s2_row_r    <= s1_row;
     s2_match_d_r <= s3_valid_r && s3_pkt_r.hit && (s3_pkt_r.channel == s1_pkt_r.channel);
     s2_same_r   <= s1_same_r;
+    s2_own_cover_r <= s1_own_cover;
   end
 
   // stage 2, every subtraction and wide compare of the decision
@@ -324,6 +367,7 @@ module dfh_seq
       cand_frontier[CAND_S_HI+hi]   = {hi_cand[hi], s3_pkt_r.seq[HALF_W-1:0]};
       cand_frontier[CAND_END_HI+hi] = {hi_cand[hi], s3_prep_r.end_seq[HALF_W-1:0]};
     end
+    cand_frontier[CAND_COVER] = s3_prep_r.cover_seq;
   end
 
   for (genvar cand = 0; cand < NUM_CANDS; cand++) begin : g_cand
@@ -387,6 +431,27 @@ module dfh_seq
     s2_prep.fresh_base = a_fresh(s2_pkt_r.timestamp, s2_base.last_a_ns, s2_pkt_r.cfg.staleness_ns);
     s2_prep.fresh_ahead =
         a_fresh(s2_pkt_r.timestamp, s3_pkt_r.timestamp, s2_pkt_r.cfg.staleness_ns);
+  end
+
+  // snapshot cover C = L + 1, the packet's own at a begin flag, else the stored one or the one
+  // that a begin packet one stage ahead may store, and C against every candidate bound
+  assign s2_ahead_cover = s2_same_r && s3_valid_r && (s3_pkt_r.kind == EVENT_NONE) &&
+      (s3_pkt_r.line == LINE_SNAPSHOT) && s3_pkt_r.snap_begin && !s3_pkt_r.malformed &&
+      s3_pkt_r.cfg.enable && (s3_pkt_r.cfg.recovery_mode == RECOVERY_SNAPSHOT);
+
+  always_comb begin
+    if (s2_pkt_r.snap_begin) begin
+      s2_prep.cover_seq = s2_own_cover_r;
+    end else if (s2_ahead_cover) begin
+      s2_prep.cover_seq = s3_prep_r.cover_seq;
+    end else begin
+      s2_prep.cover_seq = s2_base.snap_cover;
+    end
+    s2_prep.cover_ahead = !s2_pkt_r.snap_begin && s2_ahead_cover;
+    for (int cand = 0; cand < NUM_CANDS; cand++) begin
+      s2_prep.cover_le[cand] = (s2_prep.cover_seq <= cand_frontier[cand]);
+      s2_prep.cover_lt[cand] = (s2_prep.cover_seq < cand_frontier[cand]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -565,7 +630,7 @@ module dfh_seq
       s4_cnt.lost = s4_cnt.lost + ((s4_dlv_r.kind == ITEM_MARKER) ? s4_dlv.count :
           s4_dlv.lost_before);
     end
-    if (s4_gap_r.kept_valid && (s4_pkt_line_r == LINE_RETRANS)) begin
+    if (s4_gap_r.kept_valid && (s4_pkt_line_r inside {LINE_RETRANS, LINE_SNAPSHOT})) begin
       s4_cnt.recovered = s4_kept_count;
     end
   end
@@ -801,6 +866,33 @@ module dfh_seq
   endproperty
   a_updates_packed :
   assert property (p_updates_packed);
+
+  // snapshot packets move neither E nor H until the end flag
+  property p_snapshot_keeps_bounds;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (s3_valid_r && (s3_pkt_r.kind == EVENT_NONE) && (s3_pkt_r.line == LINE_SNAPSHOT) &&
+        !s3_pkt_r.snap_end) |->
+        ((s3_core.frontier == (s3_prep_r.same_ahead ? d_core_r.frontier : s3_base_r.frontier)) &&
+         (s3_core.high_mark == (s3_prep_r.same_ahead ? d_core_r.high_mark : s3_base_r.high_mark)));
+  endproperty
+  a_snapshot_keeps_bounds :
+  assert property (p_snapshot_keeps_bounds);
+
+  // snapshot messages leave whole, with nothing lost ahead of them
+  property p_snapshot_whole;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_dlv_valid && o_dlv.flags[FLAG_SNAPSHOT]) |->
+        ((o_dlv.kind == ITEM_PACKET) && (o_dlv.head_skip == '0) && (o_dlv.lost_before == '0));
+  endproperty
+  a_snapshot_whole :
+  assert property (p_snapshot_whole);
+
+  property p_snapshot_held_whole;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_hold_valid && o_hold.header.flags[FLAG_SNAPSHOT]) |->
+        ((o_hold.header.head_skip == '0) && (o_gap_cmd.uops[0].op == GOP_APPEND) &&
+         o_gap_cmd.uops[0].to_release);
+  endproperty
+  a_snapshot_held_whole :
+  assert property (p_snapshot_held_whole);
 
   property p_single_entry_kind;
     @(posedge i_clk) disable iff (!i_rst_n) o_dlv_valid |-> (o_dlv.kind != ITEM_RESERVED);

@@ -3,7 +3,7 @@ module dfh_seq_decide
   import dfh_seq_pkg::*;
 (
     input logic         i_valid,
-    // the packet is passed whole, and its snapshot fields have no use here
+    // the packet is passed whole, and its last-applied field is used a stage earlier
     /* verilator lint_off UNUSEDSIGNAL */
     input seq_pkt_t     i_pkt,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -45,6 +45,7 @@ module dfh_seq_decide
   logic                                            is_reset;
   logic                                            is_quiesce;
   logic                                            is_timer;
+  logic                                            is_snapshot;
   seq_core_t                                       view;
   seq_cmp_t                                        view_e_cmp;
   seq_cmp_t                                        view_h_cmp;
@@ -77,11 +78,22 @@ module dfh_seq_decide
   logic                                            event_quiesce_direct;
   logic                                            event_markers;
   logic                                            event_appended;
+  logic         [           SEQ_W-1:0]             event_high;
+  logic                                            event_deliver;
+  logic                                            event_hold;
+  drop_reason_e                                    event_reason;
+  logic                                            event_snap_active;
+  logic         [           SEQ_W-1:0]             event_snap_cover;
+  logic                                            event_cover_set;
+  logic         [      NUM_BOUNDS-1:0]             cover_le;
+  logic         [      NUM_BOUNDS-1:0]             cover_lt;
+  logic                                            cover_stale;
 
   // checks before sequencing
   logic                                            disabled;
   logic                                            reached;
   logic                                            line_drop;
+  logic                                            live;
   logic                                            new_session;
   logic                                            current_match;
   logic                                            stale;
@@ -171,14 +183,23 @@ module dfh_seq_decide
       .i_quiesce       (is_quiesce),
       .i_timer         (is_timer),
       .i_reset         (is_reset),
+      .i_snapshot      (is_snapshot),
       .i_pkt           (i_pkt),
       .i_view          (view),
       .i_queue_empty   (queue_empty),
       .i_ctrl_valid    (i_ctrl_valid),
       .i_ctrl          (i_ctrl),
+      .i_can_hold      (can_hold),
+      .i_cell          (i_cell),
+      .i_id_current    (id_current),
+      .i_cover         (i_prep.cover_seq),
+      .i_cover_stale   (cover_stale),
+      .i_cover_le      (cover_le),
+      .i_cover_lt      (cover_lt),
       .o_gaps          (event_gaps),
       .o_open          (event_open),
       .o_frontier      (event_frontier),
+      .o_high          (event_high),
       .o_appends       (event_appends),
       .o_source        (event_source),
       .o_uops          (event_uops),
@@ -189,7 +210,13 @@ module dfh_seq_decide
       .o_take_ctrl     (event_take_ctrl),
       .o_quiesce_direct(event_quiesce_direct),
       .o_markers       (event_markers),
-      .o_appended      (event_appended)
+      .o_appended      (event_appended),
+      .o_deliver       (event_deliver),
+      .o_hold          (event_hold),
+      .o_reason        (event_reason),
+      .o_snap_active   (event_snap_active),
+      .o_snap_cover    (event_snap_cover),
+      .o_cover_set     (event_cover_set)
   );
 
   dfh_seq_view u_view (
@@ -211,18 +238,25 @@ module dfh_seq_decide
       .o_end_above_high(view_end_above_high),
       .o_overlap       (overlap),
       .o_target        (target),
-      .o_fill          (fill)
+      .o_fill          (fill),
+      .o_cover_le      (cover_le),
+      .o_cover_lt      (cover_lt),
+      .o_cover_stale   (cover_stale)
   );
 
-  assign in_gap = (overlap != '0) && !i_pkt.heartbeat;
+  assign in_gap   = (overlap != '0) && !i_pkt.heartbeat;
+  assign can_hold = i_cell_valid && quota_ok && room_ok;
 
   // checks before sequencing
   always_comb begin
     disabled = !i_pkt.cfg.enable || view.halted;
-    reached  = is_packet && i_pkt.hit && !disabled && !i_pkt.malformed;
+    reached = is_packet && i_pkt.hit && !disabled && !i_pkt.malformed;
+
+    live = (i_pkt.line != LINE_SNAPSHOT);
+    is_snapshot = reached && !live && (i_pkt.cfg.recovery_mode == RECOVERY_SNAPSHOT);
 
     case (i_pkt.line)
-      LINE_SNAPSHOT: line_drop = 1'b1;
+      LINE_SNAPSHOT: line_drop = (i_pkt.cfg.recovery_mode != RECOVERY_SNAPSHOT);
       LINE_B: begin
         line_drop = (i_pkt.cfg.arb_mode == ARB_SINGLE_LINE) ||
             ((i_pkt.cfg.arb_mode == ARB_A_PRIMARY) && fresh && !in_gap);
@@ -234,9 +268,9 @@ module dfh_seq_decide
     current_match = view.session_valid && id_current;
     stale = view.session_valid && !current_match && view.previous_valid && id_previous;
     change = view.session_valid && !current_match && !stale;
-    halt = reached && !line_drop && change && i_pkt.cfg.halt_on_session;
+    halt = reached && live && !line_drop && change && i_pkt.cfg.halt_on_session;
     restart = change && !i_pkt.cfg.halt_on_session;
-    start = reached && !line_drop && (new_session || restart);
+    start = reached && live && !line_drop && (new_session || restart);
     join_first = start && i_pkt.cfg.join_on_first;
 
     closed = restart ? view.open_gaps : '0;
@@ -342,7 +376,6 @@ module dfh_seq_decide
     s_point = first_seq;
     e_point = end_seq;
 
-    can_hold = i_cell_valid && quota_ok && room_ok;
     queue_empty_work = queue_empty && !start_queued;
     ctrl_left = i_ctrl_valid && !start_queued;
     rec_ok = i_rec_valid && (start ? (closed < MAX_OPEN) : (view.open_gaps < MAX_OPEN));
@@ -356,6 +389,9 @@ module dfh_seq_decide
         reason = DROP_MALFORMED;
       end else if (line_drop) begin
         reason = DROP_LINE_POLICY;
+      end else if (!live) begin
+        // snapshot packets take their steps from the event unit
+        reason = DROP_NONE;
       end else if (stale) begin
         reason = DROP_STALE_SESSION;
       end else if (halt) begin
@@ -452,7 +488,8 @@ module dfh_seq_decide
                   tag: i_rec_tag,
                   start: high_nxt,
                   end_seq: s_point,
-                  segment: '0
+                  segment: '0,
+                  waiting: 1'b0
               };
               source_nxt[BOUND_START+int'(open)] = source_nxt[BOUND_H];
               source_nxt[BOUND_END+int'(open)] = CAND_W'(CAND_S);
@@ -673,7 +710,8 @@ module dfh_seq_decide
                     tag: i_rec_tag,
                     start: e_point,
                     end_seq: gaps[target].end_seq,
-                    segment: gaps[target].segment
+                    segment: gaps[target].segment,
+                    waiting: gaps[target].waiting
                 };
                 source_nxt[BOUND_START+int'(target)+1] = CAND_W'(CAND_END);
                 source_nxt[BOUND_END+int'(target)+1] = source_nxt[BOUND_END+int'(target)];
@@ -745,7 +783,8 @@ module dfh_seq_decide
                   tag: i_rec_tag,
                   start: high_nxt,
                   end_seq: s_point,
-                  segment: 1
+                  segment: 1,
+                  waiting: 1'b0
               };
               source_nxt[BOUND_START+int'(open)] = source_nxt[BOUND_H];
               source_nxt[BOUND_END+int'(open)] = CAND_W'(CAND_S);
@@ -764,7 +803,8 @@ module dfh_seq_decide
                   tag: i_rec_tag,
                   start: high_nxt,
                   end_seq: e_point,
-                  segment: '0
+                  segment: '0,
+                  waiting: 1'b0
               };
               source_nxt[BOUND_START+int'(open)] = source_nxt[BOUND_H];
               source_nxt[BOUND_END+int'(open)] = CAND_W'(CAND_END);
@@ -857,11 +897,12 @@ module dfh_seq_decide
       end
     end
 
-    // events take their list steps from their own unit
-    if (is_quiesce || is_timer || is_reset) begin
+    // events and snapshot packets take their list steps from their own unit
+    if (is_quiesce || is_timer || is_reset || is_snapshot) begin
       gaps = event_gaps;
       open = event_open;
       frontier_nxt = event_frontier;
+      high_nxt = event_high;
       appends = event_appends;
       source_nxt = event_source;
       uops = event_uops;
@@ -873,6 +914,14 @@ module dfh_seq_decide
       quiesce_direct = event_quiesce_direct;
       markers_made = event_markers;
       appended = event_appended;
+    end
+    if (is_snapshot) begin
+      deliver = event_deliver;
+      hold = event_hold;
+      reason = event_reason;
+      kept = event_deliver || event_hold;
+      kept_start = first_seq;
+      kept_end = end_seq;
     end
 
     take_cell = hold;
@@ -915,6 +964,14 @@ module dfh_seq_decide
       o_core.halted = 1'b1;
     end
 
+    if (o_outcome.session_change) begin
+      o_core.snap_active = 1'b0;
+    end
+    if (is_quiesce || is_snapshot) begin
+      o_core.snap_active = event_snap_active;
+      o_core.snap_cover  = event_snap_cover;
+    end
+
     o_core.frontier = frontier_nxt;
     o_core.high_mark = high_nxt;
     o_core.open_gaps = open;
@@ -928,6 +985,7 @@ module dfh_seq_decide
     o_outcome.end_hi = end_hi_sel;
     o_outcome.appended = appended;
     o_outcome.held = hold;
+    o_outcome.cover_set = is_snapshot && event_cover_set;
 
     // the list counts stay, because the lists themselves outlive the reset
     if (is_reset) begin
@@ -984,6 +1042,7 @@ module dfh_seq_decide
       if (deliver) begin
         o_dlv.kind = ITEM_PACKET;
         o_dlv.flags[FLAG_RECOVERED] = (i_pkt.line == LINE_RETRANS);
+        o_dlv.flags[FLAG_SNAPSHOT] = !live;
         o_dlv.lost_before = lost_start;
         o_dlv.seq = kept_start;
         o_dlv.payload_len = i_pkt.payload_len;
@@ -1023,6 +1082,7 @@ module dfh_seq_decide
     o_gap.hold.header.line = i_pkt.line;
     o_gap.hold.header.port = i_pkt.port;
     o_gap.hold.header.flags[FLAG_RECOVERED] = (i_pkt.line == LINE_RETRANS);
+    o_gap.hold.header.flags[FLAG_SNAPSHOT] = !live;
     o_gap.hold.header.seq = kept_start;
     o_gap.hold.header.timestamp = i_pkt.timestamp;
     o_gap.hold.header.payload_len = i_pkt.payload_len;

@@ -5,11 +5,12 @@ module dfh_seq_event
     input logic                   i_quiesce,
     input logic                   i_timer,
     input logic                   i_reset,
-    // an event reads its record, argument, stamp and configuration fields only
+    input logic                   i_snapshot,
+    // events and snapshot packets read only some of the packet fields
     /* verilator lint_off UNUSEDSIGNAL */
     input seq_pkt_t               i_pkt,
     /* verilator lint_on UNUSEDSIGNAL */
-    // an event reads the gaps, the frontier and the high mark of the row
+    // and part of the row
     /* verilator lint_off UNUSEDSIGNAL */
     input seq_core_t              i_view,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -17,41 +18,76 @@ module dfh_seq_event
     input logic                   i_ctrl_valid,
     input logic      [CTRL_W-1:0] i_ctrl,
 
-    output seq_gap_t    [GAPS_PER_CHANNEL-1:0]             o_gaps,
-    output logic        [     OPEN_GAPS_W-1:0]             o_open,
-    output logic        [           SEQ_W-1:0]             o_frontier,
-    output logic        [        APPEND_W-1:0]             o_appends,
-    output logic        [      NUM_BOUNDS-1:0][CAND_W-1:0] o_source,
-    output gap_uop_t    [    GAP_CMD_UOPS-1:0]             o_uops,
-    output logic        [    GAP_CMD_UOPS-1:0]             o_range,
-    output logic        [ GAP_UOP_COUNT_W-1:0]             o_count,
-    output gap_update_t [     GAP_UPDATES-1:0]             o_upd,
-    output logic        [     GAP_UPDATES-1:0]             o_upd_valid,
-    output logic                                           o_take_ctrl,
-    output logic                                           o_quiesce_direct,
-    output logic                                           o_markers,
-    output logic                                           o_appended
+    // snapshot packets, with the cover C = L + 1 against the bounds of the row
+    input logic                  i_can_hold,
+    input logic [    CELL_W-1:0] i_cell,
+    input logic                  i_id_current,
+    input logic [     SEQ_W-1:0] i_cover,
+    input logic                  i_cover_stale,
+    input logic [NUM_BOUNDS-1:0] i_cover_le,
+    input logic [NUM_BOUNDS-1:0] i_cover_lt,
+
+    output seq_gap_t     [GAPS_PER_CHANNEL-1:0]             o_gaps,
+    output logic         [     OPEN_GAPS_W-1:0]             o_open,
+    output logic         [           SEQ_W-1:0]             o_frontier,
+    output logic         [           SEQ_W-1:0]             o_high,
+    output logic         [        APPEND_W-1:0]             o_appends,
+    output logic         [      NUM_BOUNDS-1:0][CAND_W-1:0] o_source,
+    output gap_uop_t     [    GAP_CMD_UOPS-1:0]             o_uops,
+    output logic         [    GAP_CMD_UOPS-1:0]             o_range,
+    output logic         [ GAP_UOP_COUNT_W-1:0]             o_count,
+    output gap_update_t  [     GAP_UPDATES-1:0]             o_upd,
+    output logic         [     GAP_UPDATES-1:0]             o_upd_valid,
+    output logic                                            o_take_ctrl,
+    output logic                                            o_quiesce_direct,
+    output logic                                            o_markers,
+    output logic                                            o_appended,
+    output logic                                            o_deliver,
+    output logic                                            o_hold,
+    output drop_reason_e                                    o_reason,
+    output logic                                            o_snap_active,
+    output logic         [           SEQ_W-1:0]             o_snap_cover,
+    output logic                                            o_cover_set
 );
 
-  seq_gap_t    [GAPS_PER_CHANNEL-1:0]             gaps;
-  logic        [     OPEN_GAPS_W-1:0]             open;
-  logic        [           SEQ_W-1:0]             frontier_nxt;
-  logic        [           SEQ_W-1:0]             high_nxt;
-  logic        [        APPEND_W-1:0]             appends;
-  logic        [      NUM_BOUNDS-1:0][CAND_W-1:0] source_nxt;
-  gap_uop_t    [    GAP_CMD_UOPS-1:0]             uops;
-  logic        [    GAP_CMD_UOPS-1:0]             uop_range;
-  logic        [ GAP_UOP_COUNT_W-1:0]             uop_count;
-  gap_update_t [     GAP_UPDATES-1:0]             upd;
-  logic        [     GAP_UPDATES-1:0]             upd_valid;
-  logic        [                 2:0]             upd_count;
-  logic                                           take_ctrl;
-  logic                                           quiesce_direct;
-  logic                                           markers_made;
-  logic                                           appended;
-  logic                                           timer_match;
-  logic        [                 1:0]             timer_gap;
-  logic                                           timer_reason;
+  seq_gap_t     [GAPS_PER_CHANNEL-1:0]             gaps;
+  logic         [     OPEN_GAPS_W-1:0]             open;
+  logic         [           SEQ_W-1:0]             frontier_nxt;
+  logic         [           SEQ_W-1:0]             high_nxt;
+  logic         [        APPEND_W-1:0]             appends;
+  logic         [      NUM_BOUNDS-1:0][CAND_W-1:0] source_nxt;
+  gap_uop_t     [    GAP_CMD_UOPS-1:0]             uops;
+  logic         [    GAP_CMD_UOPS-1:0]             uop_range;
+  logic         [ GAP_UOP_COUNT_W-1:0]             uop_count;
+  gap_update_t  [     GAP_UPDATES-1:0]             upd;
+  logic         [     GAP_UPDATES-1:0]             upd_valid;
+  logic         [                 2:0]             upd_count;
+  logic                                            take_ctrl;
+  logic                                            quiesce_direct;
+  logic                                            markers_made;
+  logic                                            appended;
+  logic                                            timer_match;
+  logic         [                 1:0]             timer_gap;
+  logic                                            timer_reason;
+  logic                                            wait_match;
+
+  // snapshot
+  logic                                            waiting;
+  logic                                            session_ok;
+  logic                                            accepted;
+  logic                                            covers;
+  logic         [     OPEN_GAPS_W-1:0]             closed;
+  logic                                            straddle;
+  logic                                            deliver;
+  logic                                            hold;
+  drop_reason_e                                    reason;
+  logic                                            snap_active;
+  logic         [           SEQ_W-1:0]             snap_cover;
+  logic                                            cover_set;
+  seq_gap_t     [GAPS_PER_CHANNEL-1:0]             shifted;
+  logic         [GAPS_PER_CHANNEL-1:0][CAND_W-1:0] shifted_start;
+  logic         [GAPS_PER_CHANNEL-1:0][CAND_W-1:0] shifted_end;
+  elem_record_t                                    covered_record;
 
   always_comb begin
     gaps = i_view.gaps;
@@ -75,6 +111,13 @@ module dfh_seq_event
     timer_match = 1'b0;
     timer_gap = '0;
     timer_reason = 1'b0;
+    wait_match = 1'b0;
+    deliver = 1'b0;
+    hold = 1'b0;
+    reason = DROP_NONE;
+    snap_active = i_view.snap_active;
+    snap_cover = i_view.snap_cover;
+    cover_set = 1'b0;
 
     // quiesce or reset-state, every open gap leaves as a marker so that its record and
     // segment are returned, and a quiesce item follows
@@ -142,6 +185,7 @@ module dfh_seq_event
       open = '0;
       frontier_nxt = high_nxt;
       source_nxt[BOUND_E] = source_nxt[BOUND_H];
+      snap_active = 1'b0;
     end
 
     // timer expiry, the gap becomes a marker in place when record and tag still match
@@ -155,8 +199,14 @@ module dfh_seq_event
         if ((OPEN_GAPS_W'(gap) < i_view.open_gaps) && (i_view.gaps[gap].record == i_pkt.gap_record) &&
             (i_view.gaps[gap].tag == i_pkt.event_arg[TAG_W-1:0])) begin
           timer_match = timer_reason;
+          wait_match  = (expire_reason_e'(i_pkt.event_arg[9:8]) == EXPIRE_SNAPSHOT_WAIT);
           timer_gap   = 2'(gap);
         end
+      end
+
+      // a snapshot wait only marks the gap
+      if (wait_match) begin
+        gaps[timer_gap].waiting = 1'b1;
       end
       if (timer_match) begin
         uops[0] = make_uop(
@@ -216,11 +266,183 @@ module dfh_seq_event
       end
     end
 
+    // snapshot packet, with the gaps that lie wholly below C and the one that straddles it
+    covered_record = make_record(
+      ITEM_MARKER,
+      1'b0,
+      8'(1 << FLAG_SNAPSHOT_COVERED),
+      i_pkt.line,
+      i_pkt.port,
+      i_pkt.timestamp,
+      i_view.frontier,
+      i_cover
+    );
+    waiting = 1'b0;
+    closed = '0;
+    straddle = 1'b0;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (OPEN_GAPS_W'(gap) < i_view.open_gaps) begin
+        waiting = waiting || i_view.gaps[gap].waiting;
+        if (!i_cover_lt[BOUND_END+gap]) begin
+          closed = OPEN_GAPS_W'(gap + 1);
+        end
+      end
+    end
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if ((OPEN_GAPS_W'(gap) == closed) && (OPEN_GAPS_W'(gap) < i_view.open_gaps) &&
+          !i_cover_le[BOUND_START+gap]) begin
+        straddle = 1'b1;
+      end
+    end
+    covers = !i_cover_le[BOUND_E];
+
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      shifted[gap] = '0;
+      shifted_start[gap] = CAND_W'(BOUND_START + gap);
+      shifted_end[gap] = CAND_W'(BOUND_END + gap);
+      for (int old_gap = 0; old_gap < GAPS_PER_CHANNEL; old_gap++) begin
+        if (old_gap == gap + int'(closed)) begin
+          shifted[gap] = i_view.gaps[old_gap];
+          shifted_start[gap] = CAND_W'(BOUND_START + old_gap);
+          shifted_end[gap] = CAND_W'(BOUND_END + old_gap);
+        end
+      end
+    end
+
+    // an empty session identifier comes from a snapshot descriptor without one
+    session_ok = i_view.session_valid && (i_id_current || (i_pkt.session_id == '0));
+
+    accepted   = 1'b0;
+    if (i_snapshot) begin
+      if (!session_ok) begin
+        reason = DROP_STALE_SESSION;
+      end else if (i_pkt.snap_begin && (!waiting || i_cover_le[BOUND_E])) begin
+        reason = DROP_LINE_POLICY;
+        snap_active = 1'b0;
+      end else if (!i_pkt.snap_begin && !i_view.snap_active) begin
+        reason = DROP_LINE_POLICY;
+      end else if (!i_pkt.snap_begin && i_pkt.snap_end && i_cover_stale) begin
+        // the cover compared in stage 2 was a begin packet's that did not store it
+        reason = DROP_NO_ROOM;
+      end else if (!i_pkt.heartbeat && !i_queue_empty && !i_can_hold) begin
+        reason = DROP_NO_ROOM;
+      end else if (i_pkt.snap_end && covers && (closed == '0) && !i_ctrl_valid) begin
+        reason = DROP_NO_ROOM;
+      end else begin
+        accepted = 1'b1;
+      end
+    end
+
+    if (accepted) begin
+      if (i_pkt.snap_begin) begin
+        snap_active = 1'b1;
+        snap_cover  = i_cover;
+        cover_set   = 1'b1;
+      end
+
+      // delivered at the frontier, E and H stay
+      if (!i_pkt.heartbeat) begin
+        if (i_queue_empty) begin
+          deliver = 1'b1;
+        end else begin
+          hold = 1'b1;
+          uops[uop_count] = make_uop(GOP_APPEND, 1'b1, '0, '0, '0, ELEM_HELD, ELEM_W'(i_cell), '0);
+          uop_count = uop_count + 1'b1;
+          appends = appends + 1'b1;
+          appended = 1'b1;
+        end
+      end
+
+      if (i_pkt.snap_end) begin
+        snap_active = 1'b0;
+        if (covers) begin
+          markers_made = 1'b1;
+          appended = 1'b1;
+          if (closed != '0) begin
+            uops[uop_count] = make_uop(
+              GOP_CLOSE,
+              1'b1,
+              '0,
+              i_view.gaps[0].record,
+              '0,
+              ELEM_GAP,
+              ELEM_GAP_BASE + ELEM_W'(i_view.gaps[0].record),
+              covered_record
+            );
+            appends = appends + 1'b1 + i_view.gaps[0].segment;
+          end else begin
+            uops[uop_count] = make_uop(
+              GOP_APPEND,
+              1'b1,
+              '0,
+              '0,
+              '0,
+              ELEM_CTRL,
+              ELEM_CTRL_BASE + ELEM_W'(i_ctrl),
+              covered_record
+            );
+            appends = appends + 1'b1;
+            take_ctrl = 1'b1;
+          end
+          uop_range[uop_count] = 1'b1;
+          uop_count = uop_count + 1'b1;
+
+          for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+            if (OPEN_GAPS_W'(gap) < closed) begin
+              if (gap != 0) begin
+                uops[uop_count] =
+                    make_uop(GOP_CLOSE, 1'b1, '0, i_view.gaps[gap].record, '0, ELEM_NONE, '0, '0);
+                uop_count = uop_count + 1'b1;
+                appends = appends + i_view.gaps[gap].segment;
+              end
+              upd[upd_count[1:0]] = make_update(
+                GUPD_CLOSE,
+                i_view.gaps[gap].record,
+                i_view.gaps[gap].tag,
+                '0,
+                i_view.gaps[gap].start,
+                i_view.gaps[gap].end_seq
+              );
+              upd_valid[upd_count[1:0]] = 1'b1;
+              upd_count = upd_count + 1'b1;
+            end
+          end
+
+          gaps = shifted;
+          open = i_view.open_gaps - closed;
+          for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+            source_nxt[BOUND_START+gap] = shifted_start[gap];
+            source_nxt[BOUND_END+gap]   = shifted_end[gap];
+          end
+          if (straddle) begin
+            gaps[0].start = i_cover;
+            source_nxt[BOUND_START] = CAND_W'(CAND_COVER);
+            upd[upd_count[1:0]] =
+                make_update(GUPD_CHANGE, gaps[0].record, gaps[0].tag, '0, i_cover, gaps[0].end_seq);
+            upd_valid[upd_count[1:0]] = 1'b1;
+            upd_count = upd_count + 1'b1;
+          end
+          if (!i_cover_le[BOUND_H]) begin
+            high_nxt = i_cover;
+            source_nxt[BOUND_H] = CAND_W'(CAND_COVER);
+          end
+          if (open != '0) begin
+            frontier_nxt = gaps[0].start;
+            source_nxt[BOUND_E] = source_nxt[BOUND_START];
+          end else begin
+            frontier_nxt = high_nxt;
+            source_nxt[BOUND_E] = source_nxt[BOUND_H];
+          end
+        end
+      end
+    end
+
   end
 
   assign o_gaps = gaps;
   assign o_open = open;
   assign o_frontier = frontier_nxt;
+  assign o_high = high_nxt;
   assign o_appends = appends;
   assign o_source = source_nxt;
   assign o_uops = uops;
@@ -232,5 +454,11 @@ module dfh_seq_event
   assign o_quiesce_direct = quiesce_direct;
   assign o_markers = markers_made;
   assign o_appended = appended;
+  assign o_deliver = deliver;
+  assign o_hold = hold;
+  assign o_reason = reason;
+  assign o_snap_active = snap_active;
+  assign o_snap_cover = snap_cover;
+  assign o_cover_set = cover_set;
 
 endmodule

@@ -14,6 +14,7 @@ package dfh_seq_pkg;
     logic [SEQ_W-1:0]     start;
     logic [SEQ_W-1:0]     end_seq;
     logic [APPEND_W-1:0]  segment;
+    logic                 waiting;
   } seq_gap_t;
 
   // fields that are final when the decision stage ends
@@ -34,6 +35,8 @@ package dfh_seq_pkg;
     logic                            a_stale;
     logic [TIME_W-1:0]               last_a_ns;
     logic [TIME_W-1:0]               last_b_ns;
+    logic                            snap_active;
+    logic [SEQ_W-1:0]                snap_cover;
   } seq_core_t;
 
   // fields that are final one stage later, after the skew sample
@@ -58,7 +61,7 @@ package dfh_seq_pkg;
   localparam int BOUND_END = 2 + GAPS_PER_CHANNEL;
 
   // compare candidates: the bounds as read, then the values that the packet one
-  // stage ahead can write into a bound
+  // stage ahead can write into a bound, the last one being its snapshot cover L + 1
   localparam int CAND_W = 5;
   localparam int CAND_S = NUM_BOUNDS;
   localparam int CAND_END = NUM_BOUNDS + 1;
@@ -67,7 +70,8 @@ package dfh_seq_pkg;
   localparam int CAND_S_HI = NUM_BOUNDS + 4;
   localparam int NUM_HI = 5;
   localparam int CAND_END_HI = CAND_S_HI + NUM_HI;
-  localparam int NUM_CANDS = CAND_END_HI + NUM_HI;
+  localparam int CAND_COVER = CAND_END_HI + NUM_HI;
+  localparam int NUM_CANDS = CAND_COVER + 1;
 
   // high word of a widened 4-byte sequence, relative to the frontier it was widened against
   typedef enum logic [2:0] {
@@ -103,6 +107,7 @@ package dfh_seq_pkg;
     logic                              line_a_update;
     logic                              appended;
     logic                              held;
+    logic                              cover_set;
   } seq_outcome_t;
 
   // arithmetic done ahead of the decision
@@ -124,6 +129,10 @@ package dfh_seq_pkg;
     logic                     quota_ahead;
     logic                     room_base;
     logic                     room_ahead;
+    logic [SEQ_W-1:0]         cover_seq;
+    logic                     cover_ahead;
+    logic [NUM_CANDS-1:0]     cover_le;
+    logic [NUM_CANDS-1:0]     cover_lt;
   } seq_prep_t;
 
   // one decision on its way to the output stage, before the range lengths are taken

@@ -24,7 +24,10 @@ module dfh_seq_view
     output logic                             o_end_above_high,
     output logic      [GAPS_PER_CHANNEL-1:0] o_overlap,
     output logic      [                 1:0] o_target,
-    output seq_fill_e                        o_fill
+    output seq_fill_e                        o_fill,
+    output logic      [      NUM_BOUNDS-1:0] o_cover_le,
+    output logic      [      NUM_BOUNDS-1:0] o_cover_lt,
+    output logic                             o_cover_stale
 );
 
   seq_core_t                                    view;
@@ -50,6 +53,7 @@ module dfh_seq_view
   logic      [GAPS_PER_CHANNEL-1:0]             ends_inside;
   logic      [                 1:0]             target;
   seq_fill_e                                    fill;
+  logic      [      NUM_BOUNDS-1:0][CAND_W-1:0] cover_source;
 
   // state after the packet one stage ahead, and the compare set of each of its bounds
   always_comb begin
@@ -65,6 +69,18 @@ module dfh_seq_view
         end
       end
       bound_cmp[bound] = i_prep.cmp[source[bound]];
+
+      // the cover is compared at full width, so a 4-byte value ahead always needs its high word
+      cover_source[bound] = i_prep.same_ahead ? i_ahead_outcome.source[bound] : CAND_W'(bound);
+      if (i_ahead_outcome.narrow) begin
+        if (cover_source[bound] == CAND_W'(CAND_S)) begin
+          cover_source[bound] = CAND_W'(CAND_S_HI) + CAND_W'(i_ahead_outcome.first_hi);
+        end else if (cover_source[bound] == CAND_W'(CAND_END)) begin
+          cover_source[bound] = CAND_W'(CAND_END_HI) + CAND_W'(i_ahead_outcome.end_hi);
+        end
+      end
+      o_cover_le[bound] = i_prep.cover_le[cover_source[bound]];
+      o_cover_lt[bound] = i_prep.cover_lt[cover_source[bound]];
     end
 
     o_id_current  = i_prep.id_current;
@@ -167,5 +183,6 @@ module dfh_seq_view
   assign o_overlap = overlap;
   assign o_target = target;
   assign o_fill = fill;
+  assign o_cover_stale = i_prep.cover_ahead && !i_ahead_outcome.cover_set;
 
 endmodule
