@@ -50,9 +50,15 @@ parts are listed below.
        be: IPv4 header checksum, UDP checksum (which must not be zero) and
        lengths must be valid, ``o_req_tkeep`` contiguous, ``o_req_tdest``
        steady within the frame and equal to the session's egress port. The
-       UDP source port names the channel. The requested range must lie in
-       ranges that the model has seen missing on that channel, and its count
-       must not exceed the session's maximum.
+       frame must be exactly the template length, with its IPv4 header at
+       ``ip_offset``, the IPv4 total length and UDP length of that length,
+       and every template byte outside the inserted fields unchanged. The
+       UDP source port names the channel and must be its ``reply_port``. An
+       inserted session ID must be the channel's current or previous one.
+       The start sequence and count are read at the session's offsets, in
+       their widths and byte orders. The requested range must lie in ranges
+       that the model has seen missing on that channel, and its count must
+       not exceed the session's maximum.
    * - Retransmission server
      - One per recovery session. A request reaches it half a round trip
        after its last beat, and it answers half a round trip later with every
@@ -64,6 +70,10 @@ parts are listed below.
    * - Snapshot source
      - Snapshot passes are frames of the snapshot line in the port feeds, so
        they arrive at fixed times whatever the block requests.
+   * - Power manager
+     - ``i_test_mode`` is driven from the scenario. ``PMU_CONTROL`` and
+       ``PMU_IDLE`` are written as timed events, and ``PMU_STATUS`` is read
+       at chosen traffic cycles and compared under a mask.
    * - Watchdog
      - Every test ends with a failure when it passes its cycle budget (400,000
        cycles unless the scenario sets another). A test ends only when the
@@ -149,16 +159,50 @@ dependent when one of these happens:
      - 1.5 us
 
 A test can also fix a channel's due time (``param deadline_us CHANNEL US``). A
-timing-dependent channel is checked by invariants only, and its
-``DUPLICATES``, ``GAPS``, ``RECOVERED`` and ``LOST`` counters and E are not
-compared, neither during traffic nor at the end. A direct delivery within 2 us
-of a release, or two new packets on two ports within 16 cycles, also makes the
-port counters ``DELIVERED``, ``HELD`` and ``DROPPED`` free, and then only
-their sum is compared per port. A test can list channels that must stay exact
+timing-dependent channel is checked by invariants only, and its E is not
+compared. Its counters are checked at the end as the table below gives, and
+not during traffic. A direct delivery or a snapshot packet within 2 us of a
+release, or two new packets on two ports within 16 cycles, also makes the port
+counters ``DELIVERED``, ``HELD`` and ``DROPPED`` free, and then only their sum
+is compared per port. A test can list channels that must stay exact
 (``param exact``), and it fails when one becomes timing dependent.
 
-``DUPLICATES`` is not compared for a channel that dropped a packet lying
-wholly in held data, because such a packet is neither delivered nor lost.
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Exact channel
+     - Timing-dependent channel
+   * - ``PACKETS_A`` to ``PACKETS_SNAPSHOT``
+     - Model
+     - Model
+   * - ``DUPLICATES``
+     - Model
+     - Model, within one per packet that met a gap near its timer or came
+       within 16 cycles of another on a second port. After a hold or direct
+       delivery near the quota, a refusal for room, or a snapshot near a line
+       wait, only the upper bound below.
+   * - ``GAPS``
+     - Model
+     - Model, within one per such packet or room decision. After a snapshot
+       near a line wait, at most the channel's packet count.
+   * - ``RECOVERED``
+     - Model
+     - Messages of the channel's records that carry the recovered or
+       snapshot flag.
+   * - ``LOST``
+     - Model
+     - Sequences of the channel's lost-range records without the malformed
+       or ring-overflow flag.
+
+The records are the channel's stream records, or its ring records when it
+has no stream destination and the ring dropped nothing. ``DUPLICATES`` of
+every timing-dependent channel, and of a channel that dropped a packet lying
+wholly in held data, must also be at most the channel's packets less the
+packets that delivered a message (told apart by line, port and timestamp),
+the heartbeats and the stale packets. Such a packet in held data is neither
+delivered nor lost, so its count is otherwise free.
+
 A request must lie inside a range that the model saw missing. For a
 timing-dependent channel it must only lie between the channel's first missing
 sequence and H, because the block can refuse packets for room that the model
@@ -659,6 +703,74 @@ Tests
      - A restart swept across the expiry of an old-session gap, with a new-session gap filled by B.
      - stale expiry ignored
      - gap recovery model
+   * - gap_snapshot_held
+     - Gaps [40, 46) and [61, 67) with held data between them. The snapshot
+       begins with L = 53, so L + 1 falls inside the held packet [52, 55),
+       which is trimmed at release. The second gap ends at its bound.
+     - snapshot-covered range [40, 54), trim at release, gap-bound range
+       [61, 67)
+     - snapshot end inside a held segment
+   * - gap_snapshot_straddle
+     - Gap [41, 51) and a snapshot with L = 45. The gap shrinks to [46, 51),
+       which B fills afterwards.
+     - snapshot-covered range [41, 46), straddling gap shrunk
+     - DR-9
+   * - pmu_resume
+     - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
+       ``PMU_IDLE`` 64, then 600 frames per port at line rate.
+       ``PMU_STATUS`` must show every port, unit and channel group gated
+       before the resume, and during it every port and every unit but
+       ``dfh_buf``, ``dfh_rcv`` and ``dfh_dma`` clocked. Every frame that
+       ends 64 cycles or more after the first resumed beat must leave with
+       no more latency than any frame at line rate before gating, and the
+       records out in the next 4,096 cycles must match the frames in.
+     - resume from all gated
+     - power: full throughput within 64 cycles of resuming, no frame lost
+   * - pmu_heartbeats
+     - Heartbeats every 100 us on two ports and nothing else, one revealing
+       a range that is lost at once, with counters and status read after
+       each pair. 150 cycles into a heartbeat only its port, ``dfh_lkp``,
+       ``dfh_hdr``, ``dfh_seq``, ``dfh_gap`` and, for the marker,
+       ``dfh_out`` are clocked. Between heartbeats every port, unit and
+       group is gated.
+     - heartbeat traffic gated
+     - power: closed session
+   * - pmu_gap_sleep
+     - A retransmission gap whose reply comes 40 us after its request, and a
+       mark-lost gap with a 30 us line wait, while every port is gated. The
+       recovery engine must stay clocked for its timers and the other units
+       be gated.
+     - reply to a gated port, marker while gated
+     - power: timers across gating
+   * - pmu_bank_sleep
+     - Bank sleep enabled. Two channels hold 2,580 cells behind gaps that B
+       fills later. Banks 0 and 1 awake and the rest asleep while the buffer
+       is empty, three or four awake while it holds the cells, and banks 0
+       and 1 again after release.
+     - banks woken and put back to sleep
+     - power: bank sleep
+   * - pmu_wake_sweep
+     - One frame at a time on two ports, the idle time before each frame
+       swept by one cycle from 4 to 199 cycles on one port and back on the
+       other, first with gating off and then with gating, bank sleep and
+       ``PMU_IDLE`` 16. Every port, unit and group must be gated before the
+       second sweep. No frame may take longer with gating on than the
+       longest with it off, nor more than 40 cycles.
+     - frames meeting the cycle in which their port is gated
+     - power: a MAC beat in the cycle its port is gated
+   * - pmu_test_mode
+     - ``i_test_mode`` high with gating and bank sleep enabled and
+       ``PMU_IDLE`` 16, three channels with loss and a gap path, paused
+       twice for 4,000 cycles. ``PMU_STATUS`` reads zero ten times.
+     - test mode
+     - power: test mode
+   * - pmu_random
+     - The scenario of random_1 to random_3 on seed 4, with gating, bank
+       sleep and ``PMU_IDLE`` 16, paused twice for 3,000 cycles. Every port,
+       unit and group except ``dfh_dma``, which stays clocked while a ring is
+       enabled, must be gated 300 cycles before traffic resumes.
+     - wake-up under random traffic
+     - power: wake-up at random
 
 Review findings
 ~~~~~~~~~~~~~~~
@@ -685,7 +797,7 @@ Review findings
    * - DR-8
      - session, gap_session
    * - DR-9
-     - gap_snapshot_bounds
+     - gap_snapshot_bounds, gap_snapshot_straddle
    * - DR-10
      - gap_sustained
    * - DR-11
@@ -737,6 +849,12 @@ The measurements are printed by the tests as lines starting with ``measure``.
    * - Ring interrupt with ``IRQ_TIME`` 2 us
      - 768 cycles after the first completed record
      - 770 to 771 cycles
+   * - Resume at line rate after every port and unit was gated
+     - steady latency within 64 cycles of the first beat
+     - at once, 28 to 30 cycles after resuming and at most 30 before
+   * - Latency of frames swept across the gating cycle
+     - no more than with gating off
+     - 28 to 29 cycles, 28 to 31 with gating off
 
 Running
 -------
@@ -789,3 +907,10 @@ Not yet tested
   which resume the channel with its modes unchanged.
 * A gap split whose bound is near, where the upper part must keep the lower
   part's age, has no top-level test.
+* ``PMU_STATUS`` is read at chosen cycles, not followed cycle by cycle, so a
+  block that stops its clock while it still has work is found only through
+  the records, the counters and the resume latency. Dynamic power itself is
+  measured by the power flow, not by these tests.
+* ``DUPLICATES`` of a channel after a room decision near the quota or a
+  snapshot near a line wait, and ``GAPS`` after such a snapshot, are only
+  bounded, as the counter table under Timing gives.

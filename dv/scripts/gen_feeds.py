@@ -1168,7 +1168,7 @@ def t_csr(case):
     case.param("csr_checks", 1)
 
 
-def t_random(case):
+def t_random(case, pauses=()):
     case.param("cover", "duplicate lost")
     rng = case.rng
     fmts = list(FORMATS)
@@ -1193,7 +1193,7 @@ def t_random(case):
         first = 0xFFFFFF80 if (fmt.endswith("32le") or fmt.endswith("32be")) else 1
         ab_feed(case, ch, (pa, pb), 200, 100 + 13 * i, 96, skew, loss=(0.04, 0.04), reorder=0.03,
                 duplicate=0.03, msgs=(1, 4), first=first,
-                session=b"RND" if fmt in ("mold", "pm32be", "pp64le") else b"")
+                session=b"RND" if fmt in ("mold", "pm32be", "pp64le") else b"", pauses=pauses)
     case.param("tready_pct", 80)
     case.param("bubble_pct", 5)
     case.param("aw_ready_pct", 70)
@@ -2251,6 +2251,242 @@ def t_cx_expiry_tag(case):
     case.check("no_request", 251, 1, 3)
     case.check("requests_valid")
 
+
+def t_gap_snapshot_held(case):
+    # gaps [40, 46) and [61, 67) with held data between them, and a snapshot whose L + 1 = 54
+    # lands inside the held packet [52, 55), which is trimmed at release
+    case.descriptor(0, "mold")
+    case.descriptor(1, "snap64le")
+    case.channel(252, "mold", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=1,
+                 line_wait=2, gap_bound=60, quota=256)
+    case.key(252, LINE_A, 0)
+    case.key(252, LINE_SNAPSHOT, 3)
+    packets = [(1 + 3 * k, 3) for k in range(60)]
+    send(case, 252, 0, LINE_A, packets[:50], 100, 80, drop={40, 43, 61, 64}, session=b"HELD")
+    case.snapshot(3, 100 + 22 * 80 + 5000, 252, 53)
+    send(case, 252, 0, LINE_A, packets[50:], 9000, 80, session=b"HELD")
+    case.check("marker", 252, 40, 14, FLAG_COVERED)
+    case.check("marker", 252, 61, 6, FLAG_GAP_BOUND)
+    case.check("lost", 252, 20)
+    case.check("snapshot", 252, 1)
+
+
+def t_gap_snapshot_straddle(case):
+    # gap [41, 51) and a snapshot with L = 45, so the gap straddles L + 1 and shrinks to
+    # [46, 51), which b fills afterwards
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "snap64le")
+    case.channel(253, "pp32le", 0, recovery=RECOVERY_SNAPSHOT, snapshot=1, line_wait=2,
+                 gap_bound=80, quota=256)
+    case.key(253, LINE_A, 0)
+    case.key(253, LINE_B, 1)
+    case.key(253, LINE_SNAPSHOT, 3)
+    packets = packetize(case, 253, 1, 120)
+    send(case, 253, 0, LINE_A, packets, 100, 60, drop=set(range(41, 51)))
+    opened = 100 + 50 * 60
+    case.snapshot(3, opened + 5000, 253, 45)
+    for seq in range(46, 51):
+        case.packet(1, opened + 7000 + 40 * (seq - 46), 253, LINE_B, seq)
+    case.check("marker", 253, 41, 5, FLAG_COVERED)
+    case.check("lost", 253, 5)
+    case.check("snapshot", 253, 1)
+
+
+# power management
+
+PMU_CONTROL, PMU_STATUS, PMU_IDLE = 0x80, 0x84, 0x88
+GATE_ENABLE, BANK_SLEEP = 0x1, 0x2
+UNIT_LKP, UNIT_HDR, UNIT_SEQ, UNIT_GAP, UNIT_BUF, UNIT_RCV, UNIT_OUT, UNIT_DMA = range(8)
+ALL_PORTS, ALL_UNITS, ALL_GROUPS, ALL_BANKS = 0xFF, 0xFF << 8, 0xFF << 16, 0xFF << 24
+ALL_GATED = ALL_PORTS | ALL_UNITS | ALL_GROUPS
+
+
+def units(*names):
+    return sum(1 << (8 + u) for u in names)
+
+
+def pmu_enable(case, control, idle=None):
+    if idle is not None:
+        case.event(0, "write", "0x%x" % PMU_IDLE, "0x%x" % idle)
+    case.event(0, "write", "0x%x" % PMU_CONTROL, "0x%x" % control)
+
+
+def pmu_expect(case, cycle, mask, value):
+    case.event(cycle, "pmu", "0x%08x" % mask, "0x%08x" % value)
+
+
+def t_pmu_resume(case):
+    # line rate on eight ports, an idle stretch that gates every port, unit and group, then
+    # line rate again from the first beat
+    pmu_enable(case, GATE_ENABLE, idle=64)
+    case.descriptor(0, "pp32le")
+    resume = 100 + 300 * 1032 // 100 + 2500
+    for port in range(8):
+        ch = 56 + port
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE)
+        case.key(ch, LINE_A, port)
+        seq = rate_feed(case, port, ch, 1, 300, 100 + port, 1032)
+        rate_feed(case, port, ch, seq, 600, resume + port, 1032)
+    pmu_expect(case, resume - 400, 0xFFFFFFFF, ALL_GATED)
+    # at line rate with nothing held only the buffer, the recovery engine and the DMA unit
+    # have nothing to do
+    idle = units(UNIT_BUF, UNIT_RCV, UNIT_DMA)
+    pmu_expect(case, resume + 3000, ALL_PORTS | ALL_UNITS, idle)
+    case.param("no_overflow", 1)
+    case.param("drain_limit", 200)
+    case.param("resume_at", resume)
+    case.param("resume_limit", 64)
+
+
+def t_pmu_heartbeats(case):
+    # a closed session: heartbeats every 100 us on two ports and nothing else, one of them
+    # revealing a range that is lost at once
+    pmu_enable(case, GATE_ENABLE)
+    case.descriptor(0, "pp32le")
+    period = 100 * US
+    beats = 5
+    for ch, port, offset in ((70, 2, 0), (300, 5, 7 * US)):
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, max_gap=LOST_AT_ONCE)
+        case.key(ch, LINE_A, port)
+        for k in range(4):
+            case.packet(port, 100 + offset + 40 * k, ch, LINE_A, 1 + k)
+        expected = 5
+        for beat in range(beats):
+            at = 1000 + offset + period * beat
+            if beat == 2:
+                expected += 3
+            case.packet(port, at, ch, LINE_A, expected, heartbeat=True)
+        for k in range(4):
+            case.packet(port, 1000 + offset + period * beats + 40 * k, ch, LINE_A, expected + k)
+        case.check("lost", ch, 3)
+        case.check("counter", ch, 0, 8 + beats, 8 + beats)
+    # 150 cycles into a heartbeat of channel 70 its port and the pipeline units are within
+    # their idle time, and dfh_out runs only for the marker of the third
+    pipeline = units(UNIT_LKP, UNIT_HDR, UNIT_SEQ, UNIT_GAP)
+    for beat in range(beats):
+        at = 1000 + period * beat
+        woken = pipeline | (units(UNIT_OUT) if beat == 2 else 0)
+        mask = ALL_PORTS | ALL_UNITS & ~units(UNIT_RCV) | ALL_GROUPS
+        pmu_expect(case, at + 150, mask, mask & ~(1 << 2 | woken))
+        case.event(at + 10 * US + 400, "counters", 70, 300)
+        pmu_expect(case, at + period // 2, 0xFFFFFFFF, ALL_GATED)
+    case.param("watchdog", 1000 + period * (beats + 1) + 100000)
+
+
+def t_pmu_gap_sleep(case):
+    # gaps open with their timers running while every port is gated: one filled by a reply,
+    # one marked lost at its line wait
+    pmu_enable(case, GATE_ENABLE, idle=64)
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, backoff_us=60, retry_limit=2)
+    case.server(0, rtt_us=40)
+    recovery_channel(case, 120, "pp32le", 0, (0, None), arb=ARB_SINGLE, line_wait=4,
+                     gap_bound=600)
+    recovery_channel(case, 121, "pp32le", 0, (1, None), arb=ARB_SINGLE, line_wait=30,
+                     gap_bound=60, recovery=RECOVERY_LOST)
+    for ch, port in ((120, 0), (121, 1)):
+        packets = packetize(case, ch, 1, 60)
+        send(case, ch, port, LINE_A, packets[:40], 100 + 7 * port, 60,
+             drop={20} if ch == 120 else {25})
+        send(case, ch, port, LINE_A, packets[40:], 22000 + 7 * port, 60)
+    case.serve(120, 0, 1, 61)
+    # everything gated but the recovery engine, which holds the open gaps and their timers
+    for cycle in (9000, 17000):
+        pmu_expect(case, cycle, 0xFFFFFFFF, ALL_GATED & ~units(UNIT_RCV))
+    case.check("lost", 120, 0)
+    case.check("recovered", 120, 1)
+    case.check("lost", 121, 1)
+    case.check("marker", 121, 25, 1, 0)
+    case.check("requests", 0, 1, 1)
+    case.check("requests_valid")
+
+
+def t_pmu_bank_sleep(case):
+    # two banks awake and six asleep, more woken for 2,580 held cells, and six asleep again
+    # after release
+    pmu_enable(case, GATE_ENABLE | BANK_SLEEP, idle=64)
+    case.descriptor(0, "pp32le")
+    case.sizes = (13, 13)
+    for ch, port in ((130, 0), (131, 2)):
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=200, gap_bound=300,
+                     quota=4096, max_gap=4096)
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port + 1)
+        packets = packetize(case, ch, 1, 1400)
+        send(case, ch, port, LINE_A, packets[:1300], 1000 + port, 11, drop={10})
+        case.packet(port + 1, 16000 + port, ch, LINE_B, 10)
+        send(case, ch, port, LINE_A, packets[1300:], 24000 + port, 11)
+        case.check("lost", ch, 0)
+        case.check("port_counter", port, 13, 1290, 1290)
+    # which two banks stay awake depends on where the offered cell and the spare were taken
+    case.event(600, "pmu_banks", 2, 2)
+    case.event(15500, "pmu_banks", 3, 4)
+    case.event(23000, "pmu_banks", 2, 2)
+    case.param("watchdog", 200000)
+
+
+def t_pmu_wake_sweep(case):
+    # idle time between frames swept by one cycle per frame across the cycle in which the
+    # port and the units stop their clocks, first with gating off and then on
+    case.descriptor(0, "pp32le")
+    switch = 22000
+    for ch, port, idles in ((92, 0, range(4, 200)), (93, 5, range(199, 3, -1))):
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE)
+        case.key(ch, LINE_A, port)
+        seq = 1
+        for start in (200, switch + 400):
+            cycle = start
+            for idle in idles:
+                case.packet(port, cycle, ch, LINE_A, seq, sizes=(13, 13))
+                seq += 1
+                cycle += 4 + idle
+    case.event(switch, "write", "0x%x" % PMU_IDLE, "0x10")
+    case.event(switch, "write", "0x%x" % PMU_CONTROL, "0x%x" % (GATE_ENABLE | BANK_SLEEP))
+    pmu_expect(case, switch + 300, 0xFFFFFFFF, ALL_GATED | ALL_BANKS & ~(3 << 24))
+    case.param("gating_from", switch)
+    case.param("latency_limit", 40)
+
+
+def t_pmu_test_mode(case):
+    # i_test_mode keeps every gate open and every bank awake with gating enabled
+    pmu_enable(case, GATE_ENABLE | BANK_SLEEP, idle=16)
+    case.param("test_mode", 1)
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    pauses = ((3000, 4000), (9000, 4000))
+    case.channel(80, "pp32le", 0, max_gap=LOST_AT_ONCE, klass=1)
+    case.key(80, LINE_A, 0)
+    case.key(80, LINE_B, 1)
+    ab_feed(case, 80, (0, 1), 150, 100, 90, 200, loss=(0.05, 0.05), pauses=pauses)
+    case.channel(81, "mold", 1, max_gap=LOST_AT_ONCE, klass=2)
+    case.key(81, LINE_A, 2)
+    case.key(81, LINE_B, 3)
+    ab_feed(case, 81, (2, 3), 150, 130, 90, -90, loss=(0.05, 0.05), msgs=(1, 3), session=b"TM",
+            pauses=pauses)
+    case.channel(82, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=5, gap_bound=40,
+                 quota=256, max_gap=4096)
+    case.key(82, LINE_A, 4)
+    case.key(82, LINE_B, 5)
+    ab_feed(case, 82, (4, 5), 150, 160, 90, 300, loss=(0.06, 0.0), pauses=pauses)
+    for cycle in (50, 500, 2000, 4500, 6500, 8000, 12000, 15000, 20000, 23000):
+        pmu_expect(case, cycle, 0xFFFFFFFF, 0)
+
+
+def t_pmu_random(case):
+    # the random mix with gating, bank sleep and a short idle time, paused twice so that
+    # everything gates and wakes again
+    pmu_enable(case, GATE_ENABLE | BANK_SLEEP, idle=16)
+    t_random(case, pauses=((5000, 3000), (12000, 3000)))
+    # checked 300 cycles before the first frame after each pause, with dfh_dma clocked while
+    # a ring is enabled
+    rings = any(line.startswith("ring ") for line in case.lines)
+    expected = ALL_GATED & ~(units(UNIT_DMA) if rings else 0)
+    starts = sorted(cycle for frames in case.frames.values() for cycle, _, _, _ in frames)
+    quiet = sorted(zip(starts, starts[1:]), key=lambda pair: pair[0] - pair[1])[:2]
+    for before, after in quiet:
+        assert after - before > 2000
+        pmu_expect(case, after - 300, ALL_GATED, expected)
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -2283,6 +2519,11 @@ TESTS = {
     "cx_forward": t_cx_forward, "cx_anchor_pool": t_cx_anchor_pool,
     "cx_new_marker": t_cx_new_marker, "cx_lost_behind_gap": t_cx_lost_behind_gap,
     "cx_snapshot_recheck": t_cx_snapshot_recheck, "cx_expiry_tag": t_cx_expiry_tag,
+    "gap_snapshot_held": t_gap_snapshot_held, "gap_snapshot_straddle": t_gap_snapshot_straddle,
+    "pmu_resume": t_pmu_resume, "pmu_heartbeats": t_pmu_heartbeats,
+    "pmu_gap_sleep": t_pmu_gap_sleep, "pmu_bank_sleep": t_pmu_bank_sleep,
+    "pmu_test_mode": t_pmu_test_mode, "pmu_random": t_pmu_random,
+    "pmu_wake_sweep": t_pmu_wake_sweep,
 }
 
 

@@ -491,6 +491,12 @@ class Bench {
   uint32_t pool_low_ = ~0u;
   bool pool_poll_ = false;
 
+  // resume after gating
+  uint64_t resume_at_ = 0;
+  uint64_t resume_first_ = 0;
+  uint64_t gating_from_ = 0;
+  std::vector<std::tuple<int, uint64_t, uint64_t>> out_starts_;
+
   // clocking
   void tick();
   void drive();
@@ -531,6 +537,7 @@ class Bench {
   void check_tiling(const std::string& where, const std::vector<Record>& records,
                     bool overflow_allowed, const std::vector<Record>& expected);
   void check_counters();
+  void check_counters_by_records(int channel, const uint64_t* values);
   void csr_checks();
   void latency_check();
   void counters_live(int first, int second);
@@ -542,6 +549,8 @@ class Bench {
   void run_checks();
   void bound_check(bool final);
   void pool_check();
+  void resume_check();
+  void gating_latency_check();
   bool exact(const Model& model, int channel) const;
   void check_invariants(const std::string& where, const Model& model,
                         const std::vector<Record>& records);
@@ -565,6 +574,8 @@ Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir
   watchdog_ = scenario_.param_int("watchdog", 400000);
   test_mode_ = scenario_.param_int("test_mode", 0) != 0;
   model_free_ = scenario_.param_int("overflow", 0) != 0;
+  resume_at_ = uint64_t(std::max(scenario_.param_int("resume_at", 0), 0l));
+  gating_from_ = uint64_t(std::max(scenario_.param_int("gating_from", 0), 0l));
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "+trace_axi") trace_axi_ = true;
@@ -717,7 +728,11 @@ void Bench::sample() {
   for (int p = 0; p < NUM_PORTS; p++) {
     MacDriver& mac = mac_[p];
     if (!mac.presenting) continue;
-    if (mac.offset == 0) mac.first_cycle = cycle_;
+    if (mac.offset == 0) {
+      mac.first_cycle = cycle_;
+      if (resume_at_ && !resume_first_ && !traffic_paused_ && cycle_ >= traffic_start_ + resume_at_)
+        resume_first_ = cycle_;
+    }
     mac.offset += 16;
     if (mac.offset >= mac.frame.bytes.size()) frame_done(mac);
   }
@@ -1074,6 +1089,8 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
   long latency_channel = scenario_.param_int("latency_channel", -1);
   if (record.channel == latency_channel && record.type == REC_MESSAGE)
     latency_.push_back({record.timestamp, cycle});
+  if ((resume_at_ || gating_from_) && record.type == REC_MESSAGE)
+    out_starts_.push_back({record.line_port >> 2, record.timestamp, cycle});
 
   // class beats only while every port still has frames to send
   bool backlogged = scenario_.params.count("share_check") > 0;
@@ -1414,6 +1431,20 @@ void Bench::run_event(const std::vector<std::string>& args) {
       error("expect_unchanged of 0x%05x without a remembered value", number(1));
     else if (value != remembered_[args.at(1)])
       error("0x%05x changed from %u to %u", number(1), remembered_[args.at(1)], value);
+  } else if (op == "pmu") {
+    uint32_t status = csr_read(0x84);
+    printf("pmu @%" PRIu64 ": PMU_STATUS 0x%08x\n", cycle_ - traffic_start_, status);
+    if ((status & number(1)) != number(2))
+      error("PMU_STATUS 0x%08x at traffic cycle %" PRIu64 ", expected 0x%08x under mask 0x%08x",
+            status, cycle_ - traffic_start_, number(2), number(1));
+  } else if (op == "pmu_banks") {
+    uint32_t status = csr_read(0x84);
+    int awake = 8 - __builtin_popcount(status >> 24);
+    printf("pmu @%" PRIu64 ": PMU_STATUS 0x%08x, %d banks awake\n", cycle_ - traffic_start_, status,
+           awake);
+    if (awake < int(number(1)) || awake > int(number(2)))
+      error("%d buffer banks awake at traffic cycle %" PRIu64 ", expected %u to %u", awake,
+            cycle_ - traffic_start_, number(1), number(2));
   } else if (op == "pool_min") {
     uint32_t available = (csr_read(0x28) >> 16) & 0x1FF;
     if (available < number(1))
@@ -1627,21 +1658,25 @@ void Bench::check_counters() {
           order_free_delivered_);
   for (auto& [index, words] : scenario_.channels) {
     if (model_free_) continue;
+    uint64_t values[NUM_CHANNEL_COUNTERS];
     for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
       uint32_t addr = 0x40000 + 0x40 * index + 8 * k;
       uint64_t low = csr_read(addr);
       uint64_t high = csr_read(addr + 4);
-      uint64_t value = low | (high << 32);
-      uint64_t want = model_->channel_counter[index][k];
-      if ((!exact(*model_, index) && k >= CH_DUPLICATES) || model_->counters_free.count({index, k}))
-        continue;
-      static const char* names[] = {"PACKETS_A", "PACKETS_B", "PACKETS_RETRANS",
-                                    "PACKETS_SNAPSHOT", "DUPLICATES", "GAPS", "RECOVERED",
-                                    "LOST"};
-      if (value != want)
-        error("channel %d counter %s is %" PRIu64 ", expected %" PRIu64, index, names[k], value,
-              want);
+      values[k] = low | (high << 32);
     }
+    static const char* names[] = {"PACKETS_A", "PACKETS_B", "PACKETS_RETRANS", "PACKETS_SNAPSHOT",
+                                  "DUPLICATES", "GAPS", "RECOVERED", "LOST"};
+    bool exact_channel = exact(*model_, index);
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
+      uint64_t want = model_->channel_counter[index][k];
+      if ((!exact_channel && k >= CH_DUPLICATES) || model_->counters_free.count({index, k}))
+        continue;
+      if (values[k] != want)
+        error("channel %d counter %s is %" PRIu64 ", expected %" PRIu64, index, names[k],
+              values[k], want);
+    }
+    check_counters_by_records(index, values);
     const ChannelState& st = model_->state[index];
     uint32_t base = 0x20000 + 0x20 * index;
     uint64_t frontier = csr_read(base);
@@ -1689,6 +1724,65 @@ void Bench::check_counters() {
   bool block_irq = (top_->o_irq >> 16) & 1;
   if (block_irq != bool(irq_status & csr_read(0x18) & 7))
     error("o_irq[16] is %d with IRQ_STATUS 0x%x", block_irq, irq_status);
+}
+
+// counters of a timing-dependent channel from its own records
+void Bench::check_counters_by_records(int channel, const uint64_t* values) {
+  bool exact_channel = exact(*model_, channel);
+  bool free_duplicates = model_->counters_free.count({channel, CH_DUPLICATES}) > 0;
+  if (exact_channel && !free_duplicates) return;
+  ChannelConfig config = ChannelConfig::decode(model_->channel_words[channel]);
+  const std::vector<Record>* records = nullptr;
+  if (config.dest_stream)
+    records = &observed_[epoch_].stream[channel];
+  else if (config.dest_ring && !ring_[config.ring].had_error && !model_->rings[config.ring].dropped)
+    records = &observed_[epoch_].ring[config.ring][channel];
+  if (!records) {
+    note("counters", "channel " + std::to_string(channel) + " has no complete record list");
+    return;
+  }
+  uint64_t recovered = 0, lost = 0;
+  std::set<std::pair<uint8_t, uint64_t>> packets;
+  for (auto& r : *records) {
+    if (r.type == REC_MESSAGE) {
+      if (r.flags & (FLAG_RECOVERED | FLAG_SNAPSHOT)) recovered++;
+      packets.insert({r.line_port, r.timestamp});
+    } else if (r.type == REC_LOST && !(r.flags & (FLAG_MALFORMED | FLAG_RING_OVERFLOW))) {
+      lost += r.count;
+    }
+  }
+  uint64_t sequenced = 0;
+  for (int k = CH_PACKETS_A; k <= CH_PACKETS_SNAPSHOT; k++) sequenced += values[k];
+  uint64_t never = model_->never_duplicate.count(channel) ? model_->never_duplicate[channel] : 0;
+  uint64_t ceiling = sequenced - std::min(sequenced, uint64_t(packets.size()) + never);
+  uint64_t duplicates = values[CH_DUPLICATES];
+  uint64_t want_duplicates = model_->channel_counter[channel][CH_DUPLICATES];
+  if (duplicates > ceiling)
+    error("channel %d counter DUPLICATES is %" PRIu64 ", but only %" PRIu64
+          " of its %" PRIu64 " packets delivered nothing", channel, duplicates, ceiling, sequenced);
+  if (exact_channel) return;
+
+  uint64_t slack = model_->duplicates_slack.count(channel) ? model_->duplicates_slack[channel] : 0;
+  if (!free_duplicates && !model_->duplicates_unbounded.count(channel) &&
+      (duplicates + slack < want_duplicates || duplicates > want_duplicates + slack))
+    error("channel %d counter DUPLICATES is %" PRIu64 ", expected %" PRIu64 " within %" PRIu64,
+          channel, duplicates, want_duplicates, slack);
+  uint64_t gaps = values[CH_GAPS], want_gaps = model_->channel_counter[channel][CH_GAPS];
+  slack = model_->gaps_slack.count(channel) ? model_->gaps_slack[channel] : 0;
+  if (!model_->gaps_unbounded.count(channel) &&
+      (gaps + slack < want_gaps || gaps > want_gaps + slack))
+    error("channel %d counter GAPS is %" PRIu64 ", expected %" PRIu64 " within %" PRIu64, channel,
+          gaps, want_gaps, slack);
+  if (gaps > sequenced)
+    error("channel %d counter GAPS is %" PRIu64 " for %" PRIu64 " packets", channel, gaps,
+          sequenced);
+  if (values[CH_RECOVERED] != recovered)
+    error("channel %d counter RECOVERED is %" PRIu64 ", its records carry %" PRIu64
+          " recovered and snapshot messages", channel, values[CH_RECOVERED], recovered);
+  if (values[CH_LOST] != lost)
+    error("channel %d counter LOST is %" PRIu64 ", its lost ranges cover %" PRIu64, channel,
+          values[CH_LOST], lost);
+  cover_["counters_by_records"]++;
 }
 
 void Bench::latency_check() {
@@ -1917,6 +2011,63 @@ void Bench::on_request(const std::vector<uint8_t>& frame, unsigned dest) {
   if (value("port", -1) >= 0 && dest != unsigned(value("port", 0)))
     error("request of channel %d leaves on tdest %u, session %d names port %ld", channel, dest,
           session, value("port", 0));
+
+  // the template with the request fields written over it, later fields winning
+  std::vector<uint8_t> bytes;
+  const std::string& hex = fields["template"];
+  for (size_t i = 0; i + 1 < hex.size(); i += 2)
+    bytes.push_back(uint8_t(strtoul(hex.substr(i, 2).c_str(), nullptr, 16)));
+  size_t length = std::min<size_t>(std::max<size_t>(bytes.size(), 1), 64);
+  bytes.resize(64);
+  size_t ip_offset = size_t(value("ip_offset", 14));
+  long id_offset = value("session_id_offset", -1);
+  long id_len = value("session_id_len", 0);
+  enum { TEMPLATE, SESSION_ID, FILLED };
+  std::vector<int> writer(64, TEMPLATE);
+  auto mark = [&](long offset, long width, int kind) {
+    for (long i = offset; i < offset + width && i < 64; i++) writer[i] = kind;
+  };
+  if (id_offset >= 0) mark(id_offset, id_len, SESSION_ID);
+  mark(value("start_offset", 0), value("start_width", 8), FILLED);
+  mark(value("count_offset", 0), value("count_width", 2), FILLED);
+  size_t udp_offset = ip_offset + (bytes[ip_offset] & 0xF) * 4;
+  for (size_t at : {ip_offset + 2, ip_offset + 10, udp_offset, udp_offset + 4, udp_offset + 6})
+    mark(long(at), 2, FILLED);
+  if (frame.size() != length) {
+    error("request of channel %d is %zu bytes, the template length is %zu", channel, frame.size(),
+          length);
+    return;
+  }
+  if (ip != ip_offset)
+    error("request of channel %d has its IPv4 header at %zu, ip_offset is %zu", channel, ip,
+          ip_offset);
+  for (size_t i = 0; i < length; i++)
+    if (writer[i] == TEMPLATE && frame[i] != bytes[i]) {
+      error("request of channel %d byte %zu is 0x%02x, the template has 0x%02x", channel, i,
+            frame[i], bytes[i]);
+      break;
+    }
+  unsigned total_length = frame[ip + 2] << 8 | frame[ip + 3];
+  unsigned udp_length = frame[udp + 4] << 8 | frame[udp + 5];
+  if (total_length != length - ip_offset || udp_length != length - udp_offset)
+    error("request of channel %d has IPv4 length %u and UDP length %u in a %zu-byte frame",
+          channel, total_length, udp_length, length);
+  if (source_port != (model_->channel_words[channel][2] >> 16))
+    error("request of channel %d leaves from UDP port %u", channel, source_port);
+
+  // session ID, the current or the one just replaced
+  std::vector<uint8_t> id = model_->state[channel].current_id;
+  if (id_offset >= 0) {
+    std::vector<uint8_t> carried = id;
+    for (size_t i = 0; i < carried.size() && id_offset + i < 64; i++)
+      if (writer[id_offset + i] == SESSION_ID && long(i) < id_len)
+        carried[i] = frame[id_offset + i];
+    if (carried != id && carried != model_->state[channel].previous_id)
+      error("request of channel %d carries session ID %s, the channel has %s", channel,
+            session_hex(carried).c_str(), session_hex(id).c_str());
+    id = carried;
+  }
+
   auto field = [&](long offset, long width, bool big_endian) {
     uint64_t result = 0;
     for (long i = 0; i < width && size_t(offset + i) < frame.size(); i++) {
@@ -1950,10 +2101,6 @@ void Bench::on_request(const std::vector<uint8_t>& frame, unsigned dest) {
           channel, start, start + count);
 
   // the session ID of the replies is the one the request carries, else the channel's own
-  std::vector<uint8_t> id = model_->state[channel].current_id;
-  long id_offset = value("session_id_offset", -1);
-  for (size_t i = 0; i < id.size() && id_offset >= 0 && size_t(id_offset) + i < frame.size(); i++)
-    id[i] = frame[id_offset + i];
   for (auto& reply : serve(scenario_, server_, reply_store_, session, channel, session_hex(id), start,
                            count, cycle_, rng_, cover_))
     send_frame(reply.port, reply.cycle, *reply.bytes);
@@ -2143,6 +2290,93 @@ void Bench::pool_check() {
   pool_low_ = std::min(pool_low_, available);
   if (available < uint32_t(scenario_.param_int("pool_floor", 0)))
     error("gap pool down to %u records", available);
+}
+
+// latency and rate after every block was gated
+void Bench::resume_check() {
+  if (!resume_at_) return;
+  if (!resume_first_) {
+    error("no MAC beat after the resume point at traffic cycle %" PRIu64, resume_at_);
+    return;
+  }
+  std::map<std::pair<int, uint64_t>, uint64_t> ingress;
+  for (auto& [port, list] : ingress_cycles_)
+    for (auto& [last, stamp] : list) ingress[{port, stamp}] = last;
+  std::vector<std::pair<uint64_t, uint64_t>> samples;
+  for (auto& [port, stamp, out] : out_starts_) {
+    auto it = ingress.find({port, stamp});
+    if (it != ingress.end()) samples.push_back({it->second, out - it->second});
+  }
+  std::sort(samples.begin(), samples.end());
+  uint64_t before = 0, after = 0, baseline = 0, low = ~0ull, high = 0, settle = 0;
+  uint64_t warm = samples.empty() ? 0 : samples.front().first + 500;
+  for (auto& [last, latency] : samples)
+    if (last < resume_first_ && last >= warm) {
+      baseline = std::max(baseline, latency);
+      before++;
+    }
+  for (auto& [last, latency] : samples) {
+    if (last < resume_first_) continue;
+    after++;
+    low = std::min(low, latency);
+    high = std::max(high, latency);
+    if (latency > baseline) settle = last - resume_first_ + 1;
+  }
+  if (before < 100 || after < 100) {
+    error("resume measured on %" PRIu64 " frames before and %" PRIu64 " after, too few", before,
+          after);
+    return;
+  }
+  // rate after the resume
+  long limit = scenario_.param_int("resume_limit", 64);
+  uint64_t window_in = resume_first_ + uint64_t(limit), window_out = window_in + baseline;
+  uint64_t frames_in = 0, records_out = 0;
+  for (auto& [last, latency] : samples)
+    if (last >= window_in && last < window_in + 4096) frames_in++;
+  for (auto& [port, stamp, out] : out_starts_)
+    if (out >= window_out && out < window_out + 4096) records_out++;
+  printf("measure resume rate: %" PRIu64 " frames in and %" PRIu64
+         " records out in 4,096 cycles from %ld cycles after the first resumed beat\n",
+         frames_in, records_out, limit);
+  if (records_out + 16 < frames_in)
+    error("%" PRIu64 " records out against %" PRIu64 " frames in after the resume", records_out,
+          frames_in);
+  printf("measure resume: latency at most %" PRIu64 " cycles at line rate before gating, %" PRIu64
+         " to %" PRIu64 " after, steady from %" PRIu64
+         " cycles after the first resumed beat (limit %ld)\n",
+         baseline, low, high, settle, limit);
+  if (long(settle) > limit)
+    error("a frame ending %" PRIu64 " cycles after the first resumed beat waited longer than at "
+          "line rate before gating", settle);
+}
+
+// latency of every frame with gating off and then on
+void Bench::gating_latency_check() {
+  if (!gating_from_) return;
+  std::map<std::pair<int, uint64_t>, uint64_t> ingress;
+  for (auto& [port, list] : ingress_cycles_)
+    for (auto& [last, stamp] : list) ingress[{port, stamp}] = last;
+  uint64_t count[2] = {}, low[2] = {~0ull, ~0ull}, high[2] = {};
+  for (auto& [port, stamp, out] : out_starts_) {
+    auto it = ingress.find({port, stamp});
+    if (it == ingress.end()) continue;
+    int gated = it->second >= traffic_start_ + gating_from_;
+    count[gated]++;
+    low[gated] = std::min(low[gated], out - it->second);
+    high[gated] = std::max(high[gated], out - it->second);
+  }
+  if (count[0] < 100 || count[1] < 100) {
+    error("latency measured on %" PRIu64 " frames before gating and %" PRIu64 " with it, too few",
+          count[0], count[1]);
+    return;
+  }
+  long limit = scenario_.param_int("latency_limit", 40);
+  printf("measure gating latency: %" PRIu64 " to %" PRIu64 " cycles with gating off, %" PRIu64
+         " to %" PRIu64 " with gating on (limit %ld)\n",
+         low[0], high[0], low[1], high[1], limit);
+  if (high[1] > high[0] || long(high[1]) > limit)
+    error("a frame took %" PRIu64 " cycles with gating on, at most %" PRIu64 " with it off",
+          high[1], high[0]);
 }
 
 bool Bench::exact(const Model& model, int channel) const {
@@ -2457,6 +2691,8 @@ int Bench::run() {
       if (mac.skipped && !epoch_) error("port %d skipped %" PRIu64 " frames", mac.port, mac.skipped);
     final_checks();
     share_check();
+    resume_check();
+    gating_latency_check();
     if (scenario_.param_int("no_overflow", 0)) {
       uint64_t first = ~0ull, last_in = 0;
       for (auto& [port, list] : ingress_cycles_)

@@ -561,6 +561,7 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
     start_session(channel, config, desc, packet, seq_raw, session_id);
   } else if (session_id != st.current_id) {
     if (st.prev_valid && session_id == st.previous_id) {
+      never_duplicate[channel]++;
       cover["stale"]++;
       return CNT_DROPPED;
     }
@@ -576,7 +577,10 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
 
   uint64_t first = widen(desc, seq_raw, st.frontier);
   uint64_t end = desc.per_message ? first + count : first + 1;
-  if (heartbeat) end = first;
+  if (heartbeat) {
+    end = first;
+    never_duplicate[channel]++;
+  }
 
   // the port arbiter may take two packets of a channel within a few cycles in either order,
   // which changes records only when both are new and one of them reveals a missing range
@@ -585,7 +589,8 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
   if (st.last_port >= 0 && st.last_port != packet.port && now_ns_ < st.last_ns + 40 &&
       st.last_first != first && fresh && st.last_fresh) {
     port_counters_inexact = true;
-    if (reveals || st.last_reveals) set_inexact(channel, "two packets on two ports within 16 cycles");
+    if (reveals || st.last_reveals)
+      set_inexact(channel, "two packets on two ports within 16 cycles", DUPLICATE_ONE | GAP_ONE);
   }
   st.last_port = packet.port;
   st.last_first = first;
@@ -774,8 +779,12 @@ void Model::ring_flush(int ring_index) {
 
 // gap path
 
-void Model::set_inexact(int channel, const std::string& reason) {
+void Model::set_inexact(int channel, const std::string& reason, unsigned effect) {
   if (!inexact.count(channel)) inexact[channel] = reason;
+  if (effect & DUPLICATE_ONE) duplicates_slack[channel]++;
+  if (effect & GAP_ONE) gaps_slack[channel]++;
+  if (effect & DUPLICATES_ANY) duplicates_unbounded.insert(channel);
+  if (effect & GAPS_ANY) gaps_unbounded.insert(channel);
   port_counters_inexact = true;
   cover["timing_dependent"]++;
 }
@@ -799,7 +808,7 @@ bool Model::timing_near(int channel, uint64_t first, uint64_t end) {
   ChannelState& st = state[channel];
   for (const Gap& gap : st.gaps)
     if (gap.end > first && gap.start < end && gap.due_ns < now_ns_ + timer_margin_ns + gap.margin_ns) {
-      set_inexact(channel, "a packet met a gap near its timer");
+      set_inexact(channel, "a packet met a gap near its timer", DUPLICATE_ONE);
       return true;
     }
   auto& expired = expired_[channel];
@@ -810,7 +819,7 @@ bool Model::timing_near(int channel, uint64_t first, uint64_t end) {
                 expired.end());
   for (auto& [gap, when] : expired)
     if (gap.end > first && gap.start < end && now_ns_ < when + timer_margin_ns + gap.margin_ns) {
-      set_inexact(channel, "a packet met a gap just after its timer");
+      set_inexact(channel, "a packet met a gap just after its timer", DUPLICATE_ONE);
       return true;
     }
   return false;
@@ -835,7 +844,8 @@ bool Model::room(int channel, const ChannelConfig& config, unsigned cells) {
   }
   bool fits_late = st.held_cells + recent + cells <= config.quota_cells &&
                    cells_held_ + recent_total + cells <= watermark_;
-  if (fits != fits_late) set_inexact(channel, "a hold decided near the quota or watermark");
+  if (fits != fits_late)
+    set_inexact(channel, "a hold decided near the quota or watermark", DUPLICATES_ANY | GAP_ONE);
   if (!fits) cover["no_room"]++;
   return fits;
 }
@@ -851,7 +861,8 @@ void Model::direct_after_release(const Packet& packet, const ChannelConfig& conf
     if (f.first + release_margin_ns >= now_ns_) recent += f.second;
   if (st.held_cells + recent + cells > config.quota_cells ||
       cells_held_ + recent + cells > watermark_)
-    set_inexact(packet.channel, "a direct delivery near a release at the quota");
+    set_inexact(packet.channel, "a direct delivery near a release at the quota",
+                DUPLICATES_ANY | GAP_ONE);
 }
 
 bool Model::hold(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
@@ -1093,7 +1104,7 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
 
     // the range of a packet that may not be held stays inside a gap, whose timer the model
     // cannot tell
-    set_inexact(channel, "a packet refused for room");
+    set_inexact(channel, "a packet refused for room", DUPLICATES_ANY | GAP_ONE);
     if (!st.gaps.empty() && st.gaps.back().end == st.high_mark &&
         st.held.lower_bound(st.gaps.back().end) == st.held.end()) {
       missing_history[channel].push_back({st.gaps.back().end, end});
@@ -1160,7 +1171,8 @@ int Model::snapshot_packet(const Packet& packet, const ChannelConfig& config,
       if (now_ns_ >= wait_ns + 8000 + timer_margin_ns) recovering = true;
       else if (now_ns_ + 1000 + timer_margin_ns >= wait_ns) near = true;
     }
-    if (!recovering && near) set_inexact(channel, "a snapshot began near a line wait");
+    if (!recovering && near)
+      set_inexact(channel, "a snapshot began near a line wait", DUPLICATES_ANY | GAPS_ANY);
     if (!recovering && !near) {
       cover["snapshot_early"]++;
       st.snapshot_active = false;
@@ -1178,7 +1190,9 @@ int Model::snapshot_packet(const Packet& packet, const ChannelConfig& config,
   }
   if (!st.snapshot_active) return CNT_DROPPED;
 
-  // snapshot messages leave at the frontier, flagged, ahead of what the snapshot covers
+  // snapshot messages leave at the frontier, flagged, ahead of what the snapshot covers, and
+  // go through the release queue while the block may still be releasing
+  if (now_ns_ < st.last_release_ns + release_margin_ns) port_counters_inexact = true;
   if (end > first) {
     deliver(packet, config, desc, first, end - first, 0);
     channel_counter[channel][CH_RECOVERED] += end - first;

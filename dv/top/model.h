@@ -265,6 +265,14 @@ class Model {
   bool port_counters_inexact = false;
   std::set<std::pair<int, int>> counters_free;
 
+  // how far DUPLICATES and GAPS of a timing-dependent channel may lie from the model, with
+  // the channels where no bound is known, and the packets that can never be duplicates
+  std::map<int, uint64_t> duplicates_slack;
+  std::map<int, uint64_t> gaps_slack;
+  std::set<int> duplicates_unbounded;
+  std::set<int> gaps_unbounded;
+  std::map<int, uint64_t> never_duplicate;
+
   // every missing range opened, for the request and bound checks
   struct Opened {
     int channel;
@@ -321,7 +329,8 @@ class Model {
   void discard_behind(int channel, uint64_t from);
   void quiesce(int channel);
   void reset_channel(int channel);
-  void set_inexact(int channel, const std::string& reason);
+  enum Effect { DUPLICATE_ONE = 1, GAP_ONE = 2, DUPLICATES_ANY = 4, GAPS_ANY = 8 };
+  void set_inexact(int channel, const std::string& reason, unsigned effect);
   uint64_t deadline(int channel, const ChannelConfig& config, const Gap& gap) const;
   void record_source(const Packet& packet, const Descriptor& desc, uint64_t first, uint64_t count);
   void walk(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
