@@ -549,11 +549,16 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
     return CNT_DROPPED;
   }
   if (snapshot) {
-    if (!st.session || (desc.session_len && session_id != st.current_id)) return CNT_DROPPED;
+    // an all-zero session ID, as a descriptor without one gives, matches any session
+    bool any_session = std::all_of(session_id.begin(), session_id.end(),
+                                   [](uint8_t byte) { return byte == 0; });
+    if (!st.session || (!any_session && session_id != st.current_id)) return CNT_DROPPED;
     uint64_t first = widen(desc, seq_raw, st.frontier);
     uint64_t end = desc.per_message ? first + count : first + 1;
     if (heartbeat) end = first;
-    return snapshot_packet(packet, config, desc, first, end);
+    int outcome = snapshot_packet(packet, config, desc, first, end);
+    // a heartbeat's flags act, and the packet itself carries nothing to deliver
+    return heartbeat ? CNT_DROPPED : outcome;
   }
 
   // sessions
