@@ -38,7 +38,7 @@ endef
 # every target runs even when an earlier one fails, and the result is the worst
 ci:
 	@failed=""; \
-	for target in lint test elab mutants; do \
+	for target in lint test elab formal mutants; do \
 	  $(MAKE) -k --no-print-directory $$target || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
@@ -186,6 +186,9 @@ power:
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
 	@scripts/power.sh $(BUILD)/power
+
+# formal proofs, in ci, and coverage, outside it
+include mk/checks.mk
 
 clean:
 	rm -rf $(BUILD) obj_dir

@@ -914,3 +914,186 @@ Not yet tested
 * ``DUPLICATES`` of a channel after a room decision near the quota or a
   snapshot near a line wait, and ``GAPS`` after such a snapshot, are only
   bounded, as the counter table under Timing gives.
+
+Formal proofs and coverage
+--------------------------
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs one SymbiYosys proof for each property group in
+``dv/formal``. A group has a wrapper, which drives the block's inputs freely,
+starts it in reset and assumes what its users guarantee, and a bind file,
+which attaches the properties to every instance of the block. Each property
+is a clocked assertion of one expression, disabled during reset, so Yosys
+proves it and Verilator checks the same assertion in simulation. The design
+is read with ``read_slang`` and ``SYNTHESIS`` defined, which leaves the RTL's
+own assertions to Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 46 18
+
+   * - Group
+     - Block and size
+     - Properties
+     - Proof
+   * - ``fifo``
+     - ``dfh_fifo``, 4-bit entries, depths 1, 3 and 4
+     - Entries leave in push order and none is lost or duplicated, compared
+       with a reference queue. The count matches, push ready is high exactly
+       while the queue is not full, and the head is valid in the cycle after
+       the push.
+     - unbounded, ``abc pdr``
+   * - ``buf_fifo``
+     - ``dfh_buf_fifo``, 4-bit entries, depth 4
+     - As ``fifo``, with the head valid within 2 cycles.
+     - unbounded, ``abc pdr``
+   * - ``gap_queue``
+     - ``dfh_gap_queue``, 4-bit entries, depth 4, with and without bypass
+     - As ``fifo``, for users that push only below the depth and pop only a
+       valid head. The head is valid within 2 cycles, or 1 with bypass.
+     - unbounded, ``abc pdr``
+   * - ``buf_cells``
+     - ``dfh_buf_alloc`` at full size, 8 banks of 1,024 cells
+     - In every bank the cells on the free list plus the cells outside it
+       equal 1,024. After the initialization walk the cells outside are those
+       that the users hold plus those in the offer and the spare. Two fills
+       in one cycle pop two different banks, a list is popped only when it is
+       not empty, and nothing is offered during the walk.
+     - unbounded, k-induction of depth 4, ``smtbmc yices``
+   * - ``lkp_arb``
+     - ``dfh_lkp`` port arbiter at full size, 8 ports
+     - At most one grant, only to an offering port and never in the free slot.
+       A grant is made in every cycle with an offer, no stall and no free
+       slot. A waiting port is passed by at most 7 grants.
+     - unbounded, ``abc pdr``
+
+The users in the ``buf_cells`` proof take a cell only when it is offered, and
+free a cell only after the walk and only into a bank that has cells outside.
+The free-list RAMs are cut points in that proof, so the cell numbers they
+return are arbitrary, which no property depends on. The sum over all banks
+(``a_cells_total``, free plus held cells equal 8,192) is checked in simulation
+only, because the solver does not finish the induction step with it. The
+invariants of ``dfh_buf_fifo`` that the induction needs
+(``dfh_buf_fifo_count_props``) are proved with it.
+
+The bounds are tight. The arbiter proof fails with 6 grants and the
+``gap_queue`` proof without bypass fails with 1 cycle. A read pointer that
+wraps at a power of two instead of the depth fails the depth-3 ``fifo``
+proof, and an offer that may pick the spare's bank fails ``buf_cells``.
+
+``make -j2 formal`` took between 37 s and 90 s on a shared eight-core
+machine, the longest proof (``buf_fifo``) up to 74 s. A proof that fails,
+times out after 300 s or cannot decide (an induction that does not close)
+fails the target.
+
+The coverage builds bind the same properties into the top level and into
+every unit testbench that contains their blocks, so each one also runs in
+Verilator. In the measured run the unit testbenches carried them and passed.
+The top-level testbench of that run was built before the bind files existed,
+and a later top-level build with them, without coverage, passed all 84 tests
+of the suite.
+
+These were not proved:
+
+* The two-lock release queue of ``dfh_gap`` (``dfh_gap_rel`` and
+  ``dfh_gap_cmd``) and the single wheel entry per record of
+  ``dfh_rcv_wheel``. Both take their sizes from ``dfh_pkg`` (513 queues,
+  9,025 link nodes and 256 records), which is too large for a proof. A proof
+  at two channels needs a parameter for the number of queues and link nodes
+  on ``dfh_gap_rel`` and ``dfh_gap_cmd``, and one for the number of records on
+  ``dfh_rcv_wheel``, each with the full size as its default.
+* That a cell is never on a free list and held at once. The free lists of
+  ``dfh_buf_alloc`` take 1,025 cycles to fill after reset, which is beyond a
+  bounded proof, and an induction needs the contents of the lists. The proof
+  needs a cells-per-bank parameter on ``dfh_buf_alloc``.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` (``scripts/coverage.sh``) builds the top-level testbench
+and every unit testbench with ``--coverage-line --coverage-user``, runs the
+top-level suite on two jobs and each unit testbench with seed 1, merges the
+counts with ``verilator_coverage`` and reports lines and branches for each
+folder of ``rtl``. The top-level testbench writes one file of counts per test
+through a bound module (``dv/coverage/dfh_cov_dump.sv``) whose ``final`` block
+calls a DPI function. A branch is one direction of an ``if``, a ``case`` item
+or a conditional operator, and a line or branch counts once however many
+instances contain it. Assertion-only code under ```ifndef SYNTHESIS`` is left
+out, because it holds no design logic, and ``dv/coverage/exclusions.txt``
+lists every other line left out with its reason. The lines and branches that
+were not reached are written to ``build/coverage/uncovered.txt``.
+
+The target is 90% of lines and 90% of branches in every unit. The check
+fails below it, and when a build or a run fails. ``COVERAGE_TOP=0`` reuses
+the top-level counts of the previous run.
+
+The figures below were measured once with ``scripts/coverage.sh``: the
+top-level suite (71 of 75 tests passed, the 4 failures being those listed in
+``dv/known_failures.txt``), then the eleven unit testbenches, which all
+passed. The unit testbenches were built after the top-level testbench, while
+``dfh_gap``, ``dfh_buf``, ``dfh_seq``, ``dfh_out``, ``dfh_rcv``, ``dfh_pmu``
+and ``dfh_top`` were still being changed, so the figures of those units
+combine counts of two versions of some files. On a shared eight-core machine
+the coverage build of the top level took 39 minutes, its suite 27 minutes
+and the unit testbenches 52 minutes, which is well past the half hour that
+CI aims at.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``dfh_buf``
+     - 495 of 510 (97.1%)
+     - 439 of 446 (98.4%)
+   * - ``dfh_csr``
+     - 529 of 531 (99.6%)
+     - 518 of 520 (99.6%)
+   * - ``dfh_dma``
+     - 479 of 479 (100%)
+     - 465 of 467 (99.6%)
+   * - ``dfh_gap``
+     - 633 of 674 (93.9%)
+     - 545 of 550 (99.1%)
+   * - ``dfh_hdr``
+     - 230 of 230 (100%)
+     - 201 of 201 (100%)
+   * - ``dfh_lkp``
+     - 452 of 456 (99.1%)
+     - 337 of 344 (98.0%)
+   * - ``dfh_out``
+     - 760 of 772 (98.4%)
+     - 610 of 614 (99.3%)
+   * - ``dfh_pmu``
+     - 38 of 38 (100%)
+     - 25 of 26 (96.2%)
+   * - ``dfh_rcv``
+     - 654 of 669 (97.8%)
+     - 633 of 655 (96.6%)
+   * - ``dfh_rx``
+     - 464 of 466 (99.6%)
+     - 392 of 395 (99.2%)
+   * - ``dfh_seq``
+     - 1,721 of 1,731 (99.4%)
+     - 1,381 of 1,416 (97.5%)
+   * - ``rtl/common``
+     - 36 of 36 (100%)
+     - 37 of 37 (100%)
+   * - ``dfh_top`` and ``dfh_pkg``
+     - 36 of 36 (100%)
+     - 4 of 4 (100%)
+   * - All
+     - 6,527 of 6,628 (98.5%)
+     - 5,587 of 5,675 (98.4%)
+
+The model and the testbench name 46 cover points (``cover[...]`` in
+``dv/top/model.cpp`` and ``dv/top/harness.cpp``), and the script sums them
+over the top-level logs into ``build/coverage/cover_hits.txt``. 42 were
+reached. ``gap_split`` (a packet inside a gap that splits it in two),
+``split_no_record`` (a split with no free gap record) and
+``control_pool_empty`` (a lost range with no free control element) were
+reached by no test, and ``counters_by_records`` was added to the testbench
+after this build.

@@ -9,3 +9,5 @@ rtl/dma/dfh_dma_axi.sv
 rtl/dma/dfh_dma_irq.sv
 rtl/dma/dfh_dma.sv
 dv/dma/tb_dfh_dma.sv
+dv/formal/dfh_fifo_props.sv
+dv/formal/fifo_bind.sv

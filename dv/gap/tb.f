@@ -10,3 +10,6 @@ rtl/gap/dfh_gap_cmd.sv
 rtl/gap/dfh_gap_rel.sv
 rtl/gap/dfh_gap.sv
 dv/gap/tb_dfh_gap.sv
+dv/formal/dfh_fifo_props.sv
+dv/formal/fifo_bind.sv
+dv/formal/gap_queue_bind.sv

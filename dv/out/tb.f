@@ -13,3 +13,5 @@ rtl/out/dfh_out_walk.sv
 rtl/out/dfh_out_emit.sv
 rtl/out/dfh_out.sv
 dv/out/tb_dfh_out.sv
+dv/formal/dfh_fifo_props.sv
+dv/formal/fifo_bind.sv

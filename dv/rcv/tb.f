@@ -8,3 +8,5 @@ rtl/rcv/dfh_rcv_regs.sv
 rtl/rcv/dfh_rcv_build.sv
 rtl/rcv/dfh_rcv.sv
 dv/rcv/tb_dfh_rcv.sv
+dv/formal/dfh_fifo_props.sv
+dv/formal/fifo_bind.sv

@@ -11,3 +11,5 @@ rtl/rx/dfh_rx_sum.sv
 rtl/rx/dfh_rx_drain.sv
 rtl/rx/dfh_rx.sv
 dv/rx/tb_dfh_rx.sv
+dv/formal/dfh_fifo_props.sv
+dv/formal/fifo_bind.sv

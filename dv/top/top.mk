@@ -17,6 +17,8 @@ HARNESS_SOURCES = $(abspath dv/top/harness.cpp dv/top/model.cpp)
 HARNESS_HEADERS = dv/top/model.h dv/top/pcap.h
 TOP_LIST ?= rtl/dfh_top.f
 RTL_SOURCES = $(shell cat $(TOP_LIST))
+# properties proved by make formal, bound into the design so that every test checks them too
+PROPERTY_SOURCES = $(wildcard dv/formal/dfh_*_props.sv) $(wildcard dv/formal/*_bind.sv)
 
 VERILATOR_FLAGS = --cc --build --exe --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -j $(TOP_JOBS) \
@@ -25,9 +27,9 @@ VERILATOR_FLAGS = --cc --build --exe --assert --x-assign unique --x-initial uniq
 
 .PHONY: test-top top-build top-cases
 
-$(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(HARNESS_SOURCES) $(HARNESS_HEADERS)
+$(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(HARNESS_SOURCES) $(HARNESS_HEADERS)
 	@mkdir -p $(TOP_OBJ)
-	$(VERILATOR) $(VERILATOR_FLAGS) -f $(TOP_LIST) $(HARNESS_SOURCES) > $(TOP_BUILD)/build.log 2>&1 \
+	$(VERILATOR) $(VERILATOR_FLAGS) -f $(TOP_LIST) $(PROPERTY_SOURCES) $(HARNESS_SOURCES) > $(TOP_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 
 top-build: $(TOP_SIM)
