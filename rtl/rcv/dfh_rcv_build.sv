@@ -41,7 +41,7 @@ module dfh_rcv_build
 );
 
   localparam int WORDS = TEMPLATE_BYTES / 2;
-  localparam int PART_WORDS = 8;
+  localparam int PART_WORDS = 4;
   localparam int PARTS = WORDS / PART_WORDS;
   localparam int SUM_W = 24;
   localparam int BEAT_BYTES = REQ_DATA_W / 8;
@@ -56,8 +56,9 @@ module dfh_rcv_build
     BUILD_FRAME  = 4'd5,
     BUILD_SUM    = 4'd6,
     BUILD_TOTAL  = 4'd7,
-    BUILD_FOLD   = 4'd8,
-    BUILD_SEND   = 4'd9
+    BUILD_MERGE  = 4'd8,
+    BUILD_FOLD   = 4'd9,
+    BUILD_SEND   = 4'd10
   } build_e;
 
   typedef logic [TEMPLATE_BYTES-1:0][7:0] frame_t;
@@ -84,7 +85,11 @@ module dfh_rcv_build
   logic [5:0] ip_len_r;
   logic [PARTS-1:0][SUM_W-1:0] ip_part_r;
   logic [PARTS-1:0][SUM_W-1:0] udp_part_r;
-  logic [SUM_W-1:0] pseudo_r;
+  logic [3:0][15:0] pseudo_word_r;
+  logic [15:0] udp_len_r;
+  logic [1:0][SUM_W-1:0] ip_half_r;
+  logic [1:0][SUM_W-1:0] udp_half_r;
+  logic [1:0][SUM_W-1:0] pseudo_half_r;
   logic [SUM_W-1:0] ip_total_r;
   logic [SUM_W-1:0] udp_total_r;
   logic [BEATS_W-1:0] beat_r;
@@ -322,34 +327,42 @@ module dfh_rcv_build
       end
       BUILD_SUM: begin
         for (int part = 0; part < PARTS; part++) begin
-          logic [SUM_W-1:0] ip_sum;
-          logic [SUM_W-1:0] udp_sum;
-          ip_sum  = '0;
-          udp_sum = '0;
-          for (int word = part * PART_WORDS; word < (part + 1) * PART_WORDS; word++) begin
+          logic [PART_WORDS-1:0][SUM_W-1:0] ip_terms;
+          logic [PART_WORDS-1:0][SUM_W-1:0] udp_terms;
+          for (int slot = 0; slot < PART_WORDS; slot++) begin
+            int word;
+            word = part * PART_WORDS + slot;
+            ip_terms[slot] = '0;
+            udp_terms[slot] = '0;
             if ((2 * word >= int'(ip_offset_r)) && (2 * word < int'(ip_offset_r) + int'(ip_len_r))) begin
-              ip_sum = ip_sum + SUM_W'(word_at(frame_r, 2 * word));
+              ip_terms[slot] = SUM_W'(word_at(frame_r, 2 * word));
             end
             if ((2 * word >= int'(udp_offset_r)) && (2 * word < int'(len_r))) begin
-              udp_sum = udp_sum + SUM_W'(word_at(frame_r, 2 * word));
+              udp_terms[slot] = SUM_W'(word_at(frame_r, 2 * word));
             end
           end
-          ip_part_r[part]  <= ip_sum;
-          udp_part_r[part] <= udp_sum;
+          ip_part_r[part]  <= (ip_terms[0] + ip_terms[1]) + (ip_terms[2] + ip_terms[3]);
+          udp_part_r[part] <= (udp_terms[0] + udp_terms[1]) + (udp_terms[2] + udp_terms[3]);
         end
-        pseudo_r <= SUM_W'(word_at(
-            frame_r, int'(ip_offset_r) + 12
-        )) + SUM_W'(word_at(
-            frame_r, int'(ip_offset_r) + 14
-        )) + SUM_W'(word_at(
-            frame_r, int'(ip_offset_r) + 16
-        )) + SUM_W'(word_at(
-            frame_r, int'(ip_offset_r) + 18
-        )) + SUM_W'(PROTOCOL_UDP) + SUM_W'(16'(len_r) - 16'(udp_offset_r));
+        for (int index = 0; index < 4; index++) begin
+          pseudo_word_r[index] <= word_at(frame_r, int'(ip_offset_r) + 12 + 2 * index);
+        end
+        udp_len_r <= 16'(len_r) - 16'(udp_offset_r);
       end
       BUILD_TOTAL: begin
-        ip_total_r  <= ip_part_r[0] + ip_part_r[1] + ip_part_r[2] + ip_part_r[3];
-        udp_total_r <= udp_part_r[0] + udp_part_r[1] + udp_part_r[2] + udp_part_r[3] + pseudo_r;
+        for (int half = 0; half < 2; half++) begin
+          ip_half_r[half] <= (ip_part_r[4*half] + ip_part_r[4*half+1]) +
+              (ip_part_r[4*half+2] + ip_part_r[4*half+3]);
+          udp_half_r[half] <= (udp_part_r[4*half] + udp_part_r[4*half+1]) +
+              (udp_part_r[4*half+2] + udp_part_r[4*half+3]);
+        end
+        pseudo_half_r[0] <= (SUM_W'(pseudo_word_r[0]) + SUM_W'(pseudo_word_r[1])) +
+            (SUM_W'(pseudo_word_r[2]) + SUM_W'(pseudo_word_r[3]));
+        pseudo_half_r[1] <= SUM_W'(PROTOCOL_UDP) + SUM_W'(udp_len_r);
+      end
+      BUILD_MERGE: begin
+        ip_total_r  <= ip_half_r[0] + ip_half_r[1];
+        udp_total_r <= (udp_half_r[0] + udp_half_r[1]) + (pseudo_half_r[0] + pseudo_half_r[1]);
       end
       BUILD_FOLD: begin
         logic [15:0] ip_checksum;
@@ -385,7 +398,8 @@ module dfh_rcv_build
         BUILD_DECIDE: state_r <= send ? BUILD_FRAME : BUILD_IDLE;
         BUILD_FRAME:  state_r <= BUILD_SUM;
         BUILD_SUM:    state_r <= BUILD_TOTAL;
-        BUILD_TOTAL:  state_r <= BUILD_FOLD;
+        BUILD_TOTAL:  state_r <= BUILD_MERGE;
+        BUILD_MERGE:  state_r <= BUILD_FOLD;
         BUILD_FOLD: begin
           state_r <= BUILD_SEND;
           beat_r  <= '0;
