@@ -206,6 +206,33 @@ then dropped, an end packet right behind it is dropped for lack of room,
 because its compares were made against the wrong C. The decision cycle selects
 the gaps that C closes and the one it straddles from these compares.
 
+Sequencing stages
+-----------------
+
+``dfh_seq`` reads the state row in stage 0, and stage 1 forwards rows that are
+still on their way into the RAM. Stage 2 does every comparison that the decision
+needs. The packet is compared with the row as read, forwarded from older
+packets, and with every value that the same-channel packet one stage ahead can
+write into a bound. These are that packet's first and end sequence (for a 4-byte
+range, at each high word that its own decision can pick), its snapshot C, the
+configured first sequence, and the packet's own first sequence for a session
+start. The C of a snapshot packet is compared with the same set. The high word
+of every bound is also matched with the high word of E. For the row that the
+packet ahead has just written, that match is taken from its flops at the start
+of stage 3. Stage 3 then only selects among these results by the bound sources
+that the decision ahead reports. The widened sequence and the counts of the new
+row are still added in stage 3, but no decision waits for them. Stage 4 turns
+range ends into counts.
+
+The offer takes leave the unit in the decision cycle, and the next-state selects
+of the decision have hundreds of loads each. A second copy of the decision logic,
+fed from its own copies of the stage-3 flops, therefore drives the takes and the
+outcome that the next decision reads. The 64-bit sums and compares are split
+into two words, with the high word selected by the low word's carry. This holds
+for L + 1 in stage 0, the widening of L in stage 1, the compares of stage 2 and
+the range lengths of stage 4. The lost count of a decision adds up to seven
+ranges in carry-save form before its one carry chain.
+
 Latency budget
 --------------
 

@@ -63,7 +63,7 @@ First review
      - A snapshot whose last-applied sequence lies below E or above H moves E backwards or lets a late live packet in.
      - High
      - Skip a snapshot with L + 1 at or below E; otherwise E = L + 1, H = max(H, E).
-     - ``make model`` (gap-recovery model) and the top-level test ``gap_snapshot_bounds``.
+     - ``make model`` (gap-recovery model), ``make test-seq`` snapshot cases and the top-level tests ``gap_snapshot_bounds``, ``gap_snapshot_straddle`` and ``gap_snapshot_held``.
    * - DR-10
      - Lazily cancelled timers hold gap records until their bound and empty the pool.
      - High
@@ -73,7 +73,7 @@ First review
      - The single-cycle sequencing decision with 64-bit arithmetic does not fit 2.604 ns.
      - High
      - Arithmetic one stage earlier, also against the same-channel packet one cycle ahead; the decision only selects.
-     - ``make test-seq`` forwarding cases at full rate; timing by ``make synth-seq``, which does not meet 2.604 ns on this build (see the known issues in the README).
+     - ``make test-seq`` forwarding cases at full rate; timing by ``make synth-seq``, worst setup slack +58.5 ps before placement at the slow corner.
    * - DR-12
      - Channels sharing a retransmission server cannot tell their replies apart, and a one-slot cuckoo table fills to only about half.
      - High

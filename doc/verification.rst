@@ -801,7 +801,7 @@ Review findings
    * - DR-10
      - gap_sustained
    * - DR-11
-     - none, a timing run (``make synth``)
+     - none, a timing run (``make synth-seq``)
    * - DR-12
      - gap_shared_session
    * - R2-1

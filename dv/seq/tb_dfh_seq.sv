@@ -1892,6 +1892,18 @@ module tb_dfh_seq;
     send(35, LINE_A, 1);
     send(35, LINE_B, 2);
     drain();
+
+    // staleness when the times differ in their high words, either way round
+    set_channel(36, 0, 0, ARB_A_PRIMARY, 1, 0, 0, 1000);
+    send(36, LINE_A, 1);
+    send(36, LINE_B, 2, 1, 1, 64'h1_0000_000A);
+    send(36, LINE_B, 3, 1, 1, 64'h0_FFFF_FFFF);
+    send(36, LINE_A, 3, 1, 1, 64'h2_0000_0000);
+    send(36, LINE_B, 4);
+    send(36, LINE_B, 5, 1, 1, 64'h1_FFFF_FF00);
+    send(36, LINE_B, 6, 1, 1, 64'h2_0000_03E8);
+    drive(make_event(EVENT_STATUS_READ, 36));
+    drain();
   endtask
 
   task automatic test_events();
@@ -2449,6 +2461,18 @@ module tb_dfh_seq;
     snap(74, 2, 1, 1, 1, 32'hFFFF_FFFF);
     snap(74, 3, 1, 1, 1, 32'h0000_0003, '0, 1);
     check_state(74, 64'h1_0000_0005, 64'h1_0000_0005, 0);
+
+    // the carry of L + 1 alone moves the high word, and L behind E lowers it
+    set_gap_channel(75, 0, 32'hFFFF_FFF0, 1000);
+    cfg[75].recovery_mode = RECOVERY_SNAPSHOT;
+    send(75, LINE_A, 32'hFFFF_FFF0, 2);
+    send(75, LINE_A, 32'h0000_0004, 1);
+    await_snapshot(75, 0);
+    snap(75, 1, 1, 1, 1, 32'hFFFF_FFFF);
+    check_state(75, 64'h1_0000_0000, 64'h1_0000_0005, 1);
+    await_snapshot(75, 0);
+    snap(75, 2, 1, 1, 1, 32'hFFFF_FFF0);
+    check_state(75, 64'h1_0000_0000, 64'h1_0000_0005, 1);
     pop_pct = 50;
     drain();
   endtask

@@ -65,10 +65,11 @@ module dfh_seq
 );
 
   localparam logic [CHANNEL_W-1:0] LAST_CHANNEL = CHANNEL_W'(NUM_CHANNELS - 1);
-  localparam int STALE_W = TIME_W + 2;
+  localparam int FRESH_SUM_W = HALF_W + 2;
   localparam int ROOM_W = CELL_COUNT_W + 1;
   localparam logic [13:0] WATERMARK_CAP = 14'(NUM_CELLS - 8);
-  localparam logic [HALF_W-1:0] HI_TWO = 2;
+  localparam int NUM_TERMS = 2 * GAP_CMD_UOPS + 3;
+  localparam int NUM_NODES = 3 * NUM_TERMS - 4;
 
   // initialization walk
   logic                              init_active_r;
@@ -93,11 +94,20 @@ module dfh_seq
   logic                              s1_same_r;
   logic           [       SEQ_W-1:0] s1_last_plus_r;
   logic                              s1_last_carry_r;
-  logic           [      HALF_W-1:0] s1_last_diff;
+  logic           [      HALF_W-1:0] s1_last_lo;
+  logic                              s1_last_sign;
+  logic                              s1_last_wrap;
+  logic                              s1_last_differs;
   logic                              s1_last_tie;
   logic                              s1_last_ahead;
   logic                              s1_last_behind;
   logic                              s1_last_forward;
+  logic                              s1_last_up;
+  logic                              s1_last_down;
+  logic                              s1_hi_inc;
+  logic                              s1_hi_dec;
+  logic                              s1_hi_same;
+  logic           [      HALF_W-1:0] s1_frontier_lo;
   logic           [      HALF_W-1:0] s1_frontier_hi;
   logic           [      HALF_W-1:0] s1_cover_hi;
   logic           [       SEQ_W-1:0] s1_own_cover;
@@ -150,6 +160,32 @@ module dfh_seq
   cnt_event_t                        s3_cnt;
   logic                              s3_halt;
   seq_gap_out_t                      s3_gap;
+  logic                              cell_take;
+  logic                              rec_take;
+  logic                              ctrl_take;
+
+  // stage 3 again, for the offer takes alone
+  seq_pkt_t                          take_pkt_r;
+  seq_prep_t                         take_prep_r;
+  seq_prep_t                         take_prep;
+  seq_core_t                         take_base_r;
+  seq_core_t                         take_core_r;
+  seq_outcome_t                      take_outcome_r;
+  seq_core_t                         take_core;
+  seq_outcome_t                      take_outcome;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [       SEQ_W-1:0] take_first_seq;
+  logic                              take_line_update;
+  logic                              take_status;
+  logic                              take_dec_valid;
+  port_decision_t                    take_dec;
+  logic                              take_dlv_valid;
+  dlv_entry_t                        take_dlv;
+  logic                              take_cnt_valid;
+  cnt_event_t                        take_cnt;
+  logic                              take_halt;
+  seq_gap_out_t                      take_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // decision results, which are also the forwarding source for the next stages
   logic                              d_valid_r;
@@ -185,6 +221,11 @@ module dfh_seq
   seq_line_t                         s4_line;
   seq_line_t                         s4_line_nxt;
   seq_row_t                          s4_row;
+
+  // lost count in carry-save form
+  logic                              lost_entry;
+  logic           [       SEQ_W-1:0] lost_term        [NUM_TERMS];
+  logic           [       SEQ_W-1:0] lost_tree        [NUM_NODES];
 
   // rows on their way into the ram, newest first
   logic                              t_valid_r;
@@ -260,7 +301,7 @@ module dfh_seq
     s1_narrow_r <= !i_pkt.seq_64;
     s1_end_r <= i_pkt.seq + (i_pkt.heartbeat ? SEQ_W'(0) : SEQ_W'(i_pkt.count));
     s1_need_r <= NEED_W'((LEN_W'(ITEM_HEADER_BYTES + CELL_BYTES - 1) + i_pkt.payload_len) >> 8);
-    s1_last_plus_r <= i_pkt.last_applied + 1'b1;
+    s1_last_plus_r <= wide_add(i_pkt.last_applied, SEQ_W'(1));
     s1_last_carry_r <= &i_pkt.last_applied[HALF_W-1:0];
   end
 
@@ -286,26 +327,26 @@ module dfh_seq
   // A 4-byte last-applied sequence is widened here against E as read, which lacks the two
   // decisions still ahead in stages 2 and 3. They would have to move E by about 2^31 to change it.
   always_comb begin
+    s1_frontier_lo = s1_row.core.frontier[HALF_W-1:0];
     s1_frontier_hi = s1_row.core.frontier[SEQ_W-1:HALF_W];
-    s1_last_diff = s1_pkt_r.last_applied[HALF_W-1:0] - s1_row.core.frontier[HALF_W-1:0];
-    s1_last_tie = (s1_last_diff == {1'b1, {(HALF_W - 1) {1'b0}}});
-    s1_last_ahead = (s1_last_diff != '0) && (!s1_last_diff[HALF_W-1] || s1_last_tie);
-    s1_last_behind = s1_last_diff[HALF_W-1] && !s1_last_tie;
-    s1_last_forward = s1_last_ahead || (s1_last_behind && (s1_frontier_hi == '0) &&
-        (s1_pkt_r.last_applied[HALF_W-1:0] > s1_row.core.frontier[HALF_W-1:0]));
+    s1_last_lo = s1_pkt_r.last_applied[HALF_W-1:0];
+    s1_last_wrap = (s1_last_lo < s1_frontier_lo);
+    s1_last_sign = s1_last_lo[HALF_W-1] ^ s1_frontier_lo[HALF_W-1] ^
+        (s1_last_lo[HALF_W-2:0] < s1_frontier_lo[HALF_W-2:0]);
+    s1_last_differs = (s1_last_lo != s1_frontier_lo);
+    s1_last_tie = ((s1_last_lo ^ s1_frontier_lo) == {1'b1, {(HALF_W - 1) {1'b0}}});
+    s1_last_ahead = s1_last_differs && (!s1_last_sign || s1_last_tie);
+    s1_last_behind = s1_last_sign && !s1_last_tie;
+    s1_last_forward = s1_last_ahead || (s1_last_behind && (s1_frontier_hi == '0) && !s1_last_wrap);
+    s1_last_up = s1_last_ahead && s1_last_wrap;
+    s1_last_down = !s1_last_forward && !s1_last_wrap && s1_last_differs;
 
-    // high word of L + 1, the carry of the low word included
-    case ({
-      s1_last_ahead && (s1_pkt_r.last_applied[HALF_W-1:0] < s1_row.core.frontier[HALF_W-1:0]),
-      !s1_last_forward && (s1_pkt_r.last_applied[HALF_W-1:0] > s1_row.core.frontier[HALF_W-1:0]),
-      s1_last_carry_r
-    })
-      3'b100:  s1_cover_hi = s1_frontier_hi + 1'b1;
-      3'b101:  s1_cover_hi = s1_frontier_hi + HI_TWO;
-      3'b010:  s1_cover_hi = s1_frontier_hi - 1'b1;
-      3'b001:  s1_cover_hi = s1_frontier_hi + 1'b1;
-      default: s1_cover_hi = s1_frontier_hi;
-    endcase
+    // high word of L + 1, where the carry of the low word cannot meet a wrap upward
+    s1_hi_inc = s1_last_up || (!s1_last_down && s1_last_carry_r);
+    s1_hi_dec = s1_last_down && !s1_last_carry_r;
+    s1_hi_same = !s1_hi_inc && !s1_hi_dec;
+    s1_cover_hi = ({HALF_W{s1_hi_inc}} & (s1_frontier_hi + 1'b1)) |
+        ({HALF_W{s1_hi_dec}} & (s1_frontier_hi - 1'b1)) | ({HALF_W{s1_hi_same}} & s1_frontier_hi);
 
     s1_own_cover = s1_pkt_r.seq_64 ? s1_last_plus_r : {s1_cover_hi, s1_last_plus_r[HALF_W-1:0]};
   end
@@ -340,9 +381,9 @@ module dfh_seq
     end
   end
 
-  // the end of a 4-byte packet one stage ahead gets its high word only in its own
-  // decision, so an 8-byte packet behind it is compared against every high word
-  // that decision can pick
+  // the range of a 4-byte packet one stage ahead gets its high word only in its own
+  // decision, so the packet behind it is compared against every high word that
+  // decision can pick
   assign ahead_view_hi = s3_prep_r.same_ahead ? d_core_r.frontier[SEQ_W-1:HALF_W] :
       s3_base_r.frontier[SEQ_W-1:HALF_W];
 
@@ -381,13 +422,42 @@ module dfh_seq
     );
   end
 
-  // a is fresh when b's time minus a's time is below the staleness, taken as one
-  // three-input subtraction so that a's time may also lie after b's
+  // a is fresh when b's time minus a's time is below the staleness, and a's time may
+  // also lie after b's. The words are compared apart so that no carry chain spans
+  // more than one word: b_lo + ~a_lo + ~staleness + 2, summed in carry-save form,
+  // stays below 2^32, or below 2^33 when the low word did not wrap.
   function automatic logic a_fresh(input logic [TIME_W-1:0] b_time, input logic [TIME_W-1:0] a_time,
                                    input logic [31:0] staleness);
-    logic [STALE_W-1:0] margin;
-    margin = STALE_W'(b_time) - STALE_W'(a_time) - STALE_W'(staleness);
-    return margin[STALE_W-1];
+    logic [HALF_W-1:0] b_hi;
+    logic [HALF_W-1:0] a_hi;
+    logic [HALF_W-1:0] b_lo;
+    logic [HALF_W-1:0] a_lo;
+    logic [FRESH_SUM_W-1:0] b_word;
+    logic [FRESH_SUM_W-1:0] a_word;
+    logic [FRESH_SUM_W-1:0] stale_word;
+    logic [FRESH_SUM_W-1:0] sum;
+    logic [FRESH_SUM_W-1:0] carry;
+    logic [FRESH_SUM_W-1:0] step_sum;
+    logic [FRESH_SUM_W-1:0] step_carry;
+    logic [FRESH_SUM_W-1:0] total;
+    logic behind;
+    logic near;
+    logic low_below;
+    {b_hi, b_lo} = b_time;
+    {a_hi, a_lo} = a_time;
+    behind = (b_hi < a_hi) || ((b_hi == a_hi) && (b_lo < a_lo));
+    near = (b_lo < a_lo) ? next_word(b_hi, a_hi) : (b_hi == a_hi);
+
+    b_word = {2'b00, b_lo};
+    a_word = {2'b00, ~a_lo};
+    stale_word = {2'b00, ~staleness};
+    sum = b_word ^ a_word ^ stale_word;
+    carry = ((b_word & a_word) | (b_word & stale_word) | (a_word & stale_word)) << 1;
+    step_sum = sum ^ carry ^ FRESH_SUM_W'(2);
+    step_carry = ((sum & carry) | (sum & FRESH_SUM_W'(2)) | (carry & FRESH_SUM_W'(2))) << 1;
+    total = step_sum + step_carry;
+    low_below = (b_lo >= a_lo) ? !total[HALF_W+1] : (total[HALF_W+1:HALF_W] == '0);
+    return behind || (near && low_below);
   endfunction
 
   // held cells, late only upward because freed counts can only be late
@@ -431,6 +501,14 @@ module dfh_seq
     s2_prep.fresh_base = a_fresh(s2_pkt_r.timestamp, s2_base.last_a_ns, s2_pkt_r.cfg.staleness_ns);
     s2_prep.fresh_ahead =
         a_fresh(s2_pkt_r.timestamp, s3_pkt_r.timestamp, s2_pkt_r.cfg.staleness_ns);
+
+    // high words of the row's bounds against its frontier, for a 4-byte packet
+    for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
+      s2_prep.hi_same[bound] =
+          cand_frontier[bound][SEQ_W-1:HALF_W] == s2_base.frontier[SEQ_W-1:HALF_W];
+      s2_prep.hi_next[bound] =
+          next_word(cand_frontier[bound][SEQ_W-1:HALF_W], s2_base.frontier[SEQ_W-1:HALF_W]);
+    end
   end
 
   // snapshot cover C = L + 1, the packet's own at a begin flag, else the stored one or the one
@@ -449,8 +527,8 @@ module dfh_seq
     end
     s2_prep.cover_ahead = !s2_pkt_r.snap_begin && s2_ahead_cover;
     for (int cand = 0; cand < NUM_CANDS; cand++) begin
-      s2_prep.cover_le[cand] = (s2_prep.cover_seq <= cand_frontier[cand]);
-      s2_prep.cover_lt[cand] = (s2_prep.cover_seq < cand_frontier[cand]);
+      s2_prep.cover_le[cand] = wide_le(s2_prep.cover_seq, cand_frontier[cand]);
+      s2_prep.cover_lt[cand] = wide_lt(s2_prep.cover_seq, cand_frontier[cand]);
     end
   end
 
@@ -490,9 +568,9 @@ module dfh_seq
       .i_rec_tag      (i_rec_tag),
       .i_ctrl_valid   (i_ctrl_valid),
       .i_ctrl         (i_ctrl),
-      .o_cell_take    (o_cell_take),
-      .o_rec_take     (o_rec_take),
-      .o_ctrl_take    (o_ctrl_take),
+      .o_cell_take    (cell_take),
+      .o_rec_take     (rec_take),
+      .o_ctrl_take    (ctrl_take),
       .o_core         (s3_core),
       .o_outcome      (s3_outcome),
       .o_first_seq    (s3_first_seq),
@@ -508,10 +586,69 @@ module dfh_seq
       .o_gap          (s3_gap)
   );
 
+  // The takes leave the unit in the decision cycle, and the decision signals that
+  // select the next row have hundreds of loads each. A second decision from its own
+  // copies of the stage-3 flops drives the takes and the outcome alone, so they do
+  // not wait behind that buffering. The copies are reset, which keeps synthesis from
+  // merging them with the originals.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_pkt_r     <= '0;
+      take_prep_r    <= '0;
+      take_base_r    <= '0;
+      take_core_r    <= '0;
+      take_outcome_r <= '0;
+    end else begin
+      take_pkt_r     <= s2_pkt_r;
+      take_prep_r    <= s2_prep;
+      take_base_r    <= s2_base;
+      take_core_r    <= s3_core;
+      take_outcome_r <= take_outcome;
+    end
+  end
+
+  always_comb begin
+    take_prep = take_prep_r;
+    take_prep.queue_empty = take_prep_r.queue_empty ||
+        (take_prep_r.queue_one && i_pop_valid && (i_pop_channel == take_pkt_r.channel));
+  end
+
+  dfh_seq_decide u_decide_take (
+      .i_valid        (s3_valid_r),
+      .i_pkt          (take_pkt_r),
+      .i_prep         (take_prep),
+      .i_base         (take_base_r),
+      .i_ahead_core   (take_core_r),
+      .i_ahead_outcome(take_outcome_r),
+      .i_cell_valid   (i_cell_valid),
+      .i_cell         (i_cell),
+      .i_rec_valid    (i_rec_valid),
+      .i_rec          (i_rec),
+      .i_rec_tag      (i_rec_tag),
+      .i_ctrl_valid   (i_ctrl_valid),
+      .i_ctrl         (i_ctrl),
+      .o_cell_take    (o_cell_take),
+      .o_rec_take     (o_rec_take),
+      .o_ctrl_take    (o_ctrl_take),
+      .o_core         (take_core),
+      .o_outcome      (take_outcome),
+      .o_first_seq    (take_first_seq),
+      .o_line_update  (take_line_update),
+      .o_status       (take_status),
+      .o_dec_valid    (take_dec_valid),
+      .o_dec          (take_dec),
+      .o_dlv_valid    (take_dlv_valid),
+      .o_dlv          (take_dlv),
+      .o_cnt_valid    (take_cnt_valid),
+      .o_cnt          (take_cnt),
+      .o_halt         (take_halt),
+      .o_gap          (take_gap)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reserved_total_r <= '0;
-    end else if (s3_gap.hold_valid) begin
+    end else if (o_cell_take) begin
       reserved_total_r <= reserved_total_r + CELL_COUNT_W'(s3_prep_r.need);
     end
   end
@@ -542,7 +679,7 @@ module dfh_seq
 
   always_ff @(posedge i_clk) begin
     d_core_r       <= s3_core;
-    d_outcome_r    <= s3_outcome;
+    d_outcome_r    <= take_outcome;
     s4_channel_r   <= s3_pkt_r.channel;
     s4_match_t_r   <= s4_match_t;
     s4_match_h1_r  <= s4_match_h1;
@@ -605,12 +742,10 @@ module dfh_seq
     s4_kept_count = COUNT_W'(s4_gap_r.kept_end - s4_gap_r.kept_start);
 
     s4_cmd = s4_gap_r.cmd;
-    s4_cnt = s4_cnt_r;
     for (int index = 0; index < GAP_CMD_UOPS; index++) begin
       if (s4_gap_r.cmd_range[index]) begin
         s4_cmd.uops[index].content.count =
-            s4_gap_r.cmd.uops[index].content.count - s4_gap_r.cmd.uops[index].content.seq;
-        s4_cnt.lost = s4_cnt.lost + s4_cmd.uops[index].content.count;
+            wide_sub(s4_gap_r.cmd.uops[index].content.count, s4_gap_r.cmd.uops[index].content.seq);
       end
     end
 
@@ -620,16 +755,56 @@ module dfh_seq
 
     s4_dlv = s4_dlv_r;
     if (s4_dlv_r.kind == ITEM_MARKER) begin
-      s4_dlv.count = s4_dlv_r.count - s4_dlv_r.seq;
+      s4_dlv.count = wide_sub(s4_dlv_r.count, s4_dlv_r.seq);
     end else if (s4_dlv_r.kind == ITEM_PACKET) begin
       s4_dlv.count = SEQ_W'(s4_kept_count);
       s4_dlv.head_skip = COUNT_W'(s4_gap_r.kept_start - s4_gap_r.first_seq);
-      s4_dlv.lost_before = s4_gap_r.dlv_lost ? s4_dlv_r.seq - s4_dlv_r.lost_before : '0;
+      s4_dlv.lost_before = s4_gap_r.dlv_lost ? wide_sub(s4_dlv_r.seq, s4_dlv_r.lost_before) : '0;
     end
-    if (s4_dlv_valid_r) begin
-      s4_cnt.lost = s4_cnt.lost + ((s4_dlv_r.kind == ITEM_MARKER) ? s4_dlv.count :
-          s4_dlv.lost_before);
+  end
+
+  // The lost count sums up to seven ranges. Each range adds its end and the
+  // complement of its start, and the terms are reduced in carry-save form, so only
+  // one carry chain follows the subtractions.
+  always_comb begin
+    for (int index = 0; index < GAP_CMD_UOPS; index++) begin
+      lost_term[2*index+1] = '0;
+      lost_term[2*index+2] = '0;
+      if (s4_gap_r.cmd_range[index]) begin
+        lost_term[2*index+1] = s4_gap_r.cmd.uops[index].content.count;
+        lost_term[2*index+2] = ~s4_gap_r.cmd.uops[index].content.seq;
+      end
     end
+
+    lost_entry = 1'b1;
+    lost_term[NUM_TERMS-2] = '0;
+    lost_term[NUM_TERMS-1] = '0;
+    if (s4_dlv_valid_r && (s4_dlv_r.kind == ITEM_MARKER)) begin
+      lost_term[NUM_TERMS-2] = s4_dlv_r.count;
+      lost_term[NUM_TERMS-1] = ~s4_dlv_r.seq;
+    end else if (s4_dlv_valid_r && (s4_dlv_r.kind == ITEM_PACKET) && s4_gap_r.dlv_lost) begin
+      lost_term[NUM_TERMS-2] = s4_dlv_r.seq;
+      lost_term[NUM_TERMS-1] = ~s4_dlv_r.lost_before;
+    end else begin
+      lost_entry = 1'b0;
+    end
+
+    // the ones that complete the negated starts
+    lost_term[0] = SEQ_W'($countones({lost_entry, s4_gap_r.cmd_range}));
+
+    // each step replaces three terms by their sum and carry words
+    for (int index = 0; index < NUM_TERMS; index++) begin
+      lost_tree[index] = lost_term[index];
+    end
+    for (int step = 0; step < NUM_TERMS - 2; step++) begin
+      lost_tree[NUM_TERMS+2*step] = lost_tree[3*step] ^ lost_tree[3*step+1] ^ lost_tree[3*step+2];
+      lost_tree[NUM_TERMS+2*step+1] = ((lost_tree[3*step] & lost_tree[3*step+1]) |
+          (lost_tree[3*step] & lost_tree[3*step+2]) |
+          (lost_tree[3*step+1] & lost_tree[3*step+2])) << 1;
+    end
+
+    s4_cnt = s4_cnt_r;
+    s4_cnt.lost = wide_add(lost_tree[NUM_NODES-2], lost_tree[NUM_NODES-1]);
     if (s4_gap_r.kept_valid && (s4_pkt_line_r inside {LINE_RETRANS, LINE_SNAPSHOT})) begin
       s4_cnt.recovered = s4_kept_count;
     end
@@ -813,6 +988,25 @@ module dfh_seq
   endproperty
   a_gaps_in_order :
   assert property (p_gaps_in_order);
+
+  property p_take_copy;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r |-> ({o_cell_take, o_rec_take, o_ctrl_take} == {cell_take, rec_take, ctrl_take}) &&
+        (take_core == s3_core) && (take_outcome == s3_outcome);
+  endproperty
+  a_take_copy :
+  assert property (p_take_copy);
+
+  // the word-wise cover compares agree with full-width ones
+  for (genvar cand = 0; cand < NUM_CANDS; cand++) begin : g_cover_check
+    property p_cover_words;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> (s2_prep.cover_le[cand] == (s2_prep.cover_seq <= cand_frontier[cand])) &&
+          (s2_prep.cover_lt[cand] == (s2_prep.cover_seq < cand_frontier[cand]));
+    endproperty
+    a_cover_words :
+    assert property (p_cover_words);
+  end
 
   property p_cell_offer;
     @(posedge i_clk) disable iff (!i_rst_n) o_cell_take |-> i_cell_valid;

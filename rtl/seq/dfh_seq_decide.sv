@@ -288,7 +288,7 @@ module dfh_seq_decide
       h_cmp = view_h_cmp;
       frontier_hi = view.frontier[SEQ_W-1:HALF_W];
     end
-    hi_zero = (frontier_hi == '0);
+    hi_zero = start || e_cmp.bound_hi_zero;
     far = i_prep.narrow && e_cmp.clamp && hi_zero;
     forward = e_cmp.forward || far;
 

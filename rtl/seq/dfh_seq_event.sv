@@ -50,44 +50,45 @@ module dfh_seq_event
     output logic                                            o_cover_set
 );
 
-  seq_gap_t     [GAPS_PER_CHANNEL-1:0]             gaps;
-  logic         [     OPEN_GAPS_W-1:0]             open;
-  logic         [           SEQ_W-1:0]             frontier_nxt;
-  logic         [           SEQ_W-1:0]             high_nxt;
-  logic         [        APPEND_W-1:0]             appends;
-  logic         [      NUM_BOUNDS-1:0][CAND_W-1:0] source_nxt;
-  gap_uop_t     [    GAP_CMD_UOPS-1:0]             uops;
-  logic         [    GAP_CMD_UOPS-1:0]             uop_range;
-  logic         [ GAP_UOP_COUNT_W-1:0]             uop_count;
-  gap_update_t  [     GAP_UPDATES-1:0]             upd;
-  logic         [     GAP_UPDATES-1:0]             upd_valid;
-  logic         [                 2:0]             upd_count;
-  logic                                            take_ctrl;
-  logic                                            quiesce_direct;
-  logic                                            markers_made;
-  logic                                            appended;
-  logic                                            timer_match;
-  logic         [                 1:0]             timer_gap;
-  logic                                            timer_reason;
-  logic                                            wait_match;
+  seq_gap_t     [GAPS_PER_CHANNEL-1:0]               gaps;
+  logic         [     OPEN_GAPS_W-1:0]               open;
+  logic         [           SEQ_W-1:0]               frontier_nxt;
+  logic         [           SEQ_W-1:0]               high_nxt;
+  logic         [        APPEND_W-1:0]               appends;
+  logic         [      NUM_BOUNDS-1:0][  CAND_W-1:0] source_nxt;
+  gap_uop_t     [    GAP_CMD_UOPS-1:0]               uops;
+  logic         [    GAP_CMD_UOPS-1:0]               uop_range;
+  logic         [ GAP_UOP_COUNT_W-1:0]               uop_count;
+  gap_update_t  [     GAP_UPDATES-1:0]               upd;
+  logic         [     GAP_UPDATES-1:0]               upd_valid;
+  logic         [                 2:0]               upd_count;
+  logic                                              take_ctrl;
+  logic                                              quiesce_direct;
+  logic                                              markers_made;
+  logic                                              appended;
+  logic                                              timer_match;
+  logic         [                 1:0]               timer_gap;
+  logic                                              timer_reason;
+  logic                                              wait_match;
 
   // snapshot
-  logic                                            waiting;
-  logic                                            session_ok;
-  logic                                            accepted;
-  logic                                            covers;
-  logic         [     OPEN_GAPS_W-1:0]             closed;
-  logic                                            straddle;
-  logic                                            deliver;
-  logic                                            hold;
-  drop_reason_e                                    reason;
-  logic                                            snap_active;
-  logic         [           SEQ_W-1:0]             snap_cover;
-  logic                                            cover_set;
-  seq_gap_t     [GAPS_PER_CHANNEL-1:0]             shifted;
-  logic         [GAPS_PER_CHANNEL-1:0][CAND_W-1:0] shifted_start;
-  logic         [GAPS_PER_CHANNEL-1:0][CAND_W-1:0] shifted_end;
-  elem_record_t                                    covered_record;
+  logic                                              waiting;
+  logic                                              session_ok;
+  logic                                              accepted;
+  logic                                              covers;
+  logic         [     OPEN_GAPS_W-1:0]               closed;
+  logic                                              straddle;
+  logic                                              deliver;
+  logic                                              hold;
+  drop_reason_e                                      reason;
+  logic                                              snap_active;
+  logic         [           SEQ_W-1:0]               snap_cover;
+  logic                                              cover_set;
+  seq_gap_t     [GAPS_PER_CHANNEL-1:0]               shifted;
+  logic         [GAPS_PER_CHANNEL-1:0][  CAND_W-1:0] shifted_start;
+  logic         [GAPS_PER_CHANNEL-1:0][  CAND_W-1:0] shifted_end;
+  elem_record_t                                      covered_record;
+  logic         [                 1:0][APPEND_W-1:0] snap_appends;
 
   always_comb begin
     gaps = i_view.gaps;
@@ -333,6 +334,8 @@ module dfh_seq_event
       end
     end
 
+    snap_appends[0] = i_view.appends;
+    snap_appends[1] = i_view.appends + 1'b1;
     if (accepted) begin
       if (i_pkt.snap_begin) begin
         snap_active = 1'b1;
@@ -348,7 +351,6 @@ module dfh_seq_event
           hold = 1'b1;
           uops[uop_count] = make_uop(GOP_APPEND, 1'b1, '0, '0, '0, ELEM_HELD, ELEM_W'(i_cell), '0);
           uop_count = uop_count + 1'b1;
-          appends = appends + 1'b1;
           appended = 1'b1;
         end
       end
@@ -369,7 +371,9 @@ module dfh_seq_event
               ELEM_GAP_BASE + ELEM_W'(i_view.gaps[0].record),
               covered_record
             );
-            appends = appends + 1'b1 + i_view.gaps[0].segment;
+            for (int held = 0; held < 2; held++) begin
+              snap_appends[held] = snap_appends[held] + 1'b1 + i_view.gaps[0].segment;
+            end
           end else begin
             uops[uop_count] = make_uop(
               GOP_APPEND,
@@ -381,7 +385,9 @@ module dfh_seq_event
               ELEM_CTRL_BASE + ELEM_W'(i_ctrl),
               covered_record
             );
-            appends = appends + 1'b1;
+            for (int held = 0; held < 2; held++) begin
+              snap_appends[held] = snap_appends[held] + 1'b1;
+            end
             take_ctrl = 1'b1;
           end
           uop_range[uop_count] = 1'b1;
@@ -393,7 +399,9 @@ module dfh_seq_event
                 uops[uop_count] =
                     make_uop(GOP_CLOSE, 1'b1, '0, i_view.gaps[gap].record, '0, ELEM_NONE, '0, '0);
                 uop_count = uop_count + 1'b1;
-                appends = appends + i_view.gaps[gap].segment;
+                for (int held = 0; held < 2; held++) begin
+                  snap_appends[held] = snap_appends[held] + i_view.gaps[gap].segment;
+                end
               end
               upd[upd_count[1:0]] = make_update(
                 GUPD_CLOSE,
@@ -435,6 +443,10 @@ module dfh_seq_event
           end
         end
       end
+
+      // The hold follows the pop report, which arrives late in the cycle. The appends are
+      // therefore summed with and without it, and the hold only selects.
+      appends = ({APPEND_W{hold}} & snap_appends[1]) | ({APPEND_W{!hold}} & snap_appends[0]);
     end
 
   end

@@ -84,6 +84,7 @@ package dfh_seq_pkg;
 
   // compare results of a packet against one candidate bound
   typedef struct packed {
+    logic bound_hi_zero;
     logic forward;
     logic clamp;
     logic at;
@@ -129,6 +130,8 @@ package dfh_seq_pkg;
     logic                     quota_ahead;
     logic                     room_base;
     logic                     room_ahead;
+    logic [NUM_BOUNDS-1:0]    hi_same;
+    logic [NUM_BOUNDS-1:0]    hi_next;
     logic [SEQ_W-1:0]         cover_seq;
     logic                     cover_ahead;
     logic [NUM_CANDS-1:0]     cover_le;
@@ -158,6 +161,57 @@ package dfh_seq_pkg;
     FILL_BACK  = 2'd2,
     FILL_SPLIT = 2'd3
   } seq_fill_e;
+
+  // value == base + 1, read bit by bit from the carry each bit would need, because an
+  // incrementer ripples through the whole word at this clock
+  function automatic logic next_word(input logic [HALF_W-1:0] value, input logic [HALF_W-1:0] base);
+    logic [HALF_W-1:0] carry;
+    carry = value ^ base;
+    return carry[0] && (carry[HALF_W-1:1] == (base[HALF_W-2:0] & carry[HALF_W-2:0]));
+  endfunction
+
+  // 64-bit sums are split into two words with the high word selected by the low
+  // word's carry, because one carry chain over 64 bits does not fit the clock. The
+  // select is written as and-or so that synthesis does not share the two high
+  // adders into one chain behind the carry.
+  function automatic logic [SEQ_W-1:0] wide_add(input logic [SEQ_W-1:0] a,
+                                                input logic [SEQ_W-1:0] b);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] high_carry;
+    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
+    high = a[SEQ_W-1:HALF_W] + b[SEQ_W-1:HALF_W];
+    // a - ~b is a + b + 1 with two operands
+    high_carry = a[SEQ_W-1:HALF_W] - ~b[SEQ_W-1:HALF_W];
+    return {
+      ({HALF_W{low[HALF_W]}} & high_carry) | ({HALF_W{!low[HALF_W]}} & high), low[HALF_W-1:0]
+    };
+  endfunction
+
+  function automatic logic [SEQ_W-1:0] wide_sub(input logic [SEQ_W-1:0] a,
+                                                input logic [SEQ_W-1:0] b);
+    logic [  HALF_W:0] low;
+    logic [HALF_W-1:0] high;
+    logic [HALF_W-1:0] high_borrow;
+    low = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
+    high = a[SEQ_W-1:HALF_W] - b[SEQ_W-1:HALF_W];
+    // a + ~b is a - b - 1 with two operands
+    high_borrow = a[SEQ_W-1:HALF_W] + ~b[SEQ_W-1:HALF_W];
+    return {
+      ({HALF_W{low[HALF_W]}} & high_borrow) | ({HALF_W{!low[HALF_W]}} & high), low[HALF_W-1:0]
+    };
+  endfunction
+
+  // 64-bit compares are taken word by word for the same reason
+  function automatic logic wide_lt(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    return (a[SEQ_W-1:HALF_W] < b[SEQ_W-1:HALF_W]) ||
+        ((a[SEQ_W-1:HALF_W] == b[SEQ_W-1:HALF_W]) && (a[HALF_W-1:0] < b[HALF_W-1:0]));
+  endfunction
+
+  function automatic logic wide_le(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    return (a[SEQ_W-1:HALF_W] < b[SEQ_W-1:HALF_W]) ||
+        ((a[SEQ_W-1:HALF_W] == b[SEQ_W-1:HALF_W]) && (a[HALF_W-1:0] <= b[HALF_W-1:0]));
+  endfunction
 
   function automatic elem_record_t make_record(item_kind_e kind, logic session_start,
                                                logic [7:0] flags, line_e line,

@@ -33,13 +33,16 @@ module dfh_seq_view
   seq_core_t                                    view;
   logic      [      NUM_BOUNDS-1:0][CAND_W-1:0] source;
   seq_cmp_t  [      NUM_BOUNDS-1:0]             bound_cmp;
-  logic      [           SEQ_W-1:0]             bound_value       [NUM_BOUNDS];
-  logic      [          HALF_W-1:0]             view_hi;
-  logic      [          HALF_W-1:0]             view_first_hi;
-  logic      [          HALF_W-1:0]             view_end_hi;
+  seq_cmp_t                                     s_cmp;
+  seq_cmp_t                                     end_cmp;
+  logic      [           SEQ_W-1:0]             ahead_value       [NUM_BOUNDS];
   logic                                         view_forward;
   logic                                         view_carry_up;
   logic                                         view_carry_down;
+  logic                                         view_end_up;
+  logic                                         view_end_down;
+  logic      [      NUM_BOUNDS-1:0]             bound_hi_same;
+  logic      [      NUM_BOUNDS-1:0]             bound_hi_next;
   logic      [      NUM_BOUNDS-1:0]             bound_hi_lt_first;
   logic      [      NUM_BOUNDS-1:0]             bound_hi_eq_first;
   logic      [      NUM_BOUNDS-1:0]             bound_hi_lt_end;
@@ -53,34 +56,55 @@ module dfh_seq_view
   logic      [GAPS_PER_CHANNEL-1:0]             ends_inside;
   logic      [                 1:0]             target;
   seq_fill_e                                    fill;
-  logic      [      NUM_BOUNDS-1:0][CAND_W-1:0] cover_source;
+  logic                                         s_cover_le;
+  logic                                         s_cover_lt;
+  logic                                         end_cover_le;
+  logic                                         end_cover_lt;
 
   // state after the packet one stage ahead, and the compare set of each of its bounds
   always_comb begin
     view = i_prep.same_ahead ? i_ahead_core : i_base;
 
+    // the range of the packet ahead, at the high words its own decision picked
+    s_cmp = i_prep.cmp[CAND_S];
+    end_cmp = i_prep.cmp[CAND_END];
+    if (i_ahead_outcome.narrow) begin
+      s_cmp   = i_prep.cmp[CAND_S_HI+int'(i_ahead_outcome.first_hi)];
+      end_cmp = i_prep.cmp[CAND_END_HI+int'(i_ahead_outcome.end_hi)];
+    end
+
+    // the cover is compared at full width, so a 4-byte range ahead always needs its high word
+    s_cover_le   = i_prep.cover_le[CAND_S];
+    s_cover_lt   = i_prep.cover_lt[CAND_S];
+    end_cover_le = i_prep.cover_le[CAND_END];
+    end_cover_lt = i_prep.cover_lt[CAND_END];
+    if (i_ahead_outcome.narrow) begin
+      s_cover_le   = i_prep.cover_le[CAND_S_HI+int'(i_ahead_outcome.first_hi)];
+      s_cover_lt   = i_prep.cover_lt[CAND_S_HI+int'(i_ahead_outcome.first_hi)];
+      end_cover_le = i_prep.cover_le[CAND_END_HI+int'(i_ahead_outcome.end_hi)];
+      end_cover_lt = i_prep.cover_lt[CAND_END_HI+int'(i_ahead_outcome.end_hi)];
+    end
+
     for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
       source[bound] = i_prep.same_ahead ? i_ahead_outcome.source[bound] : CAND_W'(bound);
-      if (i_ahead_outcome.narrow && !i_prep.narrow) begin
-        if (source[bound] == CAND_W'(CAND_S)) begin
-          source[bound] = CAND_W'(CAND_S_HI) + CAND_W'(i_ahead_outcome.first_hi);
-        end else if (source[bound] == CAND_W'(CAND_END)) begin
-          source[bound] = CAND_W'(CAND_END_HI) + CAND_W'(i_ahead_outcome.end_hi);
-        end
+      if (source[bound] == CAND_W'(CAND_S)) begin
+        bound_cmp[bound] = s_cmp;
+      end else if (source[bound] == CAND_W'(CAND_END)) begin
+        bound_cmp[bound] = end_cmp;
+      end else begin
+        bound_cmp[bound] = i_prep.cmp[source[bound]];
       end
-      bound_cmp[bound] = i_prep.cmp[source[bound]];
 
-      // the cover is compared at full width, so a 4-byte value ahead always needs its high word
-      cover_source[bound] = i_prep.same_ahead ? i_ahead_outcome.source[bound] : CAND_W'(bound);
-      if (i_ahead_outcome.narrow) begin
-        if (cover_source[bound] == CAND_W'(CAND_S)) begin
-          cover_source[bound] = CAND_W'(CAND_S_HI) + CAND_W'(i_ahead_outcome.first_hi);
-        end else if (cover_source[bound] == CAND_W'(CAND_END)) begin
-          cover_source[bound] = CAND_W'(CAND_END_HI) + CAND_W'(i_ahead_outcome.end_hi);
-        end
+      if (source[bound] == CAND_W'(CAND_S)) begin
+        o_cover_le[bound] = s_cover_le;
+        o_cover_lt[bound] = s_cover_lt;
+      end else if (source[bound] == CAND_W'(CAND_END)) begin
+        o_cover_le[bound] = end_cover_le;
+        o_cover_lt[bound] = end_cover_lt;
+      end else begin
+        o_cover_le[bound] = i_prep.cover_le[source[bound]];
+        o_cover_lt[bound] = i_prep.cover_lt[source[bound]];
       end
-      o_cover_le[bound] = i_prep.cover_le[cover_source[bound]];
-      o_cover_lt[bound] = i_prep.cover_lt[cover_source[bound]];
     end
 
     o_id_current  = i_prep.id_current;
@@ -105,33 +129,42 @@ module dfh_seq_view
 
   // first open gap that the packet overlaps, before any session start
   always_comb begin
-    bound_value[BOUND_E] = view.frontier;
-    bound_value[BOUND_H] = view.high_mark;
+    ahead_value[BOUND_E] = i_ahead_core.frontier;
+    ahead_value[BOUND_H] = i_ahead_core.high_mark;
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
-      bound_value[BOUND_START+gap] = view.gaps[gap].start;
-      bound_value[BOUND_END+gap]   = view.gaps[gap].end_seq;
+      ahead_value[BOUND_START+gap] = i_ahead_core.gaps[gap].start;
+      ahead_value[BOUND_END+gap]   = i_ahead_core.gaps[gap].end_seq;
     end
 
-    // a 4-byte sequence is widened against the frontier, and the high words of the
-    // widened range are compared here because a bound can lie 2^31 or more above it
-    view_hi = view.frontier[SEQ_W-1:HALF_W];
-    view_forward = bound_cmp[BOUND_E].forward || (bound_cmp[BOUND_E].clamp && (view_hi == '0));
+    // A widened 4-byte sequence has the frontier's high word, one above or one below,
+    // and every bound lies at or above the frontier. The bounds' high words are matched
+    // against the frontier's ahead of the carry, from flops for the row that the
+    // packet ahead wrote and one stage earlier for the row as read.
+    bound_hi_same = i_prep.hi_same;
+    bound_hi_next = i_prep.hi_next;
+    if (i_prep.same_ahead) begin
+      for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
+        bound_hi_same[bound] = ahead_value[bound][SEQ_W-1:HALF_W] ==
+            i_ahead_core.frontier[SEQ_W-1:HALF_W];
+        bound_hi_next[bound] =
+            next_word(ahead_value[bound][SEQ_W-1:HALF_W], i_ahead_core.frontier[SEQ_W-1:HALF_W]);
+      end
+    end
+
+    view_forward = bound_cmp[BOUND_E].forward ||
+        (bound_cmp[BOUND_E].clamp && bound_cmp[BOUND_E].bound_hi_zero);
     view_carry_up = bound_cmp[BOUND_E].forward && bound_cmp[BOUND_E].wrap_up;
     view_carry_down = !view_forward && bound_cmp[BOUND_E].wrap_down;
-    view_first_hi = view_hi + HALF_W'(view_carry_up) - HALF_W'(view_carry_down);
-    if (view_carry_up || (!view_carry_down && i_prep.end_wrap)) begin
-      view_end_hi = view_hi + 1'b1;
-    end else if (view_carry_down && !i_prep.end_wrap) begin
-      view_end_hi = view_hi - 1'b1;
-    end else begin
-      view_end_hi = view_hi;
-    end
+    view_end_up = view_carry_up || (!view_carry_down && i_prep.end_wrap);
+    view_end_down = view_carry_down && !i_prep.end_wrap;
 
     for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
-      bound_hi_lt_first[bound] = bound_value[bound][SEQ_W-1:HALF_W] < view_first_hi;
-      bound_hi_eq_first[bound] = bound_value[bound][SEQ_W-1:HALF_W] == view_first_hi;
-      bound_hi_lt_end[bound]   = bound_value[bound][SEQ_W-1:HALF_W] < view_end_hi;
-      bound_hi_eq_end[bound]   = bound_value[bound][SEQ_W-1:HALF_W] == view_end_hi;
+      bound_hi_lt_first[bound] = bound_hi_same[bound] && view_carry_up;
+      bound_hi_eq_first[bound] = (bound_hi_same[bound] && !view_carry_up && !view_carry_down) ||
+          (bound_hi_next[bound] && view_carry_up);
+      bound_hi_lt_end[bound] = bound_hi_same[bound] && view_end_up;
+      bound_hi_eq_end[bound] = (bound_hi_same[bound] && !view_end_up && !view_end_down) ||
+          (bound_hi_next[bound] && view_end_up);
       if (i_prep.narrow) begin
         s_above[bound] = bound_hi_lt_first[bound] ||
             (bound_hi_eq_first[bound] && bound_cmp[bound].wrap_down);
