@@ -168,7 +168,7 @@ mutants:
 synth:
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
-	@scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth
+	@scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth $(addprefix dfh_,$(UNITS))
 
 # one unit alone, from the rtl lines of its testbench list, with the same flow and clock
 $(addprefix synth-,$(UNITS)): synth-%:
@@ -185,7 +185,8 @@ power:
 	$(call need_tool,$(VERILATOR))
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
-	@scripts/power.sh $(BUILD)/power
+	$(call need_tool,sta)
+	@SYNTH_UNITS=$(BUILD)/synth/units scripts/power.sh $(BUILD)/power $(addprefix dfh_,$(UNITS))
 
 # formal proofs, in ci, and coverage, outside it
 include mk/checks.mk

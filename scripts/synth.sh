@@ -1,9 +1,13 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
+# a top named with its units is synthesized unit by unit and timed whole from one sdc
 top=$1
 list=$2
 out=$3
+shift 3
+units=("$@")
+unit_root=${SYNTH_UNITS:-$out/units}
 platform=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7
 mkdir -p "$out/lib"
 
@@ -13,68 +17,63 @@ for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
            SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
   source_lib=$(ls "$platform"/lib/NLDM/asap7sc7p5t_${lib}.lib* | head -n 1)
   target=$out/lib/asap7sc7p5t_${lib}.lib
-  case $source_lib in
-    *.gz) gunzip -c "$source_lib" > "$target" ;;
-    *) cp "$source_lib" "$target" ;;
-  esac
+  if [ ! -f "$target" ]; then
+    case $source_lib in
+      *.gz) gunzip -c "$source_lib" > "$target" ;;
+      *) cp "$source_lib" "$target" ;;
+    esac
+  fi
   libs="$libs $target"
 done
-seq_lib=$out/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-# arrays above 4096 bits become macros, so their wrappers are black boxes
-yosys -q -l "$out/memories.log" -p "
-  read_slang -D SYNTHESIS --keep-hierarchy --top $top -f $list
-  hierarchy -top $top
-  proc
-  memory_collect
-  write_json $out/memories.json
-"
-# openroad links the netlist only with a module for every macro, so empty shells are written too
-macros=$(python3 - "$out/memories.json" "$out/macros.v" <<'PYTHON'
-import json, sys
-design = json.load(open(sys.argv[1]))
-with open(sys.argv[2], "w") as shells:
-    for name, module in design["modules"].items():
-        for cell in module["cells"].values():
-            if cell["type"] == "$mem_v2":
-                bits = int(cell["parameters"]["SIZE"], 2) * int(cell["parameters"]["WIDTH"], 2)
-                if bits > 4096:
-                    print(name)
-                    ports = module["ports"]
-                    shells.write("module \\%s (%s);\n" % (name, ", ".join(ports)))
-                    for port, info in ports.items():
-                        shells.write("  %s [%d:0] %s;\n" % (info["direction"], len(info["bits"]) - 1, port))
-                    shells.write("endmodule\n")
-                    break
-PYTHON
-)
-# brackets of generate blocks are wildcards in a yosys selection
-blackbox_cmd=""
-for module in $macros; do
-  blackbox_cmd="$blackbox_cmd blackbox ${module//[\[\]]/?};"
-done
-echo "$macros" | sed '/^$/d' > "$out/macros.txt"
+# one module into its own folder, with its memory wrappers left as macros
+synthesize() {
+  local module=$1 dir=$2 read_args=$3 reuse=$4
+  mkdir -p "$dir"
+  SYNTH_TOP="$module" SYNTH_LIST="$list" SYNTH_OUT="$dir" SYNTH_LIBS="$libs" SYNTH_READ_ARGS="$read_args" \
+    SYNTH_REUSE="$reuse" PLATFORM="$platform" \
+    yosys -q -l "$dir/synth.log" -c syn/synth.tcl > /dev/null
+  if grep -q 'did not match any module' "$dir/synth.log"; then
+    echo "error: a memory wrapper of $module was not made a black box, see $dir/synth.log"
+    exit 1
+  fi
+  if [ -s "$dir/arrays.txt" ]; then
+    echo "$module: $(wc -l < "$dir/arrays.txt") arrays above 4096 bits outside the ram wrappers are flops," \
+      "listed in $dir/arrays.txt"
+  fi
+}
+
+if [ ${#units[@]} -eq 0 ]; then
+  synthesize "$top" "$out" "" ""
+else
+  blackboxes=""
+  for unit in "${units[@]}"; do
+    blackboxes="$blackboxes --blackboxed-module $unit"
+    dir=$unit_root/$unit
+    start=$(date +%s)
+    synthesize "$unit" "$dir" "" "syn/synth.tcl syn/macros.py syn/abc.script syn/abc_large.script"
+    if grep -q "netlist kept" "$dir/synth.log"; then
+      echo "$unit: netlist kept, its elaborated rtl is unchanged"
+    else
+      echo "$unit: $(grep -m 1 -E 'cells$' "$dir/area.rpt" | awk '{print $(NF-2)}') cells in $(($(date +%s) - start)) s"
+    fi
+  done
+  synthesize "$top" "$out/glue" "$blackboxes" ""
+
+  # the top keeps its units as instances, so their netlists are stitched beneath it; the black boxes
+  # carry the units' parameters, which the netlist reader of openroad does not accept
+  perl -0pe 's/\n(  \S+) #\(\n.*?\n  \) (\S+ \()/\n$1 $2/gs' "$out/glue/$top.v" > "$out/$top.v"
+  cat "$out/glue/macros.v" > "$out/macros.v"
+  cat "$out/glue/macros.txt" > "$out/macros.txt"
+  for unit in "${units[@]}"; do
+    cat "$unit_root/$unit/$unit.v" >> "$out/$top.v"
+    cat "$unit_root/$unit/macros.v" >> "$out/macros.v"
+    cat "$unit_root/$unit/macros.txt" >> "$out/macros.txt"
+  done
+fi
 echo "$(wc -l < "$out/macros.txt") memory wrappers kept as macros, listed in $out/macros.txt"
-
-dont_use="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*"
-yosys -l "$out/synth.log" -q -p "
-  read_slang -D SYNTHESIS --keep-hierarchy --top $top -f $list
-  hierarchy -top $top
-  $blackbox_cmd
-  synth -top $top -flatten -noabc
-  techmap -map $platform/yoSys/cells_latch_R.v
-  dfflibmap -liberty $seq_lib $(for cell in $dont_use; do printf -- '-dont_use %s ' "$cell"; done)
-  setundef -zero
-  abc -D 2604 -script "$PWD/syn/abc.script" $(for lib in $libs; do printf -- '-liberty %s ' "$lib"; done) $(for cell in $dont_use; do printf -- '-dont_use %s ' "$cell"; done)
-  hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-  opt_clean -purge
-  check
-  tee -o $out/area.rpt stat $(for lib in $libs; do printf -- '-liberty %s ' "$lib"; done)
-  write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
-"
-if grep -q 'did not match any module' "$out/synth.log"; then
-  echo "error: a memory wrapper was not made a black box, see $out/synth.log"
-  exit 1
+if [ "${SYNTH_TIMING:-1}" = 0 ]; then
+  exit 0
 fi
 
 SYNTH_TOP="$top" PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
@@ -96,5 +95,7 @@ for block in open(out + "/timing_max.rpt").read().split("Startpoint: ")[1:]:
     slack = float(re.search(r"([-\d.]+)\s+slack", block).group(1))
     print("%8.1f %8.1f %5d  %s -> %s" % (slack, arrival, depth, names.get(start, start), names.get(end, end)))
 PYTHON
-grep -E 'Chip area|cells$' "$out/area.rpt" | tail -n 2
+if [ ${#units[@]} -eq 0 ]; then
+  grep -E 'Chip area|cells$' "$out/area.rpt" | tail -n 2
+fi
 echo "reports in $out"

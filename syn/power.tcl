@@ -1,6 +1,5 @@
 set netlist $::env(NETLIST_DIR)
-read_lef $::env(PLATFORM)/lef/asap7_tech_1x_201209.lef
-read_lef $::env(PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+set out $::env(POWER_OUT)
 foreach lib [glob $netlist/lib/*.lib] {
   read_liberty $lib
 }
@@ -20,6 +19,11 @@ while {[gets $source line] >= 0} {
 close $source
 puts "$header, [dict size $activity] traced bits"
 
+# a net is looked up under its rtl name, with the unit instance path joined by a dot
+proc rtl_name {net} {
+  return [string map {/ . \\ {}} [get_full_name $net]]
+}
+
 # inputs other than the clock, whose activity comes from its definition
 set ports 0
 foreach port [all_inputs] {
@@ -31,9 +35,10 @@ foreach port [all_inputs] {
   }
 }
 
-# register and latch outputs, named after their rtl signal; sta propagates the rest
+# register and latch outputs
 set registers 0
 set annotated 0
+set missing [open $out.unannotated w]
 foreach cell [all_registers -cells] {
   foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
     incr registers
@@ -41,30 +46,53 @@ foreach cell [all_registers -cells] {
     if {$net eq ""} {
       continue
     }
-    set name [string map {\\ {}} [get_full_name $net]]
+    set name [rtl_name $net]
     if {[dict exists $activity net:$name]} {
       lassign [dict get $activity net:$name] toggles duty
       set_power_activity -pins $pin -activity $toggles -duty $duty
       incr annotated
+    } else {
+      puts $missing "[get_full_name $cell] $name"
     }
   }
 }
+close $missing
 
-# gated clocks, so that their loads see the traced edges rather than a product of probabilities
+# gated clocks, from the traced output of each clock gate rather than the product of the clock
+# and the latched enable that propagation would give
 set clocks 0
-foreach net [get_nets -quiet *clk*] {
-  set name [string map {\\ {}} [get_full_name $net]]
-  if {[dict exists $activity net:$name]} {
-    lassign [dict get $activity net:$name] toggles duty
-    foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
-      set_power_activity -pins $pin -activity $toggles -duty $duty
-      incr clocks
+set clock_report [open $out.clocks w]
+foreach latch [all_registers -level_sensitive -cells] {
+  foreach latch_pin [get_pins -of_objects $latch -filter "direction == output"] {
+    foreach load [get_pins -quiet -of_objects [get_nets -of_objects $latch_pin] -filter "direction == input"] {
+      set gate [get_cells -of_objects $load]
+      foreach pin [get_pins -of_objects $gate -filter "direction == output"] {
+        if {[get_property $pin clocks] eq ""} {
+          continue
+        }
+        set name [rtl_name [get_nets -of_objects $pin]]
+        if {[dict exists $activity net:$name]} {
+          lassign [dict get $activity net:$name] toggles duty
+          set_power_activity -pins $pin -activity $toggles -duty $duty
+          puts $clock_report [format "%-50s %8.4f %6.3f" $name $toggles $duty]
+          incr clocks
+        } else {
+          puts $clock_report [format "%-50s not traced" $name]
+        }
+      }
     }
   }
 }
-puts "annotated: $ports of [llength [all_inputs]] inputs, $annotated of $registers register outputs, $clocks clock nets"
+close $clock_report
 
-# the netlist has no clock tree, so each gate output drives thousands of clock pins at a slew far
-# outside the library tables, and flops behind a gate are undercounted until the gates are buffered
-report_power
+# memory macros are empty shells with no liberty model, so they add nothing
+set shells [open $netlist/macros.txt]
+set macros [llength [split [string trim [read $shells]] "\n"]]
+close $shells
+puts "annotated: $ports of [expr {[llength [all_inputs]] - 1}] data inputs,\
+  $annotated of $registers register and latch outputs, $clocks gated clocks"
+puts "not modelled: $macros memory macro modules, no power model"
+
+# one pass over every cell, the totals are summed from it
+report_power -instances [get_cells -hierarchical *] -format json > $out.instances.json
 exit

@@ -49,6 +49,10 @@ foreach cell [all_registers -cells] {
     }
   }
   foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    # a clock pin behind a clock gate carries the gate's slack, not a data path
+    if {[get_property $pin lib_pin_name] eq "CLK"} {
+      continue
+    }
     set slack [get_property $pin slack_max]
     if {$slack eq "" || $slack eq "INF"} {
       continue
