@@ -50,7 +50,7 @@ Units
    * - ``dfh_buf``
      - Eight banks of 4096 x 512 bits, per-bank free lists and cell chains, first-cell offers, header writes, port hold arbitration, realigned dequeue, written bits, bank occupancy and sleep, exact busy line.
    * - ``dfh_rcv``
-     - Gap timers in a two-level wheel, request builder with checksum fill, token buckets, backoff and retry limit, recovery session registers and templates.
+     - Gap timers in a three-level wheel, request builder with checksum fill, token buckets, backoff and retry limit, recovery session registers and templates.
    * - ``dfh_out``
      - Delivery-order queues per class, release staging per class, port and release payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check and release trim, per-channel counts behind one clock gate per channel group.
    * - ``dfh_pmu``
@@ -232,6 +232,52 @@ into two words, with the high word selected by the low word's carry. This holds
 for L + 1 in stage 0, the widening of L in stage 1, the compares of stage 2 and
 the range lengths of stage 4. The lost count of a decision adds up to seven
 ranges in carry-save form before its one carry chain.
+
+Timer wheel
+-----------
+
+``dfh_rcv_wheel`` keeps one list entry for every open gap, either in the due
+list or in one of three levels of 256 slots. A level-0 slot spans 1 us, a
+level-1 slot 256 us and a level-2 slot 65,536 us. The lists are doubly linked
+through ``next_r`` and ``prev_r``, and one list operation (a remove followed by
+an insert) is made per cycle. An update from ``dfh_seq`` takes the list
+operation in the cycle it arrives, and the walker waits behind it.
+
+The walker takes the due list first and then, at each wheel time, the slots
+that the time selects at levels 2, 1 and 0. A record walked at level 2 or 1 is
+only cascaded one level down. A record walked at level 0 or in the due list
+expires and gets its decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Walk
+     - Cycles
+     - States
+   * - Cascade
+     - 3
+     - ``WALK_FREE``, ``WALK_READ``, ``WALK_OP``
+   * - Expiry
+     - 5
+     - ``WALK_FREE``, ``WALK_READ``, ``WALK_DECIDE``, ``WALK_PLACE``, ``WALK_OP``
+
+The new place of a walked record is registered before its list write, in
+``WALK_READ`` for a cascade and in ``WALK_PLACE`` for an expiry. It stays valid
+because the wheel time moves only in ``WALK_FREE``. The lookups that tell
+whether the walked entry is still live are registered in every cycle, and the
+walker stays in ``WALK_OP`` for one more cycle after a list operation from an
+update. A job decision waits for the job queue even when its record already has
+a queue entry, so the builder's acknowledgement reaches only the record flags
+and the job output, never the list writes.
+The deadline of a split's parent is read in the update's first stage, with a
+deadline that the walker or an update writes in that cycle forwarded.
+
+In the worst case all 256 records share a deadline on a level-2 boundary and
+each is walked three times, which takes 256 x (3 + 3 + 5) = 2,816 cycles or
+7.3 us. This is within the timer tolerance of the interface specification.
+The assertion ``a_wheel_lag`` checks that the wheel time trails the tick count
+by at most ``LAG_LIMIT`` microseconds, except after an expiry has waited for
+the event queue.
 
 Latency budget
 --------------

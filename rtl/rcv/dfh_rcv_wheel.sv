@@ -45,11 +45,12 @@ module dfh_rcv_wheel
     STAGE_L0   = 2'd3
   } stage_e;
 
-  typedef enum logic [1:0] {
-    WALK_FREE   = 2'd0,
-    WALK_READ   = 2'd1,
-    WALK_DECIDE = 2'd2,
-    WALK_OP     = 2'd3
+  typedef enum logic [2:0] {
+    WALK_FREE   = 3'd0,
+    WALK_READ   = 3'd1,
+    WALK_DECIDE = 3'd2,
+    WALK_PLACE  = 3'd3,
+    WALK_OP     = 3'd4
   } walk_e;
 
   // time
@@ -94,6 +95,27 @@ module dfh_rcv_wheel
     endcase
   endfunction
 
+  function automatic place_t place_of(input logic [TICK_W-1:0] deadline,
+                                      input logic [TICK_W-1:0] wheel, input logic due);
+    logic [TICK_W-1:0] level0_distance;
+    logic [TICK_W-SLOT_W-1:0] level1_distance;
+    logic [TICK_W-2*SLOT_W-1:0] level2_distance;
+    level0_distance = deadline - wheel;
+    level1_distance = deadline[TICK_W-1:SLOT_W] - wheel[TICK_W-1:SLOT_W];
+    level2_distance = deadline[TICK_W-1:2*SLOT_W] - wheel[TICK_W-1:2*SLOT_W];
+    if (due || level0_distance[TICK_W-1]) begin
+      return '{level: LIST_DUE, slot: '0};
+    end else if (level0_distance < NUM_SLOTS) begin
+      return '{level: LIST_L0, slot: deadline[SLOT_W-1:0]};
+    end else if (level1_distance < (TICK_W - SLOT_W)'(NUM_SLOTS)) begin
+      return '{level: LIST_L1, slot: deadline[2*SLOT_W-1:SLOT_W]};
+    end else if (level2_distance < (TICK_W - 2 * SLOT_W)'(NUM_SLOTS)) begin
+      return '{level: LIST_L2, slot: deadline[3*SLOT_W-1:2*SLOT_W]};
+    end
+    // beyond the top level, parked in the last slot to be placed again on its cascade
+    return '{level: LIST_L2, slot: wheel[3*SLOT_W-1:2*SLOT_W] - 1'b1};
+  endfunction
+
   function automatic logic [TICK_W-1:0] backoff(input logic [23:0] first_us,
                                                 input logic [ATTEMPT_W-1:0] shift);
     logic [63:0] value;
@@ -127,6 +149,11 @@ module dfh_rcv_wheel
   /* verilator lint_on UNUSEDSIGNAL */
   logic [TICK_W-1:0] s2_deadline_r;
   logic [TICK_W-1:0] s2_bound_r;
+  logic [TICK_W-1:0] s2_parent_deadline_r;
+  logic [TICK_W-1:0] s2_new_deadline;
+  logic [TICK_W-1:0] dec_deadline_r;
+  logic [GAP_REC_W-1:0] walk_record_r;
+  logic walk_commit;
 
   assign o_upd_ready = 1'b1;
 
@@ -155,7 +182,6 @@ module dfh_rcv_wheel
   // walker registers
   walk_e walk_r;
   stage_e stage_r;
-  logic [GAP_REC_W-1:0] walk_record_r;
   logic walk_act_r;
   logic [TAG_W-1:0] walk_tag_r;
   place_t walk_place_r;
@@ -174,7 +200,9 @@ module dfh_rcv_wheel
   phase_e dec_phase_r;
   logic [ATTEMPT_W-1:0] dec_attempts_r;
   logic dec_insert_r;
-  logic [TICK_W-1:0] dec_deadline_r;
+  place_t walk_target_r;
+  logic walk_live_r;
+  logic walk_fresh_r;
 
   // update stage 2
   logic [GAP_REC_W-1:0] s2_record;
@@ -196,8 +224,25 @@ module dfh_rcv_wheel
   assign parent_in_flight = (rec_phase_r[s2_parent] == PHASE_DONE) ||
       ((walk_r != WALK_FREE) && (walk_record_r == s2_parent)) ||
       (tick_diff(
-      now_r, rec_deadline_r[s2_parent]
+      now_r, s2_parent_deadline_r
   ) >= 0);
+
+  assign s2_new_deadline = s2_open ? s2_deadline_r :
+      (parent_in_flight ? now_r : s2_parent_deadline_r);
+
+  // The parent's deadline is read a stage early to keep the lookup off the list writes, so a
+  // deadline written in the same cycle is forwarded.
+  always_ff @(posedge i_clk) begin
+    if (i_upd_valid) begin
+      if ((s2_open || s2_split) && (s2_record == i_upd.parent)) begin
+        s2_parent_deadline_r <= s2_new_deadline;
+      end else if (walk_commit && (walk_record_r == i_upd.parent)) begin
+        s2_parent_deadline_r <= dec_deadline_r;
+      end else begin
+        s2_parent_deadline_r <= rec_deadline_r[i_upd.parent];
+      end
+    end
+  end
 
   // list operation, the update stage first
   logic op_valid;
@@ -206,7 +251,7 @@ module dfh_rcv_wheel
   logic op_insert;
   logic op_due;
   logic [TICK_W-1:0] op_deadline;
-  logic walk_commit;
+  place_t op_from;
 
   always_comb begin
     op_valid = 1'b0;
@@ -215,6 +260,7 @@ module dfh_rcv_wheel
     op_insert = 1'b0;
     op_due = 1'b0;
     op_deadline = s2_deadline_r;
+    op_from = rec_place_r[s2_record];
     if (s2_list) begin
       op_valid = 1'b1;
       if (s2_close) begin
@@ -222,50 +268,30 @@ module dfh_rcv_wheel
       end else begin
         op_insert = 1'b1;
         if (s2_split) begin
-          op_deadline = rec_deadline_r[s2_parent];
+          op_deadline = s2_parent_deadline_r;
           op_due = parent_in_flight;
         end
       end
     end else if (walk_commit) begin
-      op_valid = 1'b1;
+      op_valid  = 1'b1;
       op_record = walk_record_r;
       op_remove = 1'b1;
       op_insert = dec_insert_r;
-      op_deadline = dec_deadline_r;
+      op_from   = walk_place_r;
     end
   end
 
   // placement relative to the wheel time
+  // A walked record's place is registered ahead of its list write. This is safe because wheel_r
+  // moves only in WALK_FREE.
   place_t target;
-  always_comb begin
-    logic [TICK_W-1:0] level0_distance;
-    logic [TICK_W-SLOT_W-1:0] level1_distance;
-    logic [TICK_W-2*SLOT_W-1:0] level2_distance;
-    level0_distance = op_deadline - wheel_r;
-    level1_distance = op_deadline[TICK_W-1:SLOT_W] - wheel_r[TICK_W-1:SLOT_W];
-    level2_distance = op_deadline[TICK_W-1:2*SLOT_W] - wheel_r[TICK_W-1:2*SLOT_W];
-    target = '{level: LIST_DUE, slot: '0};
-    if (op_due || level0_distance[TICK_W-1]) begin
-      target = '{level: LIST_DUE, slot: '0};
-    end else if (level0_distance < NUM_SLOTS) begin
-      target = '{level: LIST_L0, slot: op_deadline[SLOT_W-1:0]};
-    end else if (level1_distance < (TICK_W - SLOT_W)'(NUM_SLOTS)) begin
-      target = '{level: LIST_L1, slot: op_deadline[2*SLOT_W-1:SLOT_W]};
-    end else if (level2_distance < (TICK_W - 2 * SLOT_W)'(NUM_SLOTS)) begin
-      target = '{level: LIST_L2, slot: op_deadline[3*SLOT_W-1:2*SLOT_W]};
-    end else begin
-      // beyond the top level, parked in the last slot to be placed again on its cascade
-      target = '{level: LIST_L2, slot: wheel_r[3*SLOT_W-1:2*SLOT_W] - 1'b1};
-    end
-  end
+  assign target = s2_list ? place_of(op_deadline, wheel_r, op_due) : walk_target_r;
 
   // link writes of a remove followed by an insert
-  place_t op_from;
-  link_t  op_prev;
-  link_t  op_next;
-  link_t  insert_head;
+  link_t op_prev;
+  link_t op_next;
+  link_t insert_head;
   always_comb begin
-    op_from = rec_place_r[op_record];
     op_prev = prev_r[op_record];
     op_next = next_r[op_record];
     insert_head = head_of(target, head0_r, head1_r, head2_r, due_head_r);
@@ -329,6 +355,7 @@ module dfh_rcv_wheel
   // walker, one record at a time: the due list first, then the slots of the wheel time
   link_t stage_head;
   logic  walk_live;
+  logic  walk_ready;
   logic  walk_job_push;
   logic  walk_blocked;
   logic  pending_now;
@@ -347,9 +374,23 @@ module dfh_rcv_wheel
   assign pending_now = rec_pending_r[walk_record_r] &&
       !(i_job_ack.valid && i_job_ack.clear_pending && (i_job_ack.record == walk_record_r));
   assign walk_job_push = dec_job_r && !pending_now;
-  assign walk_blocked = s2_list || (dec_event_r && !i_event_ready) ||
-      (walk_job_push && !i_job_ready);
-  assign walk_commit = (walk_r == WALK_OP) && walk_live && !walk_blocked;
+
+  // The record lookups are registered every cycle and trusted only when no list operation came
+  // between. A job decision waits for i_job_ready even when its record has a queue entry, so the
+  // builder's acknowledgement never reaches the list writes.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_live_r  <= 1'b0;
+      walk_fresh_r <= 1'b0;
+    end else begin
+      walk_live_r  <= walk_live;
+      walk_fresh_r <= !s2_list;
+    end
+  end
+
+  assign walk_ready   = (walk_r == WALK_OP) && walk_fresh_r;
+  assign walk_blocked = s2_list || (dec_event_r && !i_event_ready) || (dec_job_r && !i_job_ready);
+  assign walk_commit  = walk_ready && walk_live_r && !walk_blocked;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -401,9 +442,10 @@ module dfh_rcv_wheel
           end
         end
         WALK_READ:   walk_r <= walk_act_r ? WALK_DECIDE : WALK_OP;
-        WALK_DECIDE: walk_r <= WALK_OP;
+        WALK_DECIDE: walk_r <= WALK_PLACE;
+        WALK_PLACE:  walk_r <= WALK_OP;
         default: begin
-          if (!walk_live || !walk_blocked) begin
+          if (walk_ready && (!walk_live_r || !walk_blocked)) begin
             walk_r <= WALK_FREE;
           end
         end
@@ -439,6 +481,15 @@ module dfh_rcv_wheel
       walk_backoff_r <= i_sessions[rec_session_r[walk_record_r]].first_backoff_us;
       walk_retry_limit_r <= i_sessions[rec_session_r[walk_record_r]].retry_limit;
       walk_snapshot_request_r <= i_sessions[rec_session_r[walk_record_r]].snapshot_request;
+    end
+  end
+
+  // place of the walked record
+  always_ff @(posedge i_clk) begin
+    if ((walk_r == WALK_READ) && !walk_act_r) begin
+      walk_target_r <= place_of(rec_deadline_r[walk_record_r], wheel_r, 1'b0);
+    end else if (walk_r == WALK_PLACE) begin
+      walk_target_r <= place_of(dec_deadline_r, wheel_r, 1'b0);
     end
   end
 
@@ -539,12 +590,12 @@ module dfh_rcv_wheel
         rec_phase_r[s2_record] <= PHASE_LINE_WAIT;
         rec_attempts_r[s2_record] <= '0;
         rec_bound_r[s2_record] <= s2_bound_r;
-        rec_deadline_r[s2_record] <= s2_deadline_r;
+        rec_deadline_r[s2_record] <= s2_new_deadline;
       end else begin
         rec_phase_r[s2_record] <= rec_phase_r[s2_parent];
         rec_attempts_r[s2_record] <= rec_attempts_r[s2_parent];
         rec_bound_r[s2_record] <= rec_bound_r[s2_parent];
-        rec_deadline_r[s2_record] <= parent_in_flight ? now_r : rec_deadline_r[s2_parent];
+        rec_deadline_r[s2_record] <= s2_new_deadline;
       end
     end else if (walk_commit) begin
       rec_phase_r[walk_record_r] <= dec_phase_r;
@@ -622,7 +673,7 @@ module dfh_rcv_wheel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       event_wait_r <= 1'b0;
-    end else if ((walk_r == WALK_OP) && walk_live && dec_event_r && !i_event_ready) begin
+    end else if (walk_ready && walk_live_r && dec_event_r && !i_event_ready) begin
       event_wait_r <= 1'b1;
     end else if (tick_diff(now_r, wheel_r) < 0) begin
       event_wait_r <= 1'b0;
@@ -644,6 +695,29 @@ module dfh_rcv_wheel
   endproperty
   a_armed_within_bound :
   assert property (p_armed_within_bound);
+
+  // registered walk state still current at the list write
+  property p_walk_target_current;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (walk_commit && dec_insert_r) |-> (walk_target_r == place_of(
+        dec_deadline_r, wheel_r, 1'b0
+    ));
+  endproperty
+  a_walk_target_current :
+  assert property (p_walk_target_current);
+
+  property p_walk_live_current;
+    @(posedge i_clk) disable iff (!i_rst_n) walk_commit |-> walk_live;
+  endproperty
+  a_walk_live_current :
+  assert property (p_walk_live_current);
+
+  property p_parent_deadline_current;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        s2_split |-> (s2_parent_deadline_r == rec_deadline_r[s2_parent]);
+  endproperty
+  a_parent_deadline_current :
+  assert property (p_parent_deadline_current);
 
   property p_job_only_with_event_free;
     @(posedge i_clk) disable iff (!i_rst_n) !(dec_event_r && dec_job_r && walk_commit);
