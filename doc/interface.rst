@@ -1123,8 +1123,8 @@ after reset and is enabled by ``PMU_CONTROL`` bit 0.
 
 A block counts as idle in a cycle in which it is neither asked for work nor
 busy. A request opens the clock in its own cycle, so a unit that is asked for
-work in a cycle is clocked in that cycle. The busy lines of ``dfh_gap`` and
-``dfh_buf`` are exact: each is set whenever the unit's state would change at
+work in a cycle is clocked in that cycle. The busy lines of ``dfh_gap``,
+``dfh_buf`` and ``dfh_dma`` are exact: each is set whenever the unit's state would change at
 the next edge without a request. The other blocks report the work they hold
 at their boundaries, and ``PMU_IDLE`` values below 16 act as 16 so that their
 pipelines drain before the clock stops.
@@ -1179,8 +1179,12 @@ pipelines drain before the clock stops.
        outstanding.
    * - ``dfh_dma``
      - 15
-     - A message for a ring.
-     - Any ring enabled, a burst or write-back outstanding.
+     - A message beat, a write response, an interrupt acknowledgement.
+     - A ring enable or disable not yet taken, an interrupt due, an interrupt
+       timer between its first record and its interrupt (at most 2^24 us), a
+       beat or lost-range record being admitted, a queued lost-range record, a
+       staged row or burst, an address or data beat or write-back waiting, a
+       write response outstanding.
 
 A port keeps its input register and a buffer of four beats clocked at all
 times. The first beat of a frame at a gated port restarts the port's clock in

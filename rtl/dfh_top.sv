@@ -193,6 +193,7 @@ module dfh_top
   logic           [  NUM_UNITS-1:0]                        unit_clk_en;
   logic                                                    gap_busy;
   logic                                                    buf_busy;
+  logic                                                    dma_busy;
   logic                                                    group_gating;
   logic           [ NUM_GROUPS-1:0]                        gap_group_clk_en;
   logic           [ NUM_GROUPS-1:0]                        out_group_clk_en;
@@ -201,8 +202,6 @@ module dfh_top
   logic           [ PMU_IDLE_W-1:0]                        pmu_idle;
   pmu_status_t                                             pmu_status;
   logic                                                    lkp_cmd_pending_r;
-  logic           [AXI_ID_W:0]                             dma_outstanding_r;
-  logic                                                    rings_enabled;
   logic                                                    lkp_clk;
   logic                                                    hdr_clk;
   logic                                                    seq_clk;
@@ -536,7 +535,8 @@ module dfh_top
       .i_axi_bvalid (i_axi_bvalid),
       .o_axi_bready (o_axi_bready),
       .i_axi_bid    (i_axi_bid),
-      .i_axi_bresp  (i_axi_bresp)
+      .i_axi_bresp  (i_axi_bresp),
+      .o_busy       (dma_busy)
   );
 
   // registers
@@ -615,25 +615,17 @@ module dfh_top
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lkp_cmd_pending_r <= 1'b0;
-      dma_outstanding_r <= '0;
     end else begin
       if (lkp_cmd_valid && lkp_cmd_ready) begin
         lkp_cmd_pending_r <= 1'b1;
       end else if (lkp_reply_valid) begin
         lkp_cmd_pending_r <= 1'b0;
       end
-      dma_outstanding_r <= dma_outstanding_r + (AXI_ID_W + 1)'(o_axi_awvalid && i_axi_awready) -
-          (AXI_ID_W + 1)'(i_axi_bvalid && o_axi_bready);
     end
   end
 
   // unit requests and busy states
   always_comb begin
-    rings_enabled = 1'b0;
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      rings_enabled = rings_enabled | ring_cfg[r].enable;
-    end
-
     unit_req = '0;
     unit_busy = '0;
     unit_req[UNIT_LKP] = (sum_valid != '0) || lkp_cmd_valid;
@@ -652,9 +644,8 @@ module dfh_top
     unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
     unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || dlv_stall || quiesced_valid ||
         (direct_busy != '0);
-    unit_req[UNIT_DMA] = dma_valid;
-    unit_busy[UNIT_DMA] = rings_enabled || o_axi_awvalid || o_axi_wvalid ||
-        (dma_outstanding_r != '0);
+    unit_req[UNIT_DMA] = dma_valid || i_axi_bvalid || (ring_irq_ack != '0);
+    unit_busy[UNIT_DMA] = dma_busy;
   end
 
   // a group is clocked when the gate of either unit that holds its flops is open

@@ -25,6 +25,7 @@ module tb_dfh_dma;
   logic [NUM_RINGS-1:0] irq_ack;
   ring_status_t [NUM_RINGS-1:0] ring_status;
   logic write_error;
+  logic busy;
 
   logic axi_awvalid;
   logic axi_awready;
@@ -48,6 +49,7 @@ module tb_dfh_dma;
   logic dut_beat_ready;
   ring_status_t [NUM_RINGS-1:0] dut_ring_status;
   logic dut_write_error;
+  logic dut_busy;
   logic dut_axi_awvalid;
   logic [AXI_ID_W-1:0] dut_axi_awid;
   logic [AXI_ADDR_W-1:0] dut_axi_awaddr;
@@ -91,7 +93,8 @@ module tb_dfh_dma;
       .i_axi_bvalid (axi_bvalid),
       .o_axi_bready (dut_axi_bready),
       .i_axi_bid    (axi_bid),
-      .i_axi_bresp  (axi_bresp)
+      .i_axi_bresp  (axi_bresp),
+      .o_busy       (dut_busy)
   );
 
   always #1 clk = !clk;
@@ -159,6 +162,7 @@ module tb_dfh_dma;
     beat_ready = dut_beat_ready;
     ring_status = dut_ring_status;
     write_error = dut_write_error;
+    busy = dut_busy;
     axi_awvalid = dut_axi_awvalid;
     axi_awid = dut_axi_awid;
     axi_awaddr = dut_axi_awaddr;
@@ -1692,6 +1696,12 @@ module tb_dfh_dma;
         repeat (3 * CYCLES_PER_US) @(posedge clk);
         if (ring_status[14].irq) $fatal(1, "time interrupt without a new record");
       end
+
+      // once every interrupt is acknowledged, an enabled ring with nothing to write lets the
+      // clock stop
+      pulse_ack('1);
+      wait_idle(100);
+      if (busy) $fatal(1, "block busy with ring 14 enabled, acknowledged and idle");
       $display("interrupts: count and time moderation");
     endtask
 

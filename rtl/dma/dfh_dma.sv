@@ -36,7 +36,10 @@ module dfh_dma
     input  logic                  i_axi_bvalid,
     output logic                  o_axi_bready,
     input  logic [  AXI_ID_W-1:0] i_axi_bid,
-    input  logic [           1:0] i_axi_bresp
+    input  logic [           1:0] i_axi_bresp,
+
+    // power management
+    output logic o_busy
 );
 
   localparam int INFLIGHT_W = 9;
@@ -47,6 +50,7 @@ module dfh_dma
   logic [NUM_RINGS-1:0] restart;
   logic [NUM_RINGS-1:0] active;
   logic [NUM_RINGS-1:0] drained;
+  logic [NUM_RINGS-1:0] enabled_nxt;
   logic [NUM_RINGS-1:0][INFLIGHT_W-1:0] inflight_r;
   logic [NUM_RINGS-1:0] stopped_r;
   logic [NUM_RINGS-1:0][GEN_W-1:0] gen_r;
@@ -61,7 +65,8 @@ module dfh_dma
       drained[r] = (inflight_r[r] == '0);
       restart[r] = i_ring_cfg[r].enable && !enabled_r[r] && drained[r];
       enabled[r] = i_ring_cfg[r].enable && enabled_r[r];
-      active[r]  = enabled[r] && !stopped_r[r];
+      active[r] = enabled[r] && !stopped_r[r];
+      enabled_nxt[r] = i_ring_cfg[r].enable && (enabled_r[r] || drained[r]);
     end
   end
 
@@ -73,7 +78,7 @@ module dfh_dma
       write_error_r <= 1'b0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        enabled_r[r] <= i_ring_cfg[r].enable && (enabled_r[r] || drained[r]);
+        enabled_r[r] <= enabled_nxt[r];
         if (restart[r]) begin
           stopped_r[r] <= 1'b0;
           gen_r[r]     <= gen_r[r] + 1'b1;
@@ -93,6 +98,7 @@ module dfh_dma
   row_meta_t [1:0] row_meta;
   logic [STAGE_PTR_W-1:0] stage_free;
   logic [NUM_RINGS-1:0][31:0] dropped;
+  logic admit_busy;
 
   dfh_dma_admit u_admit (
       .i_clk         (i_clk),
@@ -108,7 +114,8 @@ module dfh_dma
       .o_row_valid   (row_valid),
       .o_row_data    (row_data),
       .o_row_meta    (row_meta),
-      .o_dropped     (dropped)
+      .o_dropped     (dropped),
+      .o_busy        (admit_busy)
   );
 
   // staging
@@ -118,6 +125,7 @@ module dfh_dma
   logic data_valid;
   logic data_pop;
   logic [AXI_DATA_W-1:0] data;
+  logic stage_busy;
 
   dfh_dma_stage u_stage (
       .i_clk        (i_clk),
@@ -131,7 +139,8 @@ module dfh_dma
       .o_burst      (burst),
       .o_data_valid (data_valid),
       .i_data_pop   (data_pop),
-      .o_data       (data)
+      .o_data       (data),
+      .o_busy       (stage_busy)
   );
 
   // host writes
@@ -143,6 +152,7 @@ module dfh_dma
   logic done_valid;
   logic [RING_W-1:0] done_ring;
   logic [ITEMS_W-1:0] done_records;
+  logic axi_busy;
 
   dfh_dma_axi u_axi (
       .i_clk         (i_clk),
@@ -185,7 +195,8 @@ module dfh_dma
       .i_axi_bvalid  (i_axi_bvalid),
       .o_axi_bready  (o_axi_bready),
       .i_axi_bid     (i_axi_bid),
-      .i_axi_bresp   (i_axi_bresp)
+      .i_axi_bresp   (i_axi_bresp),
+      .o_busy        (axi_busy)
   );
 
   // rows in staging plus bursts and write-backs awaiting their response, per ring
@@ -206,6 +217,7 @@ module dfh_dma
 
   // interrupts and status
   logic [NUM_RINGS-1:0] irq;
+  logic [NUM_RINGS-1:0] irq_busy;
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     dfh_dma_irq #(
@@ -219,7 +231,8 @@ module dfh_dma
         .i_irq_time_us (i_ring_cfg[r].irq_time_us),
         .i_done_valid  (done_valid && (done_ring == RING_W'(r))),
         .i_done_records(done_records),
-        .o_irq         (irq[r])
+        .o_irq         (irq[r]),
+        .o_busy        (irq_busy[r])
     );
 
     assign o_ring_status[r].producer = producer[r];
@@ -228,7 +241,22 @@ module dfh_dma
     assign o_ring_status[r].irq      = irq[r];
   end
 
+  // an enable or disable waiting to be taken counts as work, so a CONTROL write opens the clock
+  assign o_busy = admit_busy || stage_busy || axi_busy || (irq_busy != '0)
+      || (enabled_nxt != enabled_r) || write_error_r;
+
 `ifndef SYNTHESIS
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (!o_busy && !i_beat_valid && !i_axi_bvalid && (i_irq_ack == '0)) |=> $stable(
+        {enabled_r, stopped_r, gen_r, write_error_r, inflight_r, o_ring_status, o_beat_ready}
+    ) && $stable(
+        {o_axi_awvalid, o_axi_wvalid, o_axi_bready, row_valid, burst_valid, data_valid, stage_free}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
+
   property p_error_stops;
     @(posedge i_clk) disable iff (!i_rst_n) error_valid |-> !stopped_r[error_ring];
   endproperty

@@ -23,7 +23,8 @@ module dfh_dma_admit
     output logic      [1:0][OUT_DATA_W-1:0] o_row_data,
     output row_meta_t [1:0]                 o_row_meta,
 
-    output logic [NUM_RINGS-1:0][31:0] o_dropped
+    output logic [NUM_RINGS-1:0][31:0] o_dropped,
+    output logic                       o_busy
 );
 
   function automatic logic fits(input logic [31:0] space, input logic [THRESHOLD_W-1:0] threshold);
@@ -87,6 +88,7 @@ module dfh_dma_admit
   logic queue_push;
   logic queue_push_ready;
   logic queue_valid;
+  logic queue_busy;
   logic [CHANNEL_W-1:0] queue_channel;
   logic [RING_W-1:0] queue_ring;
   logic flush_go;
@@ -145,7 +147,7 @@ module dfh_dma_admit
   logic decide;
 
   assign decide = (d_valid_r && d_first_r) || d_flush_r;
-  assign d_end = {d_seq_high_r + d_span_high_r + HALF_W'(d_end_carry_r), d_end_low_r};
+  assign d_end  = {d_seq_high_r + d_span_high_r + HALF_W'(d_end_carry_r), d_end_low_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -162,13 +164,13 @@ module dfh_dma_admit
   always_ff @(posedge i_clk) begin
     if (accept) begin
       d_first_r <= first_beat;
-      d_last_r  <= i_beat.last;
-      d_ring_r  <= i_beat.ring;
-      d_data_r  <= in_data;
-      d_need_r  <= NEED_W'(in_bytes >> SLOT_SHIFT);
-      d_end_low_r   <= in_end_low[HALF_W-1:0];
+      d_last_r <= i_beat.last;
+      d_ring_r <= i_beat.ring;
+      d_data_r <= in_data;
+      d_need_r <= NEED_W'(in_bytes >> SLOT_SHIFT);
+      d_end_low_r <= in_end_low[HALF_W-1:0];
       d_end_carry_r <= in_end_low[HALF_W];
-      d_seq_high_r  <= in_record.seq[SEQ_W-1:HALF_W];
+      d_seq_high_r <= in_record.seq[SEQ_W-1:HALF_W];
       d_span_high_r <= in_span[SEQ_W-1:HALF_W];
     end
     if (lookup) begin
@@ -362,12 +364,19 @@ module dfh_dma_admit
       .i_push_data ({entry_nxt.range.ring, d_channel_r}),
       .o_pop_valid (queue_valid),
       .i_pop_ready (flush_go),
-      .o_pop_data  ({queue_ring, queue_channel})
+      .o_pop_data  ({queue_ring, queue_channel}),
+      .o_busy      (queue_busy)
   );
 
   assign flush_room = !i_ring_active[queue_ring] || fits(space_r[queue_ring], THRESHOLD_W'(2));
 
   // reservations and space
+  logic space_refresh;
+
+  // every read of space_r follows a cycle with a beat or a queued flush, so space_r is
+  // refreshed only then and holds still while the block has no work
+  assign space_refresh = i_beat_valid || queue_valid;
+
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       reserved_nxt[r] = reserved_r[r];
@@ -392,9 +401,11 @@ module dfh_dma_admit
       taken_b_valid_r <= 1'b0;
     end else begin
       reserved_r <= reserved_nxt;
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        space_r[r] <= (32'd1 << (i_ring_cfg[r].size_log2 - 5'(SLOT_SHIFT)))
-            - (i_ring_restart[r] ? 32'd0 : reserved_r[r]) + i_ring_cfg[r].consumer;
+      if (space_refresh) begin
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          space_r[r] <= (32'd1 << (i_ring_cfg[r].size_log2 - 5'(SLOT_SHIFT)))
+              - (i_ring_restart[r] ? 32'd0 : reserved_r[r]) + i_ring_cfg[r].consumer;
+        end
       end
       if (drop) begin
         dropped_r[ring] <= dropped_r[ring] + 32'd1;
@@ -405,9 +416,13 @@ module dfh_dma_admit
   end
 
   always_ff @(posedge i_clk) begin
-    taken_a_ring_r   <= ring;
-    taken_a_amount_r <= THRESHOLD_W'(d_need_r) + THRESHOLD_W'(marker_same);
-    taken_b_ring_r   <= old_ring;
+    if (message_take) begin
+      taken_a_ring_r   <= ring;
+      taken_a_amount_r <= THRESHOLD_W'(d_need_r) + THRESHOLD_W'(marker_same);
+    end
+    if (marker_take && !marker_same) begin
+      taken_b_ring_r <= old_ring;
+    end
   end
 
   assign o_dropped = dropped_r;
@@ -443,8 +458,10 @@ module dfh_dma_admit
   record_t marker;
   row_meta_t data_meta;
   row_meta_t marker_meta;
+  logic row_load;
 
   assign data_row = d_valid_r && (d_first_r ? message_take : keep_r);
+  assign row_load = data_row || marker_take;
 
   always_comb begin
     marker                 = '0;
@@ -477,18 +494,23 @@ module dfh_dma_admit
   end
 
   always_ff @(posedge i_clk) begin
-    if (d_flush_r) begin
+    if (row_load && d_flush_r) begin
       o_row_data[0] <= d_data_r;
       o_row_meta[0] <= data_meta;
       o_row_data[1] <= marker_data;
       o_row_meta[1] <= marker_meta;
-    end else begin
+    end else if (row_load) begin
       o_row_data[0] <= marker_data;
       o_row_meta[0] <= marker_meta;
       o_row_data[1] <= d_data_r;
       o_row_meta[1] <= data_meta;
     end
   end
+
+  // work in hand
+  assign o_busy = d_valid_r || d_flush_r || d_forward_r || queue_busy || yield_r
+      || (flush_wait_r != '0) || taken_a_valid_r || taken_b_valid_r || (o_row_valid != '0)
+      || (ready_r != (i_stage_free >= STAGE_PTR_W'(READY_FREE)));
 
 `ifndef SYNTHESIS
   logic [NEED_W-1:0] beats_r;
@@ -541,6 +563,19 @@ module dfh_dma_admit
   endproperty
   a_beat_within_message :
   assert property (p_beat_within_message);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_beat_valid && (i_ring_restart == '0))
+        |=> $stable(
+        {in_message_r, ready_r, flush_wait_r, yield_r, d_valid_r, d_flush_r, d_forward_r}
+    ) && $stable(
+        {range_valid_r, range_queued_r, reserved_r, space_r, dropped_r, keep_r}
+    ) && $stable(
+        {taken_a_valid_r, taken_b_valid_r, o_row_valid, o_row_data, o_row_meta}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 `endif
 
 endmodule

@@ -50,7 +50,9 @@ module dfh_dma_axi
     input  logic                  i_axi_bvalid,
     output logic                  o_axi_bready,
     input  logic [  AXI_ID_W-1:0] i_axi_bid,
-    input  logic [           1:0] i_axi_bresp
+    input  logic [           1:0] i_axi_bresp,
+
+    output logic o_busy
 );
 
   localparam int PENDING_COUNT_W = $clog2(AXI_MAX_OUTSTANDING + 1);
@@ -387,6 +389,10 @@ module dfh_dma_axi
     end
   end
 
+  // a burst waiting for its response counts as work, so the clock runs until it returns
+  assign o_busy = awvalid_r || wvalid_r || !bready_r || b_valid_r || pending_valid || w_valid
+      || (writeback_pending != '0) || (writeback_wait_r != '0);
+
   assign o_producer = producer_r;
   assign o_issue_valid = pending_push;
   assign o_issue_ring = pending_entry.ring;
@@ -444,6 +450,20 @@ module dfh_dma_axi
   endproperty
   a_page :
   assert property (p_page);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (!o_busy && !i_burst_valid && !i_data_valid && !i_axi_bvalid && (i_ring_restart == '0)) |=>
+        $stable(
+        {awvalid_r, writeback_rotate_r, awaddr_r, awlen_r, pending_count, w_count, w_beat_r}
+    ) && $stable(
+        {wvalid_r, wdata_r, wlast_r, bready_r, b_valid_r, producer_r, written_back_r}
+    ) && $stable(
+        {writeback_busy_r, writeback_wait_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 `endif
 
 endmodule

@@ -11,7 +11,8 @@ module dfh_dma_irq
     input  logic [       23:0] i_irq_time_us,
     input  logic               i_done_valid,
     input  logic [ITEMS_W-1:0] i_done_records,
-    output logic               o_irq
+    output logic               o_irq,
+    output logic               o_busy
 );
 
   localparam int CYCLE_W = $clog2(CYCLES_PER_US);
@@ -26,12 +27,17 @@ module dfh_dma_irq
   logic arrived;
   logic count_reached;
   logic time_reached;
+  logic counting;
 
   assign arrived = i_done_valid && (i_done_records != '0);
   assign count_base = i_ack ? '0 : count_r;
   assign count_sum = {1'b0, count_base} + (IRQ_COUNT_W + 1)'(arrived ? i_done_records : '0);
   assign count_reached = (i_irq_count != '0) && (count_r >= IRQ_COUNT_W'(i_irq_count));
   assign time_reached = (i_irq_time_us != '0) && running_r && (elapsed_us_r >= i_irq_time_us);
+
+  // the timer holds while the interrupt is pending or once it has saturated, because neither
+  // can change what it raises, and only a running timer keeps the clock on
+  assign counting = running_r && !irq_r && (elapsed_us_r != '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_restart) begin
@@ -45,12 +51,10 @@ module dfh_dma_irq
 
       // the timer starts with the first record after an acknowledgement
       if (running_r && !i_ack) begin
-        if (32'(cycle_r) == CYCLES_PER_US - 1) begin
-          cycle_r <= '0;
-          if (elapsed_us_r != '1) begin
-            elapsed_us_r <= elapsed_us_r + 1'b1;
-          end
-        end else begin
+        if (counting && (32'(cycle_r) == CYCLES_PER_US - 1)) begin
+          cycle_r      <= '0;
+          elapsed_us_r <= elapsed_us_r + 1'b1;
+        end else if (counting) begin
           cycle_r <= cycle_r + 1'b1;
         end
       end else begin
@@ -67,7 +71,8 @@ module dfh_dma_irq
     end
   end
 
-  assign o_irq = irq_r;
+  assign o_irq  = irq_r;
+  assign o_busy = counting || (!irq_r && (count_reached || time_reached));
 
 `ifndef SYNTHESIS
   property p_timer_idle;
@@ -75,6 +80,15 @@ module dfh_dma_irq
   endproperty
   a_timer_idle :
   assert property (p_timer_idle);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_restart && !i_ack && !i_done_valid) |=>
+        $stable(
+        {count_r, running_r, cycle_r, elapsed_us_r, irq_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 `endif
 
 endmodule

@@ -11,7 +11,8 @@ module dfh_dma_queue #(
     input  logic [WIDTH-1:0] i_push_data,
     output logic             o_pop_valid,
     input  logic             i_pop_ready,
-    output logic [WIDTH-1:0] o_pop_data
+    output logic [WIDTH-1:0] o_pop_data,
+    output logic             o_busy
 );
 
   logic [ADDR_W-1:0] write_ptr_r;
@@ -32,6 +33,7 @@ module dfh_dma_queue #(
 
   assign o_push_ready = (32'(stored_r) + 32'(head_valid_r)) < DEPTH;
   assign o_pop_valid = head_valid_r;
+  assign o_busy = (stored_r != '0) || head_valid_r;
 
   always_comb begin
     stored_nxt = stored_r;
@@ -87,6 +89,14 @@ module dfh_dma_queue #(
   endproperty
   a_no_overflow :
   assert property (p_no_overflow);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_push_valid) |=> $stable(
+        {write_ptr_r, read_ptr_r, stored_r, head_valid_r}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 `endif
 
 endmodule

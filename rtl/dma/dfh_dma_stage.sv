@@ -20,7 +20,8 @@ module dfh_dma_stage
 
     output logic                  o_data_valid,
     input  logic                  i_data_pop,
-    output logic [AXI_DATA_W-1:0] o_data
+    output logic [AXI_DATA_W-1:0] o_data,
+    output logic                  o_busy
 );
 
   localparam int BURST_COUNT_W = $clog2(BURST_DEPTH + 1);
@@ -158,7 +159,9 @@ module dfh_dma_stage
   logic [1:0][OUT_DATA_W-1:0] data_rd_data;
   logic [DATA_COUNT_W-1:0] data_count;
   logic data_push_ready;
+  logic [STAGE_PTR_W-1:0] free_nxt;
 
+  assign free_nxt = STAGE_PTR_W'(STAGE_ROWS) - (write_ptr_nxt - data_ptr_r);
   assign data_read = (data_ptr_r != build_ptr_r)
       && ((32'(data_count) + 32'(data_valid_r)) < DATA_DEPTH);
 
@@ -172,7 +175,7 @@ module dfh_dma_stage
       if (data_read) begin
         data_ptr_r <= data_ptr_r + 1'b1;
       end
-      o_free <= STAGE_PTR_W'(STAGE_ROWS) - (write_ptr_nxt - data_ptr_r);
+      o_free <= free_nxt;
     end
   end
 
@@ -196,6 +199,10 @@ module dfh_dma_stage
       .o_pop_data  (o_data),
       .o_count     (data_count)
   );
+
+  // work in hand
+  assign o_busy = (write_ptr_r != data_ptr_r) || build_valid_r || data_valid_r || open_r
+      || o_burst_valid || o_data_valid || (o_free != free_nxt);
 
   // staging banks
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -252,6 +259,16 @@ module dfh_dma_stage
   endproperty
   a_data_room :
   assert property (p_data_room);
+
+  property p_idle_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && (i_row_valid == '0)) |=> $stable(
+        {write_ptr_r, build_ptr_r, build_valid_r, open_r, open_burst_r, open_next_r}
+    ) && $stable(
+        {data_ptr_r, data_valid_r, o_free, burst_count, data_count}
+    );
+  endproperty
+  a_idle_stable :
+  assert property (p_idle_stable);
 `endif
 
 endmodule
