@@ -47,46 +47,77 @@ host DMA rings. One 384 MHz clock drives the whole block.
 - A 2 MiB reorder buffer in eight banks of 256-byte cells with per-bank free
   lists, one enqueue and one dequeue beat per cycle, written bits, and bank
   sleep.
-- A recovery engine with a two-level timer wheel (one entry per gap), the
+- A recovery engine with a three-level timer wheel (one entry per gap), the
   line wait, exponential backoff, the retry limit and the gap bound; request
   frames built from 16 session templates with the IPv4 and UDP lengths and
   checksums filled in, a token bucket per session, split by the maximum count.
+- Snapshot recovery: after a gap's line wait the channel takes the next
+  snapshot whose last-applied sequence lies at or above its frontier, delivers
+  the snapshot messages flagged, covers the range up to the last-applied
+  sequence with one snapshot-covered lost range, and releases the held live
+  packets from there.
 - Output of one record per message with lost-range and session-start records,
   four priority classes with minimum shares and per-class release staging,
   and destinations stream, ring or both.
 - DMA into 16 host rings with 64 bursts outstanding, producer write-back,
   per-channel lost-range records for a full ring, and interrupt moderation by
   count and time.
-- A power manager that stops the clocks of idle ports and central units and
-  puts empty buffer banks to sleep, enabled by `PMU_CONTROL`.
+- A power manager that stops the clocks of idle ports and central units
+  (the gap tracker and buffer included), gates the per-channel flops of
+  `dfh_gap` and `dfh_out` by group of 64 channels, and puts empty buffer banks
+  to sleep, enabled by `PMU_CONTROL`.
 - AXI4-Lite registers with 64-bit per-channel counters in SRAM, per-port
   counters, and a C register header in `sw/dfh_regs.h`.
-
-Snapshot recovery is not in this build: snapshot-line packets are dropped by
-line policy, so a channel in snapshot mode ends its gaps at their bound.
 
 ## Documents
 
 - `doc/interface.rst`: ports, record format, registers, sequencing and power management.
 - `doc/architecture.rst`: units, the gap path, event slot, flow control, latency budget and memories.
 - `doc/design_review.rst`: review findings and the tests that cover them.
-- `doc/verification.rst`: test plan.
+- `doc/verification.rst`: test plan, formal proofs and coverage.
 - `model/README.rst`: the Murphi models.
 
 ## Building and testing
 
-The tools are Verilator 5.052, Yosys 0.69 with read_slang, slang, OpenROAD,
-rumur, tshark, and Python 3 with scapy. `.ci/run` installs what is missing and
-runs the test command:
+The tools are Verilator 5.052, Yosys 0.69 with read_slang, slang, SymbiYosys
+with yices and ABC, OpenROAD, rumur, tshark, and Python 3 with scapy.
+`.ci/run` installs what is missing and runs the test command:
 
 ```
 make ci
 ```
 
-`make ci` runs `lint`, `test`, `elab` and `mutants`. `make model` runs the
-protocol models with rumur, `make synth` synthesizes and times the design, and
-`make power` measures the dynamic power of two workloads (none of the three
-runs in CI).
+`make ci` runs `lint`, `test`, `elab`, `formal` and `mutants`. Outside CI,
+`make model` runs the protocol models with rumur, `make coverage` measures line,
+branch and cover-point coverage, `make synth` synthesizes and times the design,
+and `make power` measures the dynamic power of two workloads.
+
+## Synthesis and power
+
+`make synth` synthesizes each unit on its own, synthesizes the top with the
+units as black boxes, stitches the unit netlists beneath it and times the whole
+netlist from `syn/dfh_top.sdc`. A unit netlist is reused while its elaborated
+RTL and the flow files are unchanged. Modules above 300,000 cells before
+mapping (`dfh_gap` and `dfh_rcv`, whose flop tables end in wide read
+multiplexers) are mapped by `syn/abc_large.script` without SAT sweeping,
+choices or gate sizing. RAM wrappers above 4,096 bits become macros. Two arrays
+above that size outside the wrappers (a 6,000-bit one in `dfh_buf_deq` and the
+four-write 11,552-bit update queue of `dfh_rcv_intake`) are synthesized as
+flops.
+
+`make power` simulates two workloads with the Verilator driver in
+`dv/power/workload.cpp` and reduces each VCD to toggles per cycle and time high
+per bit. `syn/power.tcl` annotates the input ports, the register and latch
+outputs (found by their RTL names) and every clock-gate output, and OpenSTA
+propagates the activity through the logic. The full-load workload sends
+back-to-back packets of 1 to 16 messages for 64 channels on all eight ports,
+as A and B copies on four port pairs, to the stream. The closed-session workload sends a heartbeat every 100 us on two
+ports. Not annotated are 13,552 of 334,591 registers (registers inside small RAM
+wrappers, the row register of each port FIFO, and a few renamed registers). They
+take their activity from OpenSTA's default. The memory macros have no power
+model and count as zero. The full-load workload neither holds, recovers nor
+writes to a DMA ring, so `dfh_buf`, `dfh_rcv` and `dfh_dma` stay gated in it
+as in the closed session.
 
 ## Measured results
 
@@ -100,35 +131,49 @@ Figures from this build. Each names the make target that measured it.
 | Reorder buffer, eight ports of one-row packets held and released at once | one beat in and one out per cycle | 1,000 beats in and 1,000 rows out per 1,000 cycles (`dfh_buf` rate case) | `make test-buf` |
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles | 771 to 772 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | 71 of 75 pass, 4 listed in `dv/known_failures.txt` | `make test` |
-| Mutants killed by their unit tests | 30 drawn, at most 2 waived | 46 drawn, 41 killed, 2 waived as equivalent, 3 dropped because their lines are gone | `make mutants` |
-| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, unit alone with 520 ps on its ports | at least 0 ps | `dfh_seq` -1,687 ps, `dfh_dma` +197 ps, `dfh_out` +386 ps | `make synth-seq`, `make synth-dma`, `make synth-out` |
+| Top-level tests | every test passes | 84 of 84 pass | `make test` |
+| Mutants killed by their unit tests | 30 drawn, at most 2 waived | 46 drawn, 40 killed, 2 waived as equivalent, 4 dropped because their lines are gone | `make mutants` |
+| Formal proofs: FIFOs, buffer free-list counts, buffer cell accounting, port arbiter | every proof passes | 5 of 5 proved without a depth bound | `make formal` |
+| Line and branch coverage of the RTL, top-level suite and unit testbenches | at least 90% of each | 98.5% of lines and 98.4% of branches over the block, every unit above 93% of lines and 96% of branches (one run, see known issues) | `make coverage` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, unit alone with 520 ps on its ports | at least 0 ps | `dfh_seq` +58.5 ps, `dfh_buf` +73.4 ps, `dfh_dma` +197 ps, `dfh_out` +354.7 ps, `dfh_rx` +561.7 ps, `dfh_pmu` +957.8 ps, `dfh_csr` +1,008.9 ps, `dfh_lkp` +1,020.2 ps, `dfh_hdr` +1,414.2 ps; `dfh_gap`, `dfh_rcv` and the whole block not timed | `make synth-<unit>` |
+| Cells after synthesis, whole block | none | 2.84 million (`dfh_gap` 948,163 and `dfh_rcv` 801,015 with the lighter mapping) | `make synth` |
+| Dynamic power, session closed (a heartbeat every 100 us on two ports) over full load, ASAP7 slow corner, memory macros not modelled | at most 10% | 17.6% (5.37 mW over 30.47 mW), not met | `make power` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone | aims at ten minutes | 24 min 55 s on eight cores | `.ci/run` |
+| CI run in a fresh clone | aims at half an hour | 34 min 33 s on eight cores, with a power run beside it | `.ci/run` |
 
 ## Known issues
 
-- Snapshot recovery is not built. Snapshot-line packets are dropped by line
-  policy, and the tests `gap_snapshot_bounds`, `gap_snapshot_end`,
-  `cx_snapshot_recheck` and the snapshot channel of `gap_recovery_modes` fail.
 - A channel at line rate with minimum frames returns to direct delivery after
   a reorder with no cycle to spare (test `gap_return_direct`). Packets that
   bunch closer than 10 cycles apart cost one more held packet each time.
-- `dfh_gap` and `dfh_buf` stay clocked at all times, and the channel-group
-  clock enables gate nothing because the channel state is one RAM. The power
-  requirement (session-closed dynamic power at most 10% of full load) has not
-  been measured on this build with `make power`.
 - The per-channel counts of `dfh_out` and the per-queue and per-record tables
-  of `dfh_gap` are flops (about 57,000 and 60,000 cells), not RAMs.
-- Timing at 384 MHz is not met in `dfh_seq` (`make synth-seq`, one attempt).
-  The output stage turns up to six range ends into counts and sums the lost
-  count in one cycle (-1,687 ps), and the decision cycle takes about 3.6 ns
-  from the compare results to the offer takes, because it still compares the
-  high words of a 4-byte packet's widened sequence against the gap bounds, H
-  and E, which the architecture wants one stage earlier (review finding DR-11).
-  `make synth` of the whole block was stopped after 50 minutes in Yosys, so no
-  whole-block figure exists for this build, and `dfh_gap`, `dfh_buf`,
-  `dfh_rcv` and `dfh_pmu` have not been timed.
+  of `dfh_gap` are flops (about 57,000 and 60,000 cells), not RAMs. They are
+  clock-gated by channel group.
+- The power requirement is not met: `make power` gives 17.6% (5.37 mW with
+  the session closed over 30.47 mW at full load) against at most 10%. Of the
+  closed-session figure, `dfh_csr`, which is always clocked, takes 3.83 mW,
+  `dfh_rcv` 0.72 mW (clocked in both workloads at about the same power),
+  `dfh_seq` 0.20 mW and `dfh_pmu` 0.16 mW, and every port but the two with
+  heartbeats stays gated. The run used the unit netlists of this build before
+  the last `dfh_seq` merge, the timer-wheel change and the `dfh_dma` busy
+  logic. The full-load workload leaves `dfh_buf`, `dfh_rcv` and `dfh_dma`
+  without work, and the memory macros have no power model.
+- Timing at 384 MHz is measured per unit before placement (ASAP7 slow
+  corner, unit alone with 520 ps on its ports). `dfh_gap` and `dfh_rcv` at
+  full size and the whole block have no slack figure. Their synthesis with
+  the full ABC script did not finish in 45 to 50 minutes, so `make synth` maps
+  them with a lighter script without gate sizing, and the whole-block timing
+  run needs about 9 GB more memory than was free beside the power runs. The
+  timer wheel of `dfh_rcv` was timed alone at 64 gap records instead of 256
+  (+283.9 ps), and its record lookups grow with the record count. The
+  `dfh_dma` figure predates its exact busy logic, whose compare across the 16
+  rings feeds the clock-gate enable. RAM read paths are not timed in any
+  unit, because the macros are empty shells in synthesis.
+- A 4-byte last-applied sequence of a snapshot is widened against E as it
+  stood two pipeline slots earlier, and an end-only snapshot packet directly
+  behind a refused begin packet of its channel is dropped for room. Both are
+  stated in `doc/interface.rst`. No top-level test sends a 4-byte snapshot
+  across the 32-bit wrap (the `dfh_seq` testbench does).
 - The port arbiter admits packets in port round-robin order. Under sustained
   output overload this evens out the classes, and the minimum shares and
   priorities act only on records already admitted.
@@ -140,7 +185,18 @@ Figures from this build. Each names the make target that measured it.
 - The gap-recovery model checks one full channel, and the second channel only
   takes and returns gap records, because two full channels pass 30 million
   states within the five-minute limit (`model/README.rst`).
-- CI takes about 25 minutes on eight cores, past its ten-minute aim. The
-  builds of eleven unit testbenches, 75 top-level tests and 46 mutant builds
-  take most of it.
-- Not yet run: coverage, formal proofs and `make pnr`.
+- Coverage does not run in CI. `make coverage` took about two hours on two
+  cores (the instrumented top-level build alone 39 minutes), against the
+  half-hour aim of CI. Its one run, in the measured results, was taken while
+  `dfh_gap`, `dfh_buf`, `dfh_seq`, `dfh_out`, `dfh_rcv` and `dfh_pmu` changed
+  between the top-level and the unit builds, so their figures mix two
+  versions. Three cover points of the model were not reached (`gap_split`,
+  `split_no_record`, `control_pool_empty`).
+- `make formal` proves the FIFOs, the buffer's cell accounting and the port
+  arbiter. The release queue of `dfh_gap`, the timer wheel of `dfh_rcv` and
+  cell exclusivity in `dfh_buf` are not proved, because their sizes come only
+  from `dfh_pkg` and a small-size proof needs size parameters on those units.
+- CI takes about 35 minutes on eight cores, past its half-hour aim. The builds
+  of eleven unit testbenches, 84 top-level tests and 42 mutant builds take most
+  of it.
+- Not yet run: `make pnr`.
