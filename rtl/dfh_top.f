@@ -3,6 +3,7 @@ rtl/common/dfh_ram_1r1w.sv
 rtl/common/dfh_ram_1p.sv
 rtl/common/dfh_fifo.sv
 rtl/common/dfh_clk_gate.sv
+rtl/common/dfh_group_gate.sv
 rtl/rx/dfh_rx_pkg.sv
 rtl/rx/dfh_rx_input.sv
 rtl/rx/dfh_rx_parse.sv

@@ -2,6 +2,7 @@ rtl/dfh_pkg.sv
 rtl/common/dfh_ram_1r1w.sv
 rtl/common/dfh_fifo.sv
 rtl/common/dfh_clk_gate.sv
+rtl/common/dfh_group_gate.sv
 rtl/out/dfh_out_pkg.sv
 rtl/out/dfh_out_queue.sv
 rtl/out/dfh_out_sched.sv

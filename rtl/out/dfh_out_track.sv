@@ -96,6 +96,26 @@ module dfh_out_track
     if (i_leave) group_write[i_leave_channel[CHANNEL_W-1-:GROUP_W]] = 1'b1;
   end
 
+  localparam int GROUP_STATE_W = CHANNELS_PER_GROUP * (DIRECT_COUNT_W + POPPED_COUNT_W + 2);
+
+  logic [NUM_GROUPS-1:0][GROUP_STATE_W-1:0] group_state_nxt;
+  logic [NUM_GROUPS-1:0][GROUP_STATE_W-1:0] group_state_r;
+
+  dfh_group_gate #(
+      .GROUPS (NUM_GROUPS),
+      .STATE_W(GROUP_STATE_W)
+  ) u_group_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_gating   (i_group_gating),
+      .i_write    (group_write),
+      .o_clk_en   (o_group_clk_en),
+      .o_clk      (group_clk),
+      .i_state_nxt(group_state_nxt),
+      .i_state_r  (group_state_r)
+  );
+
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int BASE = group * CHANNELS_PER_GROUP;
 
@@ -103,15 +123,6 @@ module dfh_out_track
     logic [CHANNELS_PER_GROUP-1:0][POPPED_COUNT_W-1:0] popped_count_group_r;
     logic [CHANNELS_PER_GROUP-1:0] direct_busy_group_r;
     logic [CHANNELS_PER_GROUP-1:0] popped_busy_group_r;
-
-    assign o_group_clk_en[group] = group_write[group] || !i_group_gating || !i_rst_n;
-
-    dfh_clk_gate u_gate (
-        .i_clk      (i_clk),
-        .i_enable   (o_group_clk_en[group]),
-        .i_test_mode(i_test_mode),
-        .o_clk      (group_clk[group])
-    );
 
     always_ff @(posedge group_clk[group]) begin
       if (!i_rst_n) begin
@@ -129,8 +140,21 @@ module dfh_out_track
 
     assign direct_count_r[BASE+:CHANNELS_PER_GROUP] = direct_count_group_r;
     assign popped_count_r[BASE+:CHANNELS_PER_GROUP] = popped_count_group_r;
-    assign direct_busy_r[BASE+:CHANNELS_PER_GROUP]  = direct_busy_group_r;
-    assign popped_busy_r[BASE+:CHANNELS_PER_GROUP]  = popped_busy_group_r;
+    assign direct_busy_r[BASE+:CHANNELS_PER_GROUP] = direct_busy_group_r;
+    assign popped_busy_r[BASE+:CHANNELS_PER_GROUP] = popped_busy_group_r;
+
+    assign group_state_nxt[group] = {
+      direct_count_nxt[BASE+:CHANNELS_PER_GROUP],
+      popped_count_nxt[BASE+:CHANNELS_PER_GROUP],
+      direct_busy_nxt[BASE+:CHANNELS_PER_GROUP],
+      popped_busy_nxt[BASE+:CHANNELS_PER_GROUP]
+    };
+    assign group_state_r[group] = {
+      direct_count_r[BASE+:CHANNELS_PER_GROUP],
+      popped_count_r[BASE+:CHANNELS_PER_GROUP],
+      direct_busy_r[BASE+:CHANNELS_PER_GROUP],
+      popped_busy_r[BASE+:CHANNELS_PER_GROUP]
+    };
   end
 
   // the head and arrival checks read one flag per channel instead of the counts
@@ -174,22 +198,6 @@ module dfh_out_track
   endproperty
   a_busy_flags :
   assert property (p_busy_flags);
-
-  // a group whose gate stays closed keeps its counts
-  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
-    localparam int BASE = group * CHANNELS_PER_GROUP;
-
-    property p_group_unwritten;
-      @(posedge i_clk) disable iff (!i_rst_n) !group_write[group] |->
-          (direct_count_nxt[BASE+:CHANNELS_PER_GROUP] == direct_count_r[BASE+:CHANNELS_PER_GROUP])
-          && (popped_count_nxt[BASE+:CHANNELS_PER_GROUP] ==
-              popped_count_r[BASE+:CHANNELS_PER_GROUP])
-          && (direct_busy_nxt[BASE+:CHANNELS_PER_GROUP] == direct_busy_r[BASE+:CHANNELS_PER_GROUP])
-          && (popped_busy_nxt[BASE+:CHANNELS_PER_GROUP] == popped_busy_r[BASE+:CHANNELS_PER_GROUP]);
-    endproperty
-    a_group_unwritten :
-    assert property (p_group_unwritten);
-  end
 
   property p_popped_count_fits;
     @(posedge i_clk) disable iff (!i_rst_n)
