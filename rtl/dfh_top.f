@@ -22,7 +22,12 @@ rtl/seq/dfh_seq_pkg.sv
 rtl/seq/dfh_seq_compare.sv
 rtl/seq/dfh_seq_view.sv
 rtl/seq/dfh_seq_event.sv
+rtl/seq/dfh_seq_admit.sv
+rtl/seq/dfh_seq_result.sv
 rtl/seq/dfh_seq_decide.sv
+rtl/seq/dfh_seq_read.sv
+rtl/seq/dfh_seq_prep.sv
+rtl/seq/dfh_seq_write.sv
 rtl/seq/dfh_seq.sv
 rtl/gap/dfh_gap_pkg.sv
 rtl/gap/dfh_gap_pick.sv

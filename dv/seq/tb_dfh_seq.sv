@@ -1213,10 +1213,10 @@ module tb_dfh_seq;
             "  c%0d in %b s1 %b s2 %b s3 %b s4 %b out %b",
             cycle,
             pkt_valid,
-            dut.s1_valid_r,
-            dut.s2_valid_r,
+            dut.s1_valid,
+            dut.s2_valid,
             dut.s3_valid_r,
-            dut.s4_dec_valid_r,
+            dut.u_write.dec_valid_r,
             dec_valid
         );
       if (dec_valid) begin

@@ -27,45 +27,20 @@ module dfh_seq_event
     input logic [NUM_BOUNDS-1:0] i_cover_le,
     input logic [NUM_BOUNDS-1:0] i_cover_lt,
 
-    output seq_gap_t     [GAPS_PER_CHANNEL-1:0]             o_gaps,
-    output logic         [     OPEN_GAPS_W-1:0]             o_open,
-    output logic         [           SEQ_W-1:0]             o_frontier,
-    output logic         [           SEQ_W-1:0]             o_high,
-    output logic         [        APPEND_W-1:0]             o_appends,
-    output logic         [      NUM_BOUNDS-1:0][CAND_W-1:0] o_source,
-    output gap_uop_t     [    GAP_CMD_UOPS-1:0]             o_uops,
-    output logic         [    GAP_CMD_UOPS-1:0]             o_range,
-    output logic         [ GAP_UOP_COUNT_W-1:0]             o_count,
-    output gap_update_t  [     GAP_UPDATES-1:0]             o_upd,
-    output logic         [     GAP_UPDATES-1:0]             o_upd_valid,
-    output logic                                            o_take_ctrl,
-    output logic                                            o_quiesce_direct,
-    output logic                                            o_markers,
-    output logic                                            o_appended,
-    output logic                                            o_deliver,
-    output logic                                            o_hold,
-    output drop_reason_e                                    o_reason,
-    output logic                                            o_snap_active,
-    output logic         [           SEQ_W-1:0]             o_snap_cover,
-    output logic                                            o_cover_set
+    output seq_steps_t               o_steps,
+    output logic                     o_take_ctrl,
+    output logic                     o_quiesce_direct,
+    output logic                     o_deliver,
+    output logic                     o_hold,
+    output drop_reason_e             o_reason,
+    output logic                     o_snap_active,
+    output logic         [SEQ_W-1:0] o_snap_cover,
+    output logic                     o_cover_set
 );
 
-  seq_gap_t     [GAPS_PER_CHANNEL-1:0]               gaps;
-  logic         [     OPEN_GAPS_W-1:0]               open;
-  logic         [           SEQ_W-1:0]               frontier_nxt;
-  logic         [           SEQ_W-1:0]               high_nxt;
-  logic         [        APPEND_W-1:0]               appends;
-  logic         [      NUM_BOUNDS-1:0][  CAND_W-1:0] source_nxt;
-  gap_uop_t     [    GAP_CMD_UOPS-1:0]               uops;
-  logic         [    GAP_CMD_UOPS-1:0]               uop_range;
-  logic         [ GAP_UOP_COUNT_W-1:0]               uop_count;
-  gap_update_t  [     GAP_UPDATES-1:0]               upd;
-  logic         [     GAP_UPDATES-1:0]               upd_valid;
-  logic         [                 2:0]               upd_count;
+  seq_steps_t                                        steps;
   logic                                              take_ctrl;
   logic                                              quiesce_direct;
-  logic                                              markers_made;
-  logic                                              appended;
   logic                                              timer_match;
   logic         [                 1:0]               timer_gap;
   logic                                              timer_reason;
@@ -91,24 +66,9 @@ module dfh_seq_event
   logic         [                 1:0][APPEND_W-1:0] snap_appends;
 
   always_comb begin
-    gaps = i_view.gaps;
-    open = i_view.open_gaps;
-    frontier_nxt = i_view.frontier;
-    high_nxt = i_view.high_mark;
-    appends = i_view.appends;
-    for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
-      source_nxt[bound] = CAND_W'(bound);
-    end
-    uops = '0;
-    uop_range = '0;
-    uop_count = '0;
-    upd = '0;
-    upd_valid = '0;
-    upd_count = '0;
+    steps = first_steps(i_view);
     take_ctrl = 1'b0;
     quiesce_direct = 1'b0;
-    markers_made = 1'b0;
-    appended = 1'b0;
     timer_match = 1'b0;
     timer_gap = '0;
     timer_reason = 1'b0;
@@ -123,69 +83,37 @@ module dfh_seq_event
     // quiesce or reset-state, every open gap leaves as a marker so that its record and
     // segment are returned, and a quiesce item follows
     if (i_quiesce || i_reset) begin
-      for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
-        if (OPEN_GAPS_W'(gap) < i_view.open_gaps) begin
-          uops[uop_count] = make_uop(
-            GOP_CLOSE,
-            1'b1,
-            '0,
-            i_view.gaps[gap].record,
-            '0,
-            ELEM_GAP,
-            ELEM_GAP_BASE + ELEM_W'(i_view.gaps[gap].record),
-            make_record(
-              ITEM_MARKER,
-              1'b0,
-              i_reset ? 8'(1 << FLAG_SESSION_END) : 8'(1 << FLAG_QUIESCE),
-              i_pkt.line,
-              i_pkt.port,
-              i_pkt.timestamp,
-              i_view.gaps[gap].start,
-              i_view.gaps[gap].end_seq)
-          );
-          uop_range[uop_count] = 1'b1;
-          uop_count = uop_count + 1'b1;
-          appends = appends + 1'b1 + i_view.gaps[gap].segment;
-          upd[upd_count[1:0]] = make_update(
-            GUPD_CLOSE,
-            i_view.gaps[gap].record,
-            i_view.gaps[gap].tag,
-            '0,
-            i_view.gaps[gap].start,
-            i_view.gaps[gap].end_seq
-          );
-          upd_valid[upd_count[1:0]] = 1'b1;
-          upd_count = upd_count + 1'b1;
-          appended = 1'b1;
-          markers_made = 1'b1;
-        end
-      end
+      steps = close_gaps(
+        steps,
+        i_view.gaps,
+        i_view.open_gaps,
+        i_reset ? 8'(1 << FLAG_SESSION_END) : 8'(1 << FLAG_QUIESCE),
+        i_pkt.line,
+        i_pkt.port,
+        i_pkt.timestamp
+      );
       // with no control element free the item goes direct and can pass queued elements
       if (i_reset) begin
         quiesce_direct = 1'b0;
       end else if ((i_queue_empty && (i_view.open_gaps == '0)) || !i_ctrl_valid) begin
         quiesce_direct = 1'b1;
       end else begin
-        uops[uop_count] = make_uop(
-          GOP_APPEND,
-          1'b1,
-          '0,
-          '0,
+        steps = append_elem(
+          steps,
           '0,
           ELEM_CTRL,
           ELEM_CTRL_BASE + ELEM_W'(i_ctrl),
           make_record(
-            ITEM_QUIESCE, 1'b0, '0, i_pkt.line, i_pkt.port, i_pkt.timestamp, '0, '0)
+            ITEM_QUIESCE, 1'b0, '0, i_pkt.line, i_pkt.port, i_pkt.timestamp, '0, '0
+          ),
+          1'b0
         );
-        uop_count = uop_count + 1'b1;
-        appends = appends + 1'b1;
-        appended = 1'b1;
         take_ctrl = 1'b1;
       end
-      gaps = '0;
-      open = '0;
-      frontier_nxt = high_nxt;
-      source_nxt[BOUND_E] = source_nxt[BOUND_H];
+      steps.gaps = '0;
+      steps.open = '0;
+      steps.frontier = steps.high_mark;
+      steps.source[BOUND_E] = steps.source[BOUND_H];
       snap_active = 1'b0;
     end
 
@@ -207,17 +135,18 @@ module dfh_seq_event
 
       // a snapshot wait only marks the gap
       if (wait_match) begin
-        gaps[timer_gap].waiting = 1'b1;
+        steps.gaps[timer_gap].waiting = 1'b1;
       end
       if (timer_match) begin
-        uops[0] = make_uop(
+        // the only step of a timer event, so it is written to the first slot
+        steps.uops[0] = make_uop(
           GOP_CLOSE,
           timer_gap == '0,
-          (timer_gap == '0) ? '0 : gaps[timer_gap-1].record,
-          gaps[timer_gap].record,
+          (timer_gap == '0) ? '0 : steps.gaps[timer_gap-1].record,
+          steps.gaps[timer_gap].record,
           '0,
           ELEM_GAP,
-          ELEM_GAP_BASE + ELEM_W'(gaps[timer_gap].record),
+          ELEM_GAP_BASE + ELEM_W'(steps.gaps[timer_gap].record),
           make_record(
             ITEM_MARKER,
             1'b0,
@@ -225,45 +154,29 @@ module dfh_seq_event
             i_pkt.line,
             i_pkt.port,
             i_pkt.timestamp,
-            gaps[timer_gap].start,
-            gaps[timer_gap].end_seq)
+            steps.gaps[timer_gap].start,
+            steps.gaps[timer_gap].end_seq)
         );
-        uop_range[0] = 1'b1;
-        uop_count = 1;
-        upd[0] = make_update(
+        steps.range[0] = 1'b1;
+        steps.count = 1;
+        steps.upd[0] = make_update(
           GUPD_CLOSE,
-          gaps[timer_gap].record,
-          gaps[timer_gap].tag,
+          steps.gaps[timer_gap].record,
+          steps.gaps[timer_gap].tag,
           '0,
-          gaps[timer_gap].start,
-          gaps[timer_gap].end_seq
+          steps.gaps[timer_gap].start,
+          steps.gaps[timer_gap].end_seq
         );
-        upd_valid[0] = 1'b1;
-        markers_made = 1'b1;
+        steps.upd_valid[0] = 1'b1;
+        steps.markers = 1'b1;
         if (timer_gap == '0) begin
-          appends  = appends + 1'b1 + gaps[0].segment;
-          appended = 1'b1;
+          steps.appends  = steps.appends + 1'b1 + steps.gaps[0].segment;
+          steps.appended = 1'b1;
         end else begin
-          gaps[timer_gap-1].segment = gaps[timer_gap-1].segment + 1'b1 + gaps[timer_gap].segment;
+          steps.gaps[timer_gap-1].segment =
+              steps.gaps[timer_gap-1].segment + 1'b1 + steps.gaps[timer_gap].segment;
         end
-        for (int gap = 0; gap < GAPS_PER_CHANNEL - 1; gap++) begin
-          if (gap >= int'(timer_gap)) begin
-            gaps[gap] = gaps[gap+1];
-            source_nxt[BOUND_START+gap] = source_nxt[BOUND_START+gap+1];
-            source_nxt[BOUND_END+gap] = source_nxt[BOUND_END+gap+1];
-          end
-        end
-        gaps[GAPS_PER_CHANNEL-1] = '0;
-        open = open - 1'b1;
-        if (timer_gap == '0) begin
-          if (open == '0) begin
-            frontier_nxt = high_nxt;
-            source_nxt[BOUND_E] = source_nxt[BOUND_H];
-          end else begin
-            frontier_nxt = gaps[0].start;
-            source_nxt[BOUND_E] = source_nxt[BOUND_START];
-          end
-        end
+        steps = remove_gap(steps, timer_gap);
       end
     end
 
@@ -349,123 +262,127 @@ module dfh_seq_event
           deliver = 1'b1;
         end else begin
           hold = 1'b1;
-          uops[uop_count] = make_uop(GOP_APPEND, 1'b1, '0, '0, '0, ELEM_HELD, ELEM_W'(i_cell), '0);
-          uop_count = uop_count + 1'b1;
-          appended = 1'b1;
+          steps = add_step(
+              steps, make_uop(GOP_APPEND, 1'b1, '0, '0, '0, ELEM_HELD, ELEM_W'(i_cell), '0), 1'b0);
+          steps.appended = 1'b1;
         end
       end
 
       if (i_pkt.snap_end) begin
         snap_active = 1'b0;
         if (covers) begin
-          markers_made = 1'b1;
-          appended = 1'b1;
+          steps.markers  = 1'b1;
+          steps.appended = 1'b1;
           if (closed != '0) begin
-            uops[uop_count] = make_uop(
-              GOP_CLOSE,
-              1'b1,
-              '0,
-              i_view.gaps[0].record,
-              '0,
-              ELEM_GAP,
-              ELEM_GAP_BASE + ELEM_W'(i_view.gaps[0].record),
-              covered_record
+            steps = add_step(
+              steps,
+              make_uop(
+                GOP_CLOSE,
+                1'b1,
+                '0,
+                i_view.gaps[0].record,
+                '0,
+                ELEM_GAP,
+                ELEM_GAP_BASE + ELEM_W'(i_view.gaps[0].record),
+                covered_record
+              ),
+              1'b1
             );
             for (int held = 0; held < 2; held++) begin
               snap_appends[held] = snap_appends[held] + 1'b1 + i_view.gaps[0].segment;
             end
           end else begin
-            uops[uop_count] = make_uop(
-              GOP_APPEND,
-              1'b1,
-              '0,
-              '0,
-              '0,
-              ELEM_CTRL,
-              ELEM_CTRL_BASE + ELEM_W'(i_ctrl),
-              covered_record
+            steps = add_step(
+              steps,
+              make_uop(
+                GOP_APPEND,
+                1'b1,
+                '0,
+                '0,
+                '0,
+                ELEM_CTRL,
+                ELEM_CTRL_BASE + ELEM_W'(i_ctrl),
+                covered_record
+              ),
+              1'b1
             );
             for (int held = 0; held < 2; held++) begin
               snap_appends[held] = snap_appends[held] + 1'b1;
             end
             take_ctrl = 1'b1;
           end
-          uop_range[uop_count] = 1'b1;
-          uop_count = uop_count + 1'b1;
 
           for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
             if (OPEN_GAPS_W'(gap) < closed) begin
               if (gap != 0) begin
-                uops[uop_count] =
-                    make_uop(GOP_CLOSE, 1'b1, '0, i_view.gaps[gap].record, '0, ELEM_NONE, '0, '0);
-                uop_count = uop_count + 1'b1;
+                steps = add_step(
+                  steps,
+                  make_uop(
+                    GOP_CLOSE, 1'b1, '0, i_view.gaps[gap].record, '0, ELEM_NONE, '0, '0
+                  ),
+                  1'b0
+                );
                 for (int held = 0; held < 2; held++) begin
                   snap_appends[held] = snap_appends[held] + i_view.gaps[gap].segment;
                 end
               end
-              upd[upd_count[1:0]] = make_update(
-                GUPD_CLOSE,
-                i_view.gaps[gap].record,
-                i_view.gaps[gap].tag,
-                '0,
-                i_view.gaps[gap].start,
-                i_view.gaps[gap].end_seq
+              steps = add_update(
+                steps,
+                make_update(
+                  GUPD_CLOSE,
+                  i_view.gaps[gap].record,
+                  i_view.gaps[gap].tag,
+                  '0,
+                  i_view.gaps[gap].start,
+                  i_view.gaps[gap].end_seq)
               );
-              upd_valid[upd_count[1:0]] = 1'b1;
-              upd_count = upd_count + 1'b1;
             end
           end
 
-          gaps = shifted;
-          open = i_view.open_gaps - closed;
+          steps.gaps = shifted;
+          steps.open = i_view.open_gaps - closed;
           for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
-            source_nxt[BOUND_START+gap] = shifted_start[gap];
-            source_nxt[BOUND_END+gap]   = shifted_end[gap];
+            steps.source[BOUND_START+gap] = shifted_start[gap];
+            steps.source[BOUND_END+gap]   = shifted_end[gap];
           end
           if (straddle) begin
-            gaps[0].start = i_cover;
-            source_nxt[BOUND_START] = CAND_W'(CAND_COVER);
-            upd[upd_count[1:0]] =
-                make_update(GUPD_CHANGE, gaps[0].record, gaps[0].tag, '0, i_cover, gaps[0].end_seq);
-            upd_valid[upd_count[1:0]] = 1'b1;
-            upd_count = upd_count + 1'b1;
+            steps.gaps[0].start = i_cover;
+            steps.source[BOUND_START] = CAND_W'(CAND_COVER);
+            steps = add_update(
+              steps,
+              make_update(
+                GUPD_CHANGE,
+                steps.gaps[0].record,
+                steps.gaps[0].tag,
+                '0,
+                i_cover,
+                steps.gaps[0].end_seq)
+            );
           end
           if (!i_cover_le[BOUND_H]) begin
-            high_nxt = i_cover;
-            source_nxt[BOUND_H] = CAND_W'(CAND_COVER);
+            steps.high_mark = i_cover;
+            steps.source[BOUND_H] = CAND_W'(CAND_COVER);
           end
-          if (open != '0) begin
-            frontier_nxt = gaps[0].start;
-            source_nxt[BOUND_E] = source_nxt[BOUND_START];
+          if (steps.open != '0) begin
+            steps.frontier = steps.gaps[0].start;
+            steps.source[BOUND_E] = steps.source[BOUND_START];
           end else begin
-            frontier_nxt = high_nxt;
-            source_nxt[BOUND_E] = source_nxt[BOUND_H];
+            steps.frontier = steps.high_mark;
+            steps.source[BOUND_E] = steps.source[BOUND_H];
           end
         end
       end
 
       // The hold follows the pop report, which arrives late in the cycle. The appends are
       // therefore summed with and without it, and the hold only selects.
-      appends = ({APPEND_W{hold}} & snap_appends[1]) | ({APPEND_W{!hold}} & snap_appends[0]);
+      steps.appends = ({APPEND_W{hold}} & snap_appends[1]) | ({APPEND_W{!hold}} & snap_appends[0]);
     end
 
   end
 
-  assign o_gaps = gaps;
-  assign o_open = open;
-  assign o_frontier = frontier_nxt;
-  assign o_high = high_nxt;
-  assign o_appends = appends;
-  assign o_source = source_nxt;
-  assign o_uops = uops;
-  assign o_range = uop_range;
-  assign o_count = uop_count;
-  assign o_upd = upd;
-  assign o_upd_valid = upd_valid;
+  assign o_steps = steps;
   assign o_take_ctrl = take_ctrl;
   assign o_quiesce_direct = quiesce_direct;
-  assign o_markers = markers_made;
-  assign o_appended = appended;
   assign o_deliver = deliver;
   assign o_hold = hold;
   assign o_reason = reason;

@@ -162,6 +162,43 @@ package dfh_seq_pkg;
     FILL_SPLIT = 2'd3
   } seq_fill_e;
 
+  localparam int UPD_COUNT_W = $clog2(GAP_UPDATES + 1);
+
+  // row bounds and list steps as a decision builds them up
+  typedef struct packed {
+    seq_gap_t [GAPS_PER_CHANNEL-1:0]   gaps;
+    logic [OPEN_GAPS_W-1:0]            open;
+    logic [SEQ_W-1:0]                  frontier;
+    logic [SEQ_W-1:0]                  high_mark;
+    logic [APPEND_W-1:0]               appends;
+    logic [NUM_BOUNDS-1:0][CAND_W-1:0] source;
+    gap_uop_t [GAP_CMD_UOPS-1:0]       uops;
+    logic [GAP_CMD_UOPS-1:0]           range;
+    logic [GAP_UOP_COUNT_W-1:0]        count;
+    gap_update_t [GAP_UPDATES-1:0]     upd;
+    logic [GAP_UPDATES-1:0]            upd_valid;
+    logic [UPD_COUNT_W-1:0]            upd_count;
+    logic                              appended;
+    logic                              markers;
+  } seq_steps_t;
+
+  // what a decision does with the packet
+  typedef struct packed {
+    logic             deliver;
+    logic             hold;
+    logic             marker_direct;
+    logic             start_direct;
+    logic             quiesce_direct;
+    logic             dlv_lost;
+    logic [SEQ_W-1:0] lost_start;
+    logic [SEQ_W-1:0] marker_end;
+    logic             kept;
+    logic [SEQ_W-1:0] kept_start;
+    logic [SEQ_W-1:0] kept_end;
+    logic             gap_found;
+    drop_reason_e     reason;
+  } seq_verdict_t;
+
   // value == base + 1, read bit by bit from the carry each bit would need, because an
   // incrementer ripples through the whole word at this clock
   function automatic logic next_word(input logic [HALF_W-1:0] value, input logic [HALF_W-1:0] base);
@@ -258,6 +295,172 @@ package dfh_seq_pkg;
     update.start = from;
     update.end_seq = upto;
     return update;
+  endfunction
+
+  // list steps
+
+  // a row is read only for its bounds, gaps and appends
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic seq_steps_t first_steps(input seq_core_t view);
+    seq_steps_t steps;
+    steps = '0;
+    steps.gaps = view.gaps;
+    steps.open = view.open_gaps;
+    steps.frontier = view.frontier;
+    steps.high_mark = view.high_mark;
+    steps.appends = view.appends;
+    for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
+      steps.source[bound] = CAND_W'(bound);
+    end
+    return steps;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic seq_steps_t add_step(input seq_steps_t steps, input gap_uop_t uop,
+                                          input logic range);
+    steps.uops[steps.count] = uop;
+    steps.range[steps.count] = range;
+    steps.count = steps.count + 1'b1;
+    return steps;
+  endfunction
+
+  function automatic seq_steps_t add_update(input seq_steps_t steps, input gap_update_t update);
+    steps.upd[steps.upd_count[UPD_COUNT_W-2:0]] = update;
+    steps.upd_valid[steps.upd_count[UPD_COUNT_W-2:0]] = 1'b1;
+    steps.upd_count = steps.upd_count + 1'b1;
+    return steps;
+  endfunction
+
+  // the first count gaps leave as markers, and their records and segments are returned
+  function automatic seq_steps_t close_gaps(
+      input seq_steps_t steps, input seq_gap_t [GAPS_PER_CHANNEL-1:0] gaps,
+      input logic [OPEN_GAPS_W-1:0] count, input logic [7:0] flags, input line_e line,
+      input logic [PORT_W-1:0] port, input logic [TIME_W-1:0] stamp);
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (OPEN_GAPS_W'(gap) < count) begin
+        steps = add_step(
+            steps,
+            make_uop(
+                GOP_CLOSE,
+                1'b1,
+                '0,
+                gaps[gap].record,
+                '0,
+                ELEM_GAP,
+                ELEM_GAP_BASE + ELEM_W'(gaps[gap].record),
+                make_record(
+                    ITEM_MARKER, 1'b0, flags, line, port, stamp, gaps[gap].start, gaps[gap].end_seq)
+            ),
+            1'b1
+        );
+        steps.appends = steps.appends + 1'b1 + gaps[gap].segment;
+        steps = add_update(
+            steps,
+            make_update(
+                GUPD_CLOSE, gaps[gap].record, gaps[gap].tag, '0, gaps[gap].start, gaps[gap].end_seq)
+        );
+        steps.appended = 1'b1;
+        steps.markers = 1'b1;
+      end
+    end
+    return steps;
+  endfunction
+
+  // one element at the queue tail when no gap lies ahead, else behind gap ahead - 1
+  function automatic seq_steps_t append_elem(
+      input seq_steps_t steps, input logic [OPEN_GAPS_W-1:0] ahead, input elem_kind_e kind,
+      input logic [ELEM_W-1:0] elem, input elem_record_t content, input logic range);
+    steps = add_step(
+        steps,
+        make_uop(
+            GOP_APPEND,
+            ahead == '0,
+            (ahead == '0) ? '0 : steps.gaps[ahead-1].record,
+            '0,
+            '0,
+            kind,
+            elem,
+            content
+        ),
+        range
+    );
+    if (ahead == '0) begin
+      steps.appends  = steps.appends + 1'b1;
+      steps.appended = 1'b1;
+    end else begin
+      steps.gaps[ahead-1].segment = steps.gaps[ahead-1].segment + 1'b1;
+    end
+    return steps;
+  endfunction
+
+  // a new last gap from the high mark up to end_seq
+  function automatic seq_steps_t open_gap(
+      input seq_steps_t steps, input logic [GAP_REC_W-1:0] record, input logic [TAG_W-1:0] tag,
+      input logic [SEQ_W-1:0] end_seq, input logic [APPEND_W-1:0] segment,
+      input logic [CAND_W-1:0] end_source);
+    steps.gaps[steps.open] = '{
+        record: record,
+        tag: tag,
+        start: steps.high_mark,
+        end_seq: end_seq,
+        segment: segment,
+        waiting: 1'b0
+    };
+    steps.source[BOUND_START+int'(steps.open)] = steps.source[BOUND_H];
+    steps.source[BOUND_END+int'(steps.open)] = end_source;
+    steps = add_update(steps, make_update(GUPD_OPEN, record, tag, '0, steps.high_mark, end_seq));
+    steps.open = steps.open + 1'b1;
+    return steps;
+  endfunction
+
+  // the last gap's held segment is discarded and the gap ends at end_seq
+  function automatic seq_steps_t discard_last(
+      input seq_steps_t steps, input logic [SEQ_W-1:0] end_seq, input logic [APPEND_W-1:0] segment,
+      input logic [CAND_W-1:0] end_source);
+    steps = add_step(
+        steps,
+        make_uop(
+            GOP_DISCARD, 1'b0, '0, steps.gaps[steps.open-1].record, '0, ELEM_NONE, '0, '0
+        ),
+        1'b0
+    );
+    steps.gaps[steps.open-1].end_seq = end_seq;
+    steps.gaps[steps.open-1].segment = segment;
+    steps.source[BOUND_END+int'(steps.open)-1] = end_source;
+    steps = add_update(
+        steps,
+        make_update(
+            GUPD_CHANGE,
+            steps.gaps[steps.open-1].record,
+            steps.gaps[steps.open-1].tag,
+            '0,
+            steps.gaps[steps.open-1].start,
+            end_seq)
+    );
+    return steps;
+  endfunction
+
+  // gap index leaves the row, the ones behind it move up and E follows the first one left
+  function automatic seq_steps_t remove_gap(input seq_steps_t steps, input logic [1:0] index);
+    for (int gap = 0; gap < GAPS_PER_CHANNEL - 1; gap++) begin
+      if (gap >= int'(index)) begin
+        steps.gaps[gap] = steps.gaps[gap+1];
+        steps.source[BOUND_START+gap] = steps.source[BOUND_START+gap+1];
+        steps.source[BOUND_END+gap] = steps.source[BOUND_END+gap+1];
+      end
+    end
+    steps.gaps[GAPS_PER_CHANNEL-1] = '0;
+    steps.open = steps.open - 1'b1;
+    if (index == '0) begin
+      if (steps.open == '0) begin
+        steps.frontier = steps.high_mark;
+        steps.source[BOUND_E] = steps.source[BOUND_H];
+      end else begin
+        steps.frontier = steps.gaps[0].start;
+        steps.source[BOUND_E] = steps.source[BOUND_START];
+      end
+    end
+    return steps;
   endfunction
 
 endpackage

@@ -1,0 +1,307 @@
+module dfh_seq_write
+  import dfh_pkg::*;
+  import dfh_seq_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // decision, stage 3
+    input logic           [CHANNEL_W-1:0] i_channel,
+    input event_kind_e                    i_kind,
+    input line_e                          i_line,
+    input logic                           i_enable,
+    input seq_line_t                      i_row_line,
+    input logic           [    SEQ_W-1:0] i_first_seq,
+    input logic                           i_line_update,
+    input logic                           i_status,
+    input logic                           i_dec_valid,
+    input port_decision_t                 i_dec,
+    input logic                           i_dlv_valid,
+    input dlv_entry_t                     i_dlv,
+    input logic                           i_cnt_valid,
+    input cnt_event_t                     i_cnt,
+    input logic                           i_halt,
+    input seq_gap_out_t                   i_gap,
+
+    // the decided row, stage 4
+    input logic                      i_decided_valid,
+    input logic                      i_decided_hit,
+    input logic      [CHANNEL_W-1:0] i_decided_channel,
+    input seq_core_t                 i_decided_core,
+
+    // rows on their way into the ram, newest first
+    output logic                     o_write_valid,
+    output logic     [CHANNEL_W-1:0] o_write_channel,
+    output seq_row_t                 o_write_row,
+    output seq_row_t                 o_written_row,
+
+    output logic                             o_dec_valid,
+    output port_decision_t                   o_dec,
+    output logic                             o_dlv_valid,
+    output dlv_entry_t                       o_dlv,
+    output logic                             o_cnt_valid,
+    output cnt_event_t                       o_cnt,
+    output logic                             o_status_valid,
+    output chan_status_t                     o_status,
+    output logic                             o_halt_valid,
+    output logic           [  CHANNEL_W-1:0] o_halt_channel,
+    output logic                             o_gap_cmd_valid,
+    output gap_cmd_t                         o_gap_cmd,
+    output logic                             o_hold_valid,
+    output hold_entry_t                      o_hold,
+    output logic           [GAP_UPDATES-1:0] o_gap_upd_valid,
+    output gap_update_t    [GAP_UPDATES-1:0] o_gap_upd
+);
+
+  localparam int NUM_TERMS = 2 * GAP_CMD_UOPS + 3;
+  localparam int NUM_NODES = 3 * NUM_TERMS - 4;
+
+  // stage 4, skew sample and row assembly
+  event_kind_e                    kind_r;
+  line_e                          pkt_line_r;
+  logic                           enable_r;
+  seq_line_t                      line_r;
+  logic                           match_t_r;
+  logic                           match_h1_r;
+  logic                           match_h2_r;
+  logic           [    SEQ_W-1:0] first_seq_r;
+  logic                           line_update_r;
+  logic                           status_r;
+  logic                           dec_valid_r;
+  port_decision_t                 dec_r;
+  logic                           dlv_valid_r;
+  dlv_entry_t                     dlv_r;
+  logic                           cnt_valid_r;
+  cnt_event_t                     cnt_r;
+  logic                           halt_r;
+  seq_gap_out_t                   gap_r;
+  gap_cmd_t                       cmd;
+  hold_entry_t                    hold;
+  dlv_entry_t                     dlv;
+  cnt_event_t                     cnt;
+  logic           [  COUNT_W-1:0] kept_count;
+  seq_line_t                      line;
+  seq_line_t                      line_nxt;
+  seq_row_t                       row;
+
+  // lost count in carry-save form
+  logic                           lost_entry;
+  logic           [    SEQ_W-1:0] lost_term     [NUM_TERMS];
+  logic           [    SEQ_W-1:0] lost_tree     [NUM_NODES];
+
+  // rows on their way into the ram
+  logic                           h1_valid_r;
+  logic           [CHANNEL_W-1:0] h1_channel_r;
+  seq_line_t                      h2_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_update_r <= 1'b0;
+      status_r      <= 1'b0;
+      dec_valid_r   <= 1'b0;
+      dlv_valid_r   <= 1'b0;
+      cnt_valid_r   <= 1'b0;
+      halt_r        <= 1'b0;
+      gap_r         <= '0;
+    end else begin
+      line_update_r <= i_line_update;
+      status_r      <= i_status;
+      dec_valid_r   <= i_dec_valid;
+      dlv_valid_r   <= i_dlv_valid;
+      cnt_valid_r   <= i_cnt_valid;
+      halt_r        <= i_halt;
+      gap_r         <= i_gap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    match_t_r   <= i_decided_valid && i_decided_hit && (i_decided_channel == i_channel);
+    match_h1_r  <= o_write_valid && (o_write_channel == i_channel);
+    match_h2_r  <= h1_valid_r && (h1_channel_r == i_channel);
+    kind_r      <= i_kind;
+    pkt_line_r  <= i_line;
+    enable_r    <= i_enable;
+    line_r      <= i_row_line;
+    first_seq_r <= i_first_seq;
+    dec_r       <= i_dec;
+    dlv_r       <= i_dlv;
+    cnt_r       <= i_cnt;
+  end
+
+  // stage 4, line fields from the three newest rows, then the skew sample
+  always_comb begin
+    line = line_r;
+    if (match_h2_r) begin
+      line = h2_line_r;
+    end
+    if (match_h1_r) begin
+      line = o_written_row.line;
+    end
+    if (match_t_r) begin
+      line = o_write_row.line;
+    end
+  end
+
+  always_comb begin
+    line_nxt = line;
+
+    if (line_update_r) begin
+      if (pkt_line_r == LINE_A) begin
+        line_nxt.last_a_seq = first_seq_r;
+        if (i_decided_core.b_seen && (line.last_b_seq == first_seq_r)) begin
+          line_nxt.skew_ns =
+              i_decided_core.last_b_ns[SKEW_W-1:0] - i_decided_core.last_a_ns[SKEW_W-1:0];
+        end
+      end else begin
+        line_nxt.last_b_seq = first_seq_r;
+        if (i_decided_core.a_seen && (line.last_a_seq == first_seq_r)) begin
+          line_nxt.skew_ns =
+              i_decided_core.last_b_ns[SKEW_W-1:0] - i_decided_core.last_a_ns[SKEW_W-1:0];
+        end
+      end
+    end
+
+    if (i_decided_valid && (kind_r == EVENT_CHANNEL_RESET)) begin
+      line_nxt = '0;
+    end
+
+    row.core = i_decided_core;
+    row.line = line_nxt;
+  end
+
+  // range ends become counts, off the decision loop
+  always_comb begin
+    kept_count = COUNT_W'(gap_r.kept_end - gap_r.kept_start);
+
+    cmd = gap_r.cmd;
+    for (int index = 0; index < GAP_CMD_UOPS; index++) begin
+      if (gap_r.cmd_range[index]) begin
+        cmd.uops[index].content.count =
+            wide_sub(gap_r.cmd.uops[index].content.count, gap_r.cmd.uops[index].content.seq);
+      end
+    end
+
+    hold = gap_r.hold;
+    hold.header.head_skip = COUNT_W'(gap_r.kept_start - gap_r.first_seq);
+    hold.header.count = kept_count;
+
+    dlv = dlv_r;
+    if (dlv_r.kind == ITEM_MARKER) begin
+      dlv.count = wide_sub(dlv_r.count, dlv_r.seq);
+    end else if (dlv_r.kind == ITEM_PACKET) begin
+      dlv.count = SEQ_W'(kept_count);
+      dlv.head_skip = COUNT_W'(gap_r.kept_start - gap_r.first_seq);
+      dlv.lost_before = gap_r.dlv_lost ? wide_sub(dlv_r.seq, dlv_r.lost_before) : '0;
+    end
+  end
+
+  // The lost count sums up to seven ranges. Each range adds its end and the
+  // complement of its start, and the terms are reduced in carry-save form, so only
+  // one carry chain follows the subtractions.
+  always_comb begin
+    for (int index = 0; index < GAP_CMD_UOPS; index++) begin
+      lost_term[2*index+1] = '0;
+      lost_term[2*index+2] = '0;
+      if (gap_r.cmd_range[index]) begin
+        lost_term[2*index+1] = gap_r.cmd.uops[index].content.count;
+        lost_term[2*index+2] = ~gap_r.cmd.uops[index].content.seq;
+      end
+    end
+
+    lost_entry = 1'b1;
+    lost_term[NUM_TERMS-2] = '0;
+    lost_term[NUM_TERMS-1] = '0;
+    if (dlv_valid_r && (dlv_r.kind == ITEM_MARKER)) begin
+      lost_term[NUM_TERMS-2] = dlv_r.count;
+      lost_term[NUM_TERMS-1] = ~dlv_r.seq;
+    end else if (dlv_valid_r && (dlv_r.kind == ITEM_PACKET) && gap_r.dlv_lost) begin
+      lost_term[NUM_TERMS-2] = dlv_r.seq;
+      lost_term[NUM_TERMS-1] = ~dlv_r.lost_before;
+    end else begin
+      lost_entry = 1'b0;
+    end
+
+    // the ones that complete the negated starts
+    lost_term[0] = SEQ_W'($countones({lost_entry, gap_r.cmd_range}));
+
+    // each step replaces three terms by their sum and carry words
+    for (int index = 0; index < NUM_TERMS; index++) begin
+      lost_tree[index] = lost_term[index];
+    end
+    for (int step = 0; step < NUM_TERMS - 2; step++) begin
+      lost_tree[NUM_TERMS+2*step] = lost_tree[3*step] ^ lost_tree[3*step+1] ^ lost_tree[3*step+2];
+      lost_tree[NUM_TERMS+2*step+1] = ((lost_tree[3*step] & lost_tree[3*step+1]) |
+          (lost_tree[3*step] & lost_tree[3*step+2]) |
+          (lost_tree[3*step+1] & lost_tree[3*step+2])) << 1;
+    end
+
+    cnt = cnt_r;
+    cnt.lost = wide_add(lost_tree[NUM_NODES-2], lost_tree[NUM_NODES-1]);
+    if (gap_r.kept_valid && (pkt_line_r inside {LINE_RETRANS, LINE_SNAPSHOT})) begin
+      cnt.recovered = kept_count;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_write_valid <= 1'b0;
+      h1_valid_r    <= 1'b0;
+    end else begin
+      o_write_valid <= i_decided_valid && i_decided_hit;
+      h1_valid_r    <= o_write_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_write_channel <= i_decided_channel;
+    o_write_row     <= row;
+    h1_channel_r    <= o_write_channel;
+    o_written_row   <= o_write_row;
+    h2_line_r       <= o_written_row.line;
+  end
+
+  // outputs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_dec_valid     <= 1'b0;
+      o_dlv_valid     <= 1'b0;
+      o_cnt_valid     <= 1'b0;
+      o_status_valid  <= 1'b0;
+      o_halt_valid    <= 1'b0;
+      o_gap_cmd_valid <= 1'b0;
+      o_hold_valid    <= 1'b0;
+      o_gap_upd_valid <= '0;
+    end else begin
+      o_dec_valid     <= dec_valid_r;
+      o_dlv_valid     <= dlv_valid_r;
+      o_cnt_valid     <= cnt_valid_r;
+      o_status_valid  <= status_r;
+      o_halt_valid    <= halt_r;
+      o_gap_cmd_valid <= gap_r.cmd_valid;
+      o_hold_valid    <= gap_r.hold_valid;
+      o_gap_upd_valid <= gap_r.upd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_dec                  <= dec_r;
+    o_dlv                  <= dlv;
+    o_cnt                  <= cnt;
+    o_gap_cmd              <= cmd;
+    o_hold                 <= hold;
+    o_gap_upd              <= gap_r.upd;
+    o_halt_channel         <= i_decided_channel;
+    o_status.channel       <= i_decided_channel;
+    o_status.frontier      <= row.core.frontier;
+    o_status.high_mark     <= row.core.high_mark;
+    o_status.skew_ns       <= row.line.skew_ns;
+    o_status.last_a_ns     <= row.core.last_a_ns[31:0];
+    o_status.last_b_ns     <= row.core.last_b_ns[31:0];
+    o_status.open_gaps     <= row.core.open_gaps;
+    o_status.session_valid <= row.core.session_valid;
+    o_status.quiesced      <= !enable_r;
+    o_status.halted        <= row.core.halted;
+    o_status.a_stale       <= row.core.a_stale;
+  end
+
+endmodule
