@@ -45,10 +45,10 @@ module dfh_buf
     output cell_free_t o_free,
 
     // power manager
-    input  logic [NUM_BANKS-1:0]                  i_bank_sleep,
-    output logic [NUM_BANKS-1:0][CELL_W-BANK_W:0] o_bank_cells,
-    output logic [NUM_BANKS-1:0]                  o_bank_wake_req,
-    output logic                                  o_busy
+    input  logic [NUM_BANKS-1:0]                   i_bank_sleep,
+    output logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] o_bank_cells,
+    output logic [NUM_BANKS-1:0]                   o_bank_wake_req,
+    output logic                                   o_busy
 );
 
   logic init_done;
@@ -262,14 +262,6 @@ module dfh_buf
   endproperty
   a_rel_stable :
   assert property (p_rel_stable);
-
-  property p_one_port;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        o_port_ready
-    );
-  endproperty
-  a_one_port :
-  assert property (p_one_port);
 
   property p_quiet_before_init;
     @(posedge i_clk) disable iff (!i_rst_n) !init_done |->

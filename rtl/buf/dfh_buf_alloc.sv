@@ -1,60 +1,68 @@
 module dfh_buf_alloc
   import dfh_pkg::*;
   import dfh_buf_pkg::*;
-(
+#(
+    parameter  int BANKS        = NUM_BANKS,
+    parameter  int BANK_CELLS   = CELLS_PER_BANK,
+    localparam int BANK_SEL_W   = $clog2(BANKS),
+    localparam int SLOT_W       = $clog2(BANK_CELLS),
+    localparam int CELL_ID_W    = BANK_SEL_W + SLOT_W,
+    localparam int BANK_FILL_W  = SLOT_W + 1,
+    localparam int TOTAL_FILL_W = CELL_ID_W + 1
+) (
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_init_done,
 
     // first-cell offer
-    output logic              o_cell_valid,
-    output logic [CELL_W-1:0] o_cell,
-    input  logic              i_cell_take,
+    output logic                 o_cell_valid,
+    output logic [CELL_ID_W-1:0] o_cell,
+    input  logic                 i_cell_take,
 
     // next cell for the enqueue side
-    output logic              o_spare_valid,
-    output logic [CELL_W-1:0] o_spare_cell,
-    input  logic              i_spare_take,
+    output logic                 o_spare_valid,
+    output logic [CELL_ID_W-1:0] o_spare_cell,
+    input  logic                 i_spare_take,
 
     // cells coming back from the dequeue side
-    input logic              i_free_valid,
-    input logic [CELL_W-1:0] i_free_cell,
+    input logic                 i_free_valid,
+    input logic [CELL_ID_W-1:0] i_free_cell,
 
-    input  logic [   NUM_BANKS-1:0]                   i_bank_sleep,
-    output logic [   NUM_BANKS-1:0][BANK_COUNT_W-1:0] o_bank_cells,
-    output logic [   NUM_BANKS-1:0]                   o_bank_wake_req,
-    output logic [FREE_COUNT_W-1:0]                   o_free_cells,
-    output logic                                      o_busy
+    input  logic [       BANKS-1:0]                  i_bank_sleep,
+    output logic [       BANKS-1:0][BANK_FILL_W-1:0] o_bank_cells,
+    output logic [       BANKS-1:0]                  o_bank_wake_req,
+    output logic [TOTAL_FILL_W-1:0]                  o_free_cells,
+    output logic                                     o_busy
 );
 
   logic init_done_r;
-  logic [BANK_COUNT_W-1:0] init_cell_r;
+  logic [BANK_FILL_W-1:0] init_cell_r;
   logic offer_valid_r;
-  logic [CELL_W-1:0] offer_cell_r;
+  logic [CELL_ID_W-1:0] offer_cell_r;
   logic spare_valid_r;
-  logic [CELL_W-1:0] spare_cell_r;
-  logic [BANK_W-1:0] offer_ptr_r;
-  logic [BANK_W-1:0] spare_ptr_r;
-  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] bank_cells_r;
-  logic [NUM_BANKS-1:0] wake_req_r;
+  logic [CELL_ID_W-1:0] spare_cell_r;
+  logic [BANK_SEL_W-1:0] offer_ptr_r;
+  logic [BANK_SEL_W-1:0] spare_ptr_r;
+  logic [BANKS-1:0][BANK_FILL_W-1:0] bank_cells_r;
+  logic [BANKS-1:0] wake_req_r;
 
-  logic [NUM_BANKS-1:0] list_push;
-  logic [NUM_BANKS-1:0][CELL_IN_BANK_W-1:0] list_push_cell;
-  logic [NUM_BANKS-1:0] list_push_ready;
-  logic [NUM_BANKS-1:0] list_head_valid;
-  logic [NUM_BANKS-1:0][CELL_IN_BANK_W-1:0] list_head_cell;
-  logic [NUM_BANKS-1:0] list_pop;
-  logic [NUM_BANKS-1:0][BANK_COUNT_W-1:0] list_count;
-  logic [NUM_BANKS-1:0] list_busy;
+  logic [BANKS-1:0] list_push;
+  logic [BANKS-1:0][SLOT_W-1:0] list_push_cell;
+  logic [BANKS-1:0] list_push_ready;
+  logic [BANKS-1:0] list_head_valid;
+  logic [BANKS-1:0][SLOT_W-1:0] list_head_cell;
+  logic [BANKS-1:0] list_pop;
+  logic [BANKS-1:0][BANK_FILL_W-1:0] list_count;
+  logic [BANKS-1:0] list_busy;
 
   // round-robin pick of the first set bit at or after the pointer
-  function automatic logic [BANK_W:0] pick(input logic [NUM_BANKS-1:0] mask,
-                                           input logic [BANK_W-1:0] ptr);
-    logic [  BANK_W:0] result;
-    logic [BANK_W-1:0] bank;
+  function automatic logic [BANK_SEL_W:0] pick(input logic [BANKS-1:0] mask,
+                                               input logic [BANK_SEL_W-1:0] ptr);
+    logic [  BANK_SEL_W:0] result;
+    logic [BANK_SEL_W-1:0] bank;
     result = '0;
-    for (int step = NUM_BANKS - 1; step >= 0; step--) begin
-      bank = ptr + BANK_W'(step);
+    for (int step = BANKS - 1; step >= 0; step--) begin
+      bank = ptr + BANK_SEL_W'(step);
       if (mask[bank]) begin
         result = {1'b1, bank};
       end
@@ -63,16 +71,15 @@ module dfh_buf_alloc
   endfunction
 
   // free lists
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_list
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_list
     assign list_push[bank] = init_done_r
-        ? (i_free_valid && (i_free_cell[CELL_W-1-:BANK_W] == BANK_W'(bank)))
-        : (init_cell_r != BANK_COUNT_W'(CELLS_PER_BANK));
-    assign list_push_cell[bank] = init_done_r ? i_free_cell[CELL_IN_BANK_W-1:0]
-                                              : init_cell_r[CELL_IN_BANK_W-1:0];
+        ? (i_free_valid && (i_free_cell[CELL_ID_W-1-:BANK_SEL_W] == BANK_SEL_W'(bank)))
+        : (init_cell_r != BANK_FILL_W'(BANK_CELLS));
+    assign list_push_cell[bank] = init_done_r ? i_free_cell[SLOT_W-1:0] : init_cell_r[SLOT_W-1:0];
 
     dfh_buf_fifo #(
-        .WIDTH(CELL_IN_BANK_W),
-        .DEPTH(CELLS_PER_BANK)
+        .WIDTH(SLOT_W),
+        .DEPTH(BANK_CELLS)
     ) u_list (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
@@ -88,20 +95,20 @@ module dfh_buf_alloc
   end
 
   // bank choice
-  logic [NUM_BANKS-1:0] candidate;
-  logic [NUM_BANKS-1:0] in_use;
-  logic [NUM_BANKS-1:0] spread;
-  logic [NUM_BANKS-1:0] preferred;
+  logic [BANKS-1:0] candidate;
+  logic [BANKS-1:0] in_use;
+  logic [BANKS-1:0] spread;
+  logic [BANKS-1:0] preferred;
   logic spare_need;
   logic offer_need;
-  logic [BANK_W:0] spare_pick;
-  logic [BANK_W:0] offer_pick;
+  logic [BANK_SEL_W:0] spare_pick;
+  logic [BANK_SEL_W:0] offer_pick;
   logic spare_fill;
   logic offer_fill;
 
   always_comb begin
     int taken;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       candidate[bank] = init_done_r && !i_bank_sleep[bank] && list_head_valid[bank];
       in_use[bank] = (bank_cells_r[bank] != '0);
     end
@@ -109,7 +116,7 @@ module dfh_buf_alloc
     // the lowest candidates join the in-use banks so that headers and rows spread
     spread = '0;
     taken  = 0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       if (candidate[bank] && (taken < SPREAD_BANKS)) begin
         spread[bank] = 1'b1;
         taken++;
@@ -122,19 +129,19 @@ module dfh_buf_alloc
   assign spare_need = !spare_valid_r || i_spare_take;
   assign offer_need = !offer_valid_r || i_cell_take;
   assign spare_pick = pick(preferred, spare_ptr_r);
-  assign spare_fill = spare_need && spare_pick[BANK_W];
+  assign spare_fill = spare_need && spare_pick[BANK_SEL_W];
   assign offer_pick = pick(
-      preferred & ~(spare_fill ? NUM_BANKS'(1) << spare_pick[BANK_W-1:0] : '0), offer_ptr_r
+      preferred & ~(spare_fill ? BANKS'(1) << spare_pick[BANK_SEL_W-1:0] : '0), offer_ptr_r
   );
-  assign offer_fill = offer_need && offer_pick[BANK_W];
+  assign offer_fill = offer_need && offer_pick[BANK_SEL_W];
 
   always_comb begin
     list_pop = '0;
     if (spare_fill) begin
-      list_pop[spare_pick[BANK_W-1:0]] = 1'b1;
+      list_pop[spare_pick[BANK_SEL_W-1:0]] = 1'b1;
     end
     if (offer_fill) begin
-      list_pop[offer_pick[BANK_W-1:0]] = 1'b1;
+      list_pop[offer_pick[BANK_SEL_W-1:0]] = 1'b1;
     end
   end
 
@@ -151,32 +158,32 @@ module dfh_buf_alloc
     end else begin
       if (!init_done_r) begin
         init_cell_r <= init_cell_r + 1'b1;
-        init_done_r <= (init_cell_r == BANK_COUNT_W'(CELLS_PER_BANK));
+        init_done_r <= (init_cell_r == BANK_FILL_W'(BANK_CELLS));
       end
 
       if (spare_need) begin
         spare_valid_r <= spare_fill;
       end
       if (spare_fill) begin
-        spare_cell_r <= {spare_pick[BANK_W-1:0], list_head_cell[spare_pick[BANK_W-1:0]]};
-        spare_ptr_r  <= spare_pick[BANK_W-1:0] + 1'b1;
+        spare_cell_r <= {spare_pick[BANK_SEL_W-1:0], list_head_cell[spare_pick[BANK_SEL_W-1:0]]};
+        spare_ptr_r  <= spare_pick[BANK_SEL_W-1:0] + 1'b1;
       end
 
       if (offer_need) begin
         offer_valid_r <= offer_fill;
       end
       if (offer_fill) begin
-        offer_cell_r <= {offer_pick[BANK_W-1:0], list_head_cell[offer_pick[BANK_W-1:0]]};
-        offer_ptr_r  <= offer_pick[BANK_W-1:0] + 1'b1;
+        offer_cell_r <= {offer_pick[BANK_SEL_W-1:0], list_head_cell[offer_pick[BANK_SEL_W-1:0]]};
+        offer_ptr_r  <= offer_pick[BANK_SEL_W-1:0] + 1'b1;
       end
     end
   end
 
   // occupancy counts every cell outside the free list, including the offer and the spare
-  logic [FREE_COUNT_W-1:0] awake_free;
-  logic [FREE_COUNT_W-1:0] all_free;
-  logic [BANK_W:0] awake_banks;
-  logic [BANK_W:0] sleeper;
+  logic [TOTAL_FILL_W-1:0] awake_free;
+  logic [TOTAL_FILL_W-1:0] all_free;
+  logic [BANK_SEL_W:0] awake_banks;
+  logic [BANK_SEL_W:0] sleeper;
   logic short;
   logic wake_set;
 
@@ -185,39 +192,39 @@ module dfh_buf_alloc
     all_free    = '0;
     awake_banks = '0;
     sleeper     = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      all_free = all_free + FREE_COUNT_W'(list_count[bank]);
+    for (int bank = 0; bank < BANKS; bank++) begin
+      all_free = all_free + TOTAL_FILL_W'(list_count[bank]);
       if (!i_bank_sleep[bank]) begin
-        awake_free  = awake_free + FREE_COUNT_W'(list_count[bank]);
-        awake_banks = awake_banks + (BANK_W + 1)'(list_count[bank] != '0);
+        awake_free  = awake_free + TOTAL_FILL_W'(list_count[bank]);
+        awake_banks = awake_banks + (BANK_SEL_W + 1)'(list_count[bank] != '0);
       end
     end
-    for (int bank = NUM_BANKS - 1; bank >= 0; bank--) begin
+    for (int bank = BANKS - 1; bank >= 0; bank--) begin
       if (i_bank_sleep[bank]) begin
-        sleeper = {1'b1, BANK_W'(bank)};
+        sleeper = {1'b1, BANK_SEL_W'(bank)};
       end
     end
   end
 
   // a second awake bank keeps header and row writes apart
-  assign short = (awake_free < FREE_COUNT_W'(WAKE_FREE_CELLS))
-      || (awake_banks < (BANK_W + 1)'(MIN_AWAKE_BANKS));
-  assign wake_set = init_done_r && sleeper[BANK_W] && short;
+  assign short = (awake_free < TOTAL_FILL_W'(WAKE_FREE_CELLS))
+      || (awake_banks < (BANK_SEL_W + 1)'(MIN_AWAKE_BANKS));
+  assign wake_set = init_done_r && sleeper[BANK_SEL_W] && short;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wake_req_r <= '0;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        bank_cells_r[bank] <= BANK_COUNT_W'(CELLS_PER_BANK);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_cells_r[bank] <= BANK_FILL_W'(BANK_CELLS);
       end
     end else begin
       wake_req_r <= '0;
       if (wake_set) begin
-        wake_req_r[sleeper[BANK_W-1:0]] <= 1'b1;
+        wake_req_r[sleeper[BANK_SEL_W-1:0]] <= 1'b1;
       end
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        bank_cells_r[bank] <= bank_cells_r[bank] + BANK_COUNT_W'(list_pop[bank])
-            - BANK_COUNT_W'(list_push[bank]);
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_cells_r[bank] <= bank_cells_r[bank] + BANK_FILL_W'(list_pop[bank])
+            - BANK_FILL_W'(list_push[bank]);
       end
     end
   end
@@ -265,10 +272,18 @@ module dfh_buf_alloc
   a_spare_offered :
   assert property (p_spare_offered);
 
-  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_count_check
+  // the offer and the spare never hold the same cell
+  property p_staged_apart;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (offer_valid_r && spare_valid_r) |-> (offer_cell_r != spare_cell_r);
+  endproperty
+  a_staged_apart :
+  assert property (p_staged_apart);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_count_check
     property p_count_adds_up;
       @(posedge i_clk) disable iff (!i_rst_n)
-          (32'(list_count[bank]) + 32'(bank_cells_r[bank])) == CELLS_PER_BANK;
+          (32'(list_count[bank]) + 32'(bank_cells_r[bank])) == BANK_CELLS;
     endproperty
     a_count_adds_up :
     assert property (p_count_adds_up);

@@ -321,10 +321,13 @@ module dfh_buf_deq
     end
   end
 
-  // release fifo, two rows in when a packet ends on a tail
+  // Release fifo, two rows in when a packet ends on a tail. It takes two writes and a read in
+  // one cycle, which no ram wrapper offers, so it stays in flops. The row data and the rest of
+  // each row are kept in separate tables to keep both at or below the 4096-bit macro limit.
   localparam int REL_PTR_W = $clog2(REL_FIFO_DEPTH);
 
-  rel_row_t rel_fifo_r[REL_FIFO_DEPTH];
+  logic [ROW_W-1:0] rel_data_r[REL_FIFO_DEPTH];
+  rel_info_t rel_info_r[REL_FIFO_DEPTH];
   logic [REL_PTR_W-1:0] rel_wr_r;
   logic [REL_PTR_W-1:0] rel_rd_r;
   logic rel_pop;
@@ -347,18 +350,28 @@ module dfh_buf_deq
 
   always_ff @(posedge i_clk) begin
     if (push_joined) begin
-      rel_fifo_r[rel_wr_r] <= joined;
+      rel_data_r[rel_wr_r] <= joined.data;
+      rel_info_r[rel_wr_r] <= '{
+          first_cell: joined.first_cell,
+          header: joined.header,
+          last: joined.last
+      };
     end
     if (push_tail) begin
-      rel_fifo_r[rel_wr_r+REL_PTR_W'(push_joined)] <= tail_out;
+      rel_data_r[rel_wr_r+REL_PTR_W'(push_joined)] <= tail_out.data;
+      rel_info_r[rel_wr_r+REL_PTR_W'(push_joined)] <= '{
+          first_cell: tail_out.first_cell,
+          header: tail_out.header,
+          last: tail_out.last
+      };
     end
   end
 
   assign o_rel_valid = (rel_count_r != '0);
-  assign o_rel_cell = rel_fifo_r[rel_rd_r].first_cell;
-  assign o_rel_header = rel_fifo_r[rel_rd_r].header;
-  assign o_rel_data = rel_fifo_r[rel_rd_r].data;
-  assign o_rel_last = rel_fifo_r[rel_rd_r].last;
+  assign o_rel_cell = rel_info_r[rel_rd_r].first_cell;
+  assign o_rel_header = rel_info_r[rel_rd_r].header;
+  assign o_rel_data = rel_data_r[rel_rd_r];
+  assign o_rel_last = rel_info_r[rel_rd_r].last;
 
   // rows waiting for dfh_out count as work, because their pop is not a request of its own
   assign o_busy = q_valid_r || cur_valid_r || link_pending_r || free_valid_r || report_valid_r ||
@@ -405,6 +418,11 @@ module dfh_buf_deq
   endproperty
   a_emit_matches :
   assert property (p_emit_matches);
+
+  initial begin
+    assert (REL_FIFO_DEPTH * ROW_W <= 4096)
+    else $fatal(1, "dfh_buf_deq: the release data table is above the macro limit");
+  end
 
   property p_packet_rows;
     @(posedge i_clk) disable iff (!i_rst_n) q_load |-> (info_out.rows != '0);

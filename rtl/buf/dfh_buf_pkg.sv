@@ -60,6 +60,13 @@ package dfh_buf_pkg;
     logic              last;
   } rel_row_t;
 
+  // a release row without its data
+  typedef struct packed {
+    logic [CELL_W-1:0] first_cell;
+    item_header_t      header;
+    logic              last;
+  } rel_info_t;
+
   // stored rows, ceil((32 + len) / 64)
   function automatic logic [PACKET_ROWS_W-1:0] stored_rows(input logic [LEN_W-1:0] len);
     logic [LEN_W:0] sum;
