@@ -1125,7 +1125,10 @@ module tb_dfh_out;
   longint cover_back_to_back;
   longint cover_release_quiesce;
   longint cross_checked;
+  longint cover_arrive_leave;
   bit previous_cand_select;
+  bit previous_direct_arrive;
+  logic [CHANNEL_W-1:0] previous_direct_channel;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1149,6 +1152,12 @@ module tb_dfh_out;
       if (u_dut.cand_select && u_dut.u_relrow.straddle && !u_dut.u_relrow.all_below)
         cover_trim_straddle++;
       if (u_dut.cand_select && previous_cand_select) cover_back_to_back++;
+      if (u_dut.u_track.i_leave && !u_dut.u_track.i_leave_release && previous_direct_arrive
+          && (u_dut.u_track.i_leave_channel == previous_direct_channel)
+          && u_dut.u_track.popped_busy_r[previous_direct_channel])
+        cover_arrive_leave++;
+      previous_direct_arrive = u_dut.u_track.i_direct_arrive;
+      previous_direct_channel = u_dut.u_track.i_direct_channel;
       previous_cand_select = u_dut.cand_select;
       if (u_dut.select_release && u_dut.selected_rel.elem_kind != ELEM_HELD
           && u_dut.selected_rel.content.kind == ITEM_QUIESCE)
@@ -1622,6 +1631,35 @@ module tb_dfh_out;
     eager_pop[index] = 1'b0;
   endtask
 
+  // A popped element waits for the direct entries ahead of it, and the entries sent after the
+  // pop wait for the element. They arrive while the older ones leave, so a leave follows a
+  // same-channel arrival by one cycle. Each round drains first, because the engine never pops
+  // while a direct entry of the channel is outstanding.
+  task automatic arrive_leave_trial();
+    int index = pick_release_channel(-1);
+    drain();
+    pop_pct = 100;
+    port_valid_pct = 100;
+    send_pct = 100;
+    eager_pop[index] = 1'b1;
+    if (!channel_session[index]) begin
+      send_direct(index, make_marker(index, 0));
+      drain();
+    end
+    for (int round = 0; round < 4; round++) begin
+      for (int n = 0; n < 6; n++) begin
+        send_direct(index, make_packet(index, SHAPE_TINY, 0, 0, 0));
+      end
+      release_marker(index);
+      while (release_queue[index].size() != 0) step();
+      for (int n = 0; n < 6; n++) begin
+        send_direct(index, make_packet(index, SHAPE_TINY, 0, 0, 0));
+      end
+      drain();
+    end
+    eager_pop[index] = 1'b0;
+  endtask
+
   // a waiting element of a low class does not hold back the release of a high class
   task automatic cross_class_trial();
     int low = pick_release_channel(-1);
@@ -1956,6 +1994,7 @@ module tb_dfh_out;
     release_phase(10);
     for (int round = 0; round < 4; round++) begin
       wait_rule_trial();
+      arrive_leave_trial();
       cross_class_trial();
     end
     release_phase(4);
@@ -1975,13 +2014,14 @@ module tb_dfh_out;
         "tb_dfh_out: release done at cycle %0d, %0d pops, %0d rows, %0d release-channel records",
         cycle, pops, relrows_taken, release_records_checked);
     $display(
-        "tb_dfh_out: cover direct wait %0d, release wait %0d, trim %0d (%0d planned), all below %0d (%0d planned), back to back %0d, release quiesce %0d, direct during flight %0d, room refusals %0d, cross class %0d",
+        "tb_dfh_out: cover direct wait %0d, release wait %0d, trim %0d (%0d planned), all below %0d (%0d planned), back to back %0d, release quiesce %0d, direct during flight %0d, room refusals %0d, cross class %0d, arrival then leave %0d",
         cover_direct_wait, cover_release_wait, cover_trim_straddle, trims_planned,
         cover_trim_below, all_below_planned, cover_back_to_back, cover_release_quiesce,
-        direct_during_flight, room_refusals, cross_checked);
+        direct_during_flight, room_refusals, cross_checked, cover_arrive_leave);
     if (cover_direct_wait == 0 || cover_release_wait == 0 || cover_trim_straddle == 0
         || cover_trim_below == 0 || cover_back_to_back == 0 || cover_release_quiesce == 0
-        || direct_during_flight == 0 || room_refusals == 0 || cross_checked == 0) begin
+        || direct_during_flight == 0 || room_refusals == 0 || cross_checked == 0
+        || cover_arrive_leave == 0) begin
       $fatal(1, "coverage hole in the release stream");
     end
 

@@ -118,7 +118,7 @@ module dfh_out
   logic sel_valid_r;
   logic sel_release_r;
   logic sel_held_r;
-  logic live_snapshot;
+  logic snapshot_select;
   logic [CHANNEL_W-1:0] sel_channel_r;
   logic [SEQ_W-1:0] sel_seq_r;
   logic [SEQ_W-1:0] sel_count_r;
@@ -373,15 +373,15 @@ module dfh_out
   assign read_push.payload_len = selected.entry.payload_len;
 
   // the next sequence of the channel moves with every selection but a quiesce or a snapshot
-  // packet, whose sequences are the snapshot line's own. a held one is told apart in relrow
-  assign live_snapshot = !select_release && (selected_live.kind == ITEM_PACKET)
-      && selected_live.flags[FLAG_SNAPSHOT];
+  // packet, direct or held, whose sequences are the snapshot line's own
+  assign snapshot_select = (select_release ? cand_select : (selected_live.kind == ITEM_PACKET))
+      && selected.entry.flags[FLAG_SNAPSHOT];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_valid_r <= 1'b0;
     end else begin
-      sel_valid_r <= select && (selected.entry.kind != ITEM_QUIESCE) && !live_snapshot;
+      sel_valid_r <= select && (selected.entry.kind != ITEM_QUIESCE) && !snapshot_select;
     end
   end
 

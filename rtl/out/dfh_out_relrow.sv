@@ -66,8 +66,6 @@ module dfh_out_relrow
   logic [32:0] push_low;
   logic [31:0] push_high_next;
   logic [32:0] sel_low;
-  logic snapshot_sel_r;
-  logic sel_moves;
   logic write_valid_r;
   logic write_held_r;
   logic [CHANNEL_W-1:0] write_channel_r;
@@ -116,27 +114,16 @@ module dfh_out_relrow
   // channel waits for it. the end of a held packet comes from its trim and is forwarded
   assign sel_low = {1'b0, i_sel_seq[31:0]} + {1'b0, i_sel_count[31:0]};
 
-  // a held snapshot packet was selected last cycle and leaves the next sequence alone
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snapshot_sel_r <= 1'b0;
-    end else begin
-      snapshot_sel_r <= i_cand_select && o_cand_header.flags[FLAG_SNAPSHOT];
-    end
-  end
-
-  assign sel_moves = i_sel_valid && !(i_sel_held && snapshot_sel_r);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_valid_r <= 1'b0;
     end else begin
-      write_valid_r <= sel_moves;
+      write_valid_r <= i_sel_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (sel_moves) begin
+    if (i_sel_valid) begin
       write_held_r       <= i_sel_held;
       write_channel_r    <= i_sel_channel;
       write_low_r        <= sel_low[31:0];
@@ -213,7 +200,7 @@ module dfh_out_relrow
   assign o_cand_header = slot_r[cand_slot].header;
 
   always_comb begin
-    if (sel_moves && i_sel_held && (i_sel_channel == o_cand_header.channel)) begin
+    if (i_sel_valid && i_sel_held && (i_sel_channel == o_cand_header.channel)) begin
       cand_next = i_sel_end;
     end else if (write_valid_r && write_held_r && (write_channel_r == o_cand_header.channel)) begin
       cand_next = write_end_r;
