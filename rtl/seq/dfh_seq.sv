@@ -85,7 +85,6 @@ module dfh_seq
   logic                           s3_valid_r;
   seq_pkt_t                       s3_pkt_r;
   seq_prep_t                      s3_prep_r;
-  seq_prep_t                      s3_prep;
   seq_core_t                      s3_base_r;
   seq_line_t                      s3_line_r;
   seq_core_t                      s3_core;
@@ -108,7 +107,6 @@ module dfh_seq
   // stage 3 again, for the offer takes alone
   seq_pkt_t                       take_pkt_r;
   seq_prep_t                      take_prep_r;
-  seq_prep_t                      take_prep;
   seq_core_t                      take_base_r;
   seq_core_t                      take_core_r;
   seq_outcome_t                   take_outcome_r;
@@ -218,19 +216,15 @@ module dfh_seq
   end
 
   // stage 3, the decision selects among compare results
-  always_comb begin
-    s3_prep = s3_prep_r;
-    s3_prep.queue_empty = s3_prep_r.queue_empty ||
-        (s3_prep_r.queue_one && i_pop_valid && (i_pop_channel == s3_pkt_r.channel));
-  end
-
   dfh_seq_decide u_decide (
       .i_valid        (s3_valid_r),
       .i_pkt          (s3_pkt_r),
-      .i_prep         (s3_prep),
+      .i_prep         (s3_prep_r),
       .i_base         (s3_base_r),
       .i_ahead_core   (d_core_r),
       .i_ahead_outcome(d_outcome_r),
+      .i_pop_valid    (i_pop_valid),
+      .i_pop_channel  (i_pop_channel),
       .i_cell_valid   (i_cell_valid),
       .i_cell         (i_cell),
       .i_rec_valid    (i_rec_valid),
@@ -277,19 +271,15 @@ module dfh_seq
     end
   end
 
-  always_comb begin
-    take_prep = take_prep_r;
-    take_prep.queue_empty = take_prep_r.queue_empty ||
-        (take_prep_r.queue_one && i_pop_valid && (i_pop_channel == take_pkt_r.channel));
-  end
-
   dfh_seq_decide u_decide_take (
       .i_valid        (s3_valid_r),
       .i_pkt          (take_pkt_r),
-      .i_prep         (take_prep),
+      .i_prep         (take_prep_r),
       .i_base         (take_base_r),
       .i_ahead_core   (take_core_r),
       .i_ahead_outcome(take_outcome_r),
+      .i_pop_valid    (i_pop_valid),
+      .i_pop_channel  (i_pop_channel),
       .i_cell_valid   (i_cell_valid),
       .i_cell         (i_cell),
       .i_rec_valid    (i_rec_valid),

@@ -12,6 +12,10 @@ module dfh_seq_decide
     input seq_core_t    i_ahead_core,
     input seq_outcome_t i_ahead_outcome,
 
+    // pops reported in the decision cycle
+    input logic                 i_pop_valid,
+    input logic [CHANNEL_W-1:0] i_pop_channel,
+
     // offers
     input  logic                 i_cell_valid,
     input  logic [   CELL_W-1:0] i_cell,
@@ -41,6 +45,7 @@ module dfh_seq_decide
 
   localparam logic [OPEN_GAPS_W-1:0] MAX_OPEN = OPEN_GAPS_W'(GAPS_PER_CHANNEL);
 
+  seq_prep_t                           prep;
   logic                                is_packet;
   logic                                is_reset;
   logic                                is_quiesce;
@@ -113,6 +118,13 @@ module dfh_seq_decide
   logic         [           SEQ_W-1:0] s_point;
   logic         [           SEQ_W-1:0] e_point;
 
+  // a pop reported in the decision cycle empties a queue of one
+  always_comb begin
+    prep = i_prep;
+    prep.queue_empty = i_prep.queue_empty ||
+        (i_prep.queue_one && i_pop_valid && (i_pop_channel == i_pkt.channel));
+  end
+
   assign is_packet = i_valid && (i_pkt.kind == EVENT_NONE);
   assign is_reset  = i_valid && (i_pkt.kind == EVENT_CHANNEL_RESET);
 
@@ -135,7 +147,7 @@ module dfh_seq_decide
       .i_can_hold      (can_hold),
       .i_cell          (i_cell),
       .i_id_current    (id_current),
-      .i_cover         (i_prep.cover_seq),
+      .i_cover         (prep.cover_seq),
       .i_cover_stale   (cover_stale),
       .i_cover_le      (cover_le),
       .i_cover_lt      (cover_lt),
@@ -151,7 +163,7 @@ module dfh_seq_decide
   );
 
   dfh_seq_view u_view (
-      .i_prep          (i_prep),
+      .i_prep          (prep),
       .i_base          (i_base),
       .i_ahead_core    (i_ahead_core),
       .i_ahead_outcome (i_ahead_outcome),
@@ -181,7 +193,7 @@ module dfh_seq_decide
   dfh_seq_admit u_admit (
       .i_packet        (is_packet),
       .i_pkt           (i_pkt),
-      .i_prep          (i_prep),
+      .i_prep          (prep),
       .i_view          (view),
       .i_e_cmp         (view_e_cmp),
       .i_h_cmp         (view_h_cmp),
@@ -312,23 +324,7 @@ module dfh_seq_decide
               steps.source[BOUND_E] = CAND_W'(CAND_S);
               steps.source[BOUND_H] = CAND_W'(CAND_S);
             end else if (ctrl_left) begin
-              steps = append_elem(
-                steps,
-                steps.open,
-                ELEM_CTRL,
-                ELEM_CTRL_BASE + ELEM_W'(i_ctrl),
-                make_record(
-                  ITEM_MARKER,
-                  1'b0,
-                  '0,
-                  i_pkt.line,
-                  i_pkt.port,
-                  i_pkt.timestamp,
-                  steps.high_mark,
-                  s_point
-                ),
-                1'b1
-              );
+              steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point);
               take_ctrl = 1'b1;
               if (steps.open == '0) begin
                 steps.frontier = s_point;
@@ -439,16 +435,7 @@ module dfh_seq_decide
           if (verdict.deliver || verdict.hold) begin
             case (fill)
               FILL_CLOSE: begin
-                steps = add_update(
-                  steps,
-                  make_update(
-                    GUPD_CLOSE,
-                    steps.gaps[target].record,
-                    steps.gaps[target].tag,
-                    '0,
-                    steps.gaps[target].start,
-                    steps.gaps[target].end_seq)
-                );
+                steps = add_update(steps, close_update(steps.gaps[target]));
                 steps = remove_gap(steps, target);
               end
               FILL_FRONT: begin
@@ -603,23 +590,7 @@ module dfh_seq_decide
           end else if (ctrl_left && can_hold) begin
             verdict.hold = 1'b1;
             take_ctrl = 1'b1;
-            steps = append_elem(
-              steps,
-              steps.open,
-              ELEM_CTRL,
-              ELEM_CTRL_BASE + ELEM_W'(i_ctrl),
-              make_record(
-                ITEM_MARKER,
-                1'b0,
-                '0,
-                i_pkt.line,
-                i_pkt.port,
-                i_pkt.timestamp,
-                steps.high_mark,
-                s_point
-              ),
-              1'b1
-            );
+            steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point);
             steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0);
           end
           if (verdict.deliver || verdict.hold) begin
@@ -664,7 +635,7 @@ module dfh_seq_decide
       .i_valid       (i_valid),
       .i_packet      (is_packet),
       .i_pkt         (i_pkt),
-      .i_prep        (i_prep),
+      .i_prep        (prep),
       .i_steps       (steps),
       .i_view        (view),
       .i_verdict     (verdict),

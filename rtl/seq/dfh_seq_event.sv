@@ -159,14 +159,7 @@ module dfh_seq_event
         );
         steps.range[0] = 1'b1;
         steps.count = 1;
-        steps.upd[0] = make_update(
-          GUPD_CLOSE,
-          steps.gaps[timer_gap].record,
-          steps.gaps[timer_gap].tag,
-          '0,
-          steps.gaps[timer_gap].start,
-          steps.gaps[timer_gap].end_seq
-        );
+        steps.upd[0] = close_update(steps.gaps[timer_gap]);
         steps.upd_valid[0] = 1'b1;
         steps.markers = 1'b1;
         if (timer_gap == '0) begin
@@ -326,16 +319,7 @@ module dfh_seq_event
                   snap_appends[held] = snap_appends[held] + i_view.gaps[gap].segment;
                 end
               end
-              steps = add_update(
-                steps,
-                make_update(
-                  GUPD_CLOSE,
-                  i_view.gaps[gap].record,
-                  i_view.gaps[gap].tag,
-                  '0,
-                  i_view.gaps[gap].start,
-                  i_view.gaps[gap].end_seq)
-              );
+              steps = add_update(steps, close_update(i_view.gaps[gap]));
             end
           end
 

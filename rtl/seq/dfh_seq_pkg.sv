@@ -331,6 +331,13 @@ package dfh_seq_pkg;
     return steps;
   endfunction
 
+  // a gap is read only for its record, tag and bounds
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic gap_update_t close_update(input seq_gap_t gap);
+    return make_update(GUPD_CLOSE, gap.record, gap.tag, '0, gap.start, gap.end_seq);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // the first count gaps leave as markers, and their records and segments are returned
   function automatic seq_steps_t close_gaps(
       input seq_steps_t steps, input seq_gap_t [GAPS_PER_CHANNEL-1:0] gaps,
@@ -354,11 +361,7 @@ package dfh_seq_pkg;
             1'b1
         );
         steps.appends = steps.appends + 1'b1 + gaps[gap].segment;
-        steps = add_update(
-            steps,
-            make_update(
-                GUPD_CLOSE, gaps[gap].record, gaps[gap].tag, '0, gaps[gap].start, gaps[gap].end_seq)
-        );
+        steps = add_update(steps, close_update(gaps[gap]));
         steps.appended = 1'b1;
         steps.markers = 1'b1;
       end
@@ -391,6 +394,22 @@ package dfh_seq_pkg;
       steps.gaps[ahead-1].segment = steps.gaps[ahead-1].segment + 1'b1;
     end
     return steps;
+  endfunction
+
+  // a lost range from the high mark up to upto, as a marker in a control element behind the last gap
+  function automatic seq_steps_t append_lost(
+      input seq_steps_t steps, input logic [CTRL_W-1:0] ctrl, input line_e line,
+      input logic [PORT_W-1:0] port, input logic [TIME_W-1:0] stamp, input logic [SEQ_W-1:0] upto);
+    return append_elem(
+        steps,
+        steps.open,
+        ELEM_CTRL,
+        ELEM_CTRL_BASE + ELEM_W'(ctrl),
+        make_record(
+            ITEM_MARKER, 1'b0, '0, line, port, stamp, steps.high_mark, upto
+        ),
+        1'b1
+    );
   endfunction
 
   // a new last gap from the high mark up to end_seq
