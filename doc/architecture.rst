@@ -52,7 +52,7 @@ Units
    * - ``dfh_rcv``
      - Gap timers in a three-level wheel, request builder with checksum fill, token buckets, backoff and retry limit, recovery session registers and templates.
    * - ``dfh_out``
-     - Delivery-order queues per class, release staging per class, port and release payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check and release trim, per-channel counts behind one clock gate per channel group.
+     - Delivery-order queues per class, release staging per class, port and release payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check and release trim, per-channel counts behind one clock gate per channel group (``dfh_group_gate``).
    * - ``dfh_pmu``
      - Idle detection per port and central unit, clock enables for the gates at the top and in each port, permission for the channel-group gates in ``dfh_gap`` and ``dfh_out``, status, bank sleep.
    * - ``dfh_dma``
@@ -162,21 +162,31 @@ written bit. The release engine pops a channel's head element only when the
 element is written or is not a packet, ``dfh_out`` has no direct delivery of the
 channel outstanding (``o_direct_busy``), and ``dfh_out``'s release staging of
 the channel's class has room. A popped packet is read out by ``dfh_buf`` in pop
-order as rows realigned to byte 0 with the item header beside its rows,
-and its cells are freed as they are read, reported per packet as
-``cell_free_t``. Markers and control elements carry their record in the
-``rel_entry_t`` that the engine sends to ``dfh_out``.
+order as rows realigned to byte 0 with the item header beside its rows, and its
+cells are freed as they are read, reported per packet as ``cell_free_t``. The
+rows wait in an eight-entry release FIFO, which takes two rows and gives one in
+a cycle and therefore stays in flops. Its row data (8 x 512 bits) and the rest
+of each row are kept in separate tables, so that neither is above the 4,096 bits
+at which arrays map to macros. Markers and control elements carry their record
+in the ``rel_entry_t`` that the engine sends to ``dfh_out``.
 
 ``dfh_out`` counts a channel's direct deliveries from the cycle their entries
 arrive and its popped elements from the cycle their ``rel_entry_t`` arrives,
-until their last record leaves. A direct delivery waits while popped elements
-of its channel are counted. ``dfh_gap`` takes at least three cycles from a
-command to the first pop that the command allows, so a direct delivery decided
-before that pop is already counted when the engine checks ``o_direct_busy``. A
-released packet or message below the channel's next sequence is trimmed or
-dropped at release, which is how snapshot-covered data leaves. A discarded
-packet never reaches ``dfh_out``, because ``dfh_buf`` frees its cells without
-reading them out.
+until their last record leaves. A direct delivery waits while popped elements of
+its channel are counted. The counts are kept in flops, because a direct arrival,
+a release arrival and a leave can change three channels in one cycle. With a
+RAM, the read for a leave would be issued before the write of a same-channel
+arrival in the cycle before it, the leave would clear the channel's direct-busy
+flag, and a popped element could overtake the direct delivery. ``dfh_gap`` takes
+at least three cycles from a command to the first pop that the command allows,
+so a direct delivery decided before that pop is already counted when the engine
+checks ``o_direct_busy``. A released packet or message below the channel's next
+sequence is trimmed or dropped at release, which is how snapshot-covered data
+leaves. Every selected entry moves the channel's next sequence except a quiesce
+and a snapshot packet, direct or held, whose sequences are those of the snapshot
+line. ``dfh_out`` leaves both out of the selections that it passes to
+``dfh_out_relrow``. A discarded packet never reaches ``dfh_out``, because
+``dfh_buf`` frees its cells without reading them out.
 
 ``dfh_buf`` grants a port's hold stream for a whole packet and takes the
 ports in round robin between packets. A header write and a row for the same
@@ -223,6 +233,18 @@ of stage 3. Stage 3 then only selects among these results by the bound sources
 that the decision ahead reports. The widened sequence and the counts of the new
 row are still added in stage 3, but no decision waits for them. Stage 4 turns
 range ends into counts.
+
+The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
+walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and
+``dfh_seq_write`` holds stage 4 and the output registers. Stage 3 stays in
+``dfh_seq``. Each ``dfh_seq_decide`` takes the row as the decision ahead leaves
+it from ``dfh_seq_view``, the session checks and the widened range from
+``dfh_seq_admit``, and the list steps of events and snapshot packets from
+``dfh_seq_event``, and builds its outputs in ``dfh_seq_result``. A decision
+collects its list steps, updates and new bounds in one ``seq_steps_t``. The
+steps themselves are functions of ``dfh_seq_pkg`` that the decision and the
+event unit share, so closing every open gap as a marker at a session start, a
+quiesce or a channel reset is written once.
 
 The offer takes leave the unit in the decision cycle, and the next-state selects
 of the decision have hundreds of loads each. A second copy of the decision logic,

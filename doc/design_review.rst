@@ -122,3 +122,21 @@ Second review
      - High
      - Widen and compare against the new session's frontier for the restarting packet and the same-channel packet behind it.
      - ``make test-seq`` restart-widening case and the top-level test ``session_review``.
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R3-4
+     - A direct arrival, a release arrival and a leave can update the counts of three channels in one cycle. With the counts in a RAM, the read for a leave is issued before the write of a same-channel direct arrival, the leave clears direct-busy, a popped element overtakes the direct delivery, and the delivery is dropped below the next sequence.
+     - High
+     - ``dfh_out`` keeps its per-channel counts in flops.
+     - ``make test-out`` (a direct arrival followed one cycle later by a leave of the same channel while a popped element of the channel waits, counted and required by the testbench) and the top-level tests ``inorder``, ``gap_last_pop`` and ``gap_return_direct``.
