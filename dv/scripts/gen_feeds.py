@@ -2292,6 +2292,337 @@ def t_gap_snapshot_straddle(case):
     case.check("snapshot", 253, 1)
 
 
+# same-queue and same-record hazards at the ports
+
+def t_gap_swap_rate(case):
+    # adjacent packets swapped at line rate every two to nine packets, so that the gap command
+    # of one swap meets the release pops of the one before it
+    case.descriptor(0, "pp32le")
+    case.sizes = (13, 13)
+    for port in range(4):
+        ch = 260 + port
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=20,
+                     gap_bound=100, quota=256)
+        case.key(ch, LINE_A, port)
+        order = list(range(1, 2001))
+        k = 2 + port
+        while k + 2 < len(order):
+            order[k], order[k + 1] = order[k + 1], order[k]
+            k += 2 + case.rng.randint(0, 7)
+        for n, seq in enumerate(order):
+            case.packet(port, 100 + 3 * port + (n * 1032) // 100, ch, LINE_A, seq)
+        case.check("lost", ch, 0)
+        case.check("counter", ch, 4, 0, 0)
+
+
+def t_gap_fill_pair(case):
+    # gaps [k + 1] and [k + 3], b fills the first and the retransmission line the second,
+    # swept from 12 cycles before to 36 cycles after the first fill
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    for ch, fmt, desc, first_port in ((264, "pp32le", 0, 0), (265, "mold", 1, 3)):
+        case.channel(ch, fmt, desc, recovery=RECOVERY_LOST, line_wait=20, gap_bound=100,
+                     quota=128)
+        for line, port in ((LINE_A, first_port), (LINE_B, first_port + 1),
+                           (LINE_RETRANS, first_port + 2)):
+            case.key(ch, line, port)
+        session = b"PAIR" if fmt == "mold" else b""
+        seq = 1
+        for episode in range(49):
+            base = 200 + 400 * episode + first_port
+            n = [case.rng.randint(1, 3) if fmt == "mold" else 1 for _ in range(6)]
+            starts = [seq + sum(n[:i]) for i in range(6)]
+            for i, at in ((0, 0), (2, 20), (4, 40), (5, 60)):
+                case.packet(first_port, base + at, ch, LINE_A, starts[i], n[i], session=session)
+            case.packet(first_port + 1, base + 140, ch, LINE_B, starts[1], n[1], session=session)
+            case.packet(first_port + 2, base + 128 + episode, ch, LINE_RETRANS, starts[3], n[3],
+                        session=session)
+            seq = starts[5] + n[5]
+        case.check("lost", ch, 0)
+    case.close_copies = True
+
+
+def t_gap_ab_adjacent(case):
+    # b one packet behind a, so that a opens a gap and b fills it in the next decision of the
+    # channel: on one port four cycles apart, and on two ports one cycle apart
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=2)
+    case.close_copies = True
+    case.param("order_free", 1)
+    count = 600
+    for ch, port_a, port_b, lag in ((266, 0, 0, 4), (267, 2, 3, 1)):
+        recovery_channel(case, ch, "pp32le", 0, (port_a, None), line_wait=2, quota=512)
+        case.key(ch, LINE_B, port_b)
+        both = 0
+        # the last sequences are sent on at least one line, because nothing would reveal them
+        lost_a = {s for s in range(1, count - 2) if case.rng.random() < 0.08}
+        lost_b = {s for s in range(1, count - 2) if case.rng.random() < 0.08}
+        for i in range(count + 1):
+            base = 100 + 24 * i + 5 * port_a
+            if i + 1 <= count and i + 1 not in lost_a:
+                case.packet(port_a, base, ch, LINE_A, i + 1)
+            if i >= 1 and i not in lost_b:
+                case.packet(port_b, base + lag, ch, LINE_B, i)
+        both = len(lost_a & lost_b)
+        case.serve(ch, 0, 1, count + 1)
+        case.check("lost", ch, 0)
+        case.check("counter", ch, 6, both, both)
+    case.check("requests_valid")
+
+
+def t_gap_reply_wait(case):
+    # a retransmission-line packet fills a one-sequence gap at a delay swept in 40-cycle steps
+    # from 1 us before to 8 us after the line wait, in retransmission and mark-lost mode
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, silent=1)
+    line_wait = 3
+    case.param("timer_margin_ns", 9000)
+    sweeps = ((-400, 1400), (1400, 3200))
+    for index, (mode, (low, high)) in enumerate(
+            [(m, s) for m in (RECOVERY_RETRANS, RECOVERY_LOST) for s in sweeps]):
+        ch, port = 268 + index, index
+        recovery_channel(case, ch, "pp32le", 0, (port, None), arb=ARB_SINGLE, recovery=mode,
+                         line_wait=line_wait, gap_bound=400, quota=64)
+        case.key(ch, LINE_RETRANS, port)
+        seq = 1
+        base = 200 + 5 * port
+        for delay in range(low, high, 40):
+            case.packet(port, base, ch, LINE_A, seq)
+            case.packet(port, base + 20, ch, LINE_A, seq + 2)
+            case.packet(port, base + 24 + line_wait * US + delay, ch, LINE_RETRANS, seq + 1)
+            case.packet(port, base + line_wait * US + 3800, ch, LINE_A, seq + 3)
+            seq += 4
+            base += line_wait * US + 4000
+        if mode == RECOVERY_RETRANS:
+            case.check("lost", ch, 0)
+    case.check("requests_valid")
+
+
+def t_gap_after_reset(case):
+    # gaps opened by the first packets after programming, and again after a reset whose frames
+    # wait and leave back to back once the block is programmed
+    case.descriptor(0, "pp32le")
+    for port in range(8):
+        ch = 270 + port
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=5, gap_bound=40,
+                     quota=64)
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port)
+        for start in (0, 6001):
+            for k, seq in enumerate(range(3, 12)):
+                case.packet(port, start + 4 * k, ch, LINE_A, seq)
+            if port % 2 == 0:
+                for k, seq in enumerate((1, 2)):
+                    case.packet(port, start + 40 + 4 * k, ch, LINE_B, seq)
+        if port % 2:
+            case.check("marker_time", ch, 1, 5)
+            case.check("lost", ch, 2)
+        else:
+            case.check("lost", ch, 0)
+    case.event(6000, "reset", 16, "hold")
+
+
+def t_gap_pairwise(case):
+    # every port at line rate carries a of one channel and b of the one before it, a swapped
+    # in pairs and b placed between the two packets of each pair, so that b fills every gap
+    case.descriptor(0, "pp32le")
+    case.sizes = (13, 13)
+    case.close_copies = True
+    case.param("order_free", 1)
+    pairs = 1500
+    offset_x100, slot_x100 = 774, 1032
+    for ch_index in range(8):
+        ch = 280 + ch_index
+        port_a, port_b = ch_index, (ch_index + 1) % 8
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=20, gap_bound=100,
+                     quota=64)
+        case.key(ch, LINE_A, port_a)
+        case.key(ch, LINE_B, port_b)
+        # port 0 starts 6 slots early for the b copies of channel 287 to keep its offset
+        shift = 6 if port_b == 0 else 0
+        for m in range(2 * pairs):
+            seq = m + 2 if m % 2 == 0 else m
+            slot = 2 * m
+            case.packet(port_a, 100 + (port_a * offset_x100 + slot * slot_x100) // 100, ch,
+                        LINE_A, seq)
+            slot = 2 * m + 1 + shift
+            case.packet(port_b, 100 + (port_b * offset_x100 + slot * slot_x100) // 100, ch,
+                        LINE_B, m + 1)
+        case.check("lost", ch, 0)
+        case.check("counter", ch, 7, 0, 0)
+
+
+def t_gap_pool_deadline(case):
+    # 64 channels open four gaps each within a microsecond, all 256 records, on one line wait;
+    # half end as markers and half are filled by replies, and a packet that would split a gap
+    # while no record is free is dropped
+    case.descriptor(0, "pp32le")
+    for session in range(8):
+        case.recovery_session(session, 7, bucket=16, refill_us=1)
+        case.server(session, rtt_us=4)
+    split_channel = 300
+    opened = 2000
+    for i in range(64):
+        ch, port = 300 + i, i % 8
+        mode = RECOVERY_LOST if i % 2 == 0 else RECOVERY_RETRANS
+        recovery_channel(case, ch, "pp32le", 0, (port, None), arb=ARB_SINGLE, recovery=mode,
+                         session=(i // 2) % 8, line_wait=20, gap_bound=30, quota=64)
+        case.packet(port, 100 + 8 * i, ch, LINE_A, 1)
+        seqs = (3, 5, 7, 12) if ch == split_channel else (3, 5, 7, 9)
+        for k, seq in enumerate(seqs):
+            case.packet(port, opened + 32 * k + 4 * (i // 8), ch, LINE_A, seq)
+        if mode == RECOVERY_RETRANS:
+            case.serve(ch, (i // 2) % 8, 1, 10)
+            case.check("lost", ch, 0)
+        else:
+            case.check("lost", ch, 7 if ch == split_channel else 4)
+    case.packet(0, opened + 1000, split_channel, LINE_A, 10)
+    case.event(opened + 1500, "expect_mask", "0x28", "0x0", "0x1ff")
+    case.param("cover", "split_no_record")
+    case.check("requests_valid")
+
+
+def t_gap_class_change(case):
+    # channel 350 has gaps filled by b while it changes from class 0 to 3 and back, each time
+    # disabled and quiesced, beside two busy channels of other classes
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    case.param("tready_pct", 60)
+    case.param("tready_stall", 300)
+    case.channel(350, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=10, gap_bound=60,
+                 quota=128)
+    case.key(350, LINE_A, 0)
+    case.key(350, LINE_B, 1)
+    pauses = ((5600, 1800), (13600, 1800))
+    packets = packetize(case, 350, 1, 600)
+
+    # no loss on a just before a pause, so that no gap is open at the quiesce, and b 20 cycles
+    # off the slots of a
+    def quiet(index):
+        cycle = 100 + 40 * index
+        cycle += 1800 if cycle >= 5600 else 0
+        return not (5200 <= cycle < 5600 or 13200 <= cycle < 13600)
+    drop = {s for i, (s, _) in enumerate(packets) if quiet(i) and case.rng.random() < 0.08}
+    send(case, 350, 0, LINE_A, packets, 100, 40, drop=drop, pauses=pauses)
+    send(case, 350, 1, LINE_B, packets, 320, 40, pauses=pauses)
+    case.check("lost", 350, 0)
+    case.param("exact", "350 351 352")
+    for ch, fmt, desc, port, klass in ((351, "pp32le", 0, 2, 3), (352, "mold", 1, 3, 1)):
+        case.channel(ch, fmt, desc, arb=ARB_SINGLE, klass=klass, recovery=RECOVERY_LOST,
+                     line_wait=10, gap_bound=60, quota=128)
+        case.key(ch, LINE_A, port)
+        session = b"CLS" if fmt == "mold" else b""
+        packets = packetize(case, ch, 1, 900, msgs=(1, 4))
+        order = list(range(len(packets)))
+        for i in range(5, len(order) - 1, 37):
+            order[i], order[i + 1] = order[i + 1], order[i]
+        for n, i in enumerate(order):
+            case.packet(port, 120 + 24 * n, ch, LINE_A, packets[i][0], packets[i][1],
+                        session=session)
+        case.check("lost", ch, 0)
+    address = 0x10000 + 0x20 * 350
+    for at, klass in ((6000, 3), (14000, 0)):
+        word0 = channel_words(recovery=RECOVERY_LOST, klass=klass)[0]
+        old = channel_words(recovery=RECOVERY_LOST, klass=3 - klass)[0]
+        case.event(at, "write", "0x%x" % address, "0x%x" % (old & ~1))
+        case.event(at + 50, "chcmd", 350, 1)
+        case.event(at + 100, "status_bit", 350, 4, 1)
+        case.event(at + 600, "write", "0x%x" % address, "0x%x" % word0)
+
+
+def t_gap_direct_leave(case):
+    # one swap, then in-order packets whose first one is swept by one cycle per episode across
+    # the leave of the released element
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    for port in range(6):
+        ch = 354 + port
+        fmt, desc = ("pp32le", 0) if port < 4 else ("mold", 1)
+        case.channel(ch, fmt, desc, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=20,
+                     gap_bound=100, quota=128)
+        case.key(ch, LINE_A, port)
+        session = b"LEAVE" if fmt == "mold" else b""
+        seq = 1
+        for episode in range(150):
+            base = 200 + 300 * episode + 3 * port
+            n = [case.rng.randint(1, 3) if fmt == "mold" else 1 for _ in range(8)]
+            starts = [seq + sum(n[:i]) for i in range(8)]
+            delay = 4 + (episode + 9 * port) % 37
+            at = base + 24 + delay
+            timing = [(0, base), (2, base + 12), (1, base + 24)]
+            timing += [(i, at + 11 * (i - 3)) for i in range(3, 8)]
+            for i, cycle in timing:
+                case.packet(port, cycle, ch, LINE_A, starts[i], n[i], session=session)
+            seq = starts[7] + n[7]
+        case.check("lost", ch, 0)
+
+
+def t_gap_split_packet(case):
+    # packets inside a gap split it, filled in the end, or left to expire so that both parts
+    # end at the parent's line wait, and a packet that would make a fifth gap is dropped
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "pm64le")
+    for ch, fmt, desc, port in ((364, "pp32le", 0, 0), (365, "pm64le", 1, 1)):
+        case.channel(ch, fmt, desc, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=6,
+                     gap_bound=60, quota=128)
+        case.key(ch, LINE_A, port)
+        seq = 1
+        for episode in range(30):
+            base = 200 + 1000 * episode + 5 * port
+            order = list(range(9)) + [19, 14, 11, 9, 10, 12, 13, 15, 16, 17, 18, 20]
+            for k, offset in enumerate(order):
+                case.packet(port, base + 20 * k, ch, LINE_A, seq + offset)
+            seq += 21
+        case.check("lost", ch, 0)
+    case.channel(366, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=6,
+                 gap_bound=60, quota=128)
+    case.key(366, LINE_A, 2)
+    seq = 1
+    for episode in range(6):
+        base = 200 + 6000 * episode
+        for k, offset in enumerate(list(range(9)) + [19, 14, 11]):
+            case.packet(2, base + 40 * k, 366, LINE_A, seq + offset)
+        case.check("marker_time", 366, seq + 9, 6)
+        case.check("marker_time", 366, seq + 12, 6, seq + 9)
+        case.check("marker_time", 366, seq + 15, 6, seq + 9)
+        case.packet(2, base + 5000, 366, LINE_A, seq + 20)
+        seq += 21
+    case.check("lost", 366, 6 * 8)
+    # gaps [2], [4], [6] and [8, 20) and then 14, which needs a fifth, then b fills them
+    case.channel(367, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=20, gap_bound=60,
+                 quota=128)
+    case.key(367, LINE_A, 3)
+    case.key(367, LINE_B, 3)
+    for k, s in enumerate((1, 3, 5, 7, 20, 14)):
+        case.packet(3, 300 + 30 * k, 367, LINE_A, s)
+    for k, s in enumerate([2, 4, 6] + list(range(8, 20)) + list(range(21, 30))):
+        case.packet(3, 800 + 30 * k, 367, LINE_B, s)
+    case.check("lost", 367, 0)
+    case.param("cover", "gap_split split_no_record")
+
+
+def t_gap_control_empty(case):
+    # 70 channels with a gap open each lose a range too wide for a gap behind it, and the
+    # control elements run out after 64
+    case.descriptor(0, "pp32le")
+    for i in range(70):
+        ch, port = 370 + i, i % 8
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=40, gap_bound=80,
+                     quota=16, max_gap=100)
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port)
+        case.packet(port, 200 + 50 * i, ch, LINE_A, 1)
+        case.packet(port, 220 + 50 * i, ch, LINE_A, 3)
+        case.packet(port, 5000 + 50 * i, ch, LINE_A, 5000)
+        case.packet(port, 12000 + 50 * i, ch, LINE_B, 2)
+        for k in range(4):
+            case.packet(port, 20000 + 50 * i + 10 * k, ch, LINE_A, 5001 + k)
+        case.check("lost", ch, 4996 if i < 64 else 4997)
+    case.param("cover", "control_pool_empty")
+
+
 # power management
 
 PMU_CONTROL, PMU_STATUS, PMU_IDLE = 0x80, 0x84, 0x88
@@ -2487,6 +2818,97 @@ def t_pmu_random(case):
         assert after - before > 2000
         pmu_expect(case, after - 300, ALL_GATED, expected)
 
+
+def t_pmu_idle_csr(case):
+    # register reads in the first cycle after long idle stretches, and counters of traffic
+    # that arrived while every port and unit was gated
+    case.param("pool_poll", 200000)
+    case.event(0, "write", "0x%x" % PMU_IDLE, "0x10")
+    reads = (("0x0", "0x44464831", "0xffffffff"), ("0x1c", "0x08080808", "0xffffffff"),
+             ("0x%x" % PMU_IDLE, "0x10", "0xffffffff"), ("0x1000", "0x0", "0x0"))
+    for read in reads:
+        case.event(0, "read_timed", *read)
+    case.event(0, "write", "0x%x" % PMU_CONTROL, "0x%x" % GATE_ENABLE)
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    channels = ((100, "pp32le", 0, 0, 1), (101, "mold", 1, 2, 3), (102, "pp32le", 0, 4, 4))
+    for ch, fmt, desc, port_a, port_b in channels:
+        case.channel(ch, fmt, desc, recovery=RECOVERY_LOST, line_wait=3, gap_bound=40,
+                     quota=64, max_gap=64)
+        case.key(ch, LINE_A, port_a)
+        if port_b != port_a:
+            case.key(ch, LINE_B, port_b)
+    seq = {ch: 1 for ch, *_ in channels}
+    for burst, start in enumerate((6000, 20000, 34000)):
+        for ch, fmt, desc, port_a, port_b in channels:
+            session = b"IDLE" if fmt == "mold" else b""
+            packets = packetize(case, ch, seq[ch], 12, msgs=(1, 3))
+            # one packet lost on a and sent on b, or a gap of one channel that b never fills
+            hole = packets[3 + burst][0]
+            send(case, ch, port_a, LINE_A, packets, start + 3 * port_a, 30, drop={hole},
+                 session=session)
+            if port_b != port_a:
+                send(case, ch, port_b, LINE_B, packets[:6], start + 400 + 3 * port_b, 30,
+                     session=session)
+            seq[ch] = packets[-1][0] + packets[-1][1]
+        case.add_frame(5, start + 10, case.fast_frame(110, LINE_A, 5, b"miss" * 6))
+        case.add_frame(6, start + 10, case.fast_frame(100, LINE_A, 6, b"bad fcs" * 4), fcs=True)
+        after = start + 12000
+        pmu_expect(case, start - 100, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
+        for read in reads[:3]:
+            case.event(after, "read_timed", *read)
+        for ch, fmt, desc, port_a, port_b in channels:
+            case.event(after, "counters_exact", ch, port_a)
+        case.event(after, "counters_exact", 100, 5)
+        case.event(after, "counters_exact", 100, 6)
+    pmu_expect(case, 50000, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
+    case.check("lost", 102, 3)
+    case.param("watchdog", 200000)
+
+
+def t_pmu_idle_gap(case):
+    # gaps opened by the first packet after a long idle stretch, and gap timers that expire
+    # while every port is idle: a line wait, a request and its reply, and a bound
+    pmu_enable(case, GATE_ENABLE, idle=64)
+    case.param("pool_poll", 200000)
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=6)
+    case.recovery_session(1, 7, backoff_us=20, retry_limit=1)
+    case.server(1, silent=1)
+    recovery_channel(case, 360, "pp32le", 0, (0, None), arb=ARB_SINGLE, recovery=RECOVERY_LOST,
+                     line_wait=10, gap_bound=60)
+    recovery_channel(case, 361, "pp32le", 0, (1, None), arb=ARB_SINGLE, line_wait=8,
+                     gap_bound=60)
+    recovery_channel(case, 362, "pp32le", 0, (2, None), arb=ARB_SINGLE, session=1,
+                     line_wait=8, gap_bound=30)
+    recovery_channel(case, 363, "pp32le", 0, (3, None), arb=ARB_SINGLE, recovery=RECOVERY_LOST,
+                     line_wait=15, gap_bound=60)
+    for ch, port in ((360, 0), (361, 1), (362, 2)):
+        for k in range(3):
+            case.packet(port, 200 + 30 * k + 7 * port, ch, LINE_A, 1 + k)
+        # the first packet after 20,000 idle cycles opens [4, 6)
+        for k, s in enumerate((6, 7, 8)):
+            case.packet(port, 20000 + 20 * k + 300 * port, ch, LINE_A, s)
+    case.serve(361, 0, 1, 10)
+    for k, s in enumerate((1, 2, 5, 6)):
+        case.packet(3, 300 + 30 * k, 363, LINE_A, s)
+    case.check("marker_time", 360, 4, 10)
+    case.check("request_time", 361, 4, 8)
+    case.check("request_time", 362, 4, 8)
+    case.check("marker_time", 362, 4, 30)
+    case.check("marker_time", 363, 3, 15)
+    case.check("lost", 360, 2)
+    case.check("lost", 361, 0)
+    case.check("lost", 362, 2)
+    case.check("lost", 363, 2)
+    case.check("marker", 362, 4, 2, FLAG_GAP_BOUND)
+    pipeline = ALL_PORTS | units(UNIT_LKP, UNIT_HDR, UNIT_SEQ, UNIT_OUT)
+    for cycle in (4000, 19800, 40000):
+        pmu_expect(case, cycle, pipeline, pipeline)
+    case.check("requests_valid")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -2524,6 +2946,13 @@ TESTS = {
     "pmu_gap_sleep": t_pmu_gap_sleep, "pmu_bank_sleep": t_pmu_bank_sleep,
     "pmu_test_mode": t_pmu_test_mode, "pmu_random": t_pmu_random,
     "pmu_wake_sweep": t_pmu_wake_sweep,
+    "gap_swap_rate": t_gap_swap_rate, "gap_fill_pair": t_gap_fill_pair,
+    "gap_ab_adjacent": t_gap_ab_adjacent, "gap_reply_wait": t_gap_reply_wait,
+    "gap_after_reset": t_gap_after_reset, "gap_pairwise": t_gap_pairwise,
+    "gap_pool_deadline": t_gap_pool_deadline, "gap_class_change": t_gap_class_change,
+    "gap_direct_leave": t_gap_direct_leave, "gap_split_packet": t_gap_split_packet,
+    "gap_control_empty": t_gap_control_empty, "pmu_idle_csr": t_pmu_idle_csr,
+    "pmu_idle_gap": t_pmu_idle_gap,
 }
 
 

@@ -490,6 +490,9 @@ class Bench {
   uint64_t last_pool_poll_ = 0;
   uint32_t pool_low_ = ~0u;
   bool pool_poll_ = false;
+  uint64_t pool_interval_ = 2000;
+  std::map<int, std::vector<std::pair<uint64_t, uint64_t>>> lost_left_;
+  std::map<uint32_t, uint64_t> read_reference_;
 
   // resume after gating
   uint64_t resume_at_ = 0;
@@ -576,6 +579,7 @@ Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir
   model_free_ = scenario_.param_int("overflow", 0) != 0;
   resume_at_ = uint64_t(std::max(scenario_.param_int("resume_at", 0), 0l));
   gating_from_ = uint64_t(std::max(scenario_.param_int("gating_from", 0), 0l));
+  pool_interval_ = uint64_t(std::max(scenario_.param_int("pool_poll", 2000), 16l));
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "+trace_axi") trace_axi_ = true;
@@ -1078,6 +1082,7 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
           record.str().c_str());
   if (record.channel >= NUM_CHANNELS) error("record of channel %u", record.channel);
   observed_[epoch_].stream[record.channel].push_back(record);
+  if (record.type == REC_LOST) lost_left_[record.channel].push_back({record.seq, cycle});
   auto quiesced = quiesced_at_.find(record.channel);
   if (quiesced != quiesced_at_.end() && model_) {
     if (model_->channel_words[record.channel][0] & 1)
@@ -1445,6 +1450,38 @@ void Bench::run_event(const std::vector<std::string>& args) {
     if (awake < int(number(1)) || awake > int(number(2)))
       error("%d buffer banks awake at traffic cycle %" PRIu64 ", expected %u to %u", awake,
             cycle_ - traffic_start_, number(1), number(2));
+  } else if (op == "read_timed") {
+    // the first timed read of an address is the reference for every later one
+    uint64_t start = cycle_;
+    csr_expect(number(1), number(2), number(3), "timed read");
+    uint64_t latency = cycle_ - start;
+    printf("measure read 0x%05x: %" PRIu64 " cycles\n", number(1), latency);
+    auto reference = read_reference_.find(number(1));
+    if (reference == read_reference_.end())
+      read_reference_[number(1)] = latency;
+    else if (latency > reference->second)
+      error("read of 0x%05x took %" PRIu64 " cycles, %" PRIu64 " when first read", number(1),
+            latency, reference->second);
+  } else if (op == "counters_exact") {
+    // every decided packet has been counted once the port has been quiet for a while
+    int channel = int(number(1)), port = int(number(2));
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
+      uint32_t addr = 0x40000 + 0x40 * channel + 8 * k;
+      uint64_t value = csr_read(addr);
+      value |= uint64_t(csr_read(addr + 4)) << 32;
+      bool unchecked = (!exact(*model_, channel) && k >= CH_DUPLICATES) ||
+                       model_->counters_free.count({channel, k});
+      if (!unchecked && value != model_->channel_counter[channel][k])
+        error("channel %d counter %d reads %" PRIu64 ", expected %" PRIu64, channel, k, value,
+              model_->channel_counter[channel][k]);
+    }
+    for (int k = 0; k < CNT_DROPPED + 1; k++) {
+      uint32_t value = csr_read(0x1000 + 0x40 * port + 4 * k);
+      bool free = model_->port_counters_inexact && k >= CNT_DELIVERED;
+      if (!free && value != model_->port_counter[port][k])
+        error("port %d counter %s reads %u, expected %u", port, port_counter_name(k), value,
+              model_->port_counter[port][k]);
+    }
   } else if (op == "pool_min") {
     uint32_t available = (csr_read(0x28) >> 16) & 0x1FF;
     if (available < number(1))
@@ -1463,13 +1500,15 @@ void Bench::run_event(const std::vector<std::string>& args) {
     ring_[r].error_seen = false;
     ring_[r].error_burst = 0;
   } else if (op == "reset") {
+    // with hold, frames due during the reset wait and leave back to back after programming
     traffic_paused_ = true;
-    skip_due_ = true;
+    skip_due_ = args.size() < 3 || args.at(2) != "hold";
     while (!pending_.empty()) {
       process_pending();
       if (!pending_.empty()) throw Failure{"model events unresolved at reset"};
     }
     finished_models_.push_back(std::move(model_));
+    lost_left_.clear();
     epoch_++;
     observed_.resize(epoch_ + 1);
     init_zero_seen_ = false;
@@ -2236,6 +2275,42 @@ void Bench::run_checks() {
                   int64_t(sent_ns - due_ns));
         }
       }
+    } else if (kind == "marker_time" || kind == "request_time") {
+      // a timer fires from 1 us early to 8 us late, counted from the gap's opening, and 1 us
+      // is allowed for the pipeline slot and the output
+      // the part of a split gap is timed from the gap opened at the optional fifth word
+      uint64_t opened_at = check.size() > 4 ? arg(4) : arg(2);
+      const Model::Opened* gap = nullptr;
+      for (auto& o : model_->opened)
+        if (o.channel == int(arg(1)) && o.start == opened_at) gap = &o;
+      if (!gap) {
+        error("check%s: the model opened no gap there", text.c_str());
+        continue;
+      }
+      uint64_t at = 0;
+      bool seen = false;
+      if (kind == "marker_time") {
+        for (auto& [seq, cycle] : lost_left_[int(arg(1))])
+          if (seq == arg(2) && !seen) {
+            at = cycle;
+            seen = true;
+          }
+      } else {
+        for (auto& r : request_log_)
+          if (r.channel == int(arg(1)) && r.start == arg(2) && !seen) {
+            at = r.cycle;
+            seen = true;
+          }
+      }
+      if (!seen) {
+        error("check%s: nothing left for the gap", text.c_str());
+        continue;
+      }
+      uint64_t due_ns = gap->opened_ns + arg(3) * 1000;
+      int64_t offset = int64_t(ptp_time(at)) - int64_t(due_ns);
+      printf("measure%s: %" PRId64 " ns from the nominal time\n", text.c_str(), offset);
+      if (offset < -1000 || offset > 9000)
+        error("check%s: left %" PRId64 " ns from its due time", text.c_str(), offset);
     } else if (kind == "no_request") {
       for (auto& r : request_log_)
         if (r.channel == int(arg(1)) && r.start < arg(3) && r.start + r.count > arg(2))
@@ -2283,7 +2358,7 @@ void Bench::bound_check(bool final) {
 }
 
 void Bench::pool_check() {
-  if (!pool_poll_ || cycle_ - last_pool_poll_ < 2000) return;
+  if (!pool_poll_ || cycle_ - last_pool_poll_ < pool_interval_) return;
   last_pool_poll_ = cycle_;
   // the fewest free records since the last read, so a dip between polls is seen
   uint32_t available = (csr_read(0x28) >> 16) & 0x1FF;

@@ -1014,6 +1014,9 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
       return true;
     }
     if (controls_used_ >= 64) {
+      // H is kept, so a later packet reveals the range again, and whether this one counted
+      // in GAPS is not fixed
+      counters_free.insert({channel, CH_GAPS});
       cover["control_pool_empty"]++;
       return false;
     }
