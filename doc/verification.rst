@@ -203,16 +203,27 @@ packets that delivered a message (told apart by line, port and timestamp),
 the heartbeats and the stale packets. Such a packet in held data is neither
 delivered nor lost, so its count is otherwise free.
 
+``GAPS`` of a channel that dropped a packet for lack of a control element is
+not compared. The specification keeps H at that drop, so a later packet
+reveals the same range again, and it does not say whether the dropped packet's
+range counts as well.
+
 A request must lie inside a range that the model saw missing. For a
 timing-dependent channel it must only lie between the channel's first missing
 sequence and H, because the block can refuse packets for room that the model
 held. Request i of a gap in the backoff check must leave between 1 us before
 and 9 us after the line wait plus ``first_backoff_us`` times 2^i - 1, counted
 from the decision that opened the gap. This is the timer tolerance of the
-specification with 1 us allowed for building the frame.
+specification with 1 us allowed for building the frame. A test can time a
+gap's first request (``request_time``) or its lost-range record
+(``marker_time``) in the same way, with the line wait or bound that is due,
+and the 1 us then also covers the pipeline slot and the output. The part of a
+split gap is timed from the opening of its parent, whose age it keeps.
 
 The gap pool is polled through ``GAP_STATUS`` bits 24:16 every 2,000 cycles,
-which gives the fewest free records since the previous poll.
+which gives the fewest free records since the previous poll. A power test sets
+a longer interval (``param pool_poll``), so that no register is read during
+its idle stretches.
 Lost ranges made by a timer carry no fixed line, port and timestamp. The
 gap-bound flag of a marker made at the end of a retry schedule is free, and so
 is the quiesce flag (bit 7) of a marker made by a quiesce. The sequence of a
@@ -292,7 +303,9 @@ bytes always, and line, port and timestamp for messages and pipeline lost
 ranges. For session starts and ring-overflow markers, whose line, port and
 timestamp the specification does not fix, a difference is logged as a note.
 After a reset, the records seen before it must be a prefix of what the model
-expected, and the records after it must match a fresh model exactly.
+expected, and the records after it must match a fresh model exactly. A reset
+can hold the frames that fall due during it, which then leave back to back in
+the first cycles after the block has been programmed again.
 
 Independently of the model, the records of each channel must tile the
 sequence space: a session start first, then messages and lost ranges that
@@ -331,6 +344,11 @@ rings) and testbench events (stream stalls, bursts ending at a ring end or a
 4 KiB boundary, ring-overflow markers, error responses, copies that won
 against the model's order). They are printed on the ``cover:`` line of the log. A test fails
 when a cover point listed in its scenario was not reached.
+
+A test can read a register at a chosen cycle and fail when the read takes
+longer than the first timed read of the same address (``read_timed``), and it
+can compare a channel's counters and a port's counters exactly with the model
+once the traffic before the read has been decided (``counters_exact``).
 
 At the end of a test every port counter, the channel counters and status (E,
 H, session and halt bits) of the configured channels, ring ``PRODUCER`` and
@@ -715,6 +733,84 @@ Tests
        which B fills afterwards.
      - snapshot-covered range [41, 46), straddling gap shrunk
      - DR-9
+   * - gap_swap_rate
+     - Four single-line ports at line rate with 60-byte frames, 2,000
+       packets each, two adjacent packets swapped every two to nine packets,
+       so that the gap command of a swap meets the release pops of the swap
+       before it.
+     - 1,456 gaps opened and filled, nothing lost, no duplicate
+     - hazard: gap command beside a release pop
+   * - gap_fill_pair
+     - Gaps [k + 1] and [k + 3] opened by A, B filling the first and the
+       retransmission line the second, swept from 12 cycles before to 36
+       cycles after B in one-cycle steps, 49 episodes on pp32le and on mold.
+     - fill of a gap while the segment before it becomes releasable
+     - hazard: two fills of one queue
+   * - gap_ab_adjacent
+     - B one packet behind A, so that A opens a gap and B fills it in the
+       next decision of the channel: four cycles apart on one port and one
+       cycle apart on two ports, 8% loss on each line, sequences lost on both
+       recovered by retransmission.
+     - gaps opened and filled on consecutive decisions, recovered messages
+       equal to the sequences lost on both lines
+     - hazard: one gap record updated by adjacent decisions
+   * - gap_reply_wait
+     - A one-sequence gap filled by a retransmission-line packet swept in
+       40-cycle steps from 1 us before to 8 us after a 3 us line wait, in
+       retransmission mode (request and fill racing) and in mark-lost mode
+       (marker and fill racing), 45 episodes per channel.
+     - fills near the line-wait expiry, nothing lost in retransmission mode
+     - hazard: reply at the line wait
+   * - gap_after_reset
+     - Eight channels whose first packet opens gap [1, 3) right after
+       programming, and again after a reset whose frames wait and leave back
+       to back once the block is programmed. B fills it on four channels and
+       the line wait marks it on the other four.
+     - gaps in the first cycles after initialization, marker time
+     - hazard: gap right after reset
+   * - gap_pairwise
+     - Every port at line rate carries A of one channel and B of the one
+       before it. A is swapped in pairs and B is placed between the two
+       packets of each pair, 1,500 pairs on each of eight channels, so that
+       12,000 gap records are taken and freed.
+     - every gap filled by the other line, no lost range
+     - sustained reordering on eight ports
+   * - gap_pool_deadline
+     - 64 channels open four gaps each within one microsecond, using all 256
+       records, on a 20 us line wait. The 32 mark-lost channels end as
+       markers and the 32 retransmission channels are filled by replies from
+       eight sessions. ``GAP_STATUS`` reads zero free records, and a packet
+       that would split a gap in that state is dropped.
+     - 256 expiries on one deadline, every gap closed within its bound,
+       split with no free record
+     - gap bound with the pool full
+   * - gap_class_change
+     - An A/B channel with 8% loss on A filled by B is disabled, quiesced and
+       moved from class 0 to 3 and back under traffic, beside two reordering
+       channels in classes 3 and 1, stream ready 60% with stalls.
+     - class change after quiesce, every channel compared exactly
+     - run-time class change
+   * - gap_direct_leave
+     - One swap per episode followed by in-order packets whose first one is
+       swept by one cycle per episode from 4 to 40 cycles after the fill, 150
+       episodes on four pp32le and two mold channels.
+     - direct arrival beside the leave of the last released element
+     - hazard: direct delivery and release leave of one channel
+   * - gap_split_packet
+     - Packets inside a gap split it twice and the gap is then filled, on
+       pp32le and pm64le. On a third channel the split parts are left to
+       expire, and each part's marker is timed from the opening of its
+       parent. On a fourth channel with four gaps open a packet that needs a
+       fifth is dropped and B fills all four.
+     - ``gap_split``, ``split_no_record``, age of the split parts
+     - gap splits
+   * - gap_control_empty
+     - 70 channels with a gap open each lose a range wider than ``max_gap``
+       behind it. The first 64 take control elements and the last six drop
+       their packet and keep H, and their range is marked lost by the next
+       packet after B has filled the gap.
+     - ``control_pool_empty``
+     - control elements exhausted
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -771,6 +867,22 @@ Tests
        enabled, must be gated 300 cycles before traffic resumes.
      - wake-up under random traffic
      - power: wake-up at random
+   * - pmu_idle_csr
+     - Gating with ``PMU_IDLE`` 16 and three bursts 14,000 cycles apart on
+       five ports (A/B channels with a gap each, a lookup miss and a bad FCS)
+       with no register access in between. After each idle stretch the first
+       reads of ``ID``, ``CLASS_SHARE`` and ``PMU_IDLE`` must take no longer
+       than while clocked, and the channel and port counters must equal the
+       model's.
+     - register read after a long idle, counters of traffic that arrived
+       while gated
+     - power: register access while gated
+   * - pmu_idle_gap
+     - Gaps opened by the first packet after 20,000 idle cycles, and line
+       waits, a request, a reply and a bound that fall while every port is
+       idle. Each marker and first request is timed against the model.
+     - timers across idle stretches, marker and request time
+     - power: gap timers while gated
 
 Review findings
 ~~~~~~~~~~~~~~~
@@ -816,6 +928,16 @@ Review findings
      - gap_wide_behind
    * - R2-6
      - session_review
+   * - R3-1
+     - gap_return_direct, gap_direct_leave
+   * - R3-2
+     - gap_swap_rate, gap_fill_pair
+   * - R3-3
+     - gap_pool_deadline, gap_pairwise
+   * - R3-4
+     - gap_direct_leave
+   * - R3-5
+     - gap_class_change, gap_split_packet
 
 Measured results
 ----------------
@@ -905,8 +1027,14 @@ Not yet tested
   by invariants only.
 * A mode change with gaps open is covered only through the quiesce tests,
   which resume the channel with its modes unchanged.
-* A gap split whose bound is near, where the upper part must keep the lower
-  part's age, has no top-level test.
+* A split made while the lower part's expiry is in flight, after which the
+  upper part is due at once, has no top-level test. The parts of a split gap
+  are timed only against their parent's line wait (gap_split_packet).
+* The 256 expiries of gap_pool_deadline are checked against the gap bound
+  only. The specification lets an expiry wait for its pipeline slot, so their
+  spread has no figure to compare with.
+* ``dfh_csr`` has no bit in ``PMU_STATUS``, so the power tests see its
+  gating only through the latency and values of register reads.
 * ``PMU_STATUS`` is read at chosen cycles, not followed cycle by cycle, so a
   block that stops its clock while it still has work is found only through
   the records, the counters and the resume latency. Dynamic power itself is
@@ -1096,4 +1224,8 @@ reached. ``gap_split`` (a packet inside a gap that splits it in two),
 ``split_no_record`` (a split with no free gap record) and
 ``control_pool_empty`` (a lost range with no free control element) were
 reached by no test, and ``counters_by_records`` was added to the testbench
-after this build.
+after this build. The tests added since then reach all three and require them
+in their scenarios: gap_split_packet reaches ``gap_split`` and
+``split_no_record`` (a fifth gap on one channel), gap_pool_deadline
+``split_no_record`` with the pool empty, and gap_control_empty
+``control_pool_empty``. ``make coverage`` has not been run again with them.
