@@ -804,6 +804,15 @@ Tests
        fifth is dropped and B fills all four.
      - ``gap_split``, ``split_no_record``, age of the split parts
      - gap splits
+   * - gap_record_reuse
+     - 63 channels hold 252 gap records, ``GAP_STATUS`` reads four free, and
+       two single-line channels at line rate swap adjacent packets every
+       three to seven packets for 2,100 packets, so that the last four
+       records are taken and freed again and again. B fills the held gaps
+       afterwards.
+     - record reuse near an empty pool, both line-rate channels compared
+       exactly
+     - hazard: gap record freed and taken again
    * - gap_control_empty
      - 70 channels with a gap open each lose a range wider than ``max_gap``
        behind it. The first 64 take control elements and the last six drop
@@ -873,14 +882,17 @@ Tests
        with no register access in between. After each idle stretch the first
        reads of ``ID``, ``CLASS_SHARE`` and ``PMU_IDLE`` must take no longer
        than while clocked, and the channel and port counters must equal the
-       model's.
+       model's. A write of ``CLASS_SHARE`` after another idle stretch is read
+       back after a third.
      - register read after a long idle, counters of traffic that arrived
        while gated
      - power: register access while gated
    * - pmu_idle_gap
      - Gaps opened by the first packet after 20,000 idle cycles, and line
        waits, a request, a reply and a bound that fall while every port is
-       idle. Each marker and first request is timed against the model.
+       idle. Each marker and first request is timed against the model, and
+       every port, unit and group must be gated before the first packet
+       after the idle stretch.
      - timers across idle stretches, marker and request time
      - power: gap timers while gated
 
@@ -933,7 +945,7 @@ Review findings
    * - R3-2
      - gap_swap_rate, gap_fill_pair
    * - R3-3
-     - gap_pool_deadline, gap_pairwise
+     - gap_pool_deadline, gap_pairwise, gap_record_reuse
    * - R3-4
      - gap_direct_leave
    * - R3-5

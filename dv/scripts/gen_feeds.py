@@ -2603,6 +2603,39 @@ def t_gap_split_packet(case):
     case.param("cover", "gap_split split_no_record")
 
 
+def t_gap_record_reuse(case):
+    # 63 channels hold 252 gap records, so two line-rate channels with frequent swaps take
+    # and free the last four records again and again
+    case.descriptor(0, "pp32le")
+    case.sizes = (13, 13)
+    for i in range(63):
+        ch, port = 440 + i, i % 8
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=100, gap_bound=150,
+                     quota=16)
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port)
+        for k, seq in enumerate((1, 3, 5, 7, 9)):
+            case.packet(port, 100 + 40 * (i // 8) + 8 * k, ch, LINE_A, seq)
+        for k, seq in enumerate((2, 4, 6, 8)):
+            case.packet(port, 30000 + 40 * (i // 8) + 8 * k, ch, LINE_B, seq)
+        case.check("lost", ch, 0)
+    for port in (1, 5):
+        ch = 503 + port
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=20,
+                     gap_bound=100, quota=256)
+        case.key(ch, LINE_A, port)
+        order = list(range(1, 2101))
+        k = 3 + port
+        while k + 2 < len(order):
+            order[k], order[k + 1] = order[k + 1], order[k]
+            k += 3 + case.rng.randint(0, 4)
+        for n, seq in enumerate(order):
+            case.packet(port, 3000 + 5 * port + (n * 1032) // 100, ch, LINE_A, seq)
+        case.check("lost", ch, 0)
+    case.event(2000, "expect_mask", "0x28", "0x4", "0x1ff")
+    case.param("exact", "504 508")
+
+
 def t_gap_control_empty(case):
     # 70 channels with a gap open each lose a range too wide for a gap behind it, and the
     # control elements run out after 64
@@ -2853,7 +2886,7 @@ def t_pmu_idle_csr(case):
             seq[ch] = packets[-1][0] + packets[-1][1]
         case.add_frame(5, start + 10, case.fast_frame(110, LINE_A, 5, b"miss" * 6))
         case.add_frame(6, start + 10, case.fast_frame(100, LINE_A, 6, b"bad fcs" * 4), fcs=True)
-        after = start + 12000
+        after = start + 8000
         pmu_expect(case, start - 100, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
         for read in reads[:3]:
             case.event(after, "read_timed", *read)
@@ -2861,6 +2894,11 @@ def t_pmu_idle_csr(case):
             case.event(after, "counters_exact", ch, port_a)
         case.event(after, "counters_exact", 100, 5)
         case.event(after, "counters_exact", 100, 6)
+        # a write as the first access after an idle stretch, read back after another
+        share = "0x%08x" % (0x08080808 + burst + 1)
+        case.event(after + 2000, "write", "0x1c", share)
+        case.event(after + 4000, "expect", "0x1c", share)
+        case.event(after + 4100, "write", "0x1c", "0x08080808")
     pmu_expect(case, 50000, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
     case.check("lost", 102, 3)
     case.param("watchdog", 200000)
@@ -2903,9 +2941,11 @@ def t_pmu_idle_gap(case):
     case.check("lost", 362, 2)
     case.check("lost", 363, 2)
     case.check("marker", 362, 4, 2, FLAG_GAP_BOUND)
-    pipeline = ALL_PORTS | units(UNIT_LKP, UNIT_HDR, UNIT_SEQ, UNIT_OUT)
-    for cycle in (4000, 19800, 40000):
-        pmu_expect(case, cycle, pipeline, pipeline)
+    # the recovery engine is left out while a gap is open, and the whole block is gated
+    # before the first packet after the idle stretch
+    pmu_expect(case, 4000, ALL_GATED & ~units(UNIT_RCV), ALL_GATED & ~units(UNIT_RCV))
+    pmu_expect(case, 19800, ALL_GATED, ALL_GATED)
+    pmu_expect(case, 40000, ALL_GATED, ALL_GATED)
     case.check("requests_valid")
 
 
@@ -2951,7 +2991,8 @@ TESTS = {
     "gap_after_reset": t_gap_after_reset, "gap_pairwise": t_gap_pairwise,
     "gap_pool_deadline": t_gap_pool_deadline, "gap_class_change": t_gap_class_change,
     "gap_direct_leave": t_gap_direct_leave, "gap_split_packet": t_gap_split_packet,
-    "gap_control_empty": t_gap_control_empty, "pmu_idle_csr": t_pmu_idle_csr,
+    "gap_control_empty": t_gap_control_empty, "gap_record_reuse": t_gap_record_reuse,
+    "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap,
 }
 
