@@ -2857,8 +2857,11 @@ def t_pmu_idle_csr(case):
     # that arrived while every port and unit was gated
     case.param("pool_poll", 200000)
     case.event(0, "write", "0x%x" % PMU_IDLE, "0x10")
+    # global registers, a session word and a template word of the recovery engine
+    case.recovery_session(0, 7)
     reads = (("0x0", "0x44464831", "0xffffffff"), ("0x1c", "0x08080808", "0xffffffff"),
-             ("0x%x" % PMU_IDLE, "0x10", "0xffffffff"), ("0x1000", "0x0", "0x0"))
+             ("0x%x" % PMU_IDLE, "0x10", "0xffffffff"), ("0x300c", "0x40", "0xffffffff"),
+             ("0x4000", "0x2", "0xffffffff"), ("0x1000", "0x0", "0x0"))
     for read in reads:
         case.event(0, "read_timed", *read)
     case.event(0, "write", "0x%x" % PMU_CONTROL, "0x%x" % GATE_ENABLE)
@@ -2888,8 +2891,10 @@ def t_pmu_idle_csr(case):
         case.add_frame(6, start + 10, case.fast_frame(100, LINE_A, 6, b"bad fcs" * 4), fcs=True)
         after = start + 8000
         pmu_expect(case, start - 100, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
-        for read in reads[:3]:
+        for read in reads[:5]:
             case.event(after, "read_timed", *read)
+        case.event(after, "expect", "0x%x" % (0x10000 + 0x20 * 100),
+                   "0x%x" % channel_words(recovery=RECOVERY_LOST)[0])
         for ch, fmt, desc, port_a, port_b in channels:
             case.event(after, "counters_exact", ch, port_a)
         case.event(after, "counters_exact", 100, 5)
@@ -2897,7 +2902,9 @@ def t_pmu_idle_csr(case):
         # a write as the first access after an idle stretch, read back after another
         share = "0x%08x" % (0x08080808 + burst + 1)
         case.event(after + 2000, "write", "0x1c", share)
+        case.event(after + 2000, "write", "0x30ac", "0x%x" % (burst + 7))
         case.event(after + 4000, "expect", "0x1c", share)
+        case.event(after + 4000, "expect", "0x30ac", "0x%x" % (burst + 7))
         case.event(after + 4100, "write", "0x1c", "0x08080808")
     pmu_expect(case, 50000, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
     case.check("lost", 102, 3)
