@@ -762,10 +762,11 @@ Tests
      - fills near the line-wait expiry, nothing lost in retransmission mode
      - hazard: reply at the line wait
    * - gap_after_reset
-     - Eight channels whose first packet opens gap [1, 3) right after
+     - Three channels whose first packet opens gap [1, 3) right after
        programming, and again after a reset whose frames wait and leave back
-       to back once the block is programmed. B fills it on four channels and
-       the line wait marks it on the other four.
+       to back once the block is programmed, 361 cycles after ``STATUS`` bit 0
+       was read as set (the table writes take the rest). B fills the gap on
+       one channel and the line wait marks it on the other two.
      - gaps in the first cycles after initialization, marker time
      - hazard: gap right after reset
    * - gap_pairwise

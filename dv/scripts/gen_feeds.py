@@ -2402,27 +2402,28 @@ def t_gap_reply_wait(case):
 
 def t_gap_after_reset(case):
     # gaps opened by the first packets after programming, and again after a reset whose frames
-    # wait and leave back to back once the block is programmed
+    # wait and leave back to back once the block is programmed, with few table writes so that
+    # they follow the end of initialization closely
     case.descriptor(0, "pp32le")
-    for port in range(8):
+    for port in range(3):
         ch = 270 + port
         case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=5, gap_bound=40,
                      quota=64)
         case.key(ch, LINE_A, port)
-        case.key(ch, LINE_B, port)
+        if port == 0:
+            case.key(ch, LINE_B, port)
         for start in (0, 6001):
             for k, seq in enumerate(range(3, 12)):
                 case.packet(port, start + 4 * k, ch, LINE_A, seq)
-            if port % 2 == 0:
+            if port == 0:
                 for k, seq in enumerate((1, 2)):
                     case.packet(port, start + 40 + 4 * k, ch, LINE_B, seq)
-        if port % 2:
+        if port:
             case.check("marker_time", ch, 1, 5)
             case.check("lost", ch, 2)
         else:
             case.check("lost", ch, 0)
     case.event(6000, "reset", 16, "hold")
-
 
 def t_gap_pairwise(case):
     # every port at line rate carries a of one channel and b of the one before it, a swapped

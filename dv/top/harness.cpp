@@ -1518,6 +1518,8 @@ void Bench::run_event(const std::vector<std::string>& args) {
     reset(number(1), true);
     wait_init();
     program();
+    printf("measure reset: traffic resumes %" PRIu64 " cycles after STATUS.init was seen\n",
+           cycle_ - init_done_cycle_);
     traffic_paused_ = false;
     skip_due_ = false;
   } else {
