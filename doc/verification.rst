@@ -897,6 +897,14 @@ Tests
        after the idle stretch.
      - timers across idle stretches, marker and request time
      - power: gap timers while gated
+   * - pmu_idle_tokens
+     - A session with a bucket of four tokens and one token per 40 us, every
+       port, unit and group gated for 200 us, then four channels of that
+       session open a gap each. All four requests must leave at the 5 us line
+       wait, because the bucket has filled while the block was idle. Listed
+       in ``dv/known_failures.txt`` on this build.
+     - tokens gained while gated, request time
+     - power: token bucket while gated
 
 Review findings
 ~~~~~~~~~~~~~~~

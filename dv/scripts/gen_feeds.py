@@ -2957,6 +2957,30 @@ def t_pmu_idle_gap(case):
     case.check("requests_valid")
 
 
+def t_pmu_idle_tokens(case):
+    # the token bucket of a session fills while the block is gated, so four gaps opened after
+    # 200 us of idle are requested at once at their line wait
+    pmu_enable(case, GATE_ENABLE, idle=64)
+    case.param("pool_poll", 200000)
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7, bucket=4, refill_us=40)
+    case.server(0, rtt_us=4)
+    resume = 200 * US
+    for port in range(4):
+        ch = 364 + port
+        recovery_channel(case, ch, "pp32le", 0, (port, None), arb=ARB_SINGLE, line_wait=5,
+                         gap_bound=100)
+        case.packet(port, 200 + 7 * port, ch, LINE_A, 1)
+        for k, seq in enumerate((3, 4, 5)):
+            case.packet(port, resume + 7 * port + 20 * k, ch, LINE_A, seq)
+        case.serve(ch, 0, 1, 6)
+        case.check("request_time", ch, 2, 5)
+        case.check("lost", ch, 0)
+    pmu_expect(case, resume - 300, ALL_GATED, ALL_GATED)
+    case.check("requests", 0, 4, 4)
+    case.check("requests_valid")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3001,7 +3025,7 @@ TESTS = {
     "gap_direct_leave": t_gap_direct_leave, "gap_split_packet": t_gap_split_packet,
     "gap_control_empty": t_gap_control_empty, "gap_record_reuse": t_gap_record_reuse,
     "pmu_idle_csr": t_pmu_idle_csr,
-    "pmu_idle_gap": t_pmu_idle_gap,
+    "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
 }
 
 

@@ -199,4 +199,7 @@ Figures from this build. Each names the make target that measured it.
 - CI takes about 35 minutes on eight cores, past its half-hour aim. The builds
   of eleven unit testbenches, 84 top-level tests and 42 mutant builds take most
   of it.
+- A recovery session's token bucket gains no token while `dfh_rcv` is gated,
+  so after a long idle stretch requests wait for new tokens (test
+  `pmu_idle_tokens`, listed in `dv/known_failures.txt`).
 - Not yet run: `make pnr`.
