@@ -905,6 +905,13 @@ Tests
        in ``dv/known_failures.txt`` on this build.
      - tokens gained while gated, request time
      - power: token bucket while gated
+   * - pmu_idle_ring
+     - Gating with ``PMU_IDLE`` 16, one packet every 3,000 cycles for a ring
+       with ``IRQ_TIME`` 2 us and one with ``IRQ_COUNT`` 3, so that every ring
+       write, write-back and interrupt follows an idle stretch. Every port
+       and every unit but ``dfh_dma`` is gated between records.
+     - interrupt timing and moderation across idle stretches
+     - power: ring writes while gated
 
 Review findings
 ~~~~~~~~~~~~~~~

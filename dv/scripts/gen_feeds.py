@@ -2981,6 +2981,30 @@ def t_pmu_idle_tokens(case):
     case.check("requests_valid")
 
 
+def t_pmu_idle_ring(case):
+    # single records far apart into a time-moderated and a count-moderated ring with gating,
+    # so that every write, write-back and interrupt follows an idle stretch
+    pmu_enable(case, GATE_ENABLE, idle=16)
+    case.param("pool_poll", 200000)
+    case.param("check_irq", 1)
+    case.descriptor(0, "mold")
+    case.ring(2, 0x300000000, 14, 0x7000080, irq_time=2)
+    case.ring(3, 0x400000000, 14, 0x70000C0, irq_count=3)
+    case.sizes = (4, 120)
+    for ch, ring, port, stream in ((120, 2, 0, 1), (121, 3, 1, 0)):
+        case.channel(ch, "mold", 0, arb=ARB_SINGLE, max_gap=LOST_AT_ONCE, stream=stream,
+                     to_ring=1, ring=ring)
+        case.key(ch, LINE_A, port)
+        packets = packetize(case, ch, 1, 20, msgs=(1, 3))
+        send(case, ch, port, LINE_A, packets, 300 + 1500 * port, 3000, drop={packets[7][0]},
+             session=b"RING")
+        case.check("lost", ch, packets[7][1])
+    # the interrupt of ring 2 has been taken, so only the ring unit may still be clocked
+    others = ALL_GATED & ~units(UNIT_DMA)
+    for k in (2, 9, 15):
+        pmu_expect(case, 300 + 3000 * k + 2600, others, others)
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3026,6 +3050,7 @@ TESTS = {
     "gap_control_empty": t_gap_control_empty, "gap_record_reuse": t_gap_record_reuse,
     "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
+    "pmu_idle_ring": t_pmu_idle_ring,
 }
 
 
