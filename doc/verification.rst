@@ -881,8 +881,9 @@ Tests
      - Gating with ``PMU_IDLE`` 16 and three bursts 14,000 cycles apart on
        five ports (A/B channels with a gap each, a lookup miss and a bad FCS)
        with no register access in between. After each idle stretch the first
-       reads of ``ID``, ``CLASS_SHARE``, ``PMU_IDLE``, a recovery session
-       word and a template word must take no longer than while clocked, a
+       reads of ``ID``, ``CLASS_SHARE``, ``PMU_IDLE``, ``GAP_STATUS``, a
+       recovery session word and a template word must take no longer than
+       while clocked, a
        channel table word must read back, and the channel and port counters
        must equal the model's. Writes of ``CLASS_SHARE`` and of an unused
        session's word after another idle stretch are read back after a third.

@@ -2862,7 +2862,8 @@ def t_pmu_idle_csr(case):
     case.recovery_session(0, 7)
     reads = (("0x0", "0x44464831", "0xffffffff"), ("0x1c", "0x08080808", "0xffffffff"),
              ("0x%x" % PMU_IDLE, "0x10", "0xffffffff"), ("0x300c", "0x40", "0xffffffff"),
-             ("0x4000", "0x2", "0xffffffff"), ("0x1000", "0x0", "0x0"))
+             ("0x4000", "0x2", "0xffffffff"), ("0x28", "0x100", "0x1ff"),
+             ("0x1000", "0x0", "0x0"))
     for read in reads:
         case.event(0, "read_timed", *read)
     case.event(0, "write", "0x%x" % PMU_CONTROL, "0x%x" % GATE_ENABLE)
@@ -2892,7 +2893,7 @@ def t_pmu_idle_csr(case):
         case.add_frame(6, start + 10, case.fast_frame(100, LINE_A, 6, b"bad fcs" * 4), fcs=True)
         after = start + 8000
         pmu_expect(case, start - 100, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
-        for read in reads[:5]:
+        for read in reads[:6]:
             case.event(after, "read_timed", *read)
         case.event(after, "expect", "0x%x" % (0x10000 + 0x20 * 100),
                    "0x%x" % channel_words(recovery=RECOVERY_LOST)[0])
