@@ -879,17 +879,20 @@ Tests
      - power: wake-up at random
    * - pmu_idle_csr
      - Gating with ``PMU_IDLE`` 16 and three bursts 14,000 cycles apart on
-       five ports (A/B channels with a gap each, a lookup miss and a bad FCS)
-       with no register access in between. After each idle stretch the first
-       reads of ``ID``, ``CLASS_SHARE``, ``PMU_IDLE``, ``GAP_STATUS``, a
-       recovery session word and a template word must take no longer than
-       while clocked, a
-       channel table word must read back, and the channel and port counters
-       must equal the model's. Writes of ``CLASS_SHARE`` and of an unused
-       session's word after another idle stretch are read back after a third.
-     - register read after a long idle, counters of traffic that arrived
-       while gated
-     - power: register access while gated
+       six ports with no register access in between: A/B channels with a gap
+       each, a lookup miss, bad FCS frames, and counter pulses on two ports
+       one cycle apart at spacings swept from 4 to 23 cycles. A channel halts
+       on a session change in the second burst. After each idle stretch the
+       first reads of ``ID``, ``CLASS_SHARE``, ``PMU_IDLE``, ``GAP_STATUS``
+       (with the fewest free records of the burst), ``STATUS``,
+       ``LKP_ENTRIES``, a recovery session word and a template word must take
+       no longer than while clocked, a channel table word must read back, and
+       the channel and port counters must equal the model's. Writes of
+       ``CLASS_SHARE`` and of an unused session's word after another idle
+       stretch are read back after a third.
+     - register access after a long idle, counters of traffic that arrived
+       while gated, block interrupt and ``HALTED_CHANNEL`` raised while gated
+     - power: register file gating
    * - pmu_idle_gap
      - Gaps opened by the first packet after 20,000 idle cycles, and line
        waits, a request, a reply and a bound that fall while every port is

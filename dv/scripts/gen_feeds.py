@@ -2863,7 +2863,7 @@ def t_pmu_idle_csr(case):
     reads = (("0x0", "0x44464831", "0xffffffff"), ("0x1c", "0x08080808", "0xffffffff"),
              ("0x%x" % PMU_IDLE, "0x10", "0xffffffff"), ("0x300c", "0x40", "0xffffffff"),
              ("0x4000", "0x2", "0xffffffff"), ("0x28", "0x100", "0x1ff"),
-             ("0x1000", "0x0", "0x0"))
+             ("0x10", "0x1", "0x7"), ("0x58", "0x6", "0xfff"), ("0x1000", "0x0", "0x0"))
     for read in reads:
         case.event(0, "read_timed", *read)
     case.event(0, "write", "0x%x" % PMU_CONTROL, "0x%x" % GATE_ENABLE)
@@ -2876,6 +2876,8 @@ def t_pmu_idle_csr(case):
         case.key(ch, LINE_A, port_a)
         if port_b != port_a:
             case.key(ch, LINE_B, port_b)
+    case.channel(103, "mold", 1, arb=ARB_SINGLE, halt=1, max_gap=LOST_AT_ONCE)
+    case.key(103, LINE_A, 5)
     seq = {ch: 1 for ch, *_ in channels}
     for burst, start in enumerate((6000, 20000, 34000)):
         for ch, fmt, desc, port_a, port_b in channels:
@@ -2891,16 +2893,41 @@ def t_pmu_idle_csr(case):
             seq[ch] = packets[-1][0] + packets[-1][1]
         case.add_frame(5, start + 10, case.fast_frame(110, LINE_A, 5, b"miss" * 6))
         case.add_frame(6, start + 10, case.fast_frame(100, LINE_A, 6, b"bad fcs" * 4), fcs=True)
+
+        # port counter pulses on two ports one cycle apart, at spacings swept from 4 to 23
+        # cycles, so that pulses fall in the cycle after the counter clock stopped
+        cycle = start + 1500
+        for k in range(40):
+            miss = k % 3 != 0
+            for port in (6, 7):
+                payload = (b"miss %d" % k) * 4
+                case.add_frame(port, cycle + port - 6,
+                               case.fast_frame(111 if miss else 100, LINE_A, port, payload),
+                               fcs=not miss)
+            cycle += 4 + k % 20
+
+        # channel 103 halts on a new session in the second burst, which raises the block
+        # interrupt while everything is gated
+        if burst == 0:
+            for k in range(4):
+                case.packet(5, start + 600 + 20 * k, 103, LINE_A, 1 + k, session=b"AAA")
+        else:
+            case.packet(5, start + 600, 103, LINE_A, 5, session=b"BBB" if burst == 1 else b"AAA")
+        if burst == 1:
+            case.event(start + 2000, "expect_irq", 16, 1)
+            case.event(start + 2000, "expect", "0x24", "0x80000067")
+            case.event(start + 2100, "write", "0x14", "0x2")
+            case.event(start + 2200, "expect_irq", 16, 0)
         after = start + 8000
         pmu_expect(case, start - 100, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
-        for read in reads[:6]:
+        for read in reads[:5] + (("0x28", "0x00fd0100", "0x01ff01ff"),) + reads[6:8]:
             case.event(after, "read_timed", *read)
         case.event(after, "expect", "0x%x" % (0x10000 + 0x20 * 100),
                    "0x%x" % channel_words(recovery=RECOVERY_LOST)[0])
         for ch, fmt, desc, port_a, port_b in channels:
             case.event(after, "counters_exact", ch, port_a)
-        case.event(after, "counters_exact", 100, 5)
-        case.event(after, "counters_exact", 100, 6)
+        for port in (5, 6, 7):
+            case.event(after, "counters_exact", 103 if port == 5 else 100, port)
         # a write as the first access after an idle stretch, read back after another
         share = "0x%08x" % (0x08080808 + burst + 1)
         case.event(after + 2000, "write", "0x1c", share)
