@@ -913,7 +913,9 @@ Tests
      - Gating with ``PMU_IDLE`` 16, one packet every 3,000 cycles for a ring
        with ``IRQ_TIME`` 2 us and one with ``IRQ_COUNT`` 3, so that every ring
        write, write-back and interrupt follows an idle stretch. Every port
-       and every unit but ``dfh_dma`` is gated between records.
+       and every unit but ``dfh_dma`` is gated between records, and the first
+       reads after an idle stretch find ``PRODUCER`` at the last write-back
+       and ``DROPPED`` at the model's count.
      - interrupt timing and moderation across idle stretches
      - power: ring writes while gated
 

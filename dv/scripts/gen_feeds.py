@@ -3031,6 +3031,8 @@ def t_pmu_idle_ring(case):
     others = ALL_GATED & ~units(UNIT_DMA)
     for k in (2, 9, 15):
         pmu_expect(case, 300 + 3000 * k + 2600, others, others)
+        case.event(300 + 3000 * k + 2900, "ring_status", 2)
+        case.event(300 + 3000 * k + 2900, "ring_status", 3)
 
 
 TESTS = {

@@ -1482,6 +1482,12 @@ void Bench::run_event(const std::vector<std::string>& args) {
         error("port %d counter %s reads %u, expected %u", port, port_counter_name(k), value,
               model_->port_counter[port][k]);
     }
+  } else if (op == "ring_status") {
+    // once the ring's writes have completed, PRODUCER equals the last write-back
+    int r = int(number(1));
+    uint32_t base = 0x2000 + 0x40 * r;
+    csr_expect(base + 0x10, ring_[r].last_writeback, ~0u, "ring PRODUCER");
+    csr_expect(base + 0x2C, model_->rings[r].dropped, ~0u, "ring DROPPED");
   } else if (op == "pool_min") {
     uint32_t available = (csr_read(0x28) >> 16) & 0x1FF;
     if (available < number(1))
