@@ -802,7 +802,9 @@ Tests
        pp32le and pm64le. On a third channel the split parts are left to
        expire, and each part's marker is timed from the opening of its
        parent. On a fourth channel with four gaps open a packet that needs a
-       fifth is dropped and B fills all four.
+       fifth is dropped and B fills all four. A fifth channel gets the same
+       order as the first on A and B in pairs one cycle apart, so that a
+       split and the fill of the same record meet in adjacent decisions.
      - ``gap_split``, ``split_no_record``, age of the split parts
      - gap splits
    * - gap_record_reuse

@@ -2601,6 +2601,22 @@ def t_gap_split_packet(case):
     for k, s in enumerate([2, 4, 6] + list(range(8, 20)) + list(range(21, 30))):
         case.packet(3, 800 + 30 * k, 367, LINE_B, s)
     case.check("lost", 367, 0)
+    # the same order on a and b in pairs one cycle apart, so that a split and the fill or
+    # shrink of the same record come in adjacent decisions in either order
+    case.channel(368, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=6, gap_bound=60,
+                 quota=128)
+    case.key(368, LINE_A, 4)
+    case.key(368, LINE_B, 5)
+    case.close_copies = True
+    seq = 1
+    for episode in range(30):
+        base = 200 + 1000 * episode
+        order = list(range(9)) + [19, 14, 11, 9, 10, 12, 13, 15, 16, 17, 18, 20]
+        for k, offset in enumerate(order):
+            port, line = (4, LINE_A) if k % 2 == 0 else (5, LINE_B)
+            case.packet(port, base + 20 * (k // 2) + k % 2, 368, line, seq + offset)
+        seq += 21
+    case.check("lost", 368, 0)
     case.param("cover", "gap_split split_no_record")
 
 
