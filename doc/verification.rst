@@ -217,8 +217,10 @@ from the decision that opened the gap. This is the timer tolerance of the
 specification with 1 us allowed for building the frame. A test can time a
 gap's first request (``request_time``) or its lost-range record
 (``marker_time``) in the same way, with the line wait or bound that is due,
-and the 1 us then also covers the pipeline slot and the output. The part of a
-split gap is timed from the opening of its parent, whose age it keeps.
+and the 1 us then also covers the pipeline slot and the output. A test in
+which many expiries queue for pipeline slots adds their slots to that
+allowance (``param timer_slot_ns``). The part of a split gap is timed from the
+opening of its parent, whose age it keeps.
 
 The gap pool is polled through ``GAP_STATUS`` bits 24:16 every 2,000 cycles,
 which gives the fewest free records since the previous poll. A power test sets
@@ -777,13 +779,20 @@ Tests
      - every gap filled by the other line, no lost range
      - sustained reordering on eight ports
    * - gap_pool_deadline
-     - 64 channels open four gaps each within one microsecond, using all 256
+     - 64 channels open four gaps each within about a microsecond, using all 256
        records, on a 20 us line wait. The 32 mark-lost channels end as
        markers and the 32 retransmission channels are filled by replies from
        eight sessions. ``GAP_STATUS`` reads zero free records, and a packet
-       that would split a gap in that state is dropped.
+       that would split a gap in that state is dropped. Every marker is timed
+       against the line wait, with 128 pipeline slots added.
      - 256 expiries on one deadline, every gap closed within its bound,
        split with no free record
+     - gap bound with the pool full
+   * - gap_pool_cascade
+     - gap_pool_deadline with a 300 us line wait and a 310 us bound, so that
+       all 256 records are cascaded from level 1 of the timer wheel before
+       they expire.
+     - 256 records cascaded and expired together
      - gap bound with the pool full
    * - gap_class_change
      - An A/B channel with 8% loss on A filled by B is disabled, quiesced and
@@ -970,7 +979,7 @@ Review findings
    * - R3-2
      - gap_swap_rate, gap_fill_pair
    * - R3-3
-     - gap_pool_deadline, gap_pairwise, gap_record_reuse
+     - gap_pool_deadline, gap_pool_cascade, gap_pairwise, gap_record_reuse
    * - R3-4
      - gap_direct_leave
    * - R3-5
@@ -1067,9 +1076,6 @@ Not yet tested
 * A split made while the lower part's expiry is in flight, after which the
   upper part is due at once, has no top-level test. The parts of a split gap
   are timed only against their parent's line wait (gap_split_packet).
-* The 256 expiries of gap_pool_deadline are checked against the gap bound
-  only. The specification lets an expiry wait for its pipeline slot, so their
-  spread has no figure to compare with.
 * ``dfh_csr`` has no bit in ``PMU_STATUS``, so the power tests see its
   gating only through the latency and values of register reads.
 * ``PMU_STATUS`` is read at chosen cycles, not followed cycle by cycle, so a

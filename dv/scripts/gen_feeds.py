@@ -2455,7 +2455,7 @@ def t_gap_pairwise(case):
         case.check("counter", ch, 7, 0, 0)
 
 
-def t_gap_pool_deadline(case):
+def t_gap_pool_deadline(case, line_wait=20):
     # 64 channels open four gaps each within a microsecond, all 256 records, on one line wait;
     # half end as markers and half are filled by replies, and a packet that would split a gap
     # while no record is free is dropped
@@ -2469,7 +2469,8 @@ def t_gap_pool_deadline(case):
         ch, port = 300 + i, i % 8
         mode = RECOVERY_LOST if i % 2 == 0 else RECOVERY_RETRANS
         recovery_channel(case, ch, "pp32le", 0, (port, None), arb=ARB_SINGLE, recovery=mode,
-                         session=(i // 2) % 8, line_wait=20, gap_bound=30, quota=64)
+                         session=(i // 2) % 8, line_wait=line_wait, gap_bound=line_wait + 10,
+                         quota=64)
         case.packet(port, 100 + 8 * i, ch, LINE_A, 1)
         seqs = (3, 5, 7, 12) if ch == split_channel else (3, 5, 7, 9)
         for k, seq in enumerate(seqs):
@@ -2479,10 +2480,19 @@ def t_gap_pool_deadline(case):
             case.check("lost", ch, 0)
         else:
             case.check("lost", ch, 7 if ch == split_channel else 4)
+            for first in (2, 4, 6) if ch == split_channel else (2, 4, 6, 8):
+                case.check("marker_time", ch, first, line_wait)
+    # 128 markers wait for pipeline slots, one every eight cycles, behind each other
+    case.param("timer_slot_ns", 1000 + 128 * 8 * 1000 // CLOCK_MHZ)
     case.packet(0, opened + 1000, split_channel, LINE_A, 10)
     case.event(opened + 1500, "expect_mask", "0x28", "0x0", "0x1ff")
     case.param("cover", "split_no_record")
     case.check("requests_valid")
+
+
+def t_gap_pool_cascade(case):
+    # the same on a 300 us line wait, so that all 256 records pass through level 1 of the wheel
+    t_gap_pool_deadline(case, line_wait=300)
 
 
 def t_gap_class_change(case):
@@ -3091,7 +3101,8 @@ TESTS = {
     "gap_swap_rate": t_gap_swap_rate, "gap_fill_pair": t_gap_fill_pair,
     "gap_ab_adjacent": t_gap_ab_adjacent, "gap_reply_wait": t_gap_reply_wait,
     "gap_after_reset": t_gap_after_reset, "gap_pairwise": t_gap_pairwise,
-    "gap_pool_deadline": t_gap_pool_deadline, "gap_class_change": t_gap_class_change,
+    "gap_pool_deadline": t_gap_pool_deadline, "gap_pool_cascade": t_gap_pool_cascade,
+    "gap_class_change": t_gap_class_change,
     "gap_direct_leave": t_gap_direct_leave, "gap_split_packet": t_gap_split_packet,
     "gap_control_empty": t_gap_control_empty, "gap_record_reuse": t_gap_record_reuse,
     "pmu_idle_csr": t_pmu_idle_csr,

@@ -2314,10 +2314,12 @@ void Bench::run_checks() {
         error("check%s: nothing left for the gap", text.c_str());
         continue;
       }
+      // expiries that queue for pipeline slots behind others may leave later (param timer_slot_ns)
       uint64_t due_ns = gap->opened_ns + arg(3) * 1000;
       int64_t offset = int64_t(ptp_time(at)) - int64_t(due_ns);
+      int64_t late = 8000 + scenario_.param_int("timer_slot_ns", 1000);
       printf("measure%s: %" PRId64 " ns from the nominal time\n", text.c_str(), offset);
-      if (offset < -1000 || offset > 9000)
+      if (offset < -1000 || offset > late)
         error("check%s: left %" PRId64 " ns from its due time", text.c_str(), offset);
     } else if (kind == "no_request") {
       for (auto& r : request_log_)
