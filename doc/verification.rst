@@ -926,7 +926,9 @@ Tests
        write, write-back and interrupt follows an idle stretch. Every port
        and every unit but ``dfh_dma`` is gated between records, and the first
        reads after an idle stretch find ``PRODUCER`` at the last write-back
-       and ``DROPPED`` at the model's count.
+       and ``DROPPED`` at the model's count. A third ring's third burst
+       answers SLVERR, which must set ``IRQ_STATUS`` bit 0 and raise
+       ``o_irq[16]`` while the register file is idle.
      - interrupt timing and moderation across idle stretches
      - power: ring writes while gated
 

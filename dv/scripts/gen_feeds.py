@@ -3044,8 +3044,11 @@ def t_pmu_idle_ring(case):
     case.descriptor(0, "mold")
     case.ring(2, 0x300000000, 14, 0x7000080, irq_time=2)
     case.ring(3, 0x400000000, 14, 0x70000C0, irq_count=3)
+    # the third data burst of ring 4 answers SLVERR while the block is gated
+    case.ring(4, 0x500000000, 14, 0x7000100)
+    case.param("error_burst", "4 3")
     case.sizes = (4, 120)
-    for ch, ring, port, stream in ((120, 2, 0, 1), (121, 3, 1, 0)):
+    for ch, ring, port, stream in ((120, 2, 0, 1), (121, 3, 1, 0), (122, 4, 2, 1)):
         case.channel(ch, "mold", 0, arb=ARB_SINGLE, max_gap=LOST_AT_ONCE, stream=stream,
                      to_ring=1, ring=ring)
         case.key(ch, LINE_A, port)
@@ -3055,6 +3058,8 @@ def t_pmu_idle_ring(case):
         case.check("lost", ch, packets[7][1])
     # the interrupt of ring 2 has been taken, so only the ring unit may still be clocked
     others = ALL_GATED & ~units(UNIT_DMA)
+    case.event(300 + 3000 * 4, "expect_irq", 16, 1)
+    case.event(300 + 3000 * 4, "expect_mask", "0x14", "0x1", "0x1")
     for k in (2, 9, 15):
         pmu_expect(case, 300 + 3000 * k + 2600, others, others)
         case.event(300 + 3000 * k + 2900, "ring_status", 2)
