@@ -900,7 +900,9 @@ Tests
        no longer than while clocked, a channel table word must read back, and
        the channel and port counters must equal the model's. Writes of
        ``CLASS_SHARE`` and of an unused session's word after another idle
-       stretch are read back after a third.
+       stretch are read back after a third, and a lookup search and a
+       reset-state command of the halted channel are started after idle
+       stretches.
      - register access after a long idle, counters of traffic that arrived
        while gated, block interrupt and ``HALTED_CHANNEL`` raised while gated
      - power: register file gating

@@ -2961,6 +2961,11 @@ def t_pmu_idle_csr(case):
         case.event(after + 4000, "expect", "0x1c", share)
         case.event(after + 4000, "expect", "0x30ac", "0x%x" % (burst + 7))
         case.event(after + 4100, "write", "0x1c", "0x08080808")
+        # commands as the first access after an idle stretch
+        if burst == 0:
+            case.event(after + 3000, "lookup", 3, *lookup_args(100, LINE_A, 0))
+        if burst == 1:
+            case.event(after + 3000, "chcmd", 103, 2)
     pmu_expect(case, 50000, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
     case.check("lost", 102, 3)
     case.param("watchdog", 200000)
