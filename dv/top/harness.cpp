@@ -2284,37 +2284,39 @@ void Bench::run_checks() {
         }
       }
     } else if (kind == "marker_time" || kind == "request_time") {
-      // a timer fires from 1 us early to 8 us late, counted from the gap's opening, and 1 us
-      // is allowed for the pipeline slot and the output
-      // the part of a split gap is timed from the gap opened at the optional fifth word
+      // a timer fires from 1 us early to 8 us late after the gap opened, and then waits for its
+      // pipeline slot and the output (param timer_slot_ns). The part of a split gap is timed
+      // from its parent, whose first sequence is the optional fifth word.
+      int channel = int(arg(1));
       uint64_t opened_at = check.size() > 4 ? arg(4) : arg(2);
       const Model::Opened* gap = nullptr;
       for (auto& o : model_->opened)
-        if (o.channel == int(arg(1)) && o.start == opened_at) gap = &o;
+        if (o.channel == channel && o.start == opened_at) gap = &o;
       if (!gap) {
         error("check%s: the model opened no gap there", text.c_str());
         continue;
       }
-      uint64_t at = 0;
       bool seen = false;
+      uint64_t at = 0;
       if (kind == "marker_time") {
-        for (auto& [seq, cycle] : lost_left_[int(arg(1))])
-          if (seq == arg(2) && !seen) {
+        for (auto& [seq, cycle] : lost_left_[channel])
+          if (seq == arg(2)) {
             at = cycle;
             seen = true;
+            break;
           }
       } else {
         for (auto& r : request_log_)
-          if (r.channel == int(arg(1)) && r.start == arg(2) && !seen) {
+          if (r.channel == channel && r.start == arg(2)) {
             at = r.cycle;
             seen = true;
+            break;
           }
       }
       if (!seen) {
         error("check%s: nothing left for the gap", text.c_str());
         continue;
       }
-      // expiries that queue for pipeline slots behind others may leave later (param timer_slot_ns)
       uint64_t due_ns = gap->opened_ns + arg(3) * 1000;
       int64_t offset = int64_t(ptp_time(at)) - int64_t(due_ns);
       int64_t late = 8000 + scenario_.param_int("timer_slot_ns", 1000);
