@@ -2354,7 +2354,6 @@ def t_gap_ab_adjacent(case):
     for ch, port_a, port_b, lag in ((266, 0, 0, 4), (267, 2, 3, 1)):
         recovery_channel(case, ch, "pp32le", 0, (port_a, None), line_wait=2, quota=512)
         case.key(ch, LINE_B, port_b)
-        both = 0
         # the last sequences are sent on at least one line, because nothing would reveal them
         lost_a = {s for s in range(1, count - 2) if case.rng.random() < 0.08}
         lost_b = {s for s in range(1, count - 2) if case.rng.random() < 0.08}
@@ -2424,6 +2423,7 @@ def t_gap_after_reset(case):
         else:
             case.check("lost", ch, 0)
     case.event(6000, "reset", 16, "hold")
+
 
 def t_gap_pairwise(case):
     # every port at line rate carries a of one channel and b of the one before it, a swapped
@@ -2892,6 +2892,8 @@ def t_pmu_idle_csr(case):
              ("0x10", "0x1", "0x7"), ("0x58", "0x6", "0xfff"), ("0x1000", "0x0", "0x0"))
     for read in reads:
         case.event(0, "read_timed", *read)
+    # after each burst GAP_STATUS also gives the fewest free records of the burst
+    later_reads = reads[:5] + (("0x28", "0x00fd0100", "0x01ff01ff"),) + reads[6:8]
     case.event(0, "write", "0x%x" % PMU_CONTROL, "0x%x" % GATE_ENABLE)
     case.descriptor(0, "pp32le")
     case.descriptor(1, "mold")
@@ -2946,7 +2948,7 @@ def t_pmu_idle_csr(case):
             case.event(start + 2200, "expect_irq", 16, 0)
         after = start + 8000
         pmu_expect(case, start - 100, ALL_PORTS | ALL_UNITS | ALL_GROUPS, ALL_GATED)
-        for read in reads[:5] + (("0x28", "0x00fd0100", "0x01ff01ff"),) + reads[6:8]:
+        for read in later_reads:
             case.event(after, "read_timed", *read)
         case.event(after, "expect", "0x%x" % (0x10000 + 0x20 * 100),
                    "0x%x" % channel_words(recovery=RECOVERY_LOST)[0])
@@ -3061,10 +3063,10 @@ def t_pmu_idle_ring(case):
         send(case, ch, port, LINE_A, packets, 300 + 1500 * port, 3000, drop={packets[7][0]},
              session=b"RING")
         case.check("lost", ch, packets[7][1])
-    # the interrupt of ring 2 has been taken, so only the ring unit may still be clocked
-    others = ALL_GATED & ~units(UNIT_DMA)
     case.event(300 + 3000 * 4, "expect_irq", 16, 1)
     case.event(300 + 3000 * 4, "expect_mask", "0x14", "0x1", "0x1")
+    # the interrupt of ring 2 has been taken, so only the ring unit may still be clocked
+    others = ALL_GATED & ~units(UNIT_DMA)
     for k in (2, 9, 15):
         pmu_expect(case, 300 + 3000 * k + 2600, others, others)
         case.event(300 + 3000 * k + 2900, "ring_status", 2)
@@ -3112,10 +3114,9 @@ TESTS = {
     "gap_ab_adjacent": t_gap_ab_adjacent, "gap_reply_wait": t_gap_reply_wait,
     "gap_after_reset": t_gap_after_reset, "gap_pairwise": t_gap_pairwise,
     "gap_pool_deadline": t_gap_pool_deadline, "gap_pool_cascade": t_gap_pool_cascade,
-    "gap_class_change": t_gap_class_change,
-    "gap_direct_leave": t_gap_direct_leave, "gap_split_packet": t_gap_split_packet,
-    "gap_control_empty": t_gap_control_empty, "gap_record_reuse": t_gap_record_reuse,
-    "pmu_idle_csr": t_pmu_idle_csr,
+    "gap_class_change": t_gap_class_change, "gap_direct_leave": t_gap_direct_leave,
+    "gap_split_packet": t_gap_split_packet, "gap_control_empty": t_gap_control_empty,
+    "gap_record_reuse": t_gap_record_reuse, "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
     "pmu_idle_ring": t_pmu_idle_ring,
 }
