@@ -779,8 +779,8 @@ Tests
      - every gap filled by the other line, no lost range
      - sustained reordering on eight ports
    * - gap_pool_deadline
-     - 64 channels open four gaps each within about a microsecond, using all 256
-       records, on a 20 us line wait. The 32 mark-lost channels end as
+     - 64 channels open four gaps each within about a microsecond, using all
+       256 records, on a 20 us line wait. The 32 mark-lost channels end as
        markers and the 32 retransmission channels are filled by replies from
        eight sessions. ``GAP_STATUS`` reads zero free records, and a packet
        that would split a gap in that state is dropped. Every marker is timed
@@ -797,7 +797,9 @@ Tests
    * - gap_class_change
      - An A/B channel with 8% loss on A filled by B is disabled, quiesced and
        moved from class 0 to 3 and back under traffic, beside two reordering
-       channels in classes 3 and 1, stream ready 60% with stalls.
+       channels in classes 3 and 1, stream ready 60% with stalls. The second
+       quiesce finds one gap open, which becomes a lost range with the
+       quiesce flag.
      - class change after quiesce, every channel compared exactly
      - run-time class change
    * - gap_direct_leave
@@ -1075,8 +1077,9 @@ Not yet tested
 * The model does not time the release engine, so a channel that appends to a
   busy release queue at its quota may be marked timing dependent and checked
   by invariants only.
-* A mode change with gaps open is covered only through the quiesce tests,
-  which resume the channel with its modes unchanged.
+* A mode change after a quiesce that found gaps open is tested only for the
+  class (gap_class_change). The other quiesce tests resume the channel with
+  its modes unchanged.
 * A split made while the lower part's expiry is in flight, after which the
   upper part is due at once, has no top-level test. The parts of a split gap
   are timed only against their parent's line wait (gap_split_packet).

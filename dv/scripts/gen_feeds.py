@@ -18,7 +18,7 @@ ARB_FIRST, ARB_A_PRIMARY, ARB_SINGLE = 0, 1, 2
 RECOVERY_LOST, RECOVERY_RETRANS, RECOVERY_SNAPSHOT = 0, 1, 2
 # max_gap that marks every missing range lost at once, with or without a gap-record pool
 LOST_AT_ONCE = 0
-FLAG_COVERED, FLAG_GAP_BOUND, FLAG_SESSION_END = 0x04, 0x20, 0x40
+FLAG_COVERED, FLAG_GAP_BOUND, FLAG_SESSION_END, FLAG_QUIESCE = 0x04, 0x20, 0x40, 0x80
 
 # framing descriptors, fields as in the descriptor table
 FORMATS = {
@@ -2516,9 +2516,14 @@ def t_gap_class_change(case):
         cycle += 1800 if cycle >= 5600 else 0
         return not (5200 <= cycle < 5600 or 13200 <= cycle < 13600)
     drop = {s for i, (s, _) in enumerate(packets) if quiet(i) and case.rng.random() < 0.08}
+
+    # except packet 291, whose gap is open at the second quiesce because its b copy comes
+    # after the pause
+    drop.add(packets[291][0])
     send(case, 350, 0, LINE_A, packets, 100, 40, drop=drop, pauses=pauses)
     send(case, 350, 1, LINE_B, packets, 320, 40, pauses=pauses)
-    case.check("lost", 350, 0)
+    case.check("lost", 350, 1)
+    case.check("marker", 350, packets[291][0], 1, FLAG_QUIESCE)
     case.param("exact", "350 351 352")
     for ch, fmt, desc, port, klass in ((351, "pp32le", 0, 2, 3), (352, "mold", 1, 3, 1)):
         case.channel(ch, fmt, desc, arb=ARB_SINGLE, klass=klass, recovery=RECOVERY_LOST,
