@@ -220,7 +220,9 @@ gap's first request (``request_time``) or its lost-range record
 and the 1 us then also covers the pipeline slot and the output. A test in
 which many expiries queue for pipeline slots adds their slots to that
 allowance (``param timer_slot_ns``). The part of a split gap is timed from the
-opening of its parent, whose age it keeps.
+opening of its parent, whose age it keeps, and its marker is the first lost
+range that covers its first sequence, which is the parent's own marker when
+the split came after the parent's expiry.
 
 The gap pool is polled through ``GAP_STATUS`` bits 24:16 every 2,000 cycles,
 which gives the fewest free records since the previous poll. A power test sets
@@ -818,6 +820,15 @@ Tests
        split and the fill of the same record meet in adjacent decisions.
      - ``gap_split``, ``split_no_record``, age of the split parts
      - gap splits
+   * - gap_split_expiry
+     - A packet splits a ten-sequence gap at a time swept in 50-cycle steps
+       from 1 us before to 8 us after the gap's 4 us line wait, 35 episodes
+       on each of two channels. Both parts must end as lost ranges at the
+       parent's line wait, also when the split meets the lower part's expiry
+       in flight, and a split packet that arrives after the expiry is a
+       duplicate.
+     - split beside an expiry, upper part due at once
+     - gap splits
    * - gap_record_reuse
      - 63 channels hold 252 gap records, ``GAP_STATUS`` reads four free, and
        two single-line channels at line rate swap adjacent packets every
@@ -989,7 +1000,7 @@ Review findings
    * - R3-4
      - gap_direct_leave
    * - R3-5
-     - gap_class_change, gap_split_packet
+     - gap_class_change, gap_split_packet, gap_split_expiry
 
 Measured results
 ----------------
@@ -1080,9 +1091,6 @@ Not yet tested
 * A mode change after a quiesce that found gaps open is tested only for the
   class (gap_class_change). The other quiesce tests resume the channel with
   its modes unchanged.
-* A split made while the lower part's expiry is in flight, after which the
-  upper part is due at once, has no top-level test. The parts of a split gap
-  are timed only against their parent's line wait (gap_split_packet).
 * ``dfh_csr`` has no bit in ``PMU_STATUS``, so the power tests see its
   gating only through the latency and values of register reads.
 * ``PMU_STATUS`` is read at chosen cycles, not followed cycle by cycle, so a

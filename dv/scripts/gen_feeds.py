@@ -2635,6 +2635,32 @@ def t_gap_split_packet(case):
     case.param("cover", "gap_split split_no_record")
 
 
+def t_gap_split_expiry(case):
+    # a packet splits a gap at a time swept in 50-cycle steps from 1 us before to 8 us after
+    # the gap's line wait, so that some splits meet the expiry of the lower part in flight and
+    # the upper part is then due at once
+    case.descriptor(0, "pp32le")
+    case.param("timer_margin_ns", 9000)
+    line_wait = 4
+    for port, (low, high) in enumerate(((-400, 1350), (1350, 3100))):
+        ch = 369 + port
+        case.channel(ch, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST,
+                     line_wait=line_wait, gap_bound=60, quota=64)
+        case.key(ch, LINE_A, port)
+        seq = 1
+        base = 200 + 7 * port
+        for delay in range(low, high, 50):
+            for k in range(9):
+                case.packet(port, base + 8 * k, ch, LINE_A, seq + k)
+            case.packet(port, base + 80, ch, LINE_A, seq + 19)
+            case.packet(port, base + 84 + line_wait * US + delay, ch, LINE_A, seq + 14)
+            case.check("marker_time", ch, seq + 9, line_wait)
+            case.check("marker_time", ch, seq + 15, line_wait, seq + 9)
+            case.packet(port, base + line_wait * US + 4200, ch, LINE_A, seq + 20)
+            seq += 21
+            base += line_wait * US + 4400
+
+
 def t_gap_record_reuse(case):
     # 63 channels hold 252 gap records, so two line-rate channels with frequent swaps take
     # and free the last four records again and again
@@ -3121,7 +3147,8 @@ TESTS = {
     "gap_pool_deadline": t_gap_pool_deadline, "gap_pool_cascade": t_gap_pool_cascade,
     "gap_class_change": t_gap_class_change, "gap_direct_leave": t_gap_direct_leave,
     "gap_split_packet": t_gap_split_packet, "gap_control_empty": t_gap_control_empty,
-    "gap_record_reuse": t_gap_record_reuse, "pmu_idle_csr": t_pmu_idle_csr,
+    "gap_record_reuse": t_gap_record_reuse, "gap_split_expiry": t_gap_split_expiry,
+    "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
     "pmu_idle_ring": t_pmu_idle_ring,
 }

@@ -491,7 +491,7 @@ class Bench {
   uint32_t pool_low_ = ~0u;
   bool pool_poll_ = false;
   uint64_t pool_interval_ = 2000;
-  std::map<int, std::vector<std::pair<uint64_t, uint64_t>>> lost_left_;
+  std::map<int, std::vector<std::pair<Record, uint64_t>>> lost_left_;
   std::map<uint32_t, uint64_t> read_reference_;
 
   // resume after gating
@@ -1082,7 +1082,7 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
           record.str().c_str());
   if (record.channel >= NUM_CHANNELS) error("record of channel %u", record.channel);
   observed_[epoch_].stream[record.channel].push_back(record);
-  if (record.type == REC_LOST) lost_left_[record.channel].push_back({record.seq, cycle});
+  if (record.type == REC_LOST) lost_left_[record.channel].push_back({record, cycle});
   auto quiesced = quiesced_at_.find(record.channel);
   if (quiesced != quiesced_at_.end() && model_) {
     if (model_->channel_words[record.channel][0] & 1)
@@ -2286,7 +2286,8 @@ void Bench::run_checks() {
     } else if (kind == "marker_time" || kind == "request_time") {
       // a timer fires from 1 us early to 8 us late after the gap opened, and then waits for its
       // pipeline slot and the output (param timer_slot_ns). The part of a split gap is timed
-      // from its parent, whose first sequence is the optional fifth word.
+      // from its parent, whose first sequence is the optional fifth word, and its marker is the
+      // first lost range that covers its first sequence.
       int channel = int(arg(1));
       uint64_t opened_at = check.size() > 4 ? arg(4) : arg(2);
       const Model::Opened* gap = nullptr;
@@ -2299,8 +2300,8 @@ void Bench::run_checks() {
       bool seen = false;
       uint64_t at = 0;
       if (kind == "marker_time") {
-        for (auto& [seq, cycle] : lost_left_[channel])
-          if (seq == arg(2)) {
+        for (auto& [record, cycle] : lost_left_[channel])
+          if (record.seq <= arg(2) && arg(2) < record.end()) {
             at = cycle;
             seen = true;
             break;
