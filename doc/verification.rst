@@ -921,8 +921,8 @@ Tests
      - power: register file gating
    * - pmu_idle_gap
      - Gaps opened by the first packet after 20,000 idle cycles, and line
-       waits, a request, a reply and a bound that fall while every port is
-       idle. Each marker and first request is timed against the model, and
+       waits, requests, a retry after its backoff, a reply and a bound that
+       fall while every port is idle. Each marker and first request is timed against the model, and
        every port, unit and group must be gated before the first packet
        after the idle stretch.
      - timers across idle stretches, marker and request time

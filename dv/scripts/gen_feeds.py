@@ -3034,6 +3034,8 @@ def t_pmu_idle_gap(case):
     case.check("marker_time", 360, 4, 10)
     case.check("request_time", 361, 4, 8)
     case.check("request_time", 362, 4, 8)
+    case.check("retries", 362, 4, 2)
+    case.check("backoff", 362, 4, 20)
     case.check("marker_time", 362, 4, 30)
     case.check("marker_time", 363, 3, 15)
     case.check("lost", 360, 2)
