@@ -12,24 +12,10 @@ exclusions=dv/coverage/exclusions.txt
 mkdir -p "$out/top/coverage" "$out/units"
 failed=""
 
-# the formal properties are bound into every build whose sources hold all their targets
-binds_for() {
-  local bind target props
-  for bind in dv/formal/*_bind.sv; do
-    for target in $(awk '$1 == "bind" {print $2}' "$bind"); do
-      grep -qw "^module $target" "$@" || continue 2
-    done
-    for props in $(awk '$1 == "bind" {print $3}' "$bind" | sort -u); do
-      echo "dv/formal/$props.sv"
-    done
-    echo "$bind"
-  done
-}
-
-# top-level suite, with one file of counts per test from the bound dumper
+# top-level suite, with one file of counts per test from the bound dumper. The builds take the
+# source lists of the tests, which already bind the formal properties.
 {
   cat rtl/dfh_top.f
-  binds_for $(cat rtl/dfh_top.f) | awk '!seen[$0]++'
   echo dv/coverage/dfh_cov_dump.sv
   echo "$(pwd)/dv/coverage/dfh_cov_dump.cpp"
 } > "$out/top.f"
@@ -47,8 +33,7 @@ for unit in $units; do
   dir=$out/units/$unit
   mkdir -p "$dir"
   rm -f "$dir/coverage.dat"
-  sources=$(grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*//' "dv/$unit/tb.f")
-  { echo "$sources"; binds_for $sources | awk '!seen[$0]++'; } > "$dir/tb.f"
+  grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*//' "dv/$unit/tb.f" > "$dir/tb.f"
   if ! "$verilator" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" $flags \
       --top-module "tb_dfh_$unit" -f "$dir/tb.f" -Mdir "$dir" -o sim > "$dir/build.log" 2>&1; then
     echo "unit $unit: build failed, see $dir/build.log"
