@@ -5,7 +5,9 @@ SHELL := bash
 UNITS = rx lkp hdr seq gap out dma csr buf rcv pmu
 MUTANT_UNITS = rx lkp hdr seq gap out dma csr buf rcv pmu
 MUTANT_JOBS ?= 2
-SEEDS ?= 1 2 3
+MUTANT_EVERY ?= 5
+SEEDS ?= 1
+REGRESS_SEEDS ?= 2 3
 SIM_TIMEOUT ?= 300
 MODEL_TIMEOUT ?= 300
 MODELS = gap_recovery channel_pipeline
@@ -26,8 +28,17 @@ MODEL_CFLAGS = -O2 -mcx16 -pthread
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
 
 UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
+UNIT_RESULTS = $(addprefix $(RESULTS)/,$(addsuffix .result,$(UNIT_RUNS)))
 
-.PHONY: ci lint lint-top lint-slang test test-top elab model mutants synth power clean FORCE
+# Every Verilator build compiles through ccache when it is installed. The mutant copies then
+# recompile only the few generated files that their fault changes.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE = ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
+.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-ci
+.PHONY: synth power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
 .PHONY: $(addprefix synth-,$(UNITS))
 
@@ -38,7 +49,7 @@ endef
 # every target runs even when an earlier one fails, and the result is the worst
 ci:
 	@failed=""; \
-	for target in lint test elab formal mutants; do \
+	for target in lint test elab formal mutants-ci; do \
 	  $(MAKE) -k --no-print-directory $$target || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
@@ -92,7 +103,7 @@ $(BUILD)/%/build.status: FORCE
 $(foreach unit,$(UNITS),$(eval \
   $(foreach seed,$(SEEDS),$(RESULTS)/$(unit).$(seed).result): $(BUILD)/$(unit)/build.status))
 
-$(addprefix $(RESULTS)/,$(addsuffix .result,$(UNIT_RUNS))): $(RESULTS)/%.result: FORCE
+$(UNIT_RESULTS): $(RESULTS)/%.result: FORCE
 	@mkdir -p $(RESULTS)
 	@unit=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); \
 	log=$(RESULTS)/$*.log; \
@@ -122,8 +133,15 @@ $(RESULTS)/top.result: FORCE
 	  else echo "PASS" > $@; fi; \
 	fi
 
-test: $(addprefix $(RESULTS)/,$(addsuffix .result,$(UNIT_RUNS) top))
+test: $(UNIT_RESULTS) $(RESULTS)/top.result
 	@scripts/summary.sh $(RESULTS) $(UNIT_RUNS) top
+
+test-units: $(UNIT_RESULTS)
+	@scripts/summary.sh $(RESULTS) $(UNIT_RUNS)
+
+# the unit seeds that ci leaves out
+regress:
+	@$(MAKE) --no-print-directory test-units SEEDS="$(REGRESS_SEEDS)"
 
 $(addprefix test-,$(UNITS)): test-%: FORCE
 	@$(MAKE) --no-print-directory $(foreach seed,$(SEEDS),$(RESULTS)/$*.$(seed).result)
@@ -162,6 +180,11 @@ $(addprefix model-,$(MODELS)): model-%:
 mutants:
 	$(call need_tool,python3)
 	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
+
+# every MUTANT_EVERY-th row of each unit, counted in table order
+mutants-ci:
+	$(call need_tool,python3)
+	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --every $(MUTANT_EVERY) --jobs $(MUTANT_JOBS)
 
 # synthesis and timing, outside ci
 

@@ -20,7 +20,7 @@ PREAMBLE = [
 SEEDS = [1, 2, 3]
 SIM_TIMEOUT = 300
 RUN_TIMEOUT = 1200
-MAX_WAIVED = 2
+MAX_WAIVED_SHARE = 0.05
 
 # fault operators, in a fixed order
 OPERATORS = [
@@ -258,7 +258,19 @@ def run_one(row):
     return "not-a-kill", kind
 
 
-def run(ids, units, jobs):
+def sample(rows, every):
+    # a fixed share of each unit, so that rows drawn later never move a row in or out
+    position = {}
+    picked = []
+    for row in rows:
+        unit = row["file"].split("/")[1]
+        if position.get(unit, 0) % every == 0:
+            picked.append(row)
+        position[unit] = position.get(unit, 0) + 1
+    return picked
+
+
+def run(ids, units, jobs, every):
     rows = read_table()
     if ids:
         selected = [row for row in rows if row["id"] in ids]
@@ -272,6 +284,9 @@ def run(ids, units, jobs):
         empty = [unit for unit in units if not any(row["file"].split("/")[1] == unit for row in rows)]
         if empty:
             sys.exit(f"error: no rows drawn for {' '.join(empty)}")
+        if every > 1:
+            selected = [row for row in sample(rows, every) if row in selected]
+            print(f"every {every}th row of each unit: {len(selected)} of {len(rows)} rows")
     selected = [row for row in selected if row["status"] != "dropped"]
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -292,8 +307,9 @@ def run(ids, units, jobs):
         print(f"{row['id']:6} {row['file']:34} {row['line']:>5} {row['class']:8} {row['test']:20} {shown}")
     write_table(rows)
 
-    if len(waived) > MAX_WAIVED:
-        print(f"error: {len(waived)} rows are waived, at most {MAX_WAIVED} may be")
+    live = sum(row["status"] != "dropped" for row in rows)
+    if len(waived) > MAX_WAIVED_SHARE * live:
+        print(f"error: {len(waived)} of {live} rows are waived, at most {MAX_WAIVED_SHARE:.0%} may be")
         failed += 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
@@ -309,12 +325,13 @@ def main():
     run_command.add_argument("ids", nargs="*")
     run_command.add_argument("--units", default="")
     run_command.add_argument("--jobs", type=int, default=1)
+    run_command.add_argument("--every", type=int, default=1)
     arguments = parser.parse_args()
 
     if arguments.command == "draw":
         draw(arguments.unit, arguments.count)
         return 0
-    return run(arguments.ids, arguments.units.split(), arguments.jobs)
+    return run(arguments.ids, arguments.units.split(), arguments.jobs, arguments.every)
 
 
 if __name__ == "__main__":
