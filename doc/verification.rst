@@ -1097,3 +1097,72 @@ reached. ``gap_split`` (a packet inside a gap that splits it in two),
 ``control_pool_empty`` (a lost range with no free control element) were
 reached by no test, and ``counters_by_records`` was added to the testbench
 after this build.
+
+Mutants
+-------
+
+A mutant is a one-line fault in the RTL that the unit testbench must catch.
+The rows are kept in ``dv/mutants/mutants.tsv``, one per fault, with the file
+and line, the old and the new text, the class (control or data), the unit test
+and seed that run it, and the outcome of the last run.
+
+``scripts/mutants.py draw UNIT COUNT`` draws COUNT lines of ``rtl/UNIT`` with
+``shuf``, from a random source derived from the unit name, so a draw can be
+repeated. Declarations, assertions, reset lines and code under
+```ifndef SYNTHESIS`` take no fault. A condition, or an assignment to a valid,
+ready, state, count, pointer or similar signal, is control logic, and half of
+each unit's rows are control rows. The fault on a line is picked, by a hash of
+the line, from the operators that apply to its right-hand side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Fault
+   * - eq, lt, gt
+     - ``==`` to ``!=``, ``<`` to ``<=``, ``>`` to ``>=``
+   * - and, logic-and
+     - ``&`` to ``|``, ``&&`` to ``||``
+   * - add
+     - ``+`` to ``-``
+   * - const
+     - ``1'b1`` to ``1'b0``
+   * - not
+     - ``~`` or ``!`` removed
+   * - index
+     - ``[i]`` to ``[i + 1]``
+   * - ternary
+     - the two arms of a conditional swapped
+
+The table is committed before any run. A row leaves only when it does not
+build or its line is gone, and it then stays in the table as dropped. Later
+draws only add rows. Rows are drawn in proportion to each unit's size, with at
+least eight per unit.
+
+Each row is applied to a copy of the repository under ``build/mutants/ID``,
+never to the working tree, and its unit test runs there with the row's seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The testbench stopped on a failed check, an assertion or its cycle
+       watchdog.
+   * - survived
+     - The test passed. The run fails unless the row is waived.
+   * - dropped
+     - The copy does not build, or the line is no longer in the file.
+   * - not-a-kill
+     - The run passed 300 s of simulation or 1,200 s in all, crashed, or
+       left no result. The run fails.
+
+A survivor is killed by a new or stronger test, or waived as equivalent with
+the argument in the row's note. At most 5% of the rows that are not dropped
+may be waived, and the run fails past that.
+
+``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
+runs every fifth row of each unit (``MUTANT_EVERY``), counted in table order
+over all the unit's rows, dropped ones included, so that a later draw never
+moves an earlier row into or out of the sample.

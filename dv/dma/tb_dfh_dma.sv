@@ -1436,8 +1436,9 @@ module tb_dfh_dma;
       int other = 121;
       longint start;
       directed_setup();
+      // the ring after the full one stays disabled, so a flush that read its state would drop the range
       configure_ring(9, 12, 1);
-      configure_ring(10, 16, 1);
+      configure_ring(8, 16, 1);
       repeat (4) @(posedge clk);
       model_on = 1;
 
@@ -1447,7 +1448,7 @@ module tb_dfh_dma;
 
       valid_percent = 100;
       for (int i = 0; i < 400; i++) begin
-        Message m = make_message(10, other, REC_MESSAGE, $urandom_range(32), 0);
+        Message m = make_message(8, other, REC_MESSAGE, $urandom_range(32), 0);
         register_message(m);
         send_queue.push_back(m);
       end
