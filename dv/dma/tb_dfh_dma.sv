@@ -5,6 +5,8 @@ module tb_dfh_dma;
   localparam int CYCLES_PER_US = 384;
   localparam longint WATCHDOG_CYCLES = 2_000_000;
   localparam longint FLUSH_BOUND_CYCLES = 64;
+  // a write-back yields to data bursts for 255 cycles, then waits for its turn and its response
+  localparam int WRITEBACK_LAG_MAX = 384;
   localparam int RANDOM_CHANNELS = 12;
   localparam int RANDOM_RINGS = 6;
   localparam int DISABLED_RING = 6;
@@ -432,10 +434,28 @@ module tb_dfh_dma;
   end
 
   // status checks every cycle
+  bit check_writeback_lag;
+  int writeback_lag[NUM_RINGS];
+  int unsigned lag_writeback[NUM_RINGS];
+  int writeback_lag_peak;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (write_error) write_error_pulses++;
       for (int r = 0; r < NUM_RINGS; r++) begin
+        // counted from the later of the last write-back and the last cycle with nothing to write back
+        if (check_writeback_lag && ring_on[r] && ring_status[r].producer != last_writeback[r]
+            && last_writeback[r] == lag_writeback[r]) begin
+          writeback_lag[r]++;
+          if (writeback_lag[r] > writeback_lag_peak) writeback_lag_peak = writeback_lag[r];
+          if (writeback_lag[r] > WRITEBACK_LAG_MAX) begin
+            $fatal(1, "ring %0d producer %0d not written back for %0d cycles", r,
+                   ring_status[r].producer, writeback_lag[r]);
+          end
+        end else begin
+          writeback_lag[r] = 0;
+        end
+        lag_writeback[r] = last_writeback[r];
         if (ring_log2[r] != 0 && ring_on[r]) begin
           if ((acked_upto[r] - ring_status[r].producer) >= 32'h8000_0000) begin
             $fatal(1, "ring %0d producer %0d passes acknowledged data %0d", r,
@@ -501,6 +521,10 @@ module tb_dfh_dma;
     response_latency_max = 400;
     valid_percent = 100;
     measure_stall = 0;
+    check_writeback_lag = 0;
+    writeback_lag_peak = 0;
+    foreach (writeback_lag[r]) writeback_lag[r] = 0;
+    foreach (lag_writeback[r]) lag_writeback[r] = 0;
 
     Bench::setup_random_rings();
     do_reset(8);
@@ -561,6 +585,7 @@ module tb_dfh_dma;
 
     Bench::test_full_ring();
     Bench::test_flush_bound();
+    Bench::test_writeback_wait();
     Bench::test_disabled_ring();
     Bench::test_restart_outstanding();
     Bench::test_write_error();
@@ -1470,6 +1495,37 @@ module tb_dfh_dma;
       model_on = 0;
       reconcile("flush bound");
       $display("flush bound: marker after %0d cycles", watch_cycle - start);
+    endtask
+
+    // Records on four rings at once, then single-slot records spread over three more rings, so a
+    // data burst is always waiting. Every write-back must leave once its wait behind the bursts
+    // ends, also when another ring's write-back is served in the same cycle.
+    static task automatic test_writeback_wait();
+      directed_setup();
+      response_latency_max = 4;
+      for (int r = 0; r < 8; r += 2) configure_ring(r, 12, 1);
+      for (int r = 9; r < 14; r += 2) configure_ring(r, 20, 1);
+      repeat (4) @(posedge clk);
+      model_on = 1;
+
+      for (int r = 0; r < 8; r += 2) begin
+        Message m = make_message(r, 140 + r, REC_MESSAGE, 16, 0);
+        register_message(m);
+        send_queue.push_back(m);
+      end
+      for (int i = 0; i < 3000; i++) begin
+        Message m = make_message(9 + 2 * $urandom_range(2), 150, REC_MESSAGE, $urandom_range(32), 0);
+        register_message(m);
+        send_queue.push_back(m);
+      end
+      writeback_lag_peak = 0;
+      check_writeback_lag = 1;
+      wait_sent();
+      check_writeback_lag = 0;
+      model_flush();
+      check_rings("write-back wait");
+      model_on = 0;
+      $display("write-back wait: producer written back within %0d cycles", writeback_lag_peak);
     endtask
 
     // a disabled ring counts and discards, and enabling restarts it at zero
