@@ -133,7 +133,8 @@ $(RESULTS)/top.result: FORCE
 	  else echo "PASS" > $@; fi; \
 	fi
 
-test: $(UNIT_RESULTS) $(RESULTS)/top.result
+# the top-level suite is the longest piece, so it starts first and the unit builds fill the other jobs
+test: $(RESULTS)/top.result $(UNIT_RESULTS)
 	@scripts/summary.sh $(RESULTS) $(UNIT_RUNS) top
 
 test-units: $(UNIT_RESULTS)
