@@ -25,7 +25,8 @@ RUMUR ?= rumur
 CC = cc
 MODEL_CFLAGS = -O2 -mcx16 -pthread
 
-SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2
+# -O1 builds the unit testbenches faster than Verilator's default -Os, and they also run faster
+SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=-O1"
 
 UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
 UNIT_RESULTS = $(addprefix $(RESULTS)/,$(addsuffix .result,$(UNIT_RUNS)))
