@@ -988,12 +988,10 @@ machine, the longest proof (``buf_fifo``) up to 74 s. A proof that fails,
 times out after 300 s or cannot decide (an induction that does not close)
 fails the target.
 
-The coverage builds bind the same properties into the top level and into
-every unit testbench that contains their blocks, so each one also runs in
-Verilator. In the measured run the unit testbenches carried them and passed.
-The top-level testbench of that run was built before the bind files existed,
-and a later top-level build with them, without coverage, passed all 84 tests
-of the suite.
+The same properties are bound into the top-level testbench and into the unit
+testbenches of ``dfh_rx``, ``dfh_lkp``, ``dfh_gap``, ``dfh_out``, ``dfh_dma``,
+``dfh_buf`` and ``dfh_rcv`` (through their ``tb.f``), so every test and the
+coverage run also check them in Verilator.
 
 These were not proved:
 
@@ -1029,16 +1027,11 @@ The target is 90% of lines and 90% of branches in every unit. The check
 fails below it, and when a build or a run fails. ``COVERAGE_TOP=0`` reuses
 the top-level counts of the previous run.
 
-The figures below were measured once with ``scripts/coverage.sh``: the
-top-level suite (71 of 75 tests passed, the 4 failures being those listed in
-``dv/known_failures.txt``), then the eleven unit testbenches, which all
-passed. The unit testbenches were built after the top-level testbench, while
-``dfh_gap``, ``dfh_buf``, ``dfh_seq``, ``dfh_out``, ``dfh_rcv``, ``dfh_pmu``
-and ``dfh_top`` were still being changed, so the figures of those units
-combine counts of two versions of some files. On a shared eight-core machine
-the coverage build of the top level took 39 minutes, its suite 27 minutes
-and the unit testbenches 52 minutes, which is well past the half hour that
-CI aims at.
+The figures below were measured once by ``make coverage`` with
+``COVERAGE_JOBS=2``, every build from the same sources. All 84 top-level tests
+and the eleven unit testbenches passed. The run took 81 minutes on a shared
+eight-core machine under load from other work. A unit whose RTL has changed
+since must be measured again.
 
 .. list-table::
    :header-rows: 1
@@ -1047,17 +1040,17 @@ CI aims at.
      - Lines
      - Branches
    * - ``dfh_buf``
-     - 495 of 510 (97.1%)
-     - 439 of 446 (98.4%)
+     - 357 of 357 (100%)
+     - 328 of 329 (99.7%)
    * - ``dfh_csr``
      - 529 of 531 (99.6%)
      - 518 of 520 (99.6%)
    * - ``dfh_dma``
-     - 479 of 479 (100%)
-     - 465 of 467 (99.6%)
+     - 482 of 482 (100%)
+     - 473 of 474 (99.8%)
    * - ``dfh_gap``
-     - 633 of 674 (93.9%)
-     - 545 of 550 (99.1%)
+     - 454 of 457 (99.3%)
+     - 425 of 431 (98.6%)
    * - ``dfh_hdr``
      - 230 of 230 (100%)
      - 201 of 201 (100%)
@@ -1065,38 +1058,42 @@ CI aims at.
      - 452 of 456 (99.1%)
      - 337 of 344 (98.0%)
    * - ``dfh_out``
-     - 760 of 772 (98.4%)
-     - 610 of 614 (99.3%)
+     - 644 of 644 (100%)
+     - 570 of 573 (99.5%)
    * - ``dfh_pmu``
-     - 38 of 38 (100%)
-     - 25 of 26 (96.2%)
+     - 25 of 25 (100%)
+     - 22 of 22 (100%)
    * - ``dfh_rcv``
-     - 654 of 669 (97.8%)
-     - 633 of 655 (96.6%)
+     - 586 of 604 (97.0%)
+     - 557 of 584 (95.4%)
    * - ``dfh_rx``
      - 464 of 466 (99.6%)
      - 392 of 395 (99.2%)
    * - ``dfh_seq``
-     - 1,721 of 1,731 (99.4%)
-     - 1,381 of 1,416 (97.5%)
+     - 1,483 of 1,483 (100%)
+     - 1,168 of 1,169 (99.9%)
    * - ``rtl/common``
      - 36 of 36 (100%)
      - 37 of 37 (100%)
    * - ``dfh_top`` and ``dfh_pkg``
-     - 36 of 36 (100%)
+     - 28 of 28 (100%)
      - 4 of 4 (100%)
    * - All
-     - 6,527 of 6,628 (98.5%)
-     - 5,587 of 5,675 (98.4%)
+     - 5,770 of 5,799 (99.5%)
+     - 5,032 of 5,083 (99.0%)
+
+Of the 29 lines not reached, 18 are in ``dfh_rcv`` (15 in ``dfh_rcv_wheel``),
+and of the 51 branches not taken, 27. The others are a few ``default`` arms
+and fallback paths in ``dfh_lkp_engine``, ``dfh_gap_cmd``, ``dfh_rx_parse``
+and ``dfh_csr``, and single branches in five more units.
 
 The model and the testbench name 46 cover points (``cover[...]`` in
 ``dv/top/model.cpp`` and ``dv/top/harness.cpp``), and the script sums them
-over the top-level logs into ``build/coverage/cover_hits.txt``. 42 were
-reached. ``gap_split`` (a packet inside a gap that splits it in two),
-``split_no_record`` (a split with no free gap record) and
+over the top-level logs into ``build/coverage/cover_hits.txt``. 44 were
+reached. ``split_no_record`` (a split with no free gap record) and
 ``control_pool_empty`` (a lost range with no free control element) were
-reached by no test, and ``counters_by_records`` was added to the testbench
-after this build.
+reached by no test. ``gap_split`` (a packet inside a gap that splits it in
+two) was reached once, by one test.
 
 Mutants
 -------
@@ -1166,3 +1163,149 @@ may be waived, and the run fails past that.
 runs every fifth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
+
+The table holds 80 rows. The rows of ``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``,
+``dfh_dma`` and ``dfh_pmu`` were last run by ``make mutants`` on this RTL.
+The rows of the other six units were last run on an earlier version of their
+RTL, and their share of the 150 rows is still to be drawn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Rows
+     - Killed
+     - Waived
+     - Dropped
+   * - ``dfh_rx``
+     - 13
+     - 12
+     - 0
+     - 1
+   * - ``dfh_lkp``
+     - 10
+     - 10
+     - 0
+     - 0
+   * - ``dfh_hdr``
+     - 8
+     - 8
+     - 0
+     - 0
+   * - ``dfh_dma``
+     - 15
+     - 15
+     - 0
+     - 0
+   * - ``dfh_pmu``
+     - 9
+     - 8
+     - 0
+     - 1
+   * - ``dfh_seq``
+     - 5
+     - 3
+     - 0
+     - 2
+   * - ``dfh_gap``
+     - 4
+     - 3
+     - 1
+     - 0
+   * - ``dfh_out``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - ``dfh_csr``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - ``dfh_buf``
+     - 4
+     - 4
+     - 0
+     - 0
+   * - ``dfh_rcv``
+     - 4
+     - 3
+     - 1
+     - 0
+
+Two rows of ``dfh_dma`` survived their first run and are killed by cases
+added for them. In the flush-bound case the ring after the full ring is left
+disabled, so a flush that tests the wrong ring's state loses the waiting
+range (M068). The write-back case keeps a data burst waiting on three rings
+while four other rings each hold one record, and every producer value must be
+written back within 384 cycles (M070).
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages that the tests use, ccache among them, and
+runs ``make ci`` with as many jobs as the machine has cores. ``make ci`` runs
+the targets below in turn, each one even when an earlier one failed, and
+fails when any of them fails. Every Verilator build compiles through ccache
+when it is installed, with its cache in ``build/ccache``. The mutant copies
+gain most from it, because most of their generated C++ is that of the unit
+build. The top-level model compiles its evaluation code at ``-O1`` and its
+constructors and initial blocks at ``-O0``, and the unit testbenches compile at
+``-O1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Contents
+     - Time on two cores
+   * - ``lint``
+     - Verilator ``-Wall`` on the top and on each unit, slang on the top
+     - 1 min
+   * - ``test``
+     - The eleven unit testbenches with seed 1, each built once, and the 84
+       top-level tests from one build
+     - 20 min
+   * - ``elab``
+     - Yosys elaboration checks of the whole design
+     - 3 min
+   * - ``formal``
+     - The five proofs
+     - 1 min
+   * - ``mutants-ci``
+     - Every fifth row of each unit
+     - 30 s to 1 min per row
+
+CI must pass within 45 minutes on a machine with two cores. The times above
+were taken piece by piece with ``taskset -c 0,1`` on a shared eight-core
+machine that was loaded by other work at the same time, so they are upper
+estimates.
+
+These checks run outside CI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reason
+     - Target
+   * - Unit testbenches with seeds 2 and 3
+     - Each seed repeats the unit's cases with other random stimulus. CI
+       keeps one seed per unit so that its time goes to the top-level suite
+       and the mutant sample.
+     - ``make regress``
+   * - The mutant rows outside the sample
+     - Each row builds its unit testbench in a copy of the repository, and the
+       whole table takes about five times as long as the sample.
+     - ``make mutants``
+   * - Line, branch and cover-point coverage
+     - The instrumented builds take about two hours on two cores, the
+       top-level build alone about 40 minutes.
+     - ``make coverage``
+   * - Protocol models
+     - They check the protocols, not the RTL, and change only when a
+       protocol does.
+     - ``make model``
+   * - Synthesis, timing and power
+     - Each takes from several minutes to hours and needs the OpenROAD flow.
+     - ``make synth``, ``make power``
