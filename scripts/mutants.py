@@ -219,6 +219,20 @@ def locate(lines, number, old):
     return min(matches, key=lambda found: abs(found - number)) if matches else None
 
 
+def prune():
+    rows = read_table()
+    for row in rows:
+        if row["status"] == "dropped":
+            continue
+        path = ROOT / row["file"]
+        lines = path.read_text().split("\n") if path.exists() else []
+        if locate(lines, int(row["line"]), row["old"]) is None:
+            row["status"] = "dropped"
+            row["note"] = "line gone" if path.exists() else "line gone, file removed"
+            print(f"{row['id']} {row['file']}:{row['line']} dropped, line gone")
+    write_table(rows)
+
+
 def run_one(row):
     copy = WORK / row["id"]
     shutil.rmtree(copy, ignore_errors=True)
@@ -321,6 +335,7 @@ def main():
     draw_command = commands.add_parser("draw")
     draw_command.add_argument("unit")
     draw_command.add_argument("count", type=int)
+    commands.add_parser("prune")
     run_command = commands.add_parser("run")
     run_command.add_argument("ids", nargs="*")
     run_command.add_argument("--units", default="")
@@ -330,6 +345,9 @@ def main():
 
     if arguments.command == "draw":
         draw(arguments.unit, arguments.count)
+        return 0
+    if arguments.command == "prune":
+        prune()
         return 0
     return run(arguments.ids, arguments.units.split(), arguments.jobs, arguments.every)
 
