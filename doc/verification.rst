@@ -1132,8 +1132,9 @@ the line, from the operators that apply to its right-hand side:
      - the two arms of a conditional swapped
 
 The table is committed before any run. A row leaves only when it does not
-build or its line is gone, and it then stays in the table as dropped. Later
-draws only add rows. Rows are drawn in proportion to each unit's size, with at
+build or its line is gone, and it then stays in the table as dropped
+(``scripts/mutants.py prune`` marks the rows whose line is gone). Later draws
+only add rows. Rows are drawn in proportion to each unit's size, with at
 least eight per unit.
 
 Each row is applied to a copy of the repository under ``build/mutants/ID``,
