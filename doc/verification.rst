@@ -1105,7 +1105,7 @@ and seed that run it, and the outcome of the last run.
 
 ``scripts/mutants.py draw UNIT COUNT`` draws COUNT lines of ``rtl/UNIT`` with
 ``shuf``, from a random source derived from the unit name, so a draw can be
-repeated. Declarations, assertions, reset lines and code under
+repeated. Declarations, assertions, lines that test the reset and code under
 ```ifndef SYNTHESIS`` take no fault. A condition, or an assignment to a valid,
 ready, state, count, pointer or similar signal, is control logic, and half of
 each unit's rows are control rows. The fault on a line is picked, by a hash of
@@ -1153,8 +1153,9 @@ never to the working tree, and its unit test runs there with the row's seed.
    * - dropped
      - The copy does not build, or the line is no longer in the file.
    * - not-a-kill
-     - The run passed 300 s of simulation or 1,200 s in all, crashed, or
-       left no result. The run fails.
+     - The simulation ran past 300 s of wall-clock time or the whole row
+       past 1,200 s, the simulation crashed, or it left no result. The run
+       fails.
 
 A survivor is killed by a new or stronger test, or waived as equivalent with
 the argument in the row's note. At most 5% of the rows that are not dropped
@@ -1166,9 +1167,9 @@ over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
 The table holds 80 rows. The rows of ``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``,
-``dfh_dma`` and ``dfh_pmu`` were last run by ``make mutants`` on this RTL.
-The rows of the other six units were last run on an earlier version of their
-RTL, and their share of the 150 rows is still to be drawn.
+``dfh_dma`` and ``dfh_pmu`` were last run on this RTL. The rows of the other
+six units were last run on an earlier version of their RTL, and their share of
+at least 150 rows is still to be drawn.
 
 .. list-table::
    :header-rows: 1
