@@ -1,6 +1,7 @@
 module dfh_top
   import dfh_pkg::*;
   import dfh_pmu_pkg::*;
+  import dfh_rcv_pkg::TICK_W;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -179,7 +180,10 @@ module dfh_top
   logic                                                    free_valid;
   cell_free_t                                              cell_free;
   logic           [  GAP_REC_W:0]                          free_records;
-  logic           [  GAP_REC_W:0]                          open_gaps;
+  logic           [   TICK_W-1:0]                          rcv_now_us;
+  logic                                                    rcv_step;
+  logic                                                    rcv_long_stop;
+  logic                                                    rcv_busy;
   logic           [  NUM_BANKS-1:0]                        bank_sleep;
   logic           [  NUM_BANKS-1:0][CELL_W-BANK_W:0]       bank_cells;
   logic           [  NUM_BANKS-1:0]                        bank_wake_req;
@@ -443,11 +447,23 @@ module dfh_top
       .o_busy         (buf_busy)
   );
 
-  // recovery engine
+  // recovery engine, with its time base on the free-running clock
+  dfh_rcv_time u_rcv_time (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_engine_clk_en(unit_clk_en[UNIT_RCV] || i_test_mode),
+      .o_now_us       (rcv_now_us),
+      .o_step         (rcv_step),
+      .o_long_stop    (rcv_long_stop)
+  );
+
   dfh_rcv u_rcv (
       .i_clk        (rcv_clk),
       .i_rst_n      (i_rst_n),
       .o_init_done  (rcv_init_done),
+      .i_now_us     (rcv_now_us),
+      .i_step       (rcv_step),
+      .i_long_stop  (rcv_long_stop),
       .i_upd_valid  (gap_upd_valid),
       .i_upd        (gap_upd),
       .o_event_valid(rcv_event_valid),
@@ -466,7 +482,7 @@ module dfh_top
       .i_reg_wdata  (rcv_reg_wdata),
       .o_reg_rvalid (rcv_reg_rvalid),
       .o_reg_rdata  (rcv_reg_rdata),
-      .o_open_gaps  (open_gaps)
+      .o_busy       (rcv_busy)
   );
 
   // message output
@@ -640,7 +656,7 @@ module dfh_top
     unit_req[UNIT_BUF] = cell_take || hold_entry_valid || (hold_valid != '0) || deq_valid;
     unit_busy[UNIT_BUF] = buf_busy;
     unit_req[UNIT_RCV] = (gap_upd_valid != '0) || rcv_reg_valid;
-    unit_busy[UNIT_RCV] = !rcv_init_done || (open_gaps != '0) || o_req_tvalid || rcv_event_valid;
+    unit_busy[UNIT_RCV] = rcv_busy;
     unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
     unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || dlv_stall || quiesced_valid ||
         (direct_busy != '0);

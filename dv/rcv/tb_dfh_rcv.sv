@@ -35,14 +35,31 @@ module tb_dfh_rcv;
   logic reg_rvalid;
   logic [31:0] reg_rdata;
   logic [GAP_REC_W:0] open_gaps;
+  logic [31:0] now_us;
+  logic step;
+  logic long_stop;
+  logic busy;
+
+  dfh_rcv_time #(
+      .CYCLES_PER_US(CYCLES_PER_US)
+  ) time_base (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_engine_clk_en(1'b1),
+      .o_now_us       (now_us),
+      .o_step         (step),
+      .o_long_stop    (long_stop)
+  );
 
   dfh_rcv #(
-      .CYCLES_PER_US(CYCLES_PER_US),
-      .LAG_LIMIT    (LAG_LIMIT)
+      .LAG_LIMIT(LAG_LIMIT)
   ) dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .o_init_done  (init_done),
+      .i_now_us     (now_us),
+      .i_step       (step),
+      .i_long_stop  (long_stop),
       .i_upd_valid  (upd_valid),
       .i_upd        (upd),
       .o_event_valid(event_valid),
@@ -61,8 +78,10 @@ module tb_dfh_rcv;
       .i_reg_wdata  (reg_wdata),
       .o_reg_rvalid (reg_rvalid),
       .o_reg_rdata  (reg_rdata),
-      .o_open_gaps  (open_gaps)
+      .o_busy       (busy)
   );
+
+  assign open_gaps = dut.u_wheel.open_count_r;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -823,12 +842,15 @@ module tb_dfh_rcv;
   longint cascades_l2;
   longint split_due_now;
   longint token_waits;
+  int picked_stage;
   always @(posedge clk) begin
-    if (rst_n && dut.u_wheel.walk_commit && !dut.u_wheel.walk_act_r) begin
-      if (dut.u_wheel.walk_place_r.level == dfh_rcv_pkg::LIST_L1) cascades_l1++;
-      if (dut.u_wheel.walk_place_r.level == dfh_rcv_pkg::LIST_L2) cascades_l2++;
+    if (dut.u_wheel.u_walk.pick) picked_stage <= int'(dut.u_wheel.u_walk.stage_r);
+    if (rst_n && dut.u_wheel.u_walk.o_commit && !dut.u_wheel.u_walk.walk_act_r) begin
+      if (picked_stage == 2) cascades_l1++;
+      if (picked_stage == 1) cascades_l2++;
     end
-    if (rst_n && dut.u_wheel.s2_split && dut.u_wheel.parent_in_flight) split_due_now++;
+    if (rst_n && dut.u_wheel.u_update.s2_split && dut.u_wheel.u_update.parent_in_flight)
+      split_due_now++;
     if (rst_n && (dut.u_build.state_r == dut.u_build.BUILD_DECIDE) && dut.u_build.defer)
       token_waits++;
   end
@@ -1148,8 +1170,8 @@ module tb_dfh_rcv;
         );
         records[parent].close_on_line_wait = 1'b0;
         repeat (16) @(posedge clk);
-        deadline = dut.u_wheel.rec_deadline_r[parent];
-        while (dut.u_wheel.now_r != deadline) @(posedge clk);
+        deadline = dut.u_wheel.shadow_r[parent].timer.deadline;
+        while (now_us != deadline) @(posedge clk);
         repeat (lead) @(posedge clk);
         upper = split_gap(parent, 30_000 + 1000 * lead + 40, 30_000 + 1000 * lead + 60);
         records[upper].close_on_line_wait = 1'b0;

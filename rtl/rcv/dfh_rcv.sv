@@ -2,12 +2,16 @@ module dfh_rcv
   import dfh_pkg::*;
   import dfh_rcv_pkg::*;
 #(
-    parameter int CYCLES_PER_US = 384,
     parameter int LAG_LIMIT = 8
 ) (
     input  logic i_clk,
     input  logic i_rst_n,
     output logic o_init_done,
+
+    // time, from the always-clocked time base
+    input logic [TICK_W-1:0] i_now_us,
+    input logic              i_step,
+    input logic              i_long_stop,
 
     // gap updates from the channel pipeline
     input logic        [GAP_UPDATES-1:0] i_upd_valid,
@@ -35,24 +39,31 @@ module dfh_rcv
     output logic                  o_reg_rvalid,
     output logic [          31:0] o_reg_rdata,
 
-    output logic [GAP_REC_W:0] o_open_gaps
+    output logic o_busy
 );
 
   session_cfg_t [NUM_SESSIONS-1:0] sessions;
 
   // update queue
+  logic upd_read;
+  logic upd_read_split;
+  logic [GAP_REC_W-1:0] upd_read_parent;
   logic upd_valid;
-  logic upd_ready;
   upd_entry_t upd;
+  logic intake_busy;
 
   dfh_rcv_intake u_intake (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_upd_valid(i_upd_valid),
-      .i_upd      (i_upd),
-      .o_valid    (upd_valid),
-      .i_ready    (upd_ready),
-      .o_entry    (upd)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_now_us     (i_now_us),
+      .i_upd_valid  (i_upd_valid),
+      .i_upd        (i_upd),
+      .o_read       (upd_read),
+      .o_read_split (upd_read_split),
+      .o_read_parent(upd_read_parent),
+      .o_valid      (upd_valid),
+      .o_entry      (upd),
+      .o_busy       (intake_busy)
   );
 
   // record rams, written in update order and read by the builder
@@ -60,13 +71,11 @@ module dfh_rcv
   logic [GAP_REC_W-1:0] rec_rd_addr;
   rec_bounds_t bounds_rd;
   rec_info_t info_rd;
-  logic upd_take;
   logic bounds_wr_en;
   logic info_wr_en;
 
-  assign upd_take = upd_valid && upd_ready;
-  assign bounds_wr_en = upd_take && (upd.op != GUPD_CLOSE);
-  assign info_wr_en = upd_take && ((upd.op == GUPD_OPEN) || (upd.op == GUPD_SPLIT));
+  assign bounds_wr_en = upd_valid && (upd.op != GUPD_CLOSE);
+  assign info_wr_en   = upd_valid && ((upd.op == GUPD_OPEN) || (upd.op == GUPD_SPLIT));
 
   dfh_ram_1r1w #(
       .DEPTH(NUM_GAP_RECORDS),
@@ -91,7 +100,7 @@ module dfh_rcv
       .i_clk     (i_clk),
       .i_wr_en   (info_wr_en),
       .i_wr_addr (upd.record),
-      .i_wr_data ({upd.session_id, upd.reply_port, upd.session}),
+      .i_wr_data ({upd.session_id, upd.reply_port, upd.mode, upd.session}),
       .i_wr_lanes(1'b1),
       .i_rd_en   (rec_rd_en),
       .i_rd_addr (rec_rd_addr),
@@ -110,18 +119,22 @@ module dfh_rcv
   logic [NUM_GAP_RECORDS-1:0] rec_valid;
   logic [NUM_GAP_RECORDS-1:0] rec_want;
   logic [NUM_GAP_RECORDS-1:0] rec_restart;
-  recovery_mode_e [NUM_GAP_RECORDS-1:0] rec_mode;
-  logic tick;
+  logic wheel_busy;
 
   dfh_rcv_wheel #(
-      .CYCLES_PER_US(CYCLES_PER_US),
-      .LAG_LIMIT    (LAG_LIMIT)
+      .RECORDS  (NUM_GAP_RECORDS),
+      .SLOT_BITS(SLOT_W),
+      .LAG_LIMIT(LAG_LIMIT)
   ) u_wheel (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_sessions   (sessions),
+      .i_now_us     (i_now_us),
+      .i_step       (i_step),
+      .i_read       (upd_read),
+      .i_read_split (upd_read_split),
+      .i_read_parent(upd_read_parent),
       .i_upd_valid  (upd_valid),
-      .o_upd_ready  (upd_ready),
       .i_upd        (upd),
       .o_event_valid(wheel_event_valid),
       .i_event_ready(event_push_ready),
@@ -133,9 +146,7 @@ module dfh_rcv
       .o_rec_valid  (rec_valid),
       .o_rec_want   (rec_want),
       .o_rec_restart(rec_restart),
-      .o_rec_mode   (rec_mode),
-      .o_tick       (tick),
-      .o_open_gaps  (o_open_gaps)
+      .o_busy       (wheel_busy)
   );
 
   // expiries wait here for the event slot
@@ -185,6 +196,8 @@ module dfh_rcv
   );
 
   // registers and templates
+  logic [NUM_SESSIONS-1:0] bucket_restart;
+  logic regs_busy;
   logic tpl_rd_en;
   logic [SESSION_W-1:0] tpl_rd_session;
   logic [TEMPLATE_W-1:0] tpl_data;
@@ -201,17 +214,23 @@ module dfh_rcv
       .o_reg_rvalid    (o_reg_rvalid),
       .o_reg_rdata     (o_reg_rdata),
       .o_sessions      (sessions),
+      .o_bucket_restart(bucket_restart),
       .i_tpl_rd_en     (tpl_rd_en),
       .i_tpl_rd_session(tpl_rd_session),
-      .o_tpl_data      (tpl_data)
+      .o_tpl_data      (tpl_data),
+      .o_busy          (regs_busy)
   );
 
   // request builder
+  logic build_busy;
+
   dfh_rcv_build u_build (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_sessions      (sessions),
-      .i_tick          (tick),
+      .i_now_us        (i_now_us),
+      .i_long_stop     (i_long_stop),
+      .i_bucket_restart(bucket_restart),
       .i_job_valid     (job_valid),
       .o_job_ready     (job_ready),
       .i_job           (job),
@@ -221,7 +240,6 @@ module dfh_rcv
       .i_rec_valid     (rec_valid),
       .i_rec_want      (rec_want),
       .i_rec_restart   (rec_restart),
-      .i_rec_mode      (rec_mode),
       .o_rec_rd_en     (rec_rd_en),
       .o_rec_rd_addr   (rec_rd_addr),
       .i_bounds        (bounds_rd),
@@ -234,8 +252,13 @@ module dfh_rcv
       .o_req_tdata     (o_req_tdata),
       .o_req_tkeep     (o_req_tkeep),
       .o_req_tlast     (o_req_tlast),
-      .o_req_tdest     (o_req_tdest)
+      .o_req_tdest     (o_req_tdest),
+      .o_busy          (build_busy)
   );
+
+  // every piece of work that would change state without a request, so the clock can stop
+  assign o_busy = regs_busy || intake_busy || wheel_busy || o_event_valid || job_valid ||
+      build_busy;
 
 `ifndef SYNTHESIS
   property p_event_stable;

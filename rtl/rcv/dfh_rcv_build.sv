@@ -6,7 +6,9 @@ module dfh_rcv_build
     input logic i_rst_n,
 
     input session_cfg_t [NUM_SESSIONS-1:0] i_sessions,
-    input logic                            i_tick,
+    input logic         [      TICK_W-1:0] i_now_us,
+    input logic                            i_long_stop,
+    input logic         [NUM_SESSIONS-1:0] i_bucket_restart,
 
     // job queue, and jobs that go back to its tail
     input  logic                     i_job_valid,
@@ -16,10 +18,9 @@ module dfh_rcv_build
     output logic     [GAP_REC_W-1:0] o_requeue,
     output job_ack_t                 o_job_ack,
 
-    input logic           [NUM_GAP_RECORDS-1:0] i_rec_valid,
-    input logic           [NUM_GAP_RECORDS-1:0] i_rec_want,
-    input logic           [NUM_GAP_RECORDS-1:0] i_rec_restart,
-    input recovery_mode_e [NUM_GAP_RECORDS-1:0] i_rec_mode,
+    input logic [NUM_GAP_RECORDS-1:0] i_rec_valid,
+    input logic [NUM_GAP_RECORDS-1:0] i_rec_want,
+    input logic [NUM_GAP_RECORDS-1:0] i_rec_restart,
 
     // record rams
     output logic                        o_rec_rd_en,
@@ -37,7 +38,9 @@ module dfh_rcv_build
     output logic [REQ_DATA_W-1:0] o_req_tdata,
     output logic [REQ_KEEP_W-1:0] o_req_tkeep,
     output logic                  o_req_tlast,
-    output logic [    PORT_W-1:0] o_req_tdest
+    output logic [    PORT_W-1:0] o_req_tdest,
+
+    output logic o_busy
 );
 
   localparam int WORDS = TEMPLATE_BYTES / 2;
@@ -72,7 +75,6 @@ module dfh_rcv_build
   session_cfg_t cfg_r;
   /* verilator lint_on UNUSEDSIGNAL */
   logic restart_r;
-  logic snapshot_r;
   logic [SEQ_W-1:0] cursor_r;
   logic [SEQ_W-1:0] seq_r;
   logic [SEQ_W-1:0] remaining_r;
@@ -124,9 +126,10 @@ module dfh_rcv_build
       .o_rd_data (cursor_rd_data)
   );
 
-  // token buckets
+  // Token buckets keep the time of their last token instead of counting ticks, so they need no
+  // clock while they are full or the engine is stopped. A stop of two laps fills them all.
   logic [NUM_SESSIONS-1:0][7:0] tokens_r;
-  logic [NUM_SESSIONS-1:0][15:0] token_age_r;
+  logic [NUM_SESSIONS-1:0][TICK_W-1:0] token_time_r;
   logic token_ok;
   logic send;
 
@@ -135,23 +138,39 @@ module dfh_rcv_build
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tokens_r <= '0;
-      token_age_r <= '0;
     end else begin
       for (int session = 0; session < NUM_SESSIONS; session++) begin
-        logic refill;
+        logic gain;
         logic consume;
-        refill = 1'b0;
-        if (i_tick && (i_sessions[session].token_interval_us != '0)) begin
-          if (token_age_r[session] + 1'b1 >= i_sessions[session].token_interval_us) begin
-            token_age_r[session] <= '0;
-            refill = (tokens_r[session] < i_sessions[session].bucket_depth);
-          end else begin
-            token_age_r[session] <= token_age_r[session] + 1'b1;
-          end
-        end
+        gain = (i_sessions[session].token_interval_us != '0) &&
+            (tokens_r[session] < i_sessions[session].bucket_depth) &&
+            ((i_now_us - token_time_r[session]) >= TICK_W'(i_sessions[session].token_interval_us));
         consume = send && (info_r.session == SESSION_W'(session)) &&
             (cfg_r.token_interval_us != '0);
-        tokens_r[session] <= tokens_r[session] + 8'(refill) - 8'(consume);
+        if (i_bucket_restart[session]) begin
+          tokens_r[session] <= '0;
+        end else if (i_long_stop) begin
+          tokens_r[session] <= i_sessions[session].bucket_depth;
+        end else begin
+          tokens_r[session] <= tokens_r[session] + 8'(gain) - 8'(consume);
+        end
+      end
+    end
+  end
+
+  // a bucket that loses a token while full starts its interval then
+  always_ff @(posedge i_clk) begin
+    for (int session = 0; session < NUM_SESSIONS; session++) begin
+      logic full;
+      full = (tokens_r[session] >= i_sessions[session].bucket_depth);
+      if (i_bucket_restart[session]) begin
+        token_time_r[session] <= i_now_us;
+      end else if (!full && ((i_now_us - token_time_r[session]) >=
+                             TICK_W'(i_sessions[session].token_interval_us))) begin
+        token_time_r[session] <= token_time_r[session] +
+            TICK_W'(i_sessions[session].token_interval_us);
+      end else if (full && send && (info_r.session == SESSION_W'(session))) begin
+        token_time_r[session] <= i_now_us;
       end
     end
   end
@@ -210,7 +229,7 @@ module dfh_rcv_build
         cursor_wr_data = seq_r;
       end else begin
         cursor_wr_en = 1'b1;
-        if ((!snapshot_r && (remaining_r > SEQ_W'(count))) || i_rec_restart[record_r]) begin
+        if (((info_r.mode != RECOVERY_SNAPSHOT) && (remaining_r > SEQ_W'(count))) || i_rec_restart[record_r]) begin
           o_requeue_valid = 1'b1;
         end else begin
           o_job_ack.clear_pending = 1'b1;
@@ -305,7 +324,6 @@ module dfh_rcv_build
         info_r <= i_info;
         cursor_r <= cursor_rd_data;
         restart_r <= i_rec_restart[record_r];
-        snapshot_r <= (i_rec_mode[record_r] == RECOVERY_SNAPSHOT);
         cfg_r <= i_sessions[i_info.session];
       end
       BUILD_PREP: begin
@@ -430,6 +448,8 @@ module dfh_rcv_build
     o_req_tlast = (beat_start + (FRAME_LEN_W + 1)'(BEAT_BYTES)) >= (FRAME_LEN_W + 1)'(len_r);
     o_req_tdest = cfg_r.egress_port;
   end
+
+  assign o_busy = (state_r != BUILD_IDLE);
 
 `ifndef SYNTHESIS
   property p_req_stable;

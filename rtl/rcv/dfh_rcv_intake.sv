@@ -5,28 +5,53 @@ module dfh_rcv_intake
     input logic i_clk,
     input logic i_rst_n,
 
+    input logic [TICK_W-1:0] i_now_us,
+
     input logic        [GAP_UPDATES-1:0] i_upd_valid,
     input gap_update_t [GAP_UPDATES-1:0] i_upd,
 
+    // the entry read in this cycle, which leaves in the next
+    output logic                 o_read,
+    output logic                 o_read_split,
+    output logic [GAP_REC_W-1:0] o_read_parent,
+
     output logic       o_valid,
-    input  logic       i_ready,
-    output upd_entry_t o_entry
+    output upd_entry_t o_entry,
+
+    output logic o_busy
 );
 
+  localparam int BANKS = GAP_UPDATES;
+  localparam int BANK_BITS = $clog2(BANKS);
+  localparam int BANK_DEPTH = UPDATE_DEPTH / BANKS;
+  localparam int ROW_BITS = $clog2(BANK_DEPTH);
   localparam int PTR_W = $clog2(UPDATE_DEPTH);
   localparam int FILL_W = PTR_W + 1;
   localparam int IN_COUNT_W = $clog2(GAP_UPDATES + 1);
 
-  upd_entry_t entries[UPDATE_DEPTH];
+  typedef struct packed {
+    logic                 split;
+    logic [GAP_REC_W-1:0] parent;
+  } side_t;
+
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
   logic [FILL_W-1:0] count_r;
   logic [IN_COUNT_W-1:0] in_count;
-  logic pop;
+  logic [GAP_UPDATES-1:0][BANK_BITS-1:0] rank;
+  logic read;
+  logic [BANK_BITS-1:0] read_bank_r;
+  logic valid_r;
 
-  // keep only the fields the engine uses
-  function automatic upd_entry_t compact(input gap_update_t update);
+  // keep only the fields the engine uses, with the deadlines taken now
+  function automatic upd_entry_t compact(input gap_update_t update, input logic [TICK_W-1:0] now);
     upd_entry_t entry;
+    logic [TICK_W-1:0] bound_delay;
+    logic [TICK_W-1:0] wait_delay;
+    bound_delay = (TICK_W'(update.cfg.gap_bound_us) > MAX_DELAY_US) ? MAX_DELAY_US :
+        TICK_W'(update.cfg.gap_bound_us);
+    wait_delay = (TICK_W'(update.cfg.line_wait_us) < bound_delay) ?
+        TICK_W'(update.cfg.line_wait_us) : bound_delay;
     entry.op = update.op;
     entry.channel = update.channel;
     entry.record = update.record;
@@ -38,62 +63,130 @@ module dfh_rcv_intake
     entry.mode = update.cfg.recovery_mode;
     entry.session = update.cfg.recovery_session;
     entry.reply_port = update.cfg.reply_port;
-    entry.line_wait_us = update.cfg.line_wait_us;
-    entry.gap_bound_us = update.cfg.gap_bound_us;
+    entry.wait_at = now + wait_delay;
+    entry.bound_at = now + bound_delay;
     return entry;
   endfunction
 
+  // valid lanes are packed in lane order behind the write pointer, one per bank
   always_comb begin
     in_count = '0;
     for (int lane = 0; lane < GAP_UPDATES; lane++) begin
-      in_count = in_count + IN_COUNT_W'(i_upd_valid[lane]);
+      rank[lane] = BANK_BITS'(in_count);
+      in_count   = in_count + IN_COUNT_W'(i_upd_valid[lane]);
     end
   end
 
-  assign o_valid = (count_r != '0);
-  assign o_entry = entries[rd_ptr_r];
-  assign pop = o_valid && i_ready;
+  logic [BANKS-1:0] bank_wr_en;
+  logic [BANKS-1:0][ROW_BITS-1:0] bank_wr_row;
+  upd_entry_t [BANKS-1:0] bank_wr_data;
+  upd_entry_t [BANKS-1:0] bank_rd_data;
+  logic [BANKS-1:0] bank_rd_en;
 
-  // valid lanes are packed in lane order behind the write pointer
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic [BANK_BITS-1:0] offset;
+      offset = BANK_BITS'(bank) - wr_ptr_r[BANK_BITS-1:0];
+      bank_wr_en[bank] = 1'b0;
+      bank_wr_row[bank] = ROW_BITS'((wr_ptr_r + PTR_W'(offset)) >> BANK_BITS);
+      bank_wr_data[bank] = compact(i_upd[0], i_now_us);
+      for (int lane = 0; lane < GAP_UPDATES; lane++) begin
+        if (i_upd_valid[lane] && (rank[lane] == offset)) begin
+          bank_wr_en[bank]   = 1'b1;
+          bank_wr_data[bank] = compact(i_upd[lane], i_now_us);
+        end
+      end
+      bank_rd_en[bank] = read && (rd_ptr_r[BANK_BITS-1:0] == BANK_BITS'(bank));
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    dfh_ram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH($bits(upd_entry_t)),
+        .LANES(1)
+    ) u_ram (
+        .i_clk     (i_clk),
+        .i_wr_en   (bank_wr_en[bank]),
+        .i_wr_addr (bank_wr_row[bank]),
+        .i_wr_data (bank_wr_data[bank]),
+        .i_wr_lanes(1'b1),
+        .i_rd_en   (bank_rd_en[bank]),
+        .i_rd_addr (rd_ptr_r[PTR_W-1:BANK_BITS]),
+        .o_rd_data (bank_rd_data[bank])
+    );
+  end
+
+  // split flag and parent, needed in the read cycle for the parent's timer read
+  side_t side_r[BANKS][BANK_DEPTH];
+
   always_ff @(posedge i_clk) begin
-    logic [PTR_W-1:0] position;
-    position = wr_ptr_r;
-    for (int lane = 0; lane < GAP_UPDATES; lane++) begin
-      if (i_upd_valid[lane]) begin
-        entries[position] <= compact(i_upd[lane]);
-        position = position + 1'b1;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (bank_wr_en[bank]) begin
+        side_r[bank][bank_wr_row[bank]] <= '{
+            split: (bank_wr_data[bank].op == GUPD_SPLIT),
+            parent: bank_wr_data[bank].parent
+        };
       end
     end
   end
+
+  // one entry a cycle, read once it is in its bank
+  assign read = (count_r != '0);
+  assign o_read = read;
+  assign o_read_split = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].split;
+  assign o_read_parent = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].parent;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r  <= '0;
+      valid_r  <= 1'b0;
     end else begin
       wr_ptr_r <= wr_ptr_r + PTR_W'(in_count);
-      rd_ptr_r <= rd_ptr_r + PTR_W'(pop);
-      count_r  <= count_r + FILL_W'(in_count) - FILL_W'(pop);
+      rd_ptr_r <= rd_ptr_r + PTR_W'(read);
+      count_r  <= count_r + FILL_W'(in_count) - FILL_W'(read);
+      valid_r  <= read;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (read) begin
+      read_bank_r <= rd_ptr_r[BANK_BITS-1:0];
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_entry = bank_rd_data[read_bank_r];
+  assign o_busy  = read || valid_r;
 
 `ifndef SYNTHESIS
   // there is no backpressure toward the channel pipeline
   property p_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n)
-        (32'(count_r) + 32'(in_count) - 32'(pop)) <= UPDATE_DEPTH;
+        (32'(count_r) + 32'(in_count) - 32'(read)) <= UPDATE_DEPTH;
   endproperty
   a_no_overflow :
   assert property (p_no_overflow);
 
-  property p_head_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) (o_valid && !i_ready) |=> $stable(
-        o_entry
-    );
+  property p_lanes_stored;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+        bank_wr_en
+    )) == 32'(in_count);
   endproperty
-  a_head_stable :
-  assert property (p_head_stable);
+  a_lanes_stored :
+  assert property (p_lanes_stored);
+
+  property p_side_matches;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> ($past(
+        o_read_parent
+    ) == o_entry.parent) && ($past(
+        o_read_split
+    ) == (o_entry.op == GUPD_SPLIT));
+  endproperty
+  a_side_matches :
+  assert property (p_side_matches);
 `endif
 
 endmodule

@@ -5,11 +5,10 @@ package dfh_rcv_pkg;
   // time in microsecond ticks, compared by signed difference
   localparam int TICK_W = 32;
   localparam int SLOT_W = 8;
-  localparam int NUM_SLOTS = 1 << SLOT_W;
   localparam logic [TICK_W-1:0] MAX_DELAY_US = 'hFF_0000;
 
   localparam int ATTEMPT_W = 8;
-  localparam int UPDATE_DEPTH = 32;
+  localparam int UPDATE_DEPTH = 64;
   localparam int EVENT_DEPTH = 8;
   localparam int JOB_DEPTH = NUM_GAP_RECORDS;
 
@@ -26,22 +25,13 @@ package dfh_rcv_pkg;
   localparam int SESSIONS_SPAN = NUM_SESSIONS * SESSION_STRIDE;
   localparam int TEMPLATES_SPAN = NUM_SESSIONS * TEMPLATE_STRIDE;
 
-  // list links, msb set for none
-  typedef logic [GAP_REC_W:0] link_t;
-  localparam link_t LINK_NONE = {1'b1, GAP_REC_W'(0)};
-
-  typedef enum logic [2:0] {
-    LIST_NONE = 3'd0,
-    LIST_DUE  = 3'd1,
-    LIST_L0   = 3'd2,
-    LIST_L1   = 3'd3,
-    LIST_L2   = 3'd4
+  // list of a wheel place, due list first
+  typedef enum logic [1:0] {
+    LIST_DUE = 2'd0,
+    LIST_L0  = 2'd1,
+    LIST_L1  = 2'd2,
+    LIST_L2  = 2'd3
   } level_e;
-
-  typedef struct packed {
-    level_e level;
-    logic [SLOT_W-1:0] slot;
-  } place_t;
 
   typedef enum logic [1:0] {
     PHASE_LINE_WAIT  = 2'd0,
@@ -98,7 +88,7 @@ package dfh_rcv_pkg;
     32'h3F07_7F07
   };
 
-  // gap update as kept by the engine
+  // gap update as kept by the engine, with its deadlines taken when it is queued
   typedef struct packed {
     gap_update_e             op;
     logic [CHANNEL_W-1:0]    channel;
@@ -111,14 +101,15 @@ package dfh_rcv_pkg;
     recovery_mode_e          mode;
     logic [SESSION_W-1:0]    session;
     logic [15:0]             reply_port;
-    logic [23:0]             line_wait_us;
-    logic [23:0]             gap_bound_us;
+    logic [TICK_W-1:0]       wait_at;
+    logic [TICK_W-1:0]       bound_at;
   } upd_entry_t;
 
   // per-record fields that only the request builder reads
   typedef struct packed {
     logic [SESSION_ID_W-1:0] session_id;
     logic [15:0]             reply_port;
+    recovery_mode_e          mode;
     logic [SESSION_W-1:0]    session;
   } rec_info_t;
 
@@ -126,6 +117,23 @@ package dfh_rcv_pkg;
     logic [SEQ_W-1:0] end_seq;
     logic [SEQ_W-1:0] start;
   } rec_bounds_t;
+
+  // timer fields of a record, read by the update stages for a split's parent
+  typedef struct packed {
+    phase_e               phase;
+    logic [ATTEMPT_W-1:0] attempts;
+    logic [TICK_W-1:0]    bound;
+    logic [TICK_W-1:0]    deadline;
+  } rec_timer_t;
+
+  // the whole record row, read by the walker
+  typedef struct packed {
+    logic [TAG_W-1:0]     tag;
+    logic [CHANNEL_W-1:0] channel;
+    recovery_mode_e       mode;
+    logic [SESSION_W-1:0] session;
+    rec_timer_t           timer;
+  } rec_row_t;
 
   // builder requests to the record flags
   typedef struct packed {

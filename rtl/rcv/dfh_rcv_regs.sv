@@ -15,11 +15,14 @@ module dfh_rcv_regs
     output logic [          31:0] o_reg_rdata,
 
     output session_cfg_t [NUM_SESSIONS-1:0] o_sessions,
+    output logic         [NUM_SESSIONS-1:0] o_bucket_restart,
 
     // template reads of the request builder take the port first
     input  logic                  i_tpl_rd_en,
     input  logic [ SESSION_W-1:0] i_tpl_rd_session,
-    output logic [TEMPLATE_W-1:0] o_tpl_data
+    output logic [TEMPLATE_W-1:0] o_tpl_data,
+
+    output logic o_busy
 );
 
   localparam int WORD_W = 32;
@@ -79,6 +82,16 @@ module dfh_rcv_regs
   end
 
   assign o_sessions = sessions_r;
+
+  // a write of the token word empties that session's bucket
+  localparam logic [2:0] TOKEN_WORD = 3'd5;
+
+  always_comb begin
+    o_bucket_restart = '0;
+    if (take && i_reg_write && in_sessions && (session_word == TOKEN_WORD)) begin
+      o_bucket_restart[session_index] = 1'b1;
+    end
+  end
 
   // template ram
   logic tpl_wr_en;
@@ -140,6 +153,7 @@ module dfh_rcv_regs
   end
 
   assign o_init_done = init_done_r;
+  assign o_busy = !init_done_r || read_stage1_r || o_reg_rvalid;
 
 `ifndef SYNTHESIS
   property p_no_access_before_init;

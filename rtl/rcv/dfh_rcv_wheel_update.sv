@@ -1,0 +1,200 @@
+module dfh_rcv_wheel_update
+  import dfh_pkg::*;
+  import dfh_rcv_pkg::*;
+#(
+    parameter  int RECORDS   = 256,
+    parameter  int SLOT_BITS = SLOT_W,
+    localparam int REC_W     = $clog2(RECORDS),
+    localparam int PLACE_W   = 2 + SLOT_BITS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [TICK_W-1:0] i_now_us,
+    input logic              i_step,
+    input logic [TICK_W-1:0] i_wheel,
+
+    // queue read of the entry that arrives in the next cycle
+    input logic                 i_read,
+    input logic                 i_read_split,
+    input logic [GAP_REC_W-1:0] i_read_parent,
+
+    input logic i_valid,
+    // the range and reply fields go to the record rams, not to the wheel
+    /* verilator lint_off UNUSEDSIGNAL */
+    input upd_entry_t i_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // parent timers, read a stage ahead
+    output logic                   o_timer_rd_en,
+    output logic       [REC_W-1:0] o_timer_rd_addr,
+    input  rec_timer_t             i_timer_rd_data,
+
+    // record row writes of this unit and the walker, and the list operation of this cycle
+    input logic                   i_row_wr_en,
+    input logic       [REC_W-1:0] i_row_wr_addr,
+    input rec_timer_t             i_row_wr_timer,
+    input logic                   i_op_valid,
+    input logic       [REC_W-1:0] i_op_record,
+    input logic                   i_op_insert,
+
+    input logic [RECORDS-1:0] i_rec_valid,
+    input logic [RECORDS-1:0] i_armed,
+    input logic               i_walk_held,
+    input logic [  REC_W-1:0] i_walk_record,
+
+    // list operation and record write of stage 2
+    output logic                   o_s1_insert,
+    output logic                   o_list_valid,
+    output logic                   o_list_remove,
+    output logic                   o_list_insert,
+    output logic     [PLACE_W-1:0] o_list_target,
+    output logic     [  REC_W-1:0] o_record,
+    output logic                   o_open,
+    output logic                   o_close,
+    output rec_row_t               o_row,
+
+    output logic o_busy
+);
+
+  // stage 1, parent timers forwarded from writes in the read cycle and in this one
+  logic fwd_valid_r;
+  rec_timer_t fwd_timer_r;
+  logic [REC_W-1:0] s1_record;
+  logic [REC_W-1:0] s1_parent;
+  logic s1_open;
+  logic s1_split;
+  rec_timer_t parent_timer;
+  logic parent_armed;
+  logic parent_due;
+  logic [TICK_W-1:0] now_next;
+  logic [TICK_W-1:0] place_deadline;
+  logic [PLACE_W-1:0] s1_target;
+
+  assign o_timer_rd_en   = i_read && i_read_split;
+  assign o_timer_rd_addr = REC_W'(i_read_parent);
+
+  always_ff @(posedge i_clk) begin
+    fwd_valid_r <= i_row_wr_en && (i_row_wr_addr == REC_W'(i_read_parent));
+    fwd_timer_r <= i_row_wr_timer;
+  end
+
+  assign s1_record = REC_W'(i_entry.record);
+  assign s1_parent = REC_W'(i_entry.parent);
+  assign s1_open = i_valid && (i_entry.op == GUPD_OPEN);
+  assign s1_split = i_valid && (i_entry.op == GUPD_SPLIT);
+  assign o_s1_insert = s1_open || s1_split;
+
+  always_comb begin
+    if (i_row_wr_en && (i_row_wr_addr == s1_parent)) begin
+      parent_timer = i_row_wr_timer;
+    end else if (fwd_valid_r) begin
+      parent_timer = fwd_timer_r;
+    end else begin
+      parent_timer = i_timer_rd_data;
+    end
+    if (i_op_valid && (i_op_record == s1_parent)) begin
+      parent_armed = i_op_insert;
+    end else begin
+      parent_armed = i_armed[s1_parent];
+    end
+  end
+
+  // the parent's deadline as it stands against the time of stage 2
+  assign now_next = i_now_us + TICK_W'(i_step);
+  assign parent_due = (tick_diff(now_next, parent_timer.deadline) >= 0);
+  assign place_deadline = s1_open ? i_entry.wait_at : parent_timer.deadline;
+
+  dfh_rcv_wheel_place #(
+      .SLOT_BITS(SLOT_BITS)
+  ) u_place (
+      .i_deadline(place_deadline),
+      .i_wheel   (i_wheel),
+      .o_place   (s1_target)
+  );
+
+  // stage 2 registers
+  logic s2_valid_r;
+  gap_update_e s2_op_r;
+  logic [REC_W-1:0] s2_record_r;
+  logic [REC_W-1:0] s2_parent_r;
+  logic [TAG_W-1:0] s2_tag_r;
+  logic [CHANNEL_W-1:0] s2_channel_r;
+  recovery_mode_e s2_mode_r;
+  logic [SESSION_W-1:0] s2_session_r;
+  rec_timer_t s2_timer_r;
+  logic [PLACE_W-1:0] s2_target_r;
+  logic s2_parent_armed_r;
+  logic s2_parent_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+    end else begin
+      s2_valid_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      s2_op_r <= i_entry.op;
+      s2_record_r <= s1_record;
+      s2_parent_r <= s1_parent;
+      s2_tag_r <= i_entry.tag;
+      s2_channel_r <= i_entry.channel;
+      s2_mode_r <= i_entry.mode;
+      s2_session_r <= i_entry.session;
+      s2_target_r <= s1_target;
+      s2_parent_armed_r <= parent_armed;
+      s2_parent_due_r <= parent_due;
+      if (s1_open) begin
+        s2_timer_r <= '{
+            phase: PHASE_LINE_WAIT,
+            attempts: '0,
+            bound: i_entry.bound_at,
+            deadline: i_entry.wait_at
+        };
+      end else begin
+        s2_timer_r <= parent_timer;
+      end
+    end
+  end
+
+  // stage 2, list operation and record write
+  logic s2_open;
+  logic s2_split;
+  logic s2_close;
+  logic parent_in_flight;
+
+  assign s2_open = s2_valid_r && (s2_op_r == GUPD_OPEN);
+  assign s2_split = s2_valid_r && (s2_op_r == GUPD_SPLIT);
+  assign s2_close = s2_valid_r && (s2_op_r == GUPD_CLOSE) && i_rec_valid[s2_record_r];
+
+  // the parent's expiry counts as in flight from its deadline until the walker re-arms it
+  assign parent_in_flight = !s2_parent_armed_r || s2_parent_due_r ||
+      (i_walk_held && (i_walk_record == s2_parent_r));
+
+  assign o_list_valid = s2_open || s2_split || (s2_close && i_armed[s2_record_r]);
+  assign o_list_remove = s2_close;
+  assign o_list_insert = s2_open || s2_split;
+  assign o_list_target = (s2_split && parent_in_flight) ? {LIST_DUE, SLOT_BITS'(0)} : s2_target_r;
+  assign o_record = s2_record_r;
+  assign o_open = s2_open || s2_split;
+  assign o_close = s2_close;
+
+  always_comb begin
+    o_row = '{
+        tag: s2_tag_r,
+        channel: s2_channel_r,
+        mode: s2_mode_r,
+        session: s2_session_r,
+        timer: s2_timer_r
+    };
+    if (s2_split && parent_in_flight) begin
+      o_row.timer.deadline = i_now_us;
+    end
+  end
+
+  assign o_busy = s2_valid_r;
+
+endmodule
