@@ -50,7 +50,7 @@ Units
    * - ``dfh_buf``
      - Eight banks of 4096 x 512 bits, per-bank free lists and cell chains, first-cell offers, header writes, port hold arbitration, realigned dequeue, written bits, bank occupancy and sleep, exact busy line.
    * - ``dfh_rcv``
-     - Gap timers in a three-level wheel, request builder with checksum fill, token buckets, backoff and retry limit, recovery session registers and templates.
+     - Update queue in four RAM banks, gap timers in a three-level wheel with record rows in RAM, request builder with checksum fill, token buckets, backoff and retry limit, recovery session registers and templates, exact busy line. Its time base ``dfh_rcv_time`` sits at the top on the free-running clock.
    * - ``dfh_out``
      - Delivery-order queues per class, release staging per class, port and release payload selection, class scheduling with minimum shares, message walk, records, destinations, per-channel next-sequence check and release trim, per-channel counts behind one clock gate per channel group.
    * - ``dfh_pmu``
@@ -240,13 +240,64 @@ Timer wheel
 list or in one of three levels of 256 slots. A level-0 slot spans 1 us, a
 level-1 slot 256 us and a level-2 slot 65,536 us. The lists are doubly linked
 through ``next_r`` and ``prev_r``, and one list operation (a remove followed by
-an insert) is made per cycle. An update from ``dfh_seq`` takes the list
-operation in the cycle it arrives, and the walker waits behind it.
+an insert) is made per cycle. The links, the 769 list heads and one armed bit
+per record are flops (about 12 kbit), because a remove and insert writes two
+next links, three previous links and two heads in one cycle. The previous link
+of a list head names its list, so a remove finds the head to rewrite from the
+links alone. The remaining record fields (tag, channel, mode, session, phase,
+retry count, bound and next deadline) are a RAM row per record, kept in two
+copies that share one write port. The update stages read the timer fields of
+one copy and the walker reads the whole row of the other. A record is armed
+exactly while it has a list entry, so a valid record that is not armed has had
+its bound expiry.
+
+Updates arrive from the intake queue one per cycle and pass three stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Read
+     - The queue entry is read from its bank. The split flag and parent come
+       from a small flop table of the queue, and the parent's timer fields are
+       read from the RAM.
+   * - 1
+     - Bounds and request fields are written to the builder's record RAMs. The
+       parent's timer fields are forwarded (below). The target place of an open
+       (from its line-wait deadline) or a split (from the parent's deadline) is
+       computed against the wheel time, together with whether the parent's
+       deadline has passed by the next cycle and whether the parent is armed.
+   * - 2
+     - The list operation, the row write and the flag updates. A split whose
+       parent's expiry is in flight (parent not armed, held by the walker, or
+       past its deadline) goes to the due list with the current time as its
+       deadline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write to the parent's row
+     - Forwarded from
+   * - In the read cycle (RAM returns the old row)
+     - A register that captures the write data when its address matches the
+       parent being read.
+   * - In stage 1
+     - The write port, selected by an address compare.
+   * - In stage 2
+     - Not possible. The walker commits only without a stage-2 list operation,
+       and stage 2 never writes a valid record.
+
+The wheel time moves only while the walker is free and neither stage 1 nor
+stage 2 holds an insert, so a place registered in stage 1 is still correct in
+stage 2 and an insert cannot land in the slot just found empty. While no record
+is armed, the wheel time follows the time base directly.
 
 The walker takes the due list first and then, at each wheel time, the slots
-that the time selects at levels 2, 1 and 0. A record walked at level 2 or 1 is
-only cascaded one level down. A record walked at level 0 or in the due list
-expires and gets its decision.
+that the time selects at levels 2, 1 and 0. It reads the picked record's row in
+the cycle of the pick. A record walked at level 2 or 1 is only cascaded one
+level down. A record walked at level 0 or in the due list expires and gets its
+decision.
 
 .. list-table::
    :header-rows: 1
@@ -263,21 +314,55 @@ expires and gets its decision.
 
 The new place of a walked record is registered before its list write, in
 ``WALK_READ`` for a cascade and in ``WALK_PLACE`` for an expiry. It stays valid
-because the wheel time moves only in ``WALK_FREE``. The lookups that tell
-whether the walked entry is still live are registered in every cycle, and the
-walker stays in ``WALK_OP`` for one more cycle after a list operation from an
-update. A job decision waits for the job queue even when its record already has
-a queue entry, so the builder's acknowledgement reaches only the record flags
-and the job output, never the list writes.
-The deadline of a split's parent is read in the update's first stage, with a
-deadline that the walker or an update writes in that cycle forwarded.
+because the wheel time moves only in ``WALK_FREE``. A stage-2 list operation on
+the walked record, from the cycle of the pick on, marks the walk dead, and a
+dead walk ends in ``WALK_OP`` without a commit. Only an update that closes the
+record can do this, and a later reopen cannot revive the walk. The walker's
+copy of the row is therefore current at the commit, which writes the whole
+row back. The commit waits in ``WALK_OP`` while stage 2 holds a list
+operation. A job decision waits for the job queue even when its record already
+has a queue entry, so the builder's acknowledgement reaches only the record
+flags and the job output, never the list writes.
 
 In the worst case all 256 records share a deadline on a level-2 boundary and
 each is walked three times, which takes 256 x (3 + 3 + 5) = 2,816 cycles or
 7.3 us. This is within the timer tolerance of the interface specification.
 The assertion ``a_wheel_lag`` checks that the wheel time trails the tick count
-by at most ``LAG_LIMIT`` microseconds, except after an expiry has waited for
-the event queue.
+by at most ``LAG_LIMIT`` microseconds while a record is armed, except after an
+expiry has waited for the event queue.
+
+The intake queue holds 64 updates in four RAM banks of 16. The valid lanes of
+one decision are packed in lane order behind the write pointer, so the entry at
+position p goes to bank p mod 4 and each bank takes at most one write per
+cycle. An entry is read in the cycle after it is written and leaves the queue in
+the cycle after that. The deadlines of an update are taken when it is queued.
+There is no backpressure toward ``dfh_seq``, and ``a_no_overflow`` checks that
+the queue never overflows.
+
+Recovery engine clock
+---------------------
+
+``dfh_rcv`` runs on a gated clock. Microsecond time comes from ``dfh_rcv_time``,
+which sits beside the gate on the free-running clock and holds a prescaler and
+a 32-bit microsecond count. ``dfh_rcv`` reports busy while its initialization
+runs, a register read is in flight, an update is queued or in the update
+stages, any gap record is valid, the walker holds a record or steps the wheel,
+an expiry waits in the event queue, a job is queued or the builder is not idle.
+With no gap record valid nothing is armed, so no deadline can fall while the
+clock is stopped, and the wheel time follows the time base in the first cycles
+after a restart. An update that restarts the clock reaches stage 1 two cycles
+later.
+
+Each token bucket keeps its token count and the time of its last token instead
+of an age count, and gains a token, at most one per cycle, whenever the time
+since then reaches the interval while the bucket is below its depth. A full
+bucket keeps no time, and a request that takes a token from a full bucket
+starts its interval. The buckets therefore catch up within 255 cycles after a
+restart and never need the clock while stopped. ``dfh_rcv_time`` also counts
+wraps of the low 24 bits of its time while the engine is stopped. After two,
+the stop has lasted longer than the longest fill (255 tokens of 65,535 us), and
+every bucket is filled at once on the restart, which also keeps the time
+differences of the buckets inside 32 bits.
 
 Latency budget
 --------------
@@ -356,6 +441,15 @@ themselves.
    * - Release-queue links
      - 9025 nodes
      - ``dfh_gap``
+   * - Gap update queue, x4 banks
+     - 16 x 377 bits
+     - ``dfh_rcv``
+   * - Timer-wheel record rows, two copies
+     - 256 x 74 and 256 x 97 bits
+     - ``dfh_rcv``
+   * - Gap bounds and request fields
+     - 256 x 128 and 256 x 150 bits
+     - ``dfh_rcv``
    * - Counters
      - 512 x 512 bits
      - ``dfh_csr``

@@ -122,3 +122,21 @@ Second review
      - High
      - Widen and compare against the new session's frontier for the restarting packet and the same-channel packet behind it.
      - ``make test-seq`` restart-widening case and the top-level test ``session_review``.
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R3-3
+     - With the timer-wheel links in one-write RAM, a remove and insert writes the next links twice, the previous links three times and two slot heads. At three cycles per list operation the walk of 256 records takes 9.3 us against the 8 us tolerance, and the 32-entry update queue, which has no backpressure, overflows after about 70 cycles of pairwise reordering at line rate and loses gap opens.
+     - High
+     - Links, slot heads and one armed bit per record stay in flops, one list operation per cycle. Only the record fields move to RAM, in two copies for the update stages and the walker. The update queue is four RAM banks of 16, one bank per update of a decision.
+     - ``make test-rcv`` cases ``one_deadline_256`` (256 records on one level-1 deadline, every line wait and bound within the tolerance at 384 cycles per microsecond) and ``sustained_reorder`` (opens and closes near one a cycle with four-update bursts under ``a_no_overflow``), and the top-level gap tests with the same assertion.

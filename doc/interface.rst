@@ -592,10 +592,14 @@ its start. The upper part of a split gap keeps the lower part's opening time,
 retry count and backoff, and it is due at once when the split meets the lower
 part's expiry.
 
-Every request takes a token from its session. The bucket is empty after reset,
-gains a token every ``token_interval_us`` up to ``bucket_depth``, and a request
-without a token waits while other sessions' requests go ahead. A bucket of
-depth zero with a nonzero interval sends nothing.
+Every request takes a token from its session. The bucket is empty after reset
+and after every write of word 5 of the session, and the write starts its
+interval. A bucket below ``bucket_depth`` gains a token when
+``token_interval_us`` have passed since its interval started, and the next
+interval starts then. A full bucket gains nothing, and the request that takes a
+token from a full bucket starts the next interval. A request without a token
+waits while other sessions' requests go ahead. A bucket of depth zero with a
+nonzero interval sends nothing.
 
 The timers count whole microseconds of 384 cycles. A gap's line wait, retries
 and bound expire between 1 us before and 8 us after their nominal time, counted
@@ -1170,8 +1174,9 @@ pipelines drain before the clock stops.
    * - ``dfh_rcv``
      - 13
      - A gap update, a register access.
-     - Initialization, an open gap with its timer, a request frame or event
-       in progress.
+     - Initialization, a register read in flight, a gap update not yet
+       applied, an open gap record, an expiry waiting for its slot, a request
+       job queued, a request frame being built or sent.
    * - ``dfh_out``
      - 14
      - A delivery-order entry, a delivered row, a release entry or row.
@@ -1191,6 +1196,25 @@ times. The first beat of a frame at a gated port restarts the port's clock in
 the cycle it leaves the input register, so the frame is neither lost nor
 delayed. Beats that arrive before the clock runs are held in the buffer and
 replayed in order.
+
+Recovery engine
+~~~~~~~~~~~~~~~
+
+The busy line of ``dfh_rcv`` is exact. A gap record is open from the ``OPEN``
+or ``SPLIT`` update that names it to the ``CLOSE`` update that names it, and an
+update is applied within four cycles of its arrival when no earlier updates
+are queued. With no gap record open, the engine's clock therefore stops
+``PMU_IDLE`` cycles after the last of these: a gap update, a register access,
+the application of the update that closed the last open record, the
+``o_req_tlast`` beat of the last request frame, and the acceptance of the last
+expiry by the channel pipeline. The timer tick and the token buckets never keep
+it clocked.
+
+Time runs on while the engine is stopped. A gap opened by an update that
+restarts the clock is timed from the cycle of the update, as at any other time.
+A token bucket gains, when the clock restarts, the tokens that its interval
+rule gives for the stopped time, so requests sent after a stop find the same
+tokens as without one.
 
 Channel groups
 ~~~~~~~~~~~~~~

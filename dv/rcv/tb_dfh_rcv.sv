@@ -973,6 +973,373 @@ module tb_dfh_rcv;
     program_all();
   endtask
 
+
+  // second engine at the shipped 384 cycles per microsecond, clocked through the power manager's
+  // idle counter and a clock gate as at the top level
+
+  localparam int FAST_CYCLES_PER_US = 384;
+  localparam int FAST_LAG_LIMIT = 8;
+  localparam int FAST_IDLE = 16;
+
+  logic fast_rst_n;
+  logic fast_clk;
+  logic fast_clk_en;
+  logic fast_init_done;
+  logic [GAP_UPDATES-1:0] fast_upd_valid;
+  gap_update_t [GAP_UPDATES-1:0] fast_upd;
+  logic fast_event_valid;
+  seq_event_t fast_event;
+  logic fast_req_tvalid;
+  logic [REQ_DATA_W-1:0] fast_req_tdata;
+  logic [REQ_KEEP_W-1:0] fast_req_tkeep;
+  logic fast_req_tlast;
+  logic [PORT_W-1:0] fast_req_tdest;
+  logic fast_reg_valid;
+  logic fast_reg_ready;
+  logic fast_reg_write;
+  logic [12:0] fast_reg_addr;
+  logic [31:0] fast_reg_wdata;
+  logic fast_reg_rvalid;
+  logic [31:0] fast_reg_rdata;
+  logic [31:0] fast_now_us;
+  logic fast_step;
+  logic fast_long_stop;
+  logic fast_busy;
+
+  dfh_rcv_time #(
+      .CYCLES_PER_US(FAST_CYCLES_PER_US)
+  ) fast_time (
+      .i_clk          (clk),
+      .i_rst_n        (fast_rst_n),
+      .i_engine_clk_en(fast_clk_en),
+      .o_now_us       (fast_now_us),
+      .o_step         (fast_step),
+      .o_long_stop    (fast_long_stop)
+  );
+
+  dfh_pmu_idle fast_idle (
+      .i_clk    (clk),
+      .i_rst_n  (fast_rst_n),
+      .i_allow  (fast_rst_n),
+      .i_limit  (dfh_pmu_pkg::IDLE_W'(FAST_IDLE)),
+      .i_request((fast_upd_valid != '0) || fast_reg_valid),
+      .i_busy   (fast_busy),
+      .o_enable (fast_clk_en)
+  );
+
+  dfh_clk_gate fast_gate (
+      .i_clk      (clk),
+      .i_enable   (fast_clk_en),
+      .i_test_mode(1'b0),
+      .o_clk      (fast_clk)
+  );
+
+  dfh_rcv #(
+      .LAG_LIMIT(FAST_LAG_LIMIT)
+  ) fast (
+      .i_clk        (fast_clk),
+      .i_rst_n      (fast_rst_n),
+      .o_init_done  (fast_init_done),
+      .i_now_us     (fast_now_us),
+      .i_step       (fast_step),
+      .i_long_stop  (fast_long_stop),
+      .i_upd_valid  (fast_upd_valid),
+      .i_upd        (fast_upd),
+      .o_event_valid(fast_event_valid),
+      .i_event_ready(1'b1),
+      .o_event      (fast_event),
+      .o_req_tvalid (fast_req_tvalid),
+      .i_req_tready (1'b1),
+      .o_req_tdata  (fast_req_tdata),
+      .o_req_tkeep  (fast_req_tkeep),
+      .o_req_tlast  (fast_req_tlast),
+      .o_req_tdest  (fast_req_tdest),
+      .i_reg_valid  (fast_reg_valid),
+      .o_reg_ready  (fast_reg_ready),
+      .i_reg_write  (fast_reg_write),
+      .i_reg_addr   (fast_reg_addr),
+      .i_reg_wdata  (fast_reg_wdata),
+      .o_reg_rvalid (fast_reg_rvalid),
+      .o_reg_rdata  (fast_reg_rdata),
+      .o_busy       (fast_busy)
+  );
+
+  // what the fast engine sends, timed in microseconds of its own time base
+  typedef struct {
+    bit open;
+    int tag;
+    expire_reason_e first_reason;
+    longint first_us;
+    expire_reason_e reason;
+    longint event_us;
+    int events;
+  } fast_record_t;
+
+  fast_record_t fast_records[RECORDS];
+  int fast_free[$];
+  longint fast_frames[$];
+  longint fast_events;
+  longint fast_gated_cycles;
+  bit fast_done;
+
+  always @(posedge clk) begin
+    if (fast_rst_n && !fast_clk_en) fast_gated_cycles++;
+    if (fast_rst_n && fast_event_valid) begin
+      int record;
+      record = int'(fast_event.gap_record);
+      if (fast_event.kind != EVENT_TIMER)
+        $fatal(1, "fast engine: event of kind %0d", fast_event.kind);
+      if (fast_records[record].open && (int'(fast_event.arg[7:0]) == fast_records[record].tag)) begin
+        if (fast_records[record].events == 0) begin
+          fast_records[record].first_reason = expire_reason_e'(fast_event.arg[9:8]);
+          fast_records[record].first_us = longint'(fast_now_us);
+        end
+        fast_records[record].reason   = expire_reason_e'(fast_event.arg[9:8]);
+        fast_records[record].event_us = longint'(fast_now_us);
+        fast_records[record].events++;
+      end
+      fast_events++;
+    end
+    if (fast_rst_n && fast_req_tvalid && fast_req_tlast)
+      fast_frames.push_back(longint'(fast_now_us));
+  end
+
+  function automatic gap_update_t fast_update(gap_update_e op, int record, recovery_mode_e mode,
+                                              int session, int line_wait, int bound);
+    gap_update_t update;
+    update = '0;
+    update.op = op;
+    update.record = GAP_REC_W'(record);
+    update.channel = CHANNEL_W'(record);
+    update.tag = TAG_W'(fast_records[record].tag);
+    update.start = 64'(1000 * record);
+    update.end_seq = 64'(1000 * record + 100);
+    update.cfg.recovery_mode = mode;
+    update.cfg.recovery_session = SESSION_W'(session);
+    update.cfg.line_wait_us = 24'(line_wait);
+    update.cfg.gap_bound_us = 24'(bound);
+    update.cfg.enable = 1'b1;
+    return update;
+  endfunction
+
+  // one decision of up to four updates in one cycle, and as many cycles before the next
+  task automatic fast_decide(gap_update_t updates[$]);
+    @(negedge clk);
+    for (int lane = 0; lane < GAP_UPDATES; lane++) begin
+      fast_upd_valid[lane] = (lane < updates.size());
+      fast_upd[lane] = (lane < updates.size()) ? updates[lane] : '0;
+    end
+    @(negedge clk);
+    fast_upd_valid = '0;
+    repeat (updates.size() - 1) @(negedge clk);
+  endtask
+
+  function automatic gap_update_t fast_open(int record, recovery_mode_e mode, int session,
+                                            int line_wait, int bound);
+    fast_records[record].open = 1'b1;
+    fast_records[record].tag = (fast_records[record].tag + 1) % 256;
+    fast_records[record].events = 0;
+    return fast_update(GUPD_OPEN, record, mode, session, line_wait, bound);
+  endfunction
+
+  function automatic gap_update_t fast_close(int record);
+    fast_records[record].open = 1'b0;
+    fast_free.push_back(record);
+    return fast_update(GUPD_CLOSE, record, RECOVERY_MARK_LOST, 0, 0, 0);
+  endfunction
+
+  task automatic fast_reg_write_word(int addr, logic [31:0] data);
+    @(negedge clk);
+    fast_reg_valid = 1'b1;
+    fast_reg_write = 1'b1;
+    fast_reg_addr  = 13'(addr);
+    fast_reg_wdata = data;
+    do @(posedge clk); while (!fast_reg_ready);
+    @(negedge clk);
+    fast_reg_valid = 1'b0;
+  endtask
+
+  task automatic fast_wait_us(int us);
+    repeat (us * FAST_CYCLES_PER_US) @(posedge clk);
+  endtask
+
+  // the first and last event of a record within the interface's timer tolerance
+  function automatic void fast_check(int record, longint wait_us, longint bound_us);
+    if ((fast_records[record].events != 2) || (fast_records[record].first_reason != EXPIRE_LINE_WAIT) ||
+        (fast_records[record].reason != EXPIRE_BOUND)) begin
+      $fatal(1, "fast engine: record %0d has %0d expiries, not its line wait and bound", record,
+             fast_records[record].events);
+    end
+    if ((fast_records[record].first_us < wait_us - 1) ||
+        (fast_records[record].first_us > wait_us + FAST_LAG_LIMIT) ||
+        (fast_records[record].event_us < bound_us - 1) ||
+        (fast_records[record].event_us > bound_us + FAST_LAG_LIMIT)) begin
+      $fatal(1, "fast engine: record %0d expired at %0d and %0d us, nominal %0d and %0d us", record,
+             fast_records[record].first_us, fast_records[record].event_us, wait_us, bound_us);
+    end
+  endfunction
+
+  initial begin
+    fast_rst_n = 1'b0;
+    fast_upd_valid = '0;
+    fast_upd = '0;
+    fast_reg_valid = 1'b0;
+    fast_reg_write = 1'b0;
+    fast_reg_addr = '0;
+    fast_reg_wdata = '0;
+    fast_events = 0;
+    fast_gated_cycles = 0;
+    fast_done = 1'b0;
+    for (int record = 0; record < RECORDS; record++) begin
+      fast_records[record] = '{
+          open: 1'b0,
+          tag: record,
+          first_reason: EXPIRE_BOUND,
+          first_us: 0,
+          reason: EXPIRE_BOUND,
+          event_us: 0,
+          events: 0
+      };
+      fast_free.push_back(record);
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    fast_rst_n = 1'b1;
+    wait (fast_init_done);
+
+    // every record on one deadline at a level-1 boundary, cascaded and expired in one walk
+    begin
+      longint boundary;
+      gap_update_t updates[$];
+      @(posedge clk iff fast_step);
+      boundary = ((longint'(fast_now_us) >> dfh_rcv_pkg::SLOT_W) + 2) << dfh_rcv_pkg::SLOT_W;
+      for (int first = 0; first < RECORDS; first += GAP_UPDATES) begin
+        updates.delete();
+        for (int lane = 0; lane < GAP_UPDATES; lane++) begin
+          void'(fast_free.pop_front());
+          updates.push_back(fast_open(
+                            first + lane,
+                            RECOVERY_MARK_LOST,
+                            0,
+                            int'(boundary) - int'(fast_now_us),
+                            int'(boundary) - int'(fast_now_us) + 100
+                            ));
+        end
+        fast_decide(updates);
+      end
+      while (longint'(fast_now_us) < boundary + 100 + 2 * FAST_LAG_LIMIT) @(posedge clk);
+      for (int record = 0; record < RECORDS; record++) fast_check(record, boundary, boundary + 100);
+      for (int first = 0; first < RECORDS; first += GAP_UPDATES) begin
+        updates.delete();
+        for (int lane = 0; lane < GAP_UPDATES; lane++) updates.push_back(fast_close(first + lane));
+        fast_decide(updates);
+      end
+      cases["one_deadline_256"]++;
+    end
+
+    // pairwise reordering at line rate: opens and closes near one a cycle with bursts of four
+    begin
+      int open_records[$];
+      for (int step = 0; step < 20000; step++) begin
+        gap_update_t updates[$];
+        int count;
+        count = (step % 50 == 0) ? GAP_UPDATES : (($urandom_range(99) < 80) ? 1 : 0);
+        updates.delete();
+        for (int lane = 0; lane < count; lane++) begin
+          if ((fast_free.size() > 0) && ((open_records.size() < 8) || ($urandom_range(
+                  1
+              ) == 0))) begin
+            int record;
+            record = fast_free.pop_front();
+            open_records.push_back(record);
+            updates.push_back(
+                fast_open(
+                record, RECOVERY_MARK_LOST, 0, $urandom_range(0, 20), $urandom_range(20, 60)));
+          end else if (open_records.size() > 0) begin
+            updates.push_back(fast_close(open_records.pop_front()));
+          end
+        end
+        @(negedge clk);
+        for (int lane = 0; lane < GAP_UPDATES; lane++) begin
+          fast_upd_valid[lane] = (lane < updates.size());
+          fast_upd[lane] = (lane < updates.size()) ? updates[lane] : '0;
+        end
+      end
+      @(negedge clk);
+      fast_upd_valid = '0;
+      while (open_records.size() > 0) begin
+        gap_update_t updates[$];
+        updates.delete();
+        updates.push_back(fast_close(open_records.pop_front()));
+        fast_decide(updates);
+      end
+      cases["sustained_reorder"]++;
+    end
+
+    // stopped with no gap open, whatever the ticks and token buckets do
+    begin
+      longint gated_before;
+      fast_reg_write_word('h20 * 1 + 4 * 0, 32'h1 | (32'd1 << 8));
+      fast_reg_write_word('h20 * 1 + 4 * 3, 32'd1);
+      fast_reg_write_word('h20 * 1 + 4 * 4, 32'd4 | (32'd50 << 8));
+      fast_reg_write_word('h20 * 1 + 4 * 5, 32'd10 | (32'd3 << 16));
+      repeat (4 * FAST_IDLE) @(posedge clk);
+      if (fast_clk_en) $fatal(1, "fast engine: clocked with no gap open");
+      gated_before = fast_gated_cycles;
+      fast_wait_us(200);
+      if (fast_gated_cycles - gated_before != 200 * FAST_CYCLES_PER_US) begin
+        $fatal(1, "fast engine: clocked for %0d of %0d cycles with no gap open",
+               200 * FAST_CYCLES_PER_US - (fast_gated_cycles - gated_before),
+               200 * FAST_CYCLES_PER_US);
+      end
+      cases["gated_idle"]++;
+    end
+
+    // a gap opened in the first cycle after the stop, and tokens gained while stopped
+    begin
+      gap_update_t updates[$];
+      longint opened;
+      int timed;
+      int limited;
+      timed   = fast_free.pop_front();
+      limited = fast_free.pop_front();
+      updates.push_back(fast_open(timed, RECOVERY_MARK_LOST, 0, 20, 60));
+      updates.push_back(fast_open(limited, RECOVERY_RETRANS, 1, 5, 400));
+      @(negedge clk);
+      if (fast_clk_en) $fatal(1, "fast engine: clocked before the gap opens");
+      opened = longint'(fast_now_us);
+      fast_frames.delete();
+      for (int lane = 0; lane < GAP_UPDATES; lane++) begin
+        fast_upd_valid[lane] = (lane < updates.size());
+        fast_upd[lane] = (lane < updates.size()) ? updates[lane] : '0;
+      end
+      #0.1;
+      if (!fast_clk_en) $fatal(1, "fast engine: a gap update did not start the clock");
+      @(negedge clk);
+      fast_upd_valid = '0;
+      while (longint'(fast_now_us) < opened + 60 + 2 * FAST_LAG_LIMIT) @(posedge clk);
+      fast_check(timed, opened + 20, opened + 60);
+      // the three tokens gained while stopped go at once, the next one interval after the first
+      if ((fast_frames.size() < 4) || (fast_frames[0] < opened + 5 - 1) ||
+          (fast_frames[0] > opened + 5 + FAST_LAG_LIMIT) || (fast_frames[2] - fast_frames[0] > 1) ||
+          (fast_frames[3] - fast_frames[0] < 10 - 1) || (fast_frames[3] - fast_frames[0] > 10 + 1)) begin
+        foreach (fast_frames[index]) $write("%0d ", fast_frames[index]);
+        $display("");
+        $fatal(1, "fast engine: request times do not follow a full bucket, opened at %0d", opened);
+      end
+      updates.delete();
+      updates.push_back(fast_close(timed));
+      updates.push_back(fast_close(limited));
+      fast_decide(updates);
+      cases["wake_open"]++;
+      cases["tokens_while_stopped"]++;
+    end
+
+    repeat (4 * FAST_IDLE) @(posedge clk);
+    if (fast_clk_en) $fatal(1, "fast engine: clocked after the last gap closed");
+    fast_done = 1'b1;
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1386,6 +1753,7 @@ module tb_dfh_rcv;
         stale_events);
     $display("%0d request frames (%0d timed attempts, %0d after close), %0d splits, %0d reads",
              frames_checked, attempts_checked, stale_frames, split_frames, reads_checked);
+    wait (fast_done);
     foreach (cases[name]) $display("case %s", name);
     $display("PASS tb_dfh_rcv");
     $finish;
