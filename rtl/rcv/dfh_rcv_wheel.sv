@@ -107,6 +107,10 @@ module dfh_rcv_wheel
   logic update_busy;
 
   logic walk_commit;
+  // an expiry is told apart from a cascade only by the timer properties
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic walk_expire;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [REC_W-1:0] walk_record;
   logic walk_insert;
   logic [PLACE_W-1:0] walk_target;
@@ -217,6 +221,7 @@ module dfh_rcv_wheel
       .i_s2_list    (upd_list_valid),
       .i_s2_record  (upd_record),
       .o_commit     (walk_commit),
+      .o_expire     (walk_expire),
       .o_record     (walk_record),
       .o_insert     (walk_insert),
       .o_target     (walk_target),

@@ -34,6 +34,7 @@ module dfh_rcv_wheel_walk
 
     // list operation and record write of a decision
     output logic                   o_commit,
+    output logic                   o_expire,
     output logic     [  REC_W-1:0] o_record,
     output logic                   o_insert,
     output logic     [PLACE_W-1:0] o_target,
@@ -322,6 +323,7 @@ module dfh_rcv_wheel_walk
     o_row.timer.deadline = dec_deadline_r;
   end
 
+  assign o_expire = o_commit && walk_act_r;
   assign o_record = walk_record_r;
   assign o_insert = dec_insert_r;
   assign o_target = walk_target_r;

@@ -1,0 +1,100 @@
+module dfh_rcv_wheel_wrap
+  import dfh_pkg::*;
+  import dfh_rcv_pkg::*;
+#(
+    parameter int RECORDS   = 4,
+    parameter int SLOT_BITS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                            i_step,
+    input session_cfg_t [NUM_SESSIONS-1:0] i_sessions,
+
+    // the queue offers an entry, read now and applied from the next cycle
+    input logic       i_read,
+    input upd_entry_t i_next,
+
+    input logic     i_event_ready,
+    input logic     i_job_ready,
+    input job_ack_t i_job_ack
+);
+
+  localparam int REC_W = $clog2(RECORDS);
+
+  // start in reset, which only an initial value can pin down in a proof
+  logic first_r = 1'b1;
+  logic [TICK_W-1:0] now_r;
+  logic valid_r;
+  upd_entry_t entry_r;
+  logic [RECORDS-1:0] open_r;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    if (!i_rst_n) begin
+      now_r <= '0;
+      valid_r <= 1'b0;
+      open_r <= '0;
+    end else begin
+      now_r <= now_r + TICK_W'(i_step);
+      valid_r <= i_read;
+      if (i_read) begin
+        case (i_next.op)
+          GUPD_OPEN:  open_r[REC_W'(i_next.record)] <= 1'b1;
+          GUPD_SPLIT: open_r[REC_W'(i_next.record)] <= 1'b1;
+          GUPD_CLOSE: open_r[REC_W'(i_next.record)] <= 1'b0;
+          default:    ;
+        endcase
+      end
+    end
+    if (i_read) entry_r <= i_next;
+  end
+
+  // updates as the channel pipeline makes them: an open or split takes a free record, a split's
+  // parent and a changed or closed record are open, and the queue takes the deadlines from the
+  // time within the longest delay
+  always_comb begin
+    if (first_r) assume (!i_rst_n);
+    assume ((tick_diff(i_next.wait_at, now_r) >= 0) && (tick_diff(i_next.bound_at, i_next.wait_at) >= 0)
+        && (tick_diff(i_next.bound_at, now_r) <= signed'(MAX_DELAY_US)));
+    assume (32'(i_next.record) < RECORDS);
+    assume (32'(i_next.parent) < RECORDS);
+    if (i_read && ((i_next.op == GUPD_OPEN) || (i_next.op == GUPD_SPLIT))) begin
+      assume (!open_r[REC_W'(i_next.record)]);
+    end
+    if (i_read && (i_next.op == GUPD_SPLIT)) assume (open_r[REC_W'(i_next.parent)]);
+    if (i_read && ((i_next.op == GUPD_CLOSE) || (i_next.op == GUPD_CHANGE))) begin
+      assume (open_r[REC_W'(i_next.record)]);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dfh_rcv_wheel #(
+      .RECORDS  (RECORDS),
+      .SLOT_BITS(SLOT_BITS)
+  ) u_wheel (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sessions   (i_sessions),
+      .i_now_us     (now_r),
+      .i_step       (i_step),
+      .i_read       (i_read),
+      .i_read_split (i_next.op == GUPD_SPLIT),
+      .i_read_parent(i_next.parent),
+      .i_upd_valid  (valid_r),
+      .i_upd        (entry_r),
+      .o_event_valid(),
+      .i_event_ready(i_event_ready),
+      .o_event      (),
+      .o_job_valid  (),
+      .i_job_ready  (i_job_ready),
+      .o_job        (),
+      .i_job_ack    (i_job_ack),
+      .o_rec_valid  (),
+      .o_rec_want   (),
+      .o_rec_restart(),
+      .o_busy       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+endmodule
