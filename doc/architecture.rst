@@ -76,7 +76,9 @@ Flow control
 
 Nothing upstream of the port FIFOs can stall. ``dfh_out`` raises its stall when
 any class queue has fewer free entries than the entries that can still be in
-flight behind the issue point. The arbiter then stops issuing, summaries wait
+flight behind the issue point. ``dfh_rcv`` raises its stall when its update
+queue has fewer than 96 free entries, room for 24 more decisions of four
+updates each. The arbiter then stops issuing, summaries wait
 in the port packet queues, and a port whose FIFO fills drops whole frames as
 ``OVERFLOW``. Decisions return to the ports without flow control, because every
 decision frees or consumes an entry of the port's own queue.
@@ -319,8 +321,11 @@ the walked record, from the cycle of the pick on, marks the walk dead, and a
 dead walk ends in ``WALK_OP`` without a commit. Only an update that closes the
 record can do this, and a later reopen cannot revive the walk. The walker's
 copy of the row is therefore current at the commit, which writes the whole
-row back. The commit waits in ``WALK_OP`` while stage 2 holds a list
-operation. A job decision waits for the job queue even when its record already
+row back. A commit needs a cycle in which stage 2 holds no list operation. The
+walker therefore holds back the queue read two cycles ahead of its
+``WALK_OP``, in the cycle of a cascade's pick and in ``WALK_DECIDE`` of an
+expiry, so a burst of updates cannot starve the walk and the walk of 256
+records keeps its cycle count under any update load. A job decision waits for the job queue even when its record already
 has a queue entry, so the builder's acknowledgement reaches only the record
 flags and the job output, never the list writes.
 
@@ -331,13 +336,17 @@ The assertion ``a_wheel_lag`` checks that the wheel time trails the tick count
 by at most ``LAG_LIMIT`` microseconds while a record is armed, except after an
 expiry has waited for the event queue.
 
-The intake queue holds 64 updates in four RAM banks of 16. The valid lanes of
+The intake queue holds 128 updates in four RAM banks of 32. The valid lanes of
 one decision are packed in lane order behind the write pointer, so the entry at
 position p goes to bank p mod 4 and each bank takes at most one write per
-cycle. An entry is read in the cycle after it is written and leaves the queue in
-the cycle after that. The deadlines of an update are taken when it is queued.
-There is no backpressure toward ``dfh_seq``, and ``a_no_overflow`` checks that
-the queue never overflows.
+cycle. An entry is read in the cycle after it is written and reaches stage 1 in
+the cycle after that, so an update is applied in the fourth cycle after its
+arrival when the queue is empty. The deadlines of an update are taken when it
+is queued. The queue drains one update per cycle, and a decision can send up to
+four. A reorder pattern of splits (each with a change of its parent) sends 11
+updates per 8 packets, more than one per cycle at line rate, so the queue
+raises the issue stall (see Flow control) instead of relying on the average
+rate. ``a_no_overflow`` checks that the queue never overflows.
 
 Recovery engine clock
 ---------------------
@@ -442,7 +451,7 @@ themselves.
      - 9025 nodes
      - ``dfh_gap``
    * - Gap update queue, x4 banks
-     - 16 x 377 bits
+     - 32 x 377 bits
      - ``dfh_rcv``
    * - Timer-wheel record rows, two copies
      - 256 x 74 and 256 x 97 bits

@@ -138,5 +138,28 @@ Third review
    * - R3-3
      - With the timer-wheel links in one-write RAM, a remove and insert writes the next links twice, the previous links three times and two slot heads. At three cycles per list operation the walk of 256 records takes 9.3 us against the 8 us tolerance, and the 32-entry update queue, which has no backpressure, overflows after about 70 cycles of pairwise reordering at line rate and loses gap opens.
      - High
-     - Links, slot heads and one armed bit per record stay in flops, one list operation per cycle. Only the record fields move to RAM, in two copies for the update stages and the walker. The update queue is four RAM banks of 16, one bank per update of a decision.
-     - ``make test-rcv`` cases ``one_deadline_256`` (256 records on one level-1 deadline, every line wait and bound within the tolerance at 384 cycles per microsecond) and ``sustained_reorder`` (opens and closes near one a cycle with four-update bursts under ``a_no_overflow``), and the top-level gap tests with the same assertion.
+     - Links, slot heads and one armed bit per record stay in flops, one list operation per cycle. Only the record fields move to RAM, in two copies for the update stages and the walker. The update queue is four RAM banks, one bank per update of a decision, and it stalls the issue point before it can overflow (R4-1).
+     - ``make test-rcv`` cases ``one_deadline_256`` (256 records on one level-1 deadline, every line wait and bound within the tolerance at 384 cycles per microsecond) and ``split_reorder`` (reordering with splits at line rate under ``a_no_overflow``), and the top-level gap tests with the same assertion.
+
+Review of the RAM conversion of the recovery engine
+---------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R4-1
+     - Every channel receives each group of eight sequences as n+7, n+1, n+3, n+5, n, n+2, n+4, n+6 at line rate. Each of the three splits also changes its parent, so 8 packets send 11 updates, 1.066 updates per cycle against a drain of one. The update queue, which had no backpressure, overflows after about 970 cycles and loses opens and closes.
+     - High
+     - The queue holds 128 updates and raises the issue stall while fewer than 96 entries are free, room for the decisions past the issue point.
+     - ``make test-rcv`` case ``split_reorder`` (this pattern at 0.775 decisions per cycle, the stall honoured 20 cycles late, under ``a_no_overflow``).
+   * - R4-2
+     - Opening 256 records four per cycle overflows the update queue before the expiry bound is measured.
+     - Low
+     - The test opens one record per cycle on average, all within one microsecond.
+     - ``make test-rcv`` case ``one_deadline_256``.

@@ -129,6 +129,7 @@ module dfh_top
   logic                                                    dlv_stall;
   logic                                                    out_stall;
   logic                                                    gap_stall;
+  logic                                                    rcv_stall;
   logic                                                    csr_event_valid;
   logic                                                    csr_event_ready;
   seq_event_t                                              csr_event;
@@ -243,7 +244,7 @@ module dfh_top
 
   assign units_init_done = lkp_init_done & hdr_init_done & seq_init_done & gap_init_done &
       buf_init_done & rcv_init_done;
-  assign dlv_stall = out_stall | gap_stall;
+  assign dlv_stall = out_stall | gap_stall | rcv_stall;
 
   // ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -482,6 +483,7 @@ module dfh_top
       .i_reg_wdata  (rcv_reg_wdata),
       .o_reg_rvalid (rcv_reg_rvalid),
       .o_reg_rdata  (rcv_reg_rdata),
+      .o_stall      (rcv_stall),
       .o_busy       (rcv_busy)
   );
 

@@ -46,7 +46,8 @@ module dfh_rcv_wheel_props
 
   // never before the deadline
   a_wheel_not_early :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_expire || (tick_diff(i_now_us, deadline_r[i_expire_record]) >= 0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_expire || (tick_diff(
+      i_now_us, deadline_r[i_expire_record]
+  ) >= 0));
 
 endmodule

@@ -18,3 +18,5 @@ rtl/rcv/dfh_rcv.sv
 dv/rcv/tb_dfh_rcv.sv
 dv/formal/dfh_fifo_props.sv
 dv/formal/fifo_bind.sv
+dv/formal/dfh_rcv_wheel_props.sv
+dv/formal/rcv_wheel_bind.sv

@@ -39,6 +39,7 @@ module tb_dfh_rcv;
   logic step;
   logic long_stop;
   logic busy;
+  logic stall;
 
   dfh_rcv_time #(
       .CYCLES_PER_US(CYCLES_PER_US)
@@ -78,6 +79,7 @@ module tb_dfh_rcv;
       .i_reg_wdata  (reg_wdata),
       .o_reg_rvalid (reg_rvalid),
       .o_reg_rdata  (reg_rdata),
+      .o_stall      (stall),
       .o_busy       (busy)
   );
 
@@ -1005,6 +1007,7 @@ module tb_dfh_rcv;
   logic fast_step;
   logic fast_long_stop;
   logic fast_busy;
+  logic fast_stall;
 
   dfh_rcv_time #(
       .CYCLES_PER_US(FAST_CYCLES_PER_US)
@@ -1061,6 +1064,7 @@ module tb_dfh_rcv;
       .i_reg_wdata  (fast_reg_wdata),
       .o_reg_rvalid (fast_reg_rvalid),
       .o_reg_rdata  (fast_reg_rdata),
+      .o_stall      (fast_stall),
       .o_busy       (fast_busy)
   );
 
@@ -1237,26 +1241,55 @@ module tb_dfh_rcv;
       cases["one_deadline_256"]++;
     end
 
-    // pairwise reordering at line rate: opens and closes near one a cycle with bursts of four
+    // Every channel receives each group of eight in the order n+7, n+1, n+3, n+5, n, n+2, n+4,
+    // n+6: an open, three splits with a change each, and four closes, 11 updates per 8 packets.
+    // Decisions come at 0.775 a cycle and reach the engine STALL_DELAY cycles after their issue,
+    // which the stall holds back.
     begin
-      int open_records[$];
-      for (int step = 0; step < 20000; step++) begin
+      localparam int STALL_DELAY = 20;
+      localparam int GROUPS = 32;
+      int group_records[GROUPS][4];
+      int group_step[GROUPS];
+      bit issued[$];
+      int peak;
+      for (int group = 0; group < GROUPS; group++) group_step[group] = -1;
+      for (int delay = 0; delay < STALL_DELAY; delay++) issued.push_back(1'b1);
+      peak = 0;
+      for (int cycle_index = 0; cycle_index < 40000; cycle_index++) begin
         gap_update_t updates[$];
-        int count;
-        count = (step % 50 == 0) ? GAP_UPDATES : (($urandom_range(99) < 80) ? 1 : 0);
+        int group;
+        bit decide;
         updates.delete();
-        for (int lane = 0; lane < count; lane++) begin
-          if ((fast_free.size() > 0) && ((open_records.size() < 8) || ($urandom_range(
-                  1
-              ) == 0))) begin
-            int record;
-            record = fast_free.pop_front();
-            open_records.push_back(record);
-            updates.push_back(
-                fast_open(
-                record, RECOVERY_MARK_LOST, 0, $urandom_range(0, 20), $urandom_range(20, 60)));
-          end else if (open_records.size() > 0) begin
-            updates.push_back(fast_close(open_records.pop_front()));
+        decide = issued.pop_front() && ($urandom_range(999) < 775);
+        if (decide) begin
+          group = $urandom_range(GROUPS - 1);
+          if ((group_step[group] < 0) && (fast_free.size() >= 4)) begin
+            for (int index = 0; index < 4; index++)
+            group_records[group][index] = fast_free.pop_front();
+            group_step[group] = 0;
+          end
+          case (group_step[group])
+            0: updates.push_back(fast_open(group_records[group][0], RECOVERY_MARK_LOST, 0, 30, 60));
+            1, 2, 3: begin
+              updates.push_back(fast_update(
+                                GUPD_CHANGE,
+                                group_records[group][group_step[group]-1],
+                                RECOVERY_MARK_LOST,
+                                0,
+                                30,
+                                60
+                                ));
+              updates.push_back(
+                  fast_open(group_records[group][group_step[group]], RECOVERY_MARK_LOST, 0, 30, 60
+                  ));
+              updates[1].op = GUPD_SPLIT;
+              updates[1].parent = GAP_REC_W'(group_records[group][group_step[group]-1]);
+            end
+            4, 5, 6, 7: updates.push_back(fast_close(group_records[group][group_step[group]-4]));
+            default: ;
+          endcase
+          if (group_step[group] >= 0) begin
+            group_step[group] = (group_step[group] == 7) ? -1 : group_step[group] + 1;
           end
         end
         @(negedge clk);
@@ -1264,16 +1297,28 @@ module tb_dfh_rcv;
           fast_upd_valid[lane] = (lane < updates.size());
           fast_upd[lane] = (lane < updates.size()) ? updates[lane] : '0;
         end
+        issued.push_back(!fast_stall);
+        if (int'(fast.u_intake.count_r) > peak) peak = int'(fast.u_intake.count_r);
       end
       @(negedge clk);
       fast_upd_valid = '0;
-      while (open_records.size() > 0) begin
-        gap_update_t updates[$];
-        updates.delete();
-        updates.push_back(fast_close(open_records.pop_front()));
-        fast_decide(updates);
+      for (int group = 0; group < GROUPS; group++) begin
+        int done;
+        done = group_step[group];
+        if (done < 0) continue;
+        for (int index = 0; index < 4; index++) begin
+          if ((index < done) && (index >= done - 4)) begin
+            gap_update_t updates[$];
+            updates.delete();
+            updates.push_back(fast_close(group_records[group][index]));
+            fast_decide(updates);
+          end else if (index >= done) begin
+            fast_free.push_back(group_records[group][index]);
+          end
+        end
       end
-      cases["sustained_reorder"]++;
+      $display("split reordering: update queue peak %0d of %0d", peak, dfh_rcv_pkg::UPDATE_DEPTH);
+      cases["split_reorder"]++;
     end
 
     // stopped with no gap open, whatever the ticks and token buckets do
@@ -1523,7 +1568,8 @@ module tb_dfh_rcv;
       wait_quiet(600);
 
       // splits that meet the lower part's expiry, placed by the wheel's own clock
-      for (int lead = 0; lead < 8; lead++) begin
+      // the split reaches the wheel from a few cycles before the deadline to several after it
+      for (int lead = 0; lead < 16; lead++) begin
         longint deadline;
         parent = open_gap(
             302 + lead,
@@ -1538,8 +1584,8 @@ module tb_dfh_rcv;
         records[parent].close_on_line_wait = 1'b0;
         repeat (16) @(posedge clk);
         deadline = dut.u_wheel.shadow_r[parent].timer.deadline;
-        while (now_us != deadline) @(posedge clk);
-        repeat (lead) @(posedge clk);
+        while (now_us != deadline - 1) @(posedge clk);
+        repeat (CYCLES_PER_US - 6 + lead) @(posedge clk);
         upper = split_gap(parent, 30_000 + 1000 * lead + 40, 30_000 + 1000 * lead + 60);
         records[upper].close_on_line_wait = 1'b0;
         wait_us(20);

@@ -39,12 +39,15 @@ module dfh_rcv
     output logic                  o_reg_rvalid,
     output logic [          31:0] o_reg_rdata,
 
+    // the update queue is filling, toward the issue stall
+    output logic o_stall,
     output logic o_busy
 );
 
   session_cfg_t [NUM_SESSIONS-1:0] sessions;
 
   // update queue
+  logic upd_hold;
   logic upd_read;
   logic upd_read_split;
   logic [GAP_REC_W-1:0] upd_read_parent;
@@ -58,11 +61,13 @@ module dfh_rcv
       .i_now_us     (i_now_us),
       .i_upd_valid  (i_upd_valid),
       .i_upd        (i_upd),
+      .i_hold       (upd_hold),
       .o_read       (upd_read),
       .o_read_split (upd_read_split),
       .o_read_parent(upd_read_parent),
       .o_valid      (upd_valid),
       .o_entry      (upd),
+      .o_stall      (o_stall),
       .o_busy       (intake_busy)
   );
 
@@ -131,6 +136,7 @@ module dfh_rcv
       .i_sessions   (sessions),
       .i_now_us     (i_now_us),
       .i_step       (i_step),
+      .o_hold_update(upd_hold),
       .i_read       (upd_read),
       .i_read_split (upd_read_split),
       .i_read_parent(upd_read_parent),

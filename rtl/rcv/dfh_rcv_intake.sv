@@ -10,13 +10,17 @@ module dfh_rcv_intake
     input logic        [GAP_UPDATES-1:0] i_upd_valid,
     input gap_update_t [GAP_UPDATES-1:0] i_upd,
 
-    // the entry read in this cycle, which leaves in the next
+    // the entry read in this cycle, which leaves in the next, unless the walker holds the slot
+    input  logic                 i_hold,
     output logic                 o_read,
     output logic                 o_read_split,
     output logic [GAP_REC_W-1:0] o_read_parent,
 
     output logic       o_valid,
     output upd_entry_t o_entry,
+
+    // toward the issue stall of the channel pipeline
+    output logic o_stall,
 
     output logic o_busy
 );
@@ -42,6 +46,7 @@ module dfh_rcv_intake
   logic read;
   logic [BANK_BITS-1:0] read_bank_r;
   logic valid_r;
+  logic stall_r;
 
   // keep only the fields the engine uses, with the deadlines taken now
   function automatic upd_entry_t compact(input gap_update_t update, input logic [TICK_W-1:0] now);
@@ -132,7 +137,7 @@ module dfh_rcv_intake
   end
 
   // one entry a cycle, read once it is in its bank
-  assign read = (count_r != '0);
+  assign read = (count_r != '0) && !i_hold;
   assign o_read = read;
   assign o_read_split = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].split;
   assign o_read_parent = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].parent;
@@ -143,11 +148,13 @@ module dfh_rcv_intake
       rd_ptr_r <= '0;
       count_r  <= '0;
       valid_r  <= 1'b0;
+      stall_r  <= 1'b0;
     end else begin
       wr_ptr_r <= wr_ptr_r + PTR_W'(in_count);
       rd_ptr_r <= rd_ptr_r + PTR_W'(read);
       count_r  <= count_r + FILL_W'(in_count) - FILL_W'(read);
       valid_r  <= read;
+      stall_r  <= (32'(count_r) + 32'(in_count) >= UPDATE_DEPTH - UPDATE_STALL_FREE);
     end
   end
 
@@ -159,7 +166,8 @@ module dfh_rcv_intake
 
   assign o_valid = valid_r;
   assign o_entry = bank_rd_data[read_bank_r];
-  assign o_busy  = read || valid_r;
+  assign o_stall = stall_r;
+  assign o_busy  = (count_r != '0) || valid_r;
 
 `ifndef SYNTHESIS
   // there is no backpressure toward the channel pipeline

@@ -8,7 +8,9 @@ package dfh_rcv_pkg;
   localparam logic [TICK_W-1:0] MAX_DELAY_US = 'hFF_0000;
 
   localparam int ATTEMPT_W = 8;
-  localparam int UPDATE_DEPTH = 64;
+  localparam int UPDATE_DEPTH = 128;
+  // the stall rises with room for 24 more decisions of four updates, those past the issue point
+  localparam int UPDATE_STALL_FREE = 96;
   localparam int EVENT_DEPTH = 8;
   localparam int JOB_DEPTH = NUM_GAP_RECORDS;
 

@@ -17,11 +17,12 @@ module dfh_rcv_wheel
     input logic                            i_step,
 
     // gap updates in pipeline order, one a cycle
-    input logic                       i_read,
-    input logic                       i_read_split,
-    input logic       [GAP_REC_W-1:0] i_read_parent,
-    input logic                       i_upd_valid,
-    input upd_entry_t                 i_upd,
+    output logic                       o_hold_update,
+    input  logic                       i_read,
+    input  logic                       i_read_split,
+    input  logic       [GAP_REC_W-1:0] i_read_parent,
+    input  logic                       i_upd_valid,
+    input  upd_entry_t                 i_upd,
 
     // expiries toward the event queue
     output logic       o_event_valid,
@@ -234,6 +235,7 @@ module dfh_rcv_wheel
       .o_job_decided(walk_job_decided),
       .o_job_valid  (o_job_valid),
       .i_job_ready  (i_job_ready),
+      .o_hold_update(o_hold_update),
       .o_wheel      (wheel),
       .o_busy       (walk_busy)
   );

@@ -50,6 +50,9 @@ module dfh_rcv_wheel_walk
     output logic       o_job_valid,
     input  logic       i_job_ready,
 
+    // the update slot of a commit two cycles ahead
+    output logic o_hold_update,
+
     output logic [TICK_W-1:0] o_wheel,
     output logic              o_busy
 );
@@ -338,6 +341,11 @@ module dfh_rcv_wheel_walk
       };
   assign o_job_decided = o_commit && dec_job_r;
   assign o_job_valid = o_job_decided && !i_pending;
+
+  // A commit needs a cycle without a stage-2 list operation, so the queue read that would meet it
+  // is skipped: the pick of a cascade and WALK_DECIDE of an expiry come two cycles before WALK_OP.
+  assign o_hold_update = (pick && i_due_head[REC_W] && (stage_r != STAGE_L0)) ||
+      (walk_r == WALK_DECIDE);
 
   assign o_wheel = wheel_r;
   assign o_busy = (walk_r != WALK_FREE) || (stage_r != STAGE_IDLE);
