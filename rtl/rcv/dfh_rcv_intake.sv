@@ -170,7 +170,7 @@ module dfh_rcv_intake
   assign o_busy  = (count_r != '0) || valid_r;
 
 `ifndef SYNTHESIS
-  // there is no backpressure toward the channel pipeline
+  // the stall leaves room for every decision already past the issue point
   property p_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n)
         (32'(count_r) + 32'(in_count) - 32'(read)) <= UPDATE_DEPTH;
