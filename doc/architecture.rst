@@ -340,8 +340,9 @@ The intake queue holds 128 updates in four RAM banks of 32. The valid lanes of
 one decision are packed in lane order behind the write pointer, so the entry at
 position p goes to bank p mod 4 and each bank takes at most one write per
 cycle. An entry is read in the cycle after it is written and reaches stage 1 in
-the cycle after that, so an update is applied in the fourth cycle after its
-arrival when the queue is empty. The deadlines of an update are taken when it
+the cycle after that, so stage 2 applies an update three cycles after its
+arrival when the queue is empty, or four when the walker holds back the read.
+The deadlines of an update are taken when it
 is queued. The queue drains one update per cycle, and a decision can send up to
 four. A reorder pattern of splits (each with a change of its parent) sends 11
 updates per 8 packets, more than one per cycle at line rate, so the queue

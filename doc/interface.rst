@@ -1202,7 +1202,7 @@ Recovery engine
 
 The busy line of ``dfh_rcv`` is exact. A gap record is open from the ``OPEN``
 or ``SPLIT`` update that names it to the ``CLOSE`` update that names it, and an
-update is applied within four cycles of its arrival when no earlier updates
+update is applied within five cycles of its arrival when no earlier updates
 are queued. With no gap record open, the engine's clock therefore stops
 ``PMU_IDLE`` cycles after the last of these: a gap update, a register access,
 the application of the update that closed the last open record, the
