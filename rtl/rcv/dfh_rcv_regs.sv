@@ -81,7 +81,11 @@ module dfh_rcv_regs
     end
   end
 
-  assign o_sessions = sessions_r;
+  // reserved bits are read through the mask as well, so their flops have no loads and are removed
+  session_cfg_t [NUM_SESSIONS-1:0] sessions;
+
+  assign sessions   = sessions_r & {NUM_SESSIONS{SESSION_MASK}};
+  assign o_sessions = sessions;
 
   // a write of the token word empties that session's bucket
   localparam logic [2:0] TOKEN_WORD = 3'd5;
@@ -144,7 +148,7 @@ module dfh_rcv_regs
       read_template_r <= in_templates;
       read_template_word_r <= template_word;
       read_session_word_r <= in_sessions ?
-          sessions_r[session_index][WORD_W*session_word+:WORD_W] : '0;
+          sessions[session_index][WORD_W*session_word+:WORD_W] : '0;
     end
     if (read_stage1_r) begin
       o_reg_rdata <= read_template_r ? tpl_rd_data[WORD_W*read_template_word_r+:WORD_W] :
