@@ -2,8 +2,6 @@ rtl/dfh_pkg.sv
 rtl/common/dfh_ram_1r1w.sv
 rtl/common/dfh_fifo.sv
 rtl/common/dfh_clk_gate.sv
-rtl/pmu/dfh_pmu_pkg.sv
-rtl/pmu/dfh_pmu_idle.sv
 rtl/rcv/dfh_rcv_pkg.sv
 rtl/rcv/dfh_rcv_time.sv
 rtl/rcv/dfh_rcv_intake.sv

@@ -1020,15 +1020,25 @@ module tb_dfh_rcv;
       .o_long_stop    (fast_long_stop)
   );
 
-  dfh_pmu_idle fast_idle (
-      .i_clk    (clk),
-      .i_rst_n  (fast_rst_n),
-      .i_allow  (fast_rst_n),
-      .i_limit  (dfh_pmu_pkg::IDLE_W'(FAST_IDLE)),
-      .i_request((fast_upd_valid != '0) || fast_reg_valid),
-      .i_busy   (fast_busy),
-      .o_enable (fast_clk_en)
-  );
+  // the power manager's rule: a request opens the clock in its own cycle, and FAST_IDLE cycles
+  // without request or busy stop it
+  int   fast_idle_count;
+  logic fast_gated_r;
+  logic fast_active;
+
+  assign fast_active = (fast_upd_valid != '0) || fast_reg_valid || fast_busy;
+  assign fast_clk_en = !fast_gated_r || fast_active;
+
+  always @(posedge clk) begin
+    if (!fast_rst_n) begin
+      fast_idle_count <= 0;
+      fast_gated_r <= 1'b0;
+    end else begin
+      fast_idle_count <= fast_active ? 0 : ((fast_idle_count < FAST_IDLE) ? fast_idle_count + 1 :
+                                            fast_idle_count);
+      fast_gated_r <= !fast_active && (fast_idle_count + 1 >= FAST_IDLE);
+    end
+  end
 
   dfh_clk_gate fast_gate (
       .i_clk      (clk),

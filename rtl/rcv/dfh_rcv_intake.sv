@@ -179,7 +179,7 @@ module dfh_rcv_intake
   assert property (p_no_overflow);
 
   property p_lanes_stored;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+    @(posedge i_clk) disable iff (!i_rst_n) ($countones(
         bank_wr_en
     )) == 32'(in_count);
   endproperty

@@ -156,7 +156,7 @@ module dfh_rcv_wheel
   logic [REC_W:0] open_count_r;
   logic [REC_W-1:0] ack_record;
 
-  assign ack_record = REC_W'(i_job_ack.record);
+  assign ack_record = i_job_ack.record[REC_W-1:0];
 
   dfh_rcv_wheel_update #(
       .RECORDS  (RECORDS),

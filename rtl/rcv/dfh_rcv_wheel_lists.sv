@@ -62,9 +62,21 @@ module dfh_rcv_wheel_lists
   logic [1:0] target_level;
   logic [SLOT_BITS-1:0] target_slot;
 
+  // back links that an insert writes, widened without a cast that is void at some sizes
+  back_t head_back;
+  back_t record_back;
+
+  always_comb begin
+    head_back = '0;
+    head_back.head = 1'b1;
+    head_back.target[PLACE_W-1:0] = i_op_target;
+    record_back = '0;
+    record_back.target[REC_W-1:0] = i_op_record;
+  end
+
   assign op_next = next_r[i_op_record];
   assign op_prev = prev_r[i_op_record];
-  assign prev_place = PLACE_W'(op_prev.target);
+  assign prev_place = op_prev.target[PLACE_W-1:0];
   assign {prev_level, prev_slot} = prev_place;
   assign {target_level, target_slot} = i_op_target;
 
@@ -80,7 +92,7 @@ module dfh_rcv_wheel_lists
     if (i_op_valid) begin
       if (i_op_remove) begin
         if (!op_prev.head) begin
-          next_r[REC_W'(op_prev.target)] <= op_next;
+          next_r[op_prev.target[REC_W-1:0]] <= op_next;
         end
         if (!op_next[REC_W]) begin
           prev_r[op_next[REC_W-1:0]] <= op_prev;
@@ -88,9 +100,9 @@ module dfh_rcv_wheel_lists
       end
       if (i_op_insert) begin
         next_r[i_op_record] <= insert_head;
-        prev_r[i_op_record] <= '{head: 1'b1, target: REF_W'(i_op_target)};
+        prev_r[i_op_record] <= head_back;
         if (!insert_head[REC_W]) begin
-          prev_r[insert_head[REC_W-1:0]] <= '{head: 1'b0, target: REF_W'(i_op_record)};
+          prev_r[insert_head[REC_W-1:0]] <= record_back;
         end
       end
     end

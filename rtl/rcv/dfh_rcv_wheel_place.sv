@@ -24,7 +24,7 @@ module dfh_rcv_wheel_place
   always_comb begin
     if (level0_distance[TICK_W-1]) begin
       o_place = {LIST_DUE, SLOT_BITS'(0)};
-    end else if (level0_distance < TICK_W'(SLOTS)) begin
+    end else if (level0_distance < SLOTS) begin
       o_place = {LIST_L0, i_deadline[SLOT_BITS-1:0]};
     end else if (level1_distance < L1_W'(SLOTS)) begin
       o_place = {LIST_L1, i_deadline[2*SLOT_BITS-1:SLOT_BITS]};

@@ -72,15 +72,15 @@ module dfh_rcv_wheel_update
   logic [PLACE_W-1:0] s1_target;
 
   assign o_timer_rd_en   = i_read && i_read_split;
-  assign o_timer_rd_addr = REC_W'(i_read_parent);
+  assign o_timer_rd_addr = i_read_parent[REC_W-1:0];
 
   always_ff @(posedge i_clk) begin
-    fwd_valid_r <= i_row_wr_en && (i_row_wr_addr == REC_W'(i_read_parent));
+    fwd_valid_r <= i_row_wr_en && (i_row_wr_addr == i_read_parent[REC_W-1:0]);
     fwd_timer_r <= i_row_wr_timer;
   end
 
-  assign s1_record = REC_W'(i_entry.record);
-  assign s1_parent = REC_W'(i_entry.parent);
+  assign s1_record = i_entry.record[REC_W-1:0];
+  assign s1_parent = i_entry.parent[REC_W-1:0];
   assign s1_open = i_valid && (i_entry.op == GUPD_OPEN);
   assign s1_split = i_valid && (i_entry.op == GUPD_SPLIT);
   assign o_s1_insert = s1_open || s1_split;

@@ -330,13 +330,20 @@ module dfh_rcv_wheel_walk
   assign o_record = walk_record_r;
   assign o_insert = dec_insert_r;
   assign o_target = walk_target_r;
-  assign o_held = (walk_r != WALK_FREE);
+  assign o_held   = (walk_r != WALK_FREE);
+
+  logic [GAP_REC_W-1:0] event_record;
+
+  always_comb begin
+    event_record = '0;
+    event_record[REC_W-1:0] = walk_record_r;
+  end
 
   assign o_event_valid = o_commit && dec_event_r;
   assign o_event = '{
           kind: EVENT_TIMER,
           channel: walk_row_r.channel,
-          gap_record: GAP_REC_W'(walk_record_r),
+          gap_record: event_record,
           arg: {22'b0, dec_reason_r, walk_row_r.tag}
       };
   assign o_job_decided = o_commit && dec_job_r;
