@@ -1,6 +1,7 @@
 module dfh_top
   import dfh_pkg::*;
   import dfh_pmu_pkg::*;
+  import dfh_rcv_pkg::TICK_W;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -128,6 +129,7 @@ module dfh_top
   logic                                                    dlv_stall;
   logic                                                    out_stall;
   logic                                                    gap_stall;
+  logic                                                    rcv_stall;
   logic                                                    csr_event_valid;
   logic                                                    csr_event_ready;
   seq_event_t                                              csr_event;
@@ -179,7 +181,10 @@ module dfh_top
   logic                                                    free_valid;
   cell_free_t                                              cell_free;
   logic           [  GAP_REC_W:0]                          free_records;
-  logic           [  GAP_REC_W:0]                          open_gaps;
+  logic           [   TICK_W-1:0]                          rcv_now_us;
+  logic                                                    rcv_step;
+  logic                                                    rcv_long_stop;
+  logic                                                    rcv_busy;
   logic           [  NUM_BANKS-1:0]                        bank_sleep;
   logic           [  NUM_BANKS-1:0][CELL_W-BANK_W:0]       bank_cells;
   logic           [  NUM_BANKS-1:0]                        bank_wake_req;
@@ -239,7 +244,7 @@ module dfh_top
 
   assign units_init_done = lkp_init_done & hdr_init_done & seq_init_done & gap_init_done &
       buf_init_done & rcv_init_done;
-  assign dlv_stall = out_stall | gap_stall;
+  assign dlv_stall = out_stall | gap_stall | rcv_stall;
 
   // ports
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -443,11 +448,23 @@ module dfh_top
       .o_busy         (buf_busy)
   );
 
-  // recovery engine
+  // recovery engine, with its time base on the free-running clock
+  dfh_rcv_time u_rcv_time (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_engine_clk_en(unit_clk_en[UNIT_RCV] || i_test_mode),
+      .o_now_us       (rcv_now_us),
+      .o_step         (rcv_step),
+      .o_long_stop    (rcv_long_stop)
+  );
+
   dfh_rcv u_rcv (
       .i_clk        (rcv_clk),
       .i_rst_n      (i_rst_n),
       .o_init_done  (rcv_init_done),
+      .i_now_us     (rcv_now_us),
+      .i_step       (rcv_step),
+      .i_long_stop  (rcv_long_stop),
       .i_upd_valid  (gap_upd_valid),
       .i_upd        (gap_upd),
       .o_event_valid(rcv_event_valid),
@@ -466,7 +483,8 @@ module dfh_top
       .i_reg_wdata  (rcv_reg_wdata),
       .o_reg_rvalid (rcv_reg_rvalid),
       .o_reg_rdata  (rcv_reg_rdata),
-      .o_open_gaps  (open_gaps)
+      .o_stall      (rcv_stall),
+      .o_busy       (rcv_busy)
   );
 
   // message output
@@ -640,7 +658,7 @@ module dfh_top
     unit_req[UNIT_BUF] = cell_take || hold_entry_valid || (hold_valid != '0) || deq_valid;
     unit_busy[UNIT_BUF] = buf_busy;
     unit_req[UNIT_RCV] = (gap_upd_valid != '0) || rcv_reg_valid;
-    unit_busy[UNIT_RCV] = !rcv_init_done || (open_gaps != '0) || o_req_tvalid || rcv_event_valid;
+    unit_busy[UNIT_RCV] = rcv_busy;
     unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
     unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || dlv_stall || quiesced_valid ||
         (direct_busy != '0);

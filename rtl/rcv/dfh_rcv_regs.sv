@@ -15,11 +15,14 @@ module dfh_rcv_regs
     output logic [          31:0] o_reg_rdata,
 
     output session_cfg_t [NUM_SESSIONS-1:0] o_sessions,
+    output logic         [NUM_SESSIONS-1:0] o_bucket_restart,
 
     // template reads of the request builder take the port first
     input  logic                  i_tpl_rd_en,
     input  logic [ SESSION_W-1:0] i_tpl_rd_session,
-    output logic [TEMPLATE_W-1:0] o_tpl_data
+    output logic [TEMPLATE_W-1:0] o_tpl_data,
+
+    output logic o_busy
 );
 
   localparam int WORD_W = 32;
@@ -78,7 +81,21 @@ module dfh_rcv_regs
     end
   end
 
-  assign o_sessions = sessions_r;
+  // reserved bits are read through the mask as well, so their flops have no loads and are removed
+  session_cfg_t [NUM_SESSIONS-1:0] sessions;
+
+  assign sessions   = sessions_r & {NUM_SESSIONS{SESSION_MASK}};
+  assign o_sessions = sessions;
+
+  // a write of the token word empties that session's bucket
+  localparam logic [2:0] TOKEN_WORD = 3'd5;
+
+  always_comb begin
+    o_bucket_restart = '0;
+    if (take && i_reg_write && in_sessions && (session_word == TOKEN_WORD)) begin
+      o_bucket_restart[session_index] = 1'b1;
+    end
+  end
 
   // template ram
   logic tpl_wr_en;
@@ -131,7 +148,7 @@ module dfh_rcv_regs
       read_template_r <= in_templates;
       read_template_word_r <= template_word;
       read_session_word_r <= in_sessions ?
-          sessions_r[session_index][WORD_W*session_word+:WORD_W] : '0;
+          sessions[session_index][WORD_W*session_word+:WORD_W] : '0;
     end
     if (read_stage1_r) begin
       o_reg_rdata <= read_template_r ? tpl_rd_data[WORD_W*read_template_word_r+:WORD_W] :
@@ -140,6 +157,7 @@ module dfh_rcv_regs
   end
 
   assign o_init_done = init_done_r;
+  assign o_busy = !init_done_r || read_stage1_r || o_reg_rvalid;
 
 `ifndef SYNTHESIS
   property p_no_access_before_init;
