@@ -64,6 +64,8 @@ rtl/csr/dfh_csr_chan_cnt.sv
 rtl/csr/dfh_csr_port_cnt.sv
 rtl/csr/dfh_csr_rings.sv
 rtl/csr/dfh_csr_global.sv
+rtl/csr/dfh_csr_bridge.sv
+rtl/csr/dfh_csr_engine.sv
 rtl/csr/dfh_csr.sv
 rtl/pmu/dfh_pmu_pkg.sv
 rtl/pmu/dfh_pmu_idle.sv

@@ -543,6 +543,8 @@ module dfh_top
   dfh_csr u_csr (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_test_mode       (i_test_mode),
+      .i_gating          (group_gating),
       .i_csr_awvalid     (i_csr_awvalid),
       .o_csr_awready     (o_csr_awready),
       .i_csr_awaddr      (i_csr_awaddr),

@@ -30,7 +30,6 @@ module tb_dfh_csr;
   localparam logic [19:0] A_PMU_STATUS = 20'h00084;
   localparam logic [19:0] A_PMU_IDLE = 20'h00088;
   localparam logic [19:0] A_GAP_STATUS = 20'h00028;
-  localparam logic [31:0] PMU_STATUS_VALUE = 32'h5A0F_3C81;
 
   typedef enum int {
     K_UNMAPPED,
@@ -93,6 +92,9 @@ module tb_dfh_csr;
   logic         [           31:0]                        tbl_rdata;
   logic         [ WATERMARK_W-1:0]                       watermark;
   logic         [     GAP_REC_W:0]                         free_records = 9'd200;
+  logic         [           31:0]                        pmu_status_value = 32'h5A0F_3C81;
+  logic                                                  gating = 1'b1;
+  logic                                                  test_mode = 1'b0;
   logic         [PMU_CONTROL_W-1:0]                        pmu_control;
   logic         [  PMU_IDLE_W-1:0]                         pmu_idle;
   logic                                                  rcv_reg_valid;
@@ -124,6 +126,8 @@ module tb_dfh_csr;
   dfh_csr dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
+      .i_test_mode       (test_mode),
+      .i_gating          (gating),
       .i_csr_awvalid     (awvalid),
       .o_csr_awready     (awready),
       .i_csr_awaddr      (awaddr),
@@ -189,7 +193,7 @@ module tb_dfh_csr;
       .i_free_records    (free_records),
       .o_pmu_control     (pmu_control),
       .o_pmu_idle        (pmu_idle),
-      .i_pmu_status      (PMU_STATUS_VALUE)
+      .i_pmu_status      (pmu_status_value)
   );
 
   // bookkeeping
@@ -359,7 +363,7 @@ module tb_dfh_csr;
       A_CH_COMMAND: return m_ch_command;
       A_CH_COMMAND_STATUS: return {30'd0, m_ch_done, m_ch_busy};
       A_PMU_CONTROL: return {30'd0, m_pmu_control};
-      A_PMU_STATUS: return PMU_STATUS_VALUE;
+      A_PMU_STATUS: return pmu_status_value;
       A_PMU_IDLE: return {16'd0, m_pmu_idle};
       A_GAP_STATUS: return {7'd0, free_records, 7'd0, free_records};
       default: return '0;
@@ -469,11 +473,24 @@ module tb_dfh_csr;
   int port_density = 20;
   bit touched[NUM_CHANNELS];
 
+  // a forced event or pulse goes out at the next falling edge, whatever the density
+  bit cnt_force = 0;
+  int cnt_force_channel;
+  bit port_force = 0;
+  int port_force_port;
+  int port_force_counter;
+
   always @(negedge clk) begin
     slot = (slot + 1) % 8;
     cnt_valid = 1'b0;
     cnt = cnt_event_t'({$urandom, $urandom, $urandom, $urandom});
-    if (cnt_on && rst_n && init_done && (slot != 7) && chance(cnt_density)) begin
+    if (cnt_force && rst_n && init_done) begin
+      cnt_valid = 1'b1;
+      cnt.channel = CHANNEL_W'(cnt_force_channel);
+      cnt.packet = 1'b1;
+      cnt.lost = 64'h1_0000_0003;
+      cnt_force = 0;
+    end else if (cnt_on && rst_n && init_done && (slot != 7) && chance(cnt_density)) begin
       cnt_valid = 1'b1;
       if (!chance(cnt_same)) begin
         if (cnt_channels.size() > 0 && chance(80)) begin
@@ -495,7 +512,10 @@ module tb_dfh_csr;
       endcase
     end
     port_inc = '0;
-    if (port_on && rst_n) begin
+    if (port_force && rst_n) begin
+      port_inc[port_force_port][port_force_counter] = 1'b1;
+      port_force = 0;
+    end else if (port_on && rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int k = 0; k < NUM_PORT_COUNTERS; k++) begin
           port_inc[p][k] = chance(port_density);
@@ -860,7 +880,11 @@ module tb_dfh_csr;
     rready  = 1'b0;
   endtask
 
+  // prompt accesses start at once and take their response at once
+  bit prompt = 0;
+
   function automatic int delay();
+    if (prompt) return 0;
     return chance(50) ? 0 : chance(70) ? urange(1, 3) : urange(4, 12);
   endfunction
 
@@ -920,7 +944,7 @@ module tb_dfh_csr;
         for (int t = 0;; t++) begin
           bit hs;
           if (epoch != my_epoch) break;
-          bready = chance(60);
+          bready = prompt || chance(60);
           #1;
           hs = bvalid && bready;
           if (bvalid && !(done_aw && done_w)) $fatal(1, "write response before address and data");
@@ -974,7 +998,7 @@ module tb_dfh_csr;
         for (int t = 0;; t++) begin
           bit hs;
           if (epoch != my_epoch) break;
-          rready = chance(60);
+          rready = prompt || chance(60);
           #2;
           if (done_ar) watch_sample();
           hs = rvalid && rready;
@@ -1971,6 +1995,131 @@ module tb_dfh_csr;
     check_outputs();
   endtask
 
+  // clock gates of the register file and the counters
+
+  longint unsigned regs_gated_cycles = 0;
+  longint unsigned count_gated_cycles = 0;
+  bit gating_toggle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !dut.regs_clk_en) regs_gated_cycles++;
+    if (rst_n && !dut.count_clk_en && !dut.port_count_clk_en) count_gated_cycles++;
+  end
+
+  always @(negedge clk) begin
+    if (gating_toggle && chance(3)) gating = !gating;
+  end
+
+  // every gate closes within a few cycles of the last access or event, seen at a falling edge
+  task automatic wait_gated();
+    for (int t = 0;; t++) begin
+      step();
+      #2;
+      if (!dut.regs_clk_en && !dut.count_clk_en && !dut.port_count_clk_en) break;
+      if (t > 40) $fatal(1, "register file or counter clock still running after %0d idle cycles", t);
+    end
+  endtask
+
+  // The first access or event after the clocks stopped goes out from the falling edge at which
+  // they were seen stopped, so it arrives in the first cycle of the wake.
+  task automatic test_gating();
+    gating = 1'b1;
+    prompt = 1;
+    cnt_on = 0;
+    port_on = 0;
+    m_irq_enable = 3'b011;
+    expect_write(A_IRQ_ENABLE, 32'h3, OKAY);
+    for (int i = 0; i < 60; i++) begin
+      int c = urange(0, NUM_CHANNELS - 1);
+      int p = urange(0, NUM_PORTS - 1);
+      int k = urange(0, NUM_PORT_COUNTERS - 1);
+      logic [19:0] lost = 20'h40000 + 20'(c * 'h40 + 7 * 8);
+      logic [19:0] port_counter = 20'h01000 + 20'(p * 'h40 + k * 4);
+      logic [31:0] value = $urandom;
+      wait_gated();
+      case (i % 6)
+        // inputs that changed while the clock was stopped
+        0: begin
+          logic [GAP_REC_W:0] fewest;
+          read_value(A_GAP_STATUS, value);
+          wait_gated();
+          pmu_status_value = $urandom;
+          free_records = 9'(urange(0, 256));
+          fewest = (free_records < value[GAP_REC_W:0]) ? free_records : value[GAP_REC_W:0];
+          expect_read(A_PMU_STATUS, pmu_status_value);
+          wait_gated();
+          expect_read(A_GAP_STATUS, {7'd0, fewest, 7'd0, free_records});
+        end
+        // a counter event in the first cycle, and its counter read behind it
+        1: begin
+          cnt_force_channel = c;
+          cnt_force = 1;
+          step(3);
+          expect_read(lost, m_count[c][7][31:0]);
+          expect_read(lost + 4, m_count[c][7][63:32]);
+        end
+        // a read in the first cycle, with a counter event in the cycle it is taken
+        2: begin
+          logic [63:0] old_count = m_count[c][7];
+          logic [63:0] new_count = old_count + 64'h1_0000_0003;
+          logic [31:0] high;
+          cnt_force_channel = c;
+          fork
+            read_value(lost + 4, high);
+            begin
+              step();
+              cnt_force = 1;
+            end
+          join
+          if (high !== old_count[63:32] && high !== new_count[63:32]) begin
+            $fatal(1, "high word %h read beside an update from %h to %h", high, old_count,
+                   new_count);
+          end
+          step(4);
+          expect_read(lost, m_count[c][7][31:0]);
+          expect_read(lost + 4, m_count[c][7][63:32]);
+        end
+        // a port counter pulse in the first cycle
+        3: begin
+          port_force_port = p;
+          port_force_counter = k;
+          port_force = 1;
+          step(3);
+          expect_read(port_counter, m_port_count[p][k]);
+        end
+        // a write in the first cycle
+        4: begin
+          m_watermark = 14'(value);
+          expect_write(A_WATERMARK, value, OKAY);
+          check_outputs();
+          wait_gated();
+          expect_read(A_WATERMARK, {18'd0, m_watermark});
+        end
+        // interrupt sources in the first cycle
+        default: begin
+          if (chance(50)) begin
+            dma_error = 1'b1;
+          end else begin
+            halt_valid   = 1'b1;
+            halt_channel = CHANNEL_W'($urandom);
+          end
+          step();
+          dma_error  = 1'b0;
+          halt_valid = 1'b0;
+          step();
+          check_outputs();
+          wait_gated();
+          check_outputs();
+          expect_read(A_HALTED_CHANNEL, {m_halted_valid, 22'd0, m_halted_channel});
+          wait_gated();
+          model_access(A_IRQ_STATUS, 1, 32'h7, 4'hF);
+          check_outputs();
+        end
+      endcase
+    end
+    prompt = 0;
+  endtask
+
   // traffic of every kind, unchecked, cut by a reset; the first cycle after it takes an access
   task automatic test_reset_mid_traffic();
     int run_epoch;
@@ -2088,14 +2237,25 @@ module tb_dfh_csr;
     test_rings();
     test_port_counters();
     test_counters();
+    test_gating();
     random_phase(1500);
+    gating_toggle = 1;
+    random_phase(300);
+    gating_toggle = 0;
+    gating = 1'b1;
     concurrent_phase(800);
     for (int i = 0; i < 6; i++) test_reset_mid_traffic();
     step(10);
     check_outputs();
     if (rcv_requests < 100) $fatal(1, "only %0d recovery port requests", rcv_requests);
+    if (regs_gated_cycles < cycle / 10 || count_gated_cycles < cycle / 10) begin
+      $fatal(1, "clocks stopped in only %0d and %0d of %0d cycles", regs_gated_cycles,
+             count_gated_cycles, cycle);
+    end
     $display("%0d accesses, %0d table requests, %0d recovery requests, %0d status events, %0d cycles",
              accesses, tbl_requests, rcv_requests, status_events, cycle);
+    $display("register file stopped in %0d cycles, counters in %0d", regs_gated_cycles,
+             count_gated_cycles);
     $display("PASS tb_dfh_csr");
     $finish;
   end

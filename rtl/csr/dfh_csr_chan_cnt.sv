@@ -17,7 +17,8 @@ module dfh_csr_chan_cnt
     output logic                       o_read_done,
     output logic [      COUNTER_W-1:0] o_read_value,
 
-    output logic o_walk_done
+    output logic o_walk_done,
+    output logic o_busy
 );
 
   localparam int HALF_W = COUNTER_W / 2;
@@ -95,6 +96,9 @@ module dfh_csr_chan_cnt
   end
 
   assign o_walk_done = walk_done_r;
+
+  // the walk and every slot in flight need the clock, a new slot asks for it itself
+  assign o_busy = !walk_done_r || p1_slot_r.valid || p2_slot_r.valid || p3_slot_r.valid;
 
   // slot issue, a register read takes a cycle without an update
   assign o_read_ready = walk_done_r && !i_cnt_valid;

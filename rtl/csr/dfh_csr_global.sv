@@ -43,7 +43,9 @@ module dfh_csr_global
     // power manager
     output logic [PMU_CONTROL_W-1:0] o_pmu_control,
     output logic [   PMU_IDLE_W-1:0] o_pmu_idle,
-    input  logic [   CSR_DATA_W-1:0] i_pmu_status
+    input  logic [   CSR_DATA_W-1:0] i_pmu_status,
+
+    output logic o_busy
 );
 
   // build options
@@ -214,6 +216,9 @@ module dfh_csr_global
       fewest_records_r <= i_free_records;
     end
   end
+
+  // a command in flight or a new low of the free records changes state without an access
+  assign o_busy = lkp_busy || ch_busy || (i_free_records < fewest_records_r);
 
   assign o_watermark   = watermark_r;
   assign o_pmu_control = pmu_control_r;

@@ -5,13 +5,16 @@ module dfh_csr_port_cnt
     localparam int COUNTER_INDEX_W = $clog2(NUM_PORT_COUNTERS)
 ) (
     input logic i_clk,
+    input logic i_read_clk,
     input logic i_rst_n,
 
     input logic [NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0] i_inc,
 
     input  logic [         PORT_W-1:0] i_read_port,
     input  logic [COUNTER_INDEX_W-1:0] i_read_counter,
-    output logic [      COUNTER_W-1:0] o_read_value
+    output logic [      COUNTER_W-1:0] o_read_value,
+
+    output logic o_busy
 );
 
   logic [NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0]                inc_r;
@@ -34,8 +37,10 @@ module dfh_csr_port_cnt
     end
   end
 
-  // read, registered
-  always_ff @(posedge i_clk) begin
+  assign o_busy = (inc_r != '0);
+
+  // read, registered on the clock of the read engine, because the counters stop between pulses
+  always_ff @(posedge i_read_clk) begin
     o_read_value <= count_r[i_read_port][i_read_counter];
   end
 

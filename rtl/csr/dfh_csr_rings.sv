@@ -16,7 +16,9 @@ module dfh_csr_rings
 
     output ring_cfg_t    [NUM_RINGS-1:0] o_ring_cfg,
     output logic         [NUM_RINGS-1:0] o_ring_irq_ack,
-    input  ring_status_t [NUM_RINGS-1:0] i_ring_status
+    input  ring_status_t [NUM_RINGS-1:0] i_ring_status,
+
+    output logic o_busy
 );
 
   localparam int SIZE_W = $bits(o_ring_cfg[0].size_log2);
@@ -71,6 +73,7 @@ module dfh_csr_rings
 
   assign o_ring_cfg = cfg_r;
   assign o_ring_irq_ack = irq_ack_r;
+  assign o_busy = (irq_ack_r != '0);
 
   // register reads, registered
   assign read_cfg = cfg_r[i_read_ring];
