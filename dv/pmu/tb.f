@@ -1,4 +1,5 @@
 rtl/dfh_pkg.sv
+rtl/common/dfh_clk_gate.sv
 rtl/pmu/dfh_pmu_pkg.sv
 rtl/pmu/dfh_pmu_idle.sv
 rtl/pmu/dfh_pmu.sv

@@ -1,3 +1,4 @@
+rtl/common/dfh_clk_gate.sv
 rtl/pmu/dfh_pmu_pkg.sv
 rtl/pmu/dfh_pmu_idle.sv
 rtl/pmu/dfh_pmu.sv

@@ -45,26 +45,28 @@ module dfh_pmu
   // ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     dfh_pmu_idle u_idle (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_allow  (allow_gate),
-        .i_limit  (limit),
-        .i_request(i_port_wake[p]),
-        .i_busy   (i_port_busy[p]),
-        .o_enable (o_port_clk_en[p])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_test_mode(i_test_mode),
+        .i_allow    (allow_gate),
+        .i_limit    (limit),
+        .i_request  (i_port_wake[p]),
+        .i_busy     (i_port_busy[p]),
+        .o_enable   (o_port_clk_en[p])
     );
   end
 
   // central units
   for (genvar u = 0; u < NUM_UNITS; u++) begin : g_unit
     dfh_pmu_idle u_idle (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_allow  (allow_gate),
-        .i_limit  (limit),
-        .i_request(i_unit_req[u]),
-        .i_busy   (i_unit_busy[u]),
-        .o_enable (o_unit_clk_en[u])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_test_mode(i_test_mode),
+        .i_allow    (allow_gate),
+        .i_limit    (limit),
+        .i_request  (i_unit_req[u]),
+        .i_busy     (i_unit_busy[u]),
+        .o_enable   (o_unit_clk_en[u])
     );
   end
 
@@ -101,29 +103,43 @@ module dfh_pmu
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     dfh_pmu_idle u_idle (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_allow  (allow_sleep),
-        .i_limit  (limit),
-        .i_request(i_bank_wake_req[b] || spare[b]),
-        .i_busy   (!bank_empty[b]),
-        .o_enable (bank_awake[b])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_test_mode(i_test_mode),
+        .i_allow    (allow_sleep),
+        .i_limit    (limit),
+        .i_request  (i_bank_wake_req[b] || spare[b]),
+        .i_busy     (!bank_empty[b]),
+        .o_enable   (bank_awake[b])
     );
   end
 
   assign o_bank_sleep = ~bank_awake;
 
-  // status
+  // status, clocked only when a bit changes
   pmu_status_t status_r;
+  pmu_status_t status_nxt;
+  logic        status_clk;
 
-  always_ff @(posedge i_clk) begin
+  assign status_nxt = '{
+          banks_asleep: o_bank_sleep,
+          groups_gated: ~i_group_clk_en,
+          units_gated: ~o_unit_clk_en,
+          ports_gated: ~o_port_clk_en
+      };
+
+  dfh_clk_gate u_status_gate (
+      .i_clk      (i_clk),
+      .i_enable   ((status_nxt != status_r) || !i_rst_n),
+      .i_test_mode(i_test_mode),
+      .o_clk      (status_clk)
+  );
+
+  always_ff @(posedge status_clk) begin
     if (!i_rst_n) begin
       status_r <= '0;
     end else begin
-      status_r.ports_gated  <= ~o_port_clk_en;
-      status_r.units_gated  <= ~o_unit_clk_en;
-      status_r.groups_gated <= ~i_group_clk_en;
-      status_r.banks_asleep <= o_bank_sleep;
+      status_r <= status_nxt;
     end
   end
 
