@@ -1192,6 +1192,47 @@ the cycle it leaves the input register, so the frame is neither lost nor
 delayed. Beats that arrive before the clock runs are held in the buffer and
 replayed in order.
 
+Register file
+~~~~~~~~~~~~~
+
+``dfh_csr`` keeps its AXI4-Lite front stage (the address and data holding
+registers and the ready outputs) and its interrupt outputs on the free-running
+clock. The register file, the channel-counter pipeline and the port counters
+sit behind three clock gates of their own. Each gate is open in every cycle
+that can change the state behind it and closed in every other cycle while
+``PMU_CONTROL`` bit 0 is set, so it needs no idle time and never delays an
+access. ``i_test_mode`` or ``i_rst_n`` low opens all three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Open in a cycle with
+   * - Register file
+     - An AXI4-Lite read address, write address or write data held by the
+       front stage, a lookup or channel command in flight, a request to the
+       table port of ``dfh_hdr`` or the register window of ``dfh_rcv`` in
+       flight, a channel event waiting for ``dfh_hdr``, a ring interrupt
+       acknowledgement, a DMA write error or channel halt arriving, or a
+       free gap-record count below the lowest seen since the last
+       ``GAP_STATUS`` read.
+   * - Channel counters
+     - A counter event from ``dfh_seq``, a counter read waiting for its
+       slot, an update or read in the counter pipeline, or the
+       initialization walk.
+   * - Port counters
+     - A counter pulse from any port, or a registered pulse not yet added.
+
+Nothing seen at the ports depends on these gates. An access accepted in the
+first cycle after a long idle period is answered with the latency and the
+value that it would have with gating off, and a register that reflects an
+input (``PMU_STATUS``, ``GAP_STATUS``, ``LKP_ENTRIES``, the ring ``PRODUCER``,
+``STATUS`` and ``DROPPED``) returns the input's value at the access. A counter
+event or port pulse that arrives in the first cycle after its clock stopped is
+counted, and the counter rules above hold unchanged. The block interrupt
+follows ``IRQ_STATUS`` and ``IRQ_ENABLE`` in every cycle. ``PMU_STATUS`` has no
+bits for these gates, because any read of it opens the register file.
+
 Channel groups
 ~~~~~~~~~~~~~~
 
@@ -1238,8 +1279,8 @@ stay clocked:
 
    * - Logic
      - Why
-   * - Power manager, ``dfh_csr``, the input register and beat buffer of
-       every port, the clock-gate latches
+   * - Power manager, the AXI4-Lite front stage of ``dfh_csr``, the input
+       register and beat buffer of every port, the clock-gate latches
      - Never gated, because they must see arriving work and register
        accesses.
    * - ``dfh_dma``
@@ -1249,7 +1290,9 @@ stay clocked:
 
 Each heartbeat clocks its port, ``dfh_lkp``, ``dfh_hdr``, ``dfh_seq`` and
 ``dfh_gap`` (one pipeline read), each for ``PMU_IDLE`` idle cycles after its
-last work, and ``dfh_out`` when the heartbeat produces a marker. ``dfh_rcv`` is
+last work, and ``dfh_out`` when the heartbeat produces a marker. The port counters and the
+channel counters of ``dfh_csr`` run only in the cycles of the heartbeat's
+counter updates. ``dfh_rcv`` is
 clocked only while a gap that a heartbeat opened is waiting. ``dfh_buf`` stays
 gated unless packets are held. A channel group is clocked only in the cycles in
 which an entry of one of its channels arrives at or leaves ``dfh_out``, or

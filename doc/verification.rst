@@ -856,6 +856,51 @@ The measurements are printed by the tests as lines starting with ``measure``.
      - no more than with gating off
      - 28 to 29 cycles, 28 to 31 with gating off
 
+Power workloads
+---------------
+
+``make power`` measures dynamic power from two workloads, which the driver in
+``dv/power/workload.cpp`` plays into the RTL while it writes a VCD of a traced
+window. Both start from one configuration: descriptor 0 with per-message
+numbering and heartbeats by a zero count, 64 channels in first-arrival
+arbitration and retransmission recovery (line wait 1 us, gap bound 1 ms, quota
+128 cells), each delivered to the stream and to ring ``c mod 16``, three lookup
+keys per channel (A, B and the retransmission reply), one recovery session per
+port pair, 16 rings of 16 MiB, ``PMU_IDLE`` 256 and ``PMU_CONTROL`` 3.
+
+Full load is the whole function of the block at line rate. Each of the four
+port pairs carries 16 channels as A copies on its even port and B copies on
+its odd port. Packets of 1 to 16 messages (50% one, 30% two to four, 20% five
+to sixteen, 10 to 66 bytes each) follow each other on every pair at line rate
+less one cycle per frame, the cycle that leaves room for replies. For half of
+each pair's channels line A leads, and for the other half line B leads, and
+the trailing copy arrives 4,608 cycles (12 us) later. Every copy is lost with
+probability 1 in 200, independently on each line. A loss on the leading line
+opens a gap that the next packet of its channel reveals, the packets behind it
+are held, and after the line wait a request leaves on the pair's A port. The
+driver answers each request 768 cycles (2 us) later with every stored packet
+that overlaps it, on the retransmission line of the A port, which fills the gap
+and releases the held packets. The driver answers the write master with OKAY
+40 cycles after each last write beat. The traced window starts 6,608 cycles
+after the traffic, when the trailing copies arrive, and lasts
+``POWER_FULL_CYCLES`` cycles (16,000 by default).
+
+With the session closed, the only traffic after setup is one heartbeat every
+100 us on ports 0 and 1 (channel 0 on lines A and B, 25 cycles apart), behind
+one packet of two messages sent before the window. The traced window lasts
+``POWER_CLOSED_CYCLES`` cycles (76,800 by default, two heartbeat periods).
+
+A workload counts only when the driver finds that it did what it claims, and
+``make power`` fails otherwise:
+
+* every frame sent is counted in the port ``FRAMES`` counters,
+* every message sent leaves on the stream exactly once, and no lost-range
+  record appears,
+* under full load, the channels count gaps and recovered messages and no lost
+  sequence, no ring drops a record, the write master writes at least one beat
+  per message, and the traced window holds records, write beats, requests and
+  replies.
+
 Running
 -------
 

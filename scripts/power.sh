@@ -6,7 +6,7 @@ list=rtl/dfh_top.f
 out=${1:-build/power}
 shift || true
 units=("$@")
-full_cycles=${POWER_FULL_CYCLES:-4000}
+full_cycles=${POWER_FULL_CYCLES:-16000}
 closed_cycles=${POWER_CLOSED_CYCLES:-76800}
 mkdir -p "$out"
 
