@@ -27,6 +27,7 @@ module dfh_rx_input
   mac_beat_t                  in_beat_r;
   logic      [MAC_DATA_W-1:0] keep_bits;
   logic                       in_clk;
+  logic                       control_clk;
 
   always_comb begin
     for (int i = 0; i < MAC_KEEP_W; i++) begin
@@ -34,7 +35,7 @@ module dfh_rx_input
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge control_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
     end else begin
@@ -74,7 +75,15 @@ module dfh_rx_input
   assign push       = in_valid_r && !(i_run && held_empty);
   assign pop        = i_run && !held_empty;
 
-  always_ff @(posedge i_clk) begin
+  // the valid flag and the pointers change only with a beat in the register or the buffer
+  dfh_clk_gate u_control_gate (
+      .i_clk      (i_clk),
+      .i_enable   (i_rx_tvalid || in_valid_r || !held_empty || !i_rst_n),
+      .i_test_mode(i_test_mode),
+      .o_clk      (control_clk)
+  );
+
+  always_ff @(posedge control_clk) begin
     if (!i_rst_n) begin
       held_wr_r <= '0;
       held_rd_r <= '0;
