@@ -40,7 +40,7 @@ measure full "$full_cycles" || status=1
 measure closed "$closed_cycles" || status=1
 for workload in full closed; do
   cat "$out/$workload.run.log"
-  grep -E '^(cycles|annotated|not modelled)' "$out/$workload.power.log" || true
+  grep -E '^(cycles|annotated|estimated|not modelled)' "$out/$workload.power.log" || true
 done
 if [ $status -ne 0 ]; then
   echo "error: a workload did not complete, see $out/*.run.log and $out/*.power.log"

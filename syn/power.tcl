@@ -10,11 +10,18 @@ read_sdc syn/dfh_top.sdc
 
 # activity per bit from the workload, as toggles per clock cycle and time high
 set activity [dict create]
+set vectors [dict create]
 set source [open $::env(ACTIVITY)]
 gets $source header
 while {[gets $source line] >= 0} {
   lassign $line kind name toggles duty
   dict set activity $kind:$name [list $toggles $duty]
+  # busiest bit of each vector, for register bits that synthesis renumbered
+  if {[regexp {^(.*)\[\d+\]$} $name -> base]} {
+    if {![dict exists $vectors $base] || [lindex [dict get $vectors $base] 0] < $toggles} {
+      dict set vectors $base [list $toggles $duty]
+    }
+  }
 }
 close $source
 puts "$header, [dict size $activity] traced bits"
@@ -35,9 +42,14 @@ foreach port [all_inputs] {
   }
 }
 
-# register and latch outputs
+# Register and latch outputs, by their rtl name. A bit with no traced twin (a recoded state
+# register) takes the busiest bit of its vector, and a register whose clock never ticked in the
+# window (a flop array inside a small memory wrapper, whose contents are not traced) is held still.
+# Only what remains takes the default activity of OpenSTA.
 set registers 0
 set annotated 0
+set estimated 0
+set stopped 0
 set missing [open $out.unannotated w]
 foreach cell [all_registers -cells] {
   foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
@@ -51,9 +63,27 @@ foreach cell [all_registers -cells] {
       lassign [dict get $activity net:$name] toggles duty
       set_power_activity -pins $pin -activity $toggles -duty $duty
       incr annotated
-    } else {
-      puts $missing "[get_full_name $cell] $name"
+      continue
     }
+    if {[regexp {^(.*)\[\d+\]$} $name -> base] && [dict exists $vectors $base]} {
+      lassign [dict get $vectors $base] toggles duty
+      set_power_activity -pins $pin -activity $toggles -duty $duty
+      incr estimated
+      continue
+    }
+    set clock_toggles ""
+    foreach clock_pin [get_pins -quiet -of_objects $cell -filter "is_clock == 1"] {
+      set clock_net [get_nets -quiet -of_objects $clock_pin]
+      if {$clock_net ne "" && [dict exists $activity net:[rtl_name $clock_net]]} {
+        set clock_toggles [lindex [dict get $activity net:[rtl_name $clock_net]] 0]
+      }
+    }
+    if {$clock_toggles ne "" && $clock_toggles == 0} {
+      set_power_activity -pins $pin -activity 0 -duty 0
+      incr stopped
+      continue
+    }
+    puts $missing "[get_full_name $cell] $name"
   }
 }
 close $missing
@@ -91,6 +121,8 @@ set macros [llength [split [string trim [read $shells]] "\n"]]
 close $shells
 puts "annotated: $ports of [expr {[llength [all_inputs]] - 1}] data inputs,\
   $annotated of $registers register and latch outputs, $clocks gated clocks"
+puts "estimated: $estimated register outputs from the busiest bit of their vector,\
+  $stopped held still because their clock never ticked"
 puts "not modelled: $macros memory macro modules, no power model"
 
 # one pass over every cell, the totals are summed from it

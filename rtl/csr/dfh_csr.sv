@@ -109,6 +109,7 @@ module dfh_csr
   logic       [   CSR_ADDR_W-1:0] ar_addr_r;
   logic                           bvalid;
   logic                           rvalid;
+  logic                           front_clk;
 
   // clock gates
   logic                           regs_clk_en;
@@ -199,7 +200,15 @@ module dfh_csr
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  // the holding registers load only on a handshake, so they see an edge only with a valid
+  dfh_clk_gate u_front_gate (
+      .i_clk      (i_clk),
+      .i_enable   (i_csr_awvalid || i_csr_wvalid || i_csr_arvalid),
+      .i_test_mode(i_test_mode),
+      .o_clk      (front_clk)
+  );
+
+  always_ff @(posedge front_clk) begin
     if (i_csr_awvalid && o_csr_awready) begin
       aw_addr_r <= i_csr_awaddr;
     end
