@@ -1284,7 +1284,9 @@ stay clocked:
      - Never gated, because they must see arriving work and register
        accesses.
    * - ``dfh_dma``
-     - Busy while any ring is enabled.
+     - Busy while the interrupt timer of a ring runs, from the ring's first
+       completed record after an acknowledgement until its interrupt rises,
+       or for 2^24 us when it does not rise.
    * - Two buffer banks
      - Kept awake for the next allocation.
 
