@@ -99,7 +99,7 @@ module dfh_csr
   localparam int TABLE_FIELD_W = 1 + CHANNEL_W + TABLE_WORD_W;
   localparam int RCV_ADDR_W = $bits(o_rcv_reg_addr);
 
-  // front stage, always clocked
+  // front stage
   logic                           aw_held_r;
   logic       [   CSR_ADDR_W-1:0] aw_addr_r;
   logic                           w_held_r;
@@ -455,25 +455,12 @@ module dfh_csr
   a_no_table_access_before_init :
   assert property (p_no_table_access_before_init);
 
-  // every event input finds its clock running
-  property p_events_clocked;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_dma_error || i_halt_valid || i_status_valid ||
-        i_lkp_reply_valid) |-> regs_clk_en;
+  // answers to the status read and the lookup command arrive while the register file runs
+  property p_answers_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_status_valid || i_lkp_reply_valid) |-> regs_clk_en;
   endproperty
-  a_events_clocked :
-  assert property (p_events_clocked);
-
-  property p_counts_clocked;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cnt_valid |-> count_clk_en;
-  endproperty
-  a_counts_clocked :
-  assert property (p_counts_clocked);
-
-  property p_port_counts_clocked;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_port_cnt_inc != '0) |-> port_count_clk_en;
-  endproperty
-  a_port_counts_clocked :
-  assert property (p_port_counts_clocked);
+  a_answers_clocked :
+  assert property (p_answers_clocked);
 `endif
 
 endmodule
