@@ -6,7 +6,7 @@ list=rtl/dfh_top.f
 out=${1:-build/power}
 shift || true
 units=("$@")
-full_cycles=${POWER_FULL_CYCLES:-4000}
+full_cycles=${POWER_FULL_CYCLES:-16000}
 closed_cycles=${POWER_CLOSED_CYCLES:-76800}
 mkdir -p "$out"
 
@@ -40,7 +40,7 @@ measure full "$full_cycles" || status=1
 measure closed "$closed_cycles" || status=1
 for workload in full closed; do
   cat "$out/$workload.run.log"
-  grep -E '^(cycles|annotated|not modelled)' "$out/$workload.power.log" || true
+  grep -E '^(cycles|annotated|estimated|not modelled)' "$out/$workload.power.log" || true
 done
 if [ $status -ne 0 ]; then
   echo "error: a workload did not complete, see $out/*.run.log and $out/*.power.log"
