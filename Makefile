@@ -190,6 +190,7 @@ power:
 
 # formal proofs, in ci, and coverage, outside it
 include mk/checks.mk
+include mk/flow.mk
 
 clean:
 	rm -rf $(BUILD) obj_dir

@@ -33,10 +33,6 @@ synthesize() {
   SYNTH_TOP="$module" SYNTH_LIST="$list" SYNTH_OUT="$dir" SYNTH_LIBS="$libs" SYNTH_READ_ARGS="$read_args" \
     SYNTH_REUSE="$reuse" PLATFORM="$platform" \
     yosys -q -l "$dir/synth.log" -c syn/synth.tcl > /dev/null
-  if grep -q 'did not match any module' "$dir/synth.log"; then
-    echo "error: a memory wrapper of $module was not made a black box, see $dir/synth.log"
-    exit 1
-  fi
   if [ -s "$dir/arrays.txt" ]; then
     echo "$module: $(wc -l < "$dir/arrays.txt") arrays above 4096 bits outside the ram wrappers are flops," \
       "listed in $dir/arrays.txt"
@@ -51,7 +47,7 @@ else
     blackboxes="$blackboxes --blackboxed-module $unit"
     dir=$unit_root/$unit
     start=$(date +%s)
-    synthesize "$unit" "$dir" "" "syn/synth.tcl syn/macros.py syn/abc.script syn/abc_large.script"
+    synthesize "$unit" "$dir" "" "syn/synth.tcl syn/ram_macros.tcl syn/macros.py syn/abc.script"
     if grep -q "netlist kept" "$dir/synth.log"; then
       echo "$unit: netlist kept, its elaborated rtl is unchanged"
     else
@@ -63,14 +59,22 @@ else
   # the top keeps its units as instances, so their netlists are stitched beneath it; the black boxes
   # carry the units' parameters, which the netlist reader of openroad does not accept
   perl -0pe 's/\n(  \S+) #\(\n.*?\n  \) (\S+ \()/\n$1 $2/gs' "$out/glue/$top.v" > "$out/$top.v"
-  cat "$out/glue/macros.v" > "$out/macros.v"
   cat "$out/glue/macros.txt" > "$out/macros.txt"
+  rm -rf "$out/macros"
+  cp -r "$out/glue/macros" "$out/macros"
   for unit in "${units[@]}"; do
     cat "$unit_root/$unit/$unit.v" >> "$out/$top.v"
-    cat "$unit_root/$unit/macros.v" >> "$out/macros.v"
     cat "$unit_root/$unit/macros.txt" >> "$out/macros.txt"
+    cp "$unit_root/$unit"/macros/*.{lef,lib,v} "$out/macros/" 2> /dev/null || true
   done
 fi
+
+# port shells of the macros for netlist readers that take no liberty
+for model in "$out"/macros/*.v; do
+  if [ -e "$model" ]; then
+    awk '/^  reg /{exit} {print} END{print "endmodule"}' "$model"
+  fi
+done > "$out/macros.v"
 echo "$(wc -l < "$out/macros.txt") memory wrappers kept as macros, listed in $out/macros.txt"
 if [ "${SYNTH_TIMING:-1}" = 0 ]; then
   exit 0

@@ -3,7 +3,10 @@ read_lef $::env(PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SYNTH_OUT)/macros.v
+# ram macros, so that their read and write paths are timed
+foreach lib [glob -nocomplain $::env(SYNTH_OUT)/macros/*.lib] {
+  read_liberty $lib
+}
 set top $::env(SYNTH_TOP)
 read_verilog $::env(SYNTH_OUT)/$top.v
 link_design $top
@@ -36,10 +39,15 @@ set_max_fanout 32 [current_design]
 repair_design -pre_placement
 report_design_area
 
-# worst slack per unit, grouped by the rtl name of the capturing flop
+# worst slack per unit, grouped by the rtl name of the capturing flop or by the macro instance
+set macro_cells [get_cells -hierarchical -quiet -filter "ref_name =~ fake*_dfh_*"]
+puts "[llength $macro_cells] ram macros timed"
+foreach cell $macro_cells {
+  dict set register_name [get_full_name $cell] [string map {/ .} [get_full_name $cell]]
+}
 set worst [dict create]
 set worst_pin [dict create]
-foreach cell [all_registers -cells] {
+foreach cell [concat [all_registers -cells] $macro_cells] {
   set name [dict get $register_name [get_full_name $cell]]
   set unit top
   foreach part [lrange [split $name .] 0 1] {
@@ -50,7 +58,7 @@ foreach cell [all_registers -cells] {
   }
   foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
     # a clock pin behind a clock gate carries the gate's slack, not a data path
-    if {[get_property $pin lib_pin_name] eq "CLK"} {
+    if {[get_property $pin lib_pin_name] in {CLK i_clk}} {
       continue
     }
     set slack [get_property $pin slack_max]

@@ -36,18 +36,17 @@ if {$::env(SYNTH_REUSE) ne ""} {
   }
   file delete $stamp_file
 }
-yosys write_json $out/memories.json
-
 # memory wrappers
-set macros [exec python3 [file dirname [info script]]/macros.py $out/memories.json $out/macros.v $out/arrays.txt]
-set shells [open $out/macros.txt w]
-foreach module $macros {
-  puts $shells $module
-  # brackets of generate blocks are wildcards in a selection
-  yosys blackbox [string map {[ ? ] ?} $module]
-}
-close $shells
+source [file dirname [file normalize [info script]]]/ram_macros.tcl
+file delete -force $out/macros
+set pairs [map_ram_macros $out/macros $out/arrays.txt 0 1]
 file delete $out/memories.json
+yosys hierarchy -top $top
+set listing [open $out/macros.txt w]
+foreach {module view} $pairs {
+  puts $listing "$module $view"
+}
+close $listing
 
 # coarse and fine steps of synth -flatten, without its two checks of the word-level netlist, whose
 # edge database grows with the product of input and output widths of every wide mux and shift
@@ -76,25 +75,23 @@ yosys techmap -map $platform/yoSys/cells_latch_R.v
 yosys dfflibmap -liberty $seq_lib {*}$dont_use_args
 yosys setundef -zero
 
-# the sat sweep, choices and sizing of the full script take most of an hour on a module of half a
-# million gates, so modules above the limit are mapped without them
 yosys tee -q -o $out/gates.txt select -count t:*
 set count_file [open $out/gates.txt]
 regexp {(\d+) objects} [read $count_file] -> gates
 close $count_file
-set abc_script abc.script
-if {$gates > 300000} {
-  set abc_script abc_large.script
-}
-yosys log "mapping $gates cells with $abc_script"
-yosys abc -D 2604 -script [file normalize [file dirname [info script]]/$abc_script] {*}$liberty_args {*}$dont_use_args
+yosys log "mapping $gates cells"
+yosys abc -D 2604 -script [file normalize [file dirname [info script]]/abc.script] {*}$liberty_args {*}$dont_use_args
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
 foreach lib $libs {
   yosys read_liberty -lib $lib
 }
 yosys check
-yosys tee -o $out/area.rpt stat {*}$liberty_args
+set stat_args $liberty_args
+foreach lib [glob -nocomplain $out/macros/*.lib] {
+  lappend stat_args -liberty $lib
+}
+yosys tee -o $out/area.rpt stat {*}$stat_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out/$top.v
 if {$::env(SYNTH_REUSE) ne ""} {
   set stamp_out [open $stamp_file w]

@@ -1,0 +1,26 @@
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+
+export VERILOG_FILES = $(addprefix $(DFH_ROOT)/,$(shell cat $(WORK_HOME)/rtl.f))
+export SDC_FILE = $(DFH_ROOT)/syn/pnr/dfh.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_CANONICALIZE_TCL = $(DFH_ROOT)/syn/pnr/canonicalize.tcl
+export ADDER_MAP_FILE :=
+
+# ram wrappers above 4096 bits, with views written by syn/macros.py before the flow starts
+export DFH_MACRO_DIR = $(WORK_HOME)/macros
+export ADDITIONAL_LEFS = $(sort $(wildcard $(DFH_MACRO_DIR)/*.lef))
+export ADDITIONAL_LIBS = $(sort $(wildcard $(DFH_MACRO_DIR)/*.lib))
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55

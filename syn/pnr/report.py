@@ -1,0 +1,80 @@
+import glob
+import json
+import os
+import re
+import sys
+
+STAGES = ["synth", "floorplan", "place", "cts", "globalroute", "detailedroute", "finish"]
+
+pnr_dir, top = sys.argv[1:3]
+logs = os.path.join(pnr_dir, "logs", "asap7", top, "base")
+reports = os.path.join(pnr_dir, "reports", "asap7", top, "base")
+metrics = {}
+for name in sorted(glob.glob(os.path.join(logs, "*.json"))):
+    try:
+        metrics.update(json.load(open(name)))
+    except ValueError:
+        pass
+
+reached = [stage for stage in STAGES if any(key.startswith(stage + "__") for key in metrics)]
+stage = reached[-1] if reached else "none"
+problems = []
+
+
+def metric(key):
+    value = metrics.get(key)
+    if value is None:
+        problems.append("no %s" % key)
+        return "-"
+    return value
+
+
+# corner slacks from the flow's own timer on the routed design, written by syn/pnr/corners.tcl
+slack = {}
+corners_file = os.path.join(reports, "dfh_corners.txt")
+if stage == "finish" and os.path.exists(corners_file):
+    corner = None
+    for line in open(corners_file):
+        found = re.match(r"corner (\w+) (\w+)", line)
+        if found:
+            corner = found.groups()
+            continue
+        found = re.match(r"worst slack (max|min) (\S+)", line)
+        if found and corner:
+            slack[corner] = float(found.group(2))
+            corner = None
+for key in (("WC", "max"), ("BC", "min")):
+    if key not in slack:
+        problems.append("no %s %s slack" % key)
+
+drc = metric("detailedroute__route__drc_errors") if stage in ("detailedroute", "finish") else "-"
+cells = metric("%s__design__instance__count__stdcell" % stage) if reached else "-"
+macros = metrics.get("%s__design__instance__count__macros" % stage, "-")
+area = metric("%s__design__instance__area" % stage) if reached else "-"
+utilization = metric("%s__design__instance__utilization" % stage) if reached else "-"
+
+setup = slack.get(("WC", "max"))
+hold = slack.get(("BC", "min"))
+passed = (
+    stage == "finish"
+    and not problems
+    and setup >= 0
+    and hold >= 0
+    and drc == 0
+)
+print(
+    "%-12s %-13s setup_wc %8s ps  hold_bc %8s ps  drc %5s  area %10s um2  util %5s  cells %7s  macros %3s  %s"
+    % (
+        top,
+        stage,
+        "-" if setup is None else "%.1f" % setup,
+        "-" if hold is None else "%.1f" % hold,
+        drc,
+        area if area == "-" else "%.0f" % area,
+        utilization if utilization == "-" else "%.2f" % utilization,
+        cells,
+        macros,
+        "PASS" if passed else "FAIL " + ", ".join(problems or ["slack or drc"]),
+    )
+)
+sys.exit(0 if passed else 1)
