@@ -4,8 +4,9 @@ foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
 # ram macros, so that their read and write paths are timed
-foreach lib [glob -nocomplain $::env(SYNTH_OUT)/macros/*.lib] {
-  read_liberty $lib
+foreach view [glob -nocomplain $::env(SYNTH_OUT)/macros/*.lib] {
+  read_lef [file rootname $view].lef
+  read_liberty $view
 }
 set top $::env(SYNTH_TOP)
 read_verilog $::env(SYNTH_OUT)/$top.v
