@@ -96,6 +96,31 @@ foreach unit [concat $units top] {
 }
 close $report
 
+# ram paths, into the macro pins and out of the read data
+set ram_report [open $out/ram_slack.rpt w]
+if {[llength $macro_cells] > 0} {
+  set into INF
+  foreach pin [get_pins -of_objects $macro_cells -filter "direction == input"] {
+    if {[get_property $pin lib_pin_name] eq "i_clk"} {
+      continue
+    }
+    set slack [get_property $pin slack_max]
+    if {$slack ne "" && $slack ne "INF" && ($into eq "INF" || $slack < $into)} {
+      set into $slack
+    }
+  }
+  set from INF
+  foreach path [find_timing_paths -from $macro_cells -path_delay max -group_path_count 1] {
+    set from [get_property $path slack]
+  }
+  puts $ram_report "ram macros [llength $macro_cells] worst slack into [format %.1f $into] out of [format %.1f $from]"
+  report_checks -path_delay max -from $macro_cells -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+} else {
+  puts $ram_report "ram macros 0"
+}
+close $ram_report
+puts [exec cat $out/ram_slack.rpt]
+
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 > $out/timing_max.rpt
 foreach unit $units {
   if {[dict exists $worst_pin $unit]} {
