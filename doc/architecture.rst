@@ -363,6 +363,62 @@ themselves.
      - about 8 KiB, 512 entries
      - ``dfh_dma``
 
+Synthesis maps every wrapper instance above 4,096 bits to a macro of its own
+shape and keeps the smaller ones as flops. A macro is named after its shape
+(``fakeregfile_dfh_512x1422``, with ``_l8`` added for a write mask of eight
+lanes), and its ports are the wrapper's ports. ``syn/macros.py`` writes its
+LEF, Liberty and simulation views into the build folder when a unit is
+synthesized or laid out. They are scaled from the fakeregfile views of the
+ASAP7 platform as the table below gives, and one set of views serves the slow
+and the fast corner. The simulation view behaves as the wrapper's model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Rule
+   * - Area
+     - 0.0343 um\ :sup:`2` per bit, the figure of the 128 x 64 platform view
+   * - Pins
+     - every signal pin on the left edge on M4 at a 0.096 um pitch, port
+       groups 1.248 um apart, supply stripes across the width on M4
+   * - Shape
+     - the height is the pin column or half the width, whichever is larger
+   * - Clock to read data
+     - 218 ps at 64 rows of 64 bits, plus 10% per doubling of the depth and
+       5% per doubling of the width above that
+   * - Setup and hold
+     - 50 ps on every input
+   * - Input capacitance
+     - 5 fF, and 25 fF on the clock pin scaled by the width over 64 bits
+
+Synthesis and layout
+--------------------
+
+``make synth-<unit>`` synthesizes one unit from the RTL lines of its
+testbench list with Yosys (``read_slang``, ``syn/synth.tcl``, ABC with
+``syn/abc.script``) onto the ASAP7 RVT cells and times it in OpenSTA
+(``syn/sta.tcl``) at the slow corner before placement, with 520 ps on every
+data port and no wire load. The reset is a false path there, because it is
+not buffered before placement. The macros are timed from their Liberty views,
+so the paths into the RAM pins and out of the read data are timed, and
+``ram_slack.rpt`` gives the worst of each. ``make synth`` does the same for
+every unit, synthesizes the top with the units as black boxes, stitches the
+netlists and times the whole block.
+
+``make pnr UNIT=<unit>`` lays out one unit with the stock OpenROAD flow from
+``syn/pnr/config.mk`` and ``syn/pnr/dfh.sdc``: the slang front end, the macro
+views above, the slow corner for optimization, and both corners for the sign-off
+figures. The SDC times every port, the reset included, with 520 ps of maximum
+and 52 ps of minimum input delay and with output delays of 520 ps maximum and
+-52 ps minimum. A unit above about 60,000 cells is laid out as its largest
+sub-module that fits (``PNR_TOP=<module>``). ``syn/pnr/report.py`` reads the
+flow's reports into one line per layout: the worst setup slack at the slow
+corner and hold slack at the fast corner after routing (from
+``syn/pnr/corners.tcl`` on the routed design with its extracted parasitics),
+the router's DRC count, area, utilization and cell count. A layout passes with
+every slack at or above zero and no DRC violation.
+
 Reset
 -----
 
