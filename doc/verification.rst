@@ -1097,3 +1097,45 @@ reached. ``gap_split`` (a packet inside a gap that splits it in two),
 ``control_pool_empty`` (a lost range with no free control element) were
 reached by no test, and ``counters_by_records`` was added to the testbench
 after this build.
+
+Netlist test
+------------
+
+``make gls`` runs the netlist of ``dfh_seq`` from ``make synth-seq`` in Icarus
+Verilog, with the ASAP7 cell models of the platform and the simulation views of
+its RAM macros. Every flop and RAM row starts unknown. The unit testbench uses
+SystemVerilog that Icarus cannot compile, so the test replays a recording of
+it instead of running it.
+
+The recording is made by the unit testbench itself, built in Verilator with a
+probe (``dv/gls/dfh_gls_probe.sv``, bound into ``dfh_seq`` by
+``dv/gls/seq_bind.sv``) that samples every port at each rising clock edge. It
+keeps the 400 cycles ahead of the testbench's reset in mid-traffic
+(``test_reset``: random traffic, a reset of three cycles, then a packet as soon
+as the initialization walk ends) and writes them with the reset and the 3,000
+cycles that follow it. The run must end with the testbench's PASS line. The
+expected outputs are therefore the RTL's outputs in a run whose decisions,
+delivery entries, counter events and gap commands the testbench's channel model
+accepted. They never come from the netlist.
+
+The gate-level testbench (``dv/gls/tb_gls_seq.v``) does the following:
+
+1. It holds the reset for four cycles with every input low. In the first cycle
+   after the reset ends, and in every cycle until ``o_init_done`` rises, every
+   control output must be known.
+2. It replays the recorded inputs: the traffic, the reset in mid-traffic and
+   what follows. In the first cycle after that reset ends every control output
+   must be known. From then on every control output must equal the recording,
+   and each data output must equal it in every cycle in which its valid is
+   high.
+3. It fails when the recording holds no reset in mid-traffic, when fewer than
+   1,000 cycles are compared, or when the file or a tool is missing.
+
+The control outputs are ``o_init_done``, ``o_dec_valid``, ``o_dlv_valid``,
+``o_cnt_valid``, ``o_status_valid``, ``o_halt_valid``, ``o_cell_take``,
+``o_rec_take``, ``o_ctrl_take``, ``o_gap_rd_valid``, ``o_gap_cmd_valid``,
+``o_hold_valid`` and the four bits of ``o_gap_upd_valid``. A data output is not
+compared while its valid is low, because it may then carry unknown RAM data.
+The traffic ahead of the reset in mid-traffic is not compared either, because
+the netlist starts it from a freshly initialized state table and the recording
+from the state that the earlier cases of the testbench left.

@@ -181,7 +181,10 @@ module tb_gls_seq;
       expected = next_expected;
       #4;
       cycle = cycle + 1;
-      if (cycle % 500 == 0) $display("cycle %0d", cycle);
+      if (cycle % 500 == 0) begin
+        $display("cycle %0d", cycle);
+        $fflush;
+      end
     end
   endtask
 
