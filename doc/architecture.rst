@@ -406,12 +406,79 @@ so the paths into the RAM pins and out of the read data are timed, and
 every unit, synthesizes the top with the units as black boxes, stitches the
 netlists and times the whole block.
 
+The table gives the figures of this build, each from ``make synth-<unit>``:
+cells as Yosys counts them before buffering, the worst setup slack of any
+path, and the worst slack of the paths into the RAM macros and out of their
+read data. ``dfh_gap`` and ``dfh_rcv`` were being rewritten and were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst slack (ps)
+     - Into RAMs (ps)
+     - Out of RAMs (ps)
+   * - ``dfh_rx``
+     - 50,968
+     - +632.1
+     - +1,551.9
+     - +1,911.7
+   * - ``dfh_lkp``
+     - 41,581
+     - +1,020.2
+     - +1,599.4
+     - +1,620.7
+   * - ``dfh_hdr``
+     - 18,254
+     - +1,414.2
+     - +1,477.5
+     - +1,929.6
+   * - ``dfh_seq``
+     - 107,687
+     - +58.5
+     - +2,034.0
+     - +880.5
+   * - ``dfh_out``
+     - 222,181
+     - +322.8
+     - +912.8
+     - +1,077.9
+   * - ``dfh_dma``
+     - 116,419
+     - -57.1
+     - +851.1
+     - -57.1
+   * - ``dfh_csr``
+     - 51,740
+     - +890.1
+     - +1,860.9
+     - +890.1
+   * - ``dfh_buf``
+     - 117,532
+     - +73.4
+     - +1,340.3
+     - +1,984.7
+   * - ``dfh_pmu``
+     - 3,815
+     - +957.8
+     - no RAM
+     - no RAM
+
+``dfh_dma`` misses the clock on four paths (total -165.9 ps) from the read data
+of its ring-overflow range RAM (``u_admit.u_range_ram``) through 46 levels of
+logic into the staging row (``row_data[255]``, ``row_data[767]``,
+``row_data[254]`` and ``row_data[766]``).
+
 ``make pnr UNIT=<unit>`` lays out one unit with the stock OpenROAD flow from
 ``syn/pnr/config.mk`` and ``syn/pnr/dfh.sdc``: the slang front end, the macro
 views above, the slow corner for optimization, and both corners for the sign-off
 figures. The SDC times every port, the reset included, with 520 ps of maximum
 and 52 ps of minimum input delay and with output delays of 520 ps maximum and
--52 ps minimum. A unit above about 60,000 cells is laid out as its largest
+-52 ps minimum. The ports face flops of the neighbouring units on the same
+clock tree, so these delays count from the clock at one of the unit's own
+flops (``-reference_pin``). Counted from the clock port instead, every input
+flop would need the whole insertion delay of the tree as hold buffers. A unit above about 60,000 cells is laid out as its largest
 sub-module that fits (``PNR_TOP=<module>``). ``syn/pnr/report.py`` reads the
 flow's reports into one line per layout: the worst setup slack at the slow
 corner and hold slack at the fast corner after routing (from
