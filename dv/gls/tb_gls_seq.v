@@ -243,7 +243,7 @@ module tb_gls_seq;
       check_known;
     end
     if (init_done !== 1'b1) report_error("initialization never completes");
-    $display("initialization done %0d cycles after reset", cycle - 4);
+    $display("initialization done %0d cycles after reset", cycle - 5);
 
     // the recorded traffic, its reset in mid-traffic and what follows
     armed = 1'b0;
