@@ -114,7 +114,7 @@ if {[llength $macro_cells] > 0} {
     set from [get_property $path slack]
   }
   puts $ram_report "ram macros [llength $macro_cells] worst slack into [format %.1f $into] out of [format %.1f $from]"
-  report_checks -path_delay max -from $macro_cells -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+  report_checks -path_delay max -from $macro_cells -fields {slew cap fanout} -digits 1 > $out/ram_paths.rpt
 } else {
   puts $ram_report "ram macros 0"
 }

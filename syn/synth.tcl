@@ -40,7 +40,6 @@ if {$::env(SYNTH_REUSE) ne ""} {
 source [file dirname [file normalize [info script]]]/ram_macros.tcl
 file delete -force $out/macros
 set pairs [map_ram_macros $out/macros $out/arrays.txt 0 1]
-file delete $out/memories.json
 yosys hierarchy -top $top
 set listing [open $out/macros.txt w]
 foreach {module view} $pairs {
