@@ -3,7 +3,11 @@ read_lef $::env(PLATFORM)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 foreach lib $::env(SYNTH_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(SYNTH_OUT)/macros.v
+# ram macros, so that their read and write paths are timed
+foreach view [glob -nocomplain $::env(SYNTH_OUT)/macros/*.lib] {
+  read_lef [file rootname $view].lef
+  read_liberty $view
+}
 set top $::env(SYNTH_TOP)
 read_verilog $::env(SYNTH_OUT)/$top.v
 link_design $top
@@ -36,10 +40,15 @@ set_max_fanout 32 [current_design]
 repair_design -pre_placement
 report_design_area
 
-# worst slack per unit, grouped by the rtl name of the capturing flop
+# worst slack per unit, grouped by the rtl name of the capturing flop or by the macro instance
+set macro_cells [get_cells -hierarchical -quiet -filter "ref_name =~ fake*_dfh_*"]
+puts "[llength $macro_cells] ram macros timed"
+foreach cell $macro_cells {
+  dict set register_name [get_full_name $cell] [string map {/ .} [get_full_name $cell]]
+}
 set worst [dict create]
 set worst_pin [dict create]
-foreach cell [all_registers -cells] {
+foreach cell [concat [all_registers -cells] $macro_cells] {
   set name [dict get $register_name [get_full_name $cell]]
   set unit top
   foreach part [lrange [split $name .] 0 1] {
@@ -50,7 +59,7 @@ foreach cell [all_registers -cells] {
   }
   foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
     # a clock pin behind a clock gate carries the gate's slack, not a data path
-    if {[get_property $pin lib_pin_name] eq "CLK"} {
+    if {[get_property $pin lib_pin_name] in {CLK i_clk}} {
       continue
     }
     set slack [get_property $pin slack_max]
@@ -86,6 +95,31 @@ foreach unit [concat $units top] {
   }
 }
 close $report
+
+# ram paths, into the macro pins and out of the read data
+set ram_report [open $out/ram_slack.rpt w]
+if {[llength $macro_cells] > 0} {
+  set into INF
+  foreach pin [get_pins -of_objects $macro_cells -filter "direction == input"] {
+    if {[get_property $pin lib_pin_name] eq "i_clk"} {
+      continue
+    }
+    set slack [get_property $pin slack_max]
+    if {$slack ne "" && $slack ne "INF" && ($into eq "INF" || $slack < $into)} {
+      set into $slack
+    }
+  }
+  set from INF
+  foreach path [find_timing_paths -from $macro_cells -path_delay max -group_path_count 1] {
+    set from [get_property $path slack]
+  }
+  puts $ram_report "ram macros [llength $macro_cells] worst slack into [format %.1f $into] out of [format %.1f $from]"
+  report_checks -path_delay max -from $macro_cells -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+} else {
+  puts $ram_report "ram macros 0"
+}
+close $ram_report
+puts [exec cat $out/ram_slack.rpt]
 
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 > $out/timing_max.rpt
 foreach unit $units {
