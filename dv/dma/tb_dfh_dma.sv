@@ -111,6 +111,7 @@ module tb_dfh_dma;
     CASE_DISCARD_BURST,
     CASE_INPUT_STALL,
     CASE_OUTSTANDING_FULL,
+    CASE_MARKER_CARRY,
     CASES
   } case_e;
 
@@ -492,7 +493,10 @@ module tb_dfh_dma;
     markers_seen = 0;
     foreach (case_count[k]) case_count[k] = 0;
     messages_seen = 0;
-    foreach (next_seq[c]) next_seq[c] = 64'(c) << 20;
+    // odd channels start a little below a 32-bit boundary, so that ranges cross it
+    foreach (next_seq[c]) begin
+      next_seq[c] = c[0] ? (64'(c) << 32) - 64'(40 * c) : 64'(c) << 20;
+    end
     foreach (inject_error[r]) inject_error[r] = 0;
     foreach (ring_closing[r]) ring_closing[r] = 0;
     foreach (ring_log2[r]) ring_log2[r] = 0;
@@ -975,6 +979,7 @@ module tb_dfh_dma;
           mk.channel = channel;
           mk.first = seq;
           mk.count = count;
+          if (((seq & 64'hFFFF_FFFF) + count) >> 32 != 0) case_count[CASE_MARKER_CARRY]++;
           channel_markers[channel].push_back(mk);
           markers_seen++;
         end else begin

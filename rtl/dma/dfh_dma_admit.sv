@@ -463,13 +463,27 @@ module dfh_dma_admit
   assign data_row = d_valid_r && (d_first_r ? message_take : keep_r);
   assign row_load = data_row || marker_take;
 
+  // the marker count is subtracted in two halves, the upper half after the row register,
+  // because a 64-bit borrow chain behind the range ram read does not fit in one cycle
+  logic [HALF_W:0] count_low;
+  logic [1:0][OUT_DATA_W-1:0] row_data_r;
+  logic [1:0] row_marker_r;
+  logic [HALF_W-1:0] marker_end_high_r;
+  logic [HALF_W-1:0] marker_first_high_r;
+  logic marker_borrow_r;
+  logic [HALF_W-1:0] count_high;
+  record_t [1:0] out_record;
+
+  assign count_low = {1'b0, entry.range.last_end[HALF_W-1:0]}
+      - {1'b0, entry.range.first[HALF_W-1:0]};
+
   always_comb begin
     marker                 = '0;
     marker.rec_type        = REC_LOST;
     marker.flags           = 8'(1 << FLAG_RING_OVERFLOW);
     marker.channel         = 16'(d_channel_r);
     marker.seq             = entry.range.first;
-    marker.count           = entry.range.last_end - entry.range.first;
+    marker.count           = SEQ_W'(count_low[HALF_W-1:0]);
     marker_data            = OUT_DATA_W'(marker);
 
     data_meta.ring         = ring;
@@ -494,16 +508,44 @@ module dfh_dma_admit
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_marker_r <= '0;
+    end else if (row_load && d_flush_r) begin
+      row_marker_r <= {marker_take, 1'b0};
+    end else if (row_load) begin
+      row_marker_r <= {1'b0, marker_take};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (row_load && d_flush_r) begin
-      o_row_data[0] <= d_data_r;
+      row_data_r[0] <= d_data_r;
       o_row_meta[0] <= data_meta;
-      o_row_data[1] <= marker_data;
+      row_data_r[1] <= marker_data;
       o_row_meta[1] <= marker_meta;
     end else if (row_load) begin
-      o_row_data[0] <= marker_data;
+      row_data_r[0] <= marker_data;
       o_row_meta[0] <= marker_meta;
-      o_row_data[1] <= d_data_r;
+      row_data_r[1] <= d_data_r;
       o_row_meta[1] <= data_meta;
+    end
+    if (marker_take) begin
+      marker_end_high_r   <= entry.range.last_end[SEQ_W-1:HALF_W];
+      marker_first_high_r <= entry.range.first[SEQ_W-1:HALF_W];
+      marker_borrow_r     <= count_low[HALF_W];
+    end
+  end
+
+  // upper half of the marker count
+  assign count_high = marker_end_high_r - marker_first_high_r - HALF_W'(marker_borrow_r);
+
+  always_comb begin
+    for (int row = 0; row < 2; row++) begin
+      out_record[row] = record_t'(row_data_r[row][RECORD_BYTES*8-1:0]);
+      if (row_marker_r[row]) begin
+        out_record[row].count[SEQ_W-1:HALF_W] = count_high;
+      end
+      o_row_data[row] = {row_data_r[row][OUT_DATA_W-1:RECORD_BYTES*8], out_record[row]};
     end
   end
 
@@ -571,7 +613,9 @@ module dfh_dma_admit
     ) && $stable(
         {range_valid_r, range_queued_r, reserved_r, space_r, dropped_r, keep_r}
     ) && $stable(
-        {taken_a_valid_r, taken_b_valid_r, o_row_valid, o_row_data, o_row_meta}
+        {taken_a_valid_r, taken_b_valid_r, o_row_valid, row_data_r, o_row_meta}
+    ) && $stable(
+        {row_marker_r, marker_end_high_r, marker_first_high_r, marker_borrow_r}
     );
   endproperty
   a_idle_stable :
