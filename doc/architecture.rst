@@ -467,10 +467,10 @@ read data. ``dfh_gap`` and ``dfh_rcv`` were being rewritten and were not run.
      - +912.8
      - +1,077.9
    * - ``dfh_dma``
-     - 116,419
-     - -57.1
-     - +851.1
-     - -57.1
+     - 117,140
+     - +186.6
+     - +864.0
+     - +807.2
    * - ``dfh_csr``
      - 51,740
      - +890.1
@@ -487,10 +487,12 @@ read data. ``dfh_gap`` and ``dfh_rcv`` were being rewritten and were not run.
      - no RAM
      - no RAM
 
-``dfh_dma`` misses the clock on four paths (total -165.9 ps) from the read data
-of its ring-overflow range RAM (``u_admit.u_range_ram``) through 46 levels of
-logic into the staging row (``row_data[255]``, ``row_data[767]``,
-``row_data[254]`` and ``row_data[766]``).
+The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
+halves. The lower half and its borrow are taken from the read data of the range
+RAM (``u_admit.u_range_ram``) in the decision cycle, and the upper half is
+finished from registers between the staging row register and the staging RAM,
+because a 64-bit borrow chain does not fit behind the RAM's read time. No row
+waits an extra cycle for it.
 
 ``make pnr UNIT=<unit>`` lays out one unit with the stock OpenROAD flow from
 ``syn/pnr/config.mk`` and ``syn/pnr/dfh.sdc``: the slang front end, the macro
