@@ -135,6 +135,13 @@ module tb_dfh_gap;
       .o_free_records(free_records)
   );
 
+  // a fetch that checks its counts in the cycle an append to its queue is written
+  always @(posedge dut_clk) begin
+    if (rst_n && dut.u_rel.f1_valid_r && dut.u_rel.i_wake &&
+        (dut.u_rel.i_wake_queue == dut.u_rel.f1_queue_r))
+      hits_fetch_at_append <= hits_fetch_at_append + 1;
+  end
+
   initial clk = 1'b0;
   always #1 clk = !clk;
 
@@ -229,6 +236,11 @@ module tb_dfh_gap;
   int max_queued;
   longint shortest_wait;
   int hits_ctrl_at_pop;
+  int hits_pop_at_read;
+  int hits_fetch_at_append;
+  int hits_split_close;
+  bit class_changing;
+  bit [CLASS_W-1:0] class_before[NUM_CHANNELS];
   bit read_pending;
   int read_channel;
   int read_pops_floor;
@@ -365,7 +377,9 @@ module tb_dfh_gap;
           expected.kind,
           expected.elem
       );
-    if ((rel.class_id != chan_class[channel]) || (rel.dest_stream != chan_stream[channel]) ||
+    if (((rel.class_id != chan_class[channel]) &&
+         !(class_changing && (rel.class_id == class_before[channel]))) ||
+        (rel.dest_stream != chan_stream[channel]) ||
         (rel.dest_ring != chan_ring_en[channel]) || (rel.ring != chan_ring[channel]))
       $fatal(1, "cycle %0d: channel %0d released with wrong class or destination", cycle, channel);
     if ((cycle - expected.arrival) < 3)
@@ -461,6 +475,7 @@ module tb_dfh_gap;
   endtask
 
   task automatic check_read();
+    if (pop_valid && (int'(pop_channel) == read_channel)) hits_pop_at_read++;
     read_pending = 0;
     read_checks++;
     if (int'(pop_count) != (read_pops_floor & 16'hFFFF))
@@ -952,7 +967,13 @@ module tb_dfh_gap;
   function automatic void set_rates(int busy, int room, int deq, int write_delay, int free_wait);
     busy_rate = busy;
     room_rate = room;
-    deq_rate = deq;
+    deq_rate  = deq;
+    // a rate of zero means room everywhere, whatever the toggles before left blocked
+    if (room == 0) begin
+      for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
+        room_block[class_index] = 1'b0;
+      end
+    end
     written_delay = write_delay;
     free_delay = free_wait;
   endfunction
@@ -1160,6 +1181,210 @@ module tb_dfh_gap;
       $fatal(1, "restart released %0d elements, expected 18", pops[channel] - pops_before);
   endtask
 
+  // Directed cases use channels outside the random set, so that no gap of the random runs sits
+  // in front of theirs.
+
+  // one queue fed a command every cycle while it pops, and read by the pipeline every cycle
+  task automatic test_back_to_back();
+    int channel;
+    int pops_before;
+    channel = 23;
+    set_rates(0, 0, 100, 0, 2);
+    pops_before = pops[channel];
+    for (int round = 0; round < 3; round++) begin
+      wait_ready();
+      for (int index = 0; index < 16; index++) begin
+        gap_cmd_t command;
+        item_t item;
+        item = held_item(channel, alloc_cell(channel, 0));
+        command = new_cmd(channel, item.cells);
+        command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+        model_append(channel, 1, 0, item);
+        if (!read_pending) pipeline_read(channel);
+        send(command);
+      end
+      repeat (24) begin
+        if (!read_pending) pipeline_read(channel);
+        step();
+      end
+    end
+    settle();
+    if ((pops[channel] - pops_before) != 48) $fatal(1, "back-to-back appends lost an element");
+    if (hits_pop_at_read == 0) $fatal(1, "no pop met a pipeline read of its channel");
+  endtask
+
+  // A lone element on an idle queue pops at the minimum distance from its command, three
+  // cycles for a control element and one more for the written check of a held packet.
+  task automatic test_first_pop();
+    int channel;
+    set_rates(0, 0, 100, 0, 2);
+    channel = 22;
+    for (int round = 0; round < 4; round++) begin
+      longint arrival;
+      int cell_index;
+      int elem;
+      wait_ready();
+      cell_index = alloc_cell(channel, 0);
+      begin
+        gap_cmd_t command;
+        item_t item;
+        item = held_item(channel, cell_index);
+        command = new_cmd(channel, item.cells);
+        command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+        model_append(channel, 1, 0, item);
+        send(command);
+      end
+      arrival = last_arrival;
+      settle();
+      if ((pop_period[cell_index] - arrival) != 4)
+        $fatal(
+            1, "lone packet popped %0d cycles after its command", pop_period[cell_index] - arrival
+        );
+      append_ctrl(channel, elem);
+      arrival = last_arrival;
+      settle();
+      repeat (4) step();
+      if ((pop_period[elem] - arrival) != 3)
+        $fatal(
+            1,
+            "lone control element popped %0d cycles after its command",
+            pop_period[elem] - arrival
+        );
+    end
+  endtask
+
+  // two gaps of one channel changed by back-to-back decisions, then closed in order
+  task automatic test_two_records();
+    int channel;
+    int records[2];
+    int pops_before;
+    channel = 20;
+    set_rates(0, 0, 100, 0, 2);
+    pops_before = pops[channel];
+    wait_ready();
+    for (int index = 0; index < 2; index++) begin
+      gap_cmd_t command;
+      gap_c gap;
+      while (!rec_valid) step();
+      gap = new();
+      gap.record = take_record();
+      records[index] = gap.record;
+      command = new_cmd(channel, 0);
+      command = with_uop(command, make_uop(GOP_OPEN, 0, 0, gap.record, 0, no_item()));
+      gaps[channel].push_back(gap);
+      send(command);
+    end
+    wait_ready();
+    for (int round = 0; round < 6; round++) begin
+      for (int index = 0; index < 2; index++) begin
+        gap_cmd_t command;
+        item_t item;
+        item = held_item(channel, alloc_cell(channel, 0));
+        command = new_cmd(channel, item.cells);
+        if (round % 2 == 0) begin
+          command = with_uop(command, make_uop(GOP_PREPEND, 0, 0, records[index], 0, item));
+          gaps[channel][index].seg.push_front(item);
+        end else begin
+          command = with_uop(command, make_uop(GOP_APPEND, 0, records[index], 0, 0, item));
+          model_append(channel, 0, index, item);
+        end
+        send(command);
+      end
+    end
+    for (int index = 0; index < 2; index++) begin
+      gap_cmd_t command;
+      gap_c gap;
+      item_t item;
+      gap = gaps[channel][0];
+      item = held_item(channel, alloc_cell(channel, 0));
+      rec_allocated[gap.record] = 0;
+      command = new_cmd(channel, item.cells);
+      command = with_uop(command, make_uop(GOP_CLOSE, 1, 0, gap.record, 0, item));
+      model_append(channel, 1, 0, item);
+      model_splice(channel, 1, 0, gap);
+      gaps[channel].delete(0);
+      send(command);
+    end
+    settle();
+    if ((pops[channel] - pops_before) != 14) $fatal(1, "two-record case lost an element");
+  endtask
+
+  // a split and, in the next cycle, a close of the record that was split
+  task automatic test_split_close();
+    int channel;
+    channel = 21;
+    set_rates(0, 0, 100, 0, 2);
+    for (int round = 0; round < 4; round++) begin
+      gap_cmd_t command;
+      gap_c gap;
+      gap_c upper;
+      item_t item;
+      int upper_record;
+      wait_ready();
+      while (!rec_valid) step();
+      gap = new();
+      gap.record = take_record();
+      item = held_item(channel, alloc_cell(channel, 0));
+      gap.seg.push_back(item);
+      command = new_cmd(channel, item.cells);
+      command = with_uop(command, make_uop(GOP_OPEN, 0, 0, gap.record, 0, item));
+      gaps[channel].push_back(gap);
+      send(command);
+      while (!rec_valid || stall) step();
+      upper_record = take_record();
+      item = held_item(channel, alloc_cell(channel, 0));
+      command = new_cmd(channel, item.cells);
+      command = with_uop(command, make_uop(GOP_SPLIT, 0, 0, gap.record, upper_record, item));
+      upper = new();
+      upper.record = upper_record;
+      upper.seg = gap.seg;
+      gap.seg.delete();
+      gap.seg.push_back(item);
+      gaps[channel].insert(1, upper);
+      send(command);
+      item = held_item(channel, alloc_cell(channel, 0));
+      rec_allocated[gap.record] = 0;
+      command = new_cmd(channel, item.cells);
+      command = with_uop(command, make_uop(GOP_CLOSE, 1, 0, gap.record, 0, item));
+      model_append(channel, 1, 0, item);
+      model_splice(channel, 1, 0, gap);
+      gaps[channel].delete(0);
+      if (!stall) hits_split_close++;
+      send(command);
+      wait_ready();
+      gap = gaps[channel][0];
+      item = marker_item(gap.record);
+      command = new_cmd(channel, 0);
+      command = with_uop(command, make_uop(GOP_CLOSE, 1, 0, gap.record, 0, item));
+      model_append(channel, 1, 0, item);
+      model_splice(channel, 1, 0, gap);
+      gaps[channel].delete(0);
+      send(command);
+      settle();
+    end
+    if (hits_split_close == 0) $fatal(1, "no close followed its split in the next cycle");
+  endtask
+
+  // classes of busy channels change while their elements pop
+  task automatic test_class_change();
+    set_rates(3, 3, 90, 10, 6);
+    class_changing = 1;
+    for (int round = 0; round < 40; round++) begin
+      int channel;
+      bit sent;
+      channel = ACTIVE[$urandom_range(0, NUM_ACTIVE-1)];
+      class_before[channel] = chan_class[channel];
+      chan_class[channel] = CLASS_W'($urandom_range(0, NUM_CLASSES - 1));
+      repeat (50) begin
+        wait_ready();
+        random_op(ACTIVE[$urandom_range(0, NUM_ACTIVE-1)], sent);
+        if (!sent) step();
+      end
+    end
+    drain();
+    class_changing = 0;
+  endtask
+
   int unsigned seed;
 
   initial begin
@@ -1190,6 +1415,10 @@ module tb_dfh_gap;
     steps = 0;
     read_checks = 0;
     hits_append_at_pop = 0;
+    hits_pop_at_read = 0;
+    hits_fetch_at_append = 0;
+    hits_split_close = 0;
+    class_changing = 0;
     hits_ctrl_at_pop = 0;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       chan_class[channel] = CLASS_W'($urandom_range(0, NUM_CLASSES - 1));
@@ -1211,7 +1440,13 @@ module tb_dfh_gap;
     test_marker_at_pop();
     test_waiting_channel();
     test_restart();
+    test_back_to_back();
+    test_first_pop();
+    test_two_records();
+    test_split_close();
+    if (hits_fetch_at_append == 0) $fatal(1, "no fetch met an append to its queue");
     drain();
+    test_class_change();
 
     set_rates(8, 10, 70, 40, 12);
     random_run(20_000, 80);
@@ -1234,6 +1469,8 @@ module tb_dfh_gap;
     $display("append at pop %0d, lost range at pop %0d, cycles with o_stall %0d, most queued %0d",
              hits_append_at_pop, hits_ctrl_at_pop, stalled_cycles, max_queued);
     $display("shortest command to pop %0d cycles", shortest_wait);
+    $display("pop at pipeline read %0d, fetch at append %0d, split then close %0d",
+             hits_pop_at_read, hits_fetch_at_append, hits_split_close);
     $display("unit clock gated in %0d cycles, group clocks in %0d group-cycles", gated_cycles,
              group_gated_cycles);
     if ((released_markers == 0) || (released_ctrl == 0) || (discarded == 0))

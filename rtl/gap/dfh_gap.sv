@@ -67,6 +67,8 @@ module dfh_gap
   localparam int NODE_QUEUE_COUNT_W = $clog2(NUM_NODES + 4);
 
   logic init_done_r;
+  logic [QUEUE_W-1:0] init_index_r;
+  logic init_wr;
 
   // command side
   logic node_valid;
@@ -83,11 +85,14 @@ module dfh_gap
   logic dest_wr;
   logic [CHANNEL_W-1:0] dest_wr_channel;
   gap_dest_t dest_wr_data;
-  logic [NUM_QUEUES-1:0][APPEND_W-1:0] appends;
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] classes;
   logic wake;
   logic [QUEUE_W-1:0] wake_queue;
   gap_link_t wake_link;
+  logic [NODE_W-1:0] wake_anchor;
+  logic [APPEND_W-1:0] wake_pops;
+  logic [APPEND_W-1:0] wake_appends;
+  logic [APPEND_W-1:0] discard_appends;
   logic cmd_rec_free;
   logic [GAP_REC_W-1:0] cmd_rec_free_index;
   logic linked;
@@ -116,13 +121,13 @@ module dfh_gap
   logic [GAP_REC_W-1:0] rel_rec_free_index;
   logic rel_ctrl_free;
   logic [CTRL_W-1:0] rel_ctrl_free_index;
-  logic [NUM_QUEUES-1:0][APPEND_W-1:0] pops;
   logic popped;
   logic [QUEUE_W-1:0] popped_queue;
   logic [ELEM_W-1:0] popped_elem;
 
   // pools
-  logic [NUM_GAP_RECORDS-1:0][TAG_W-1:0] rec_tag_r;
+  logic [GAP_REC_W-1:0] rec_next;
+  logic [TAG_W-1:0] rec_tag_rd;
   logic [$clog2(NUM_CTRL_ELEMS):0] ctrl_free_count;
   logic recycled_valid;
   logic [NODE_W-1:0] recycled_node;
@@ -138,31 +143,46 @@ module dfh_gap
   logic ctrl_busy;
   logic [NUM_GROUPS-1:0] cmd_group_write;
   logic [NUM_GROUPS-1:0] rel_group_write;
-  logic [NUM_GROUPS-1:0] freed_group_write;
   logic [NUM_GROUPS-1:0] group_clk;
 
-  // cell accounting and pipeline reads
-  logic [NUM_CHANNELS-1:0][CELL_COUNT_W-1:0] freed_r;
-  logic [NUM_CHANNELS-1:0][CELL_COUNT_W-1:0] freed_nxt;
+  // cell accounting
+  logic free_r;
+  logic [CHANNEL_W-1:0] free_channel_r;
+  logic [CELL_COUNT_W-1:0] free_cells_r;
+  logic [CELL_COUNT_W-1:0] freed_rd;
+  logic [CELL_COUNT_W-1:0] freed_base;
+  logic [CELL_COUNT_W-1:0] freed_sum;
+  logic freed_wr_r;
+  logic [CHANNEL_W-1:0] freed_wr_channel_r;
+  logic [CELL_COUNT_W-1:0] freed_wr_sum_r;
   logic [CELL_COUNT_W-1:0] freed_total_r;
-  logic [APPEND_W-1:0] rd_pops_r;
-  logic [CELL_COUNT_W-1:0] rd_freed_r;
+  logic [CELL_COUNT_W-1:0] pipeline_freed;
+  logic rd_in_init_r;
+  logic rd_forward_r;
+  logic [CELL_COUNT_W-1:0] rd_forward_sum_r;
 
-  // reset clears the tables directly, so initialization ends one cycle later
+  // the walk writes every queue row once, then traffic may start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-    end else begin
-      init_done_r <= 1'b1;
+      init_done_r  <= 1'b0;
+      init_index_r <= '0;
+    end else if (!init_done_r) begin
+      init_index_r <= init_index_r + 1'b1;
+      if (32'(init_index_r) == NUM_QUEUES - 1) begin
+        init_done_r <= 1'b1;
+      end
     end
   end
 
+  assign init_wr = !init_done_r;
   assign o_init_done = init_done_r;
 
   dfh_gap_cmd u_cmd (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_init_done         (init_done_r),
+      .i_init_wr           (init_wr && !init_index_r[QUEUE_W-1]),
+      .i_init_channel      (CHANNEL_W'(init_index_r)),
       .i_group_clk         (group_clk),
       .o_group_write       (cmd_group_write),
       .o_busy              (cmd_busy),
@@ -183,11 +203,14 @@ module dfh_gap
       .o_dest_wr           (dest_wr),
       .o_dest_channel      (dest_wr_channel),
       .o_dest              (dest_wr_data),
-      .o_appends           (appends),
-      .o_class             (classes),
       .o_wake              (wake),
       .o_wake_queue        (wake_queue),
       .o_wake_link         (wake_link),
+      .o_wake_anchor       (wake_anchor),
+      .o_wake_pops         (wake_pops),
+      .o_wake_appends      (wake_appends),
+      .o_discard_appends   (discard_appends),
+      .o_class             (classes),
       .o_rec_free          (cmd_rec_free),
       .o_rec_free_index    (cmd_rec_free_index),
       .o_linked            (linked),
@@ -202,14 +225,22 @@ module dfh_gap
   dfh_gap_rel u_rel (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
+      .i_init_wr           (init_wr),
+      .i_init_queue        (init_index_r),
       .i_group_clk         (group_clk),
       .o_group_write       (rel_group_write),
       .o_busy              (rel_busy),
-      .i_appends           (appends),
-      .i_class             (classes),
       .i_wake              (wake),
       .i_wake_queue        (wake_queue),
       .i_wake_link         (wake_link),
+      .i_wake_anchor       (wake_anchor),
+      .i_wake_pops         (wake_pops),
+      .i_wake_appends      (wake_appends),
+      .i_discard_appends   (discard_appends),
+      .i_class             (classes),
+      .i_rd_valid          (i_rd_valid),
+      .i_rd_channel        (i_rd_channel),
+      .o_rd_pops           (o_pop_count),
       .o_link_rd           (link_rd),
       .o_link_rd_node      (link_rd_node),
       .i_link_rd_data      (link_rd_data),
@@ -237,7 +268,6 @@ module dfh_gap
       .o_rel               (o_rel),
       .i_rel_room          (i_rel_room),
       .i_direct_busy       (i_direct_busy),
-      .o_pops              (pops),
       .o_popped            (popped),
       .o_popped_queue      (popped_queue),
       .o_popped_elem       (popped_elem)
@@ -312,6 +342,7 @@ module dfh_gap
       .i_enable      (init_done_r),
       .o_offer_valid (o_rec_valid),
       .o_offer       (o_rec),
+      .o_next_offer  (rec_next),
       .i_take        (i_rec_take),
       .i_free_a      (cmd_rec_free),
       .i_free_a_index(cmd_rec_free_index),
@@ -321,17 +352,23 @@ module dfh_gap
       .o_busy        (rec_busy)
   );
 
-  assign o_rec_tag = rec_tag_r[o_rec] + 1'b1;
+  // Tags are read for the offer of the next cycle, so the data stands beside the offer. A taken
+  // record leaves the offer, and it can be offered again only after its write.
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_GAP_RECORDS),
+      .WIDTH(TAG_W)
+  ) u_tag_ram (
+      .i_clk     (i_clk),
+      .i_wr_en   (i_rst_n && (i_rec_take || (init_wr && (32'(init_index_r) < NUM_GAP_RECORDS)))),
+      .i_wr_addr (init_wr ? GAP_REC_W'(init_index_r) : o_rec),
+      .i_wr_data (init_wr ? '0 : o_rec_tag),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (i_rst_n),
+      .i_rd_addr (rec_next),
+      .o_rd_data (rec_tag_rd)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int record = 0; record < NUM_GAP_RECORDS; record++) begin
-        rec_tag_r[record] <= '0;
-      end
-    end else if (i_rec_take) begin
-      rec_tag_r[o_rec] <= o_rec_tag;
-    end
-  end
+  assign o_rec_tag = rec_tag_rd + 1'b1;
 
   dfh_gap_pool #(
       .SIZE(NUM_CTRL_ELEMS)
@@ -341,6 +378,7 @@ module dfh_gap
       .i_enable      (init_done_r),
       .o_offer_valid (o_ctrl_valid),
       .o_offer       (o_ctrl),
+      .o_next_offer  (),
       .i_take        (i_ctrl_take),
       .i_free_a      (rel_ctrl_free),
       .i_free_a_index(rel_ctrl_free_index),
@@ -378,15 +416,76 @@ module dfh_gap
     end
   end
 
-  // freed cells per channel and in total
-  always_comb begin
-    freed_nxt = freed_r;
-    if (i_free_valid) begin
-      freed_nxt[i_free.channel] = freed_r[i_free.channel] + CELL_COUNT_W'(i_free.cells);
+  // freed cells per channel, read, added and written one cycle later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_r     <= 1'b0;
+      freed_wr_r <= 1'b0;
+    end else begin
+      free_r     <= i_free_valid;
+      freed_wr_r <= free_r;
     end
   end
 
-  assign freed_group_write = group_hit(i_free_valid, QUEUE_W'(i_free.channel));
+  always_ff @(posedge i_clk) begin
+    free_channel_r     <= i_free.channel;
+    free_cells_r       <= CELL_COUNT_W'(i_free.cells);
+    freed_wr_channel_r <= free_channel_r;
+    freed_wr_sum_r     <= freed_sum;
+  end
+
+  assign freed_base = (freed_wr_r && (freed_wr_channel_r == free_channel_r)) ? freed_wr_sum_r :
+      freed_rd;
+  assign freed_sum = freed_base + free_cells_r;
+
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(CELL_COUNT_W)
+  ) u_freed_ram (
+      .i_clk     (i_clk),
+      .i_wr_en   (i_rst_n && (free_r || (init_wr && !init_index_r[QUEUE_W-1]))),
+      .i_wr_addr (init_wr ? CHANNEL_W'(init_index_r) : free_channel_r),
+      .i_wr_data (init_wr ? '0 : freed_sum),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (i_rst_n && i_free_valid),
+      .i_rd_addr (i_free.channel),
+      .o_rd_data (freed_rd)
+  );
+
+  // The pipeline reads a copy written by the same port. The add of the cycle before is still
+  // being written, so it is forwarded, and the read sees every free before its own cycle.
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(CELL_COUNT_W)
+  ) u_pipeline_freed_ram (
+      .i_clk     (i_clk),
+      .i_wr_en   (i_rst_n && (free_r || (init_wr && !init_index_r[QUEUE_W-1]))),
+      .i_wr_addr (init_wr ? CHANNEL_W'(init_index_r) : free_channel_r),
+      .i_wr_data (init_wr ? '0 : freed_sum),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (i_rst_n && i_rd_valid),
+      .i_rd_addr (i_rd_channel),
+      .o_rd_data (pipeline_freed)
+  );
+
+  // every count is zero during the walk, whatever the row holds yet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_in_init_r <= 1'b1;
+      rd_forward_r <= 1'b0;
+      rd_forward_sum_r <= '0;
+    end else if (i_rd_valid) begin
+      rd_in_init_r <= init_wr;
+      rd_forward_r <= free_r && (free_channel_r == i_rd_channel);
+      rd_forward_sum_r <= freed_sum;
+    end
+  end
+
+  always_comb begin
+    o_freed_cells = pipeline_freed;
+    if (rd_forward_r) o_freed_cells = rd_forward_sum_r;
+    if (rd_in_init_r) o_freed_cells = '0;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -398,12 +497,8 @@ module dfh_gap
 
   // channel groups, each gate open only in cycles that write one of its channels
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
-    localparam int BASE = group * CHANNELS_PER_GROUP;
-
-    logic [CHANNELS_PER_GROUP-1:0][CELL_COUNT_W-1:0] freed_group_r;
-
     assign o_group_clk_en[group] = cmd_group_write[group] || rel_group_write[group] ||
-        freed_group_write[group] || !i_group_gating || !i_rst_n;
+        !i_group_gating || !i_rst_n;
 
     dfh_clk_gate u_gate (
         .i_clk      (i_clk),
@@ -411,27 +506,6 @@ module dfh_gap
         .i_test_mode(i_test_mode),
         .o_clk      (group_clk[group])
     );
-
-    always_ff @(posedge group_clk[group]) begin
-      if (!i_rst_n) begin
-        freed_group_r <= '0;
-      end else begin
-        freed_group_r <= freed_nxt[BASE+:CHANNELS_PER_GROUP];
-      end
-    end
-
-    assign freed_r[BASE+:CHANNELS_PER_GROUP] = freed_group_r;
-  end
-
-  // pipeline reads
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_pops_r  <= '0;
-      rd_freed_r <= '0;
-    end else if (i_rd_valid) begin
-      rd_pops_r  <= pops[QUEUE_W'(i_rd_channel)];
-      rd_freed_r <= freed_r[i_rd_channel];
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -449,10 +523,8 @@ module dfh_gap
   // Busy covers every change that needs no input. Commands, offer takes, pipeline reads and
   // freed cells are requests, which the power manager serves in their own cycle.
   assign o_busy = !init_done_r || cmd_busy || rel_busy || node_busy || rec_busy || ctrl_busy ||
-      o_pop_valid;
+      o_pop_valid || free_r;
 
-  assign o_pop_count = rd_pops_r;
-  assign o_freed_cells = rd_freed_r;
   assign o_freed_total = freed_total_r;
 
 `ifndef SYNTHESIS
@@ -465,13 +537,12 @@ module dfh_gap
   int ctrl_allocated_r;
   logic [CELL_COUNT_W-1:0] reserved_r[NUM_CHANNELS];
   logic [CELL_COUNT_W-1:0] reserved_total_r;
-  logic [APPEND_W-1:0] popped_appends;
+  logic [CELL_COUNT_W-1:0] freed_r[NUM_CHANNELS];
   int rec_freed;
   int ctrl_freed;
 
-  assign rec_freed = int'(cmd_rec_free) + int'(rel_rec_free);
+  assign rec_freed  = int'(cmd_rec_free) + int'(rel_rec_free);
   assign ctrl_freed = int'(rel_ctrl_free);
-  assign popped_appends = appends[popped_queue];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -487,7 +558,13 @@ module dfh_gap
         reserved_r[channel] <= '0;
       end
       reserved_total_r <= '0;
+      for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
+        freed_r[channel] <= '0;
+      end
     end else begin
+      if (i_free_valid) begin
+        freed_r[i_free.channel] <= freed_r[i_free.channel] + CELL_COUNT_W'(i_free.cells);
+      end
       if (linked) listed_r[linked_elem] <= 1'b1;
       if (popped) listed_r[popped_elem] <= 1'b0;
       listed_count_r <= listed_count_r + int'(listed_delta) - int'(popped);
@@ -510,24 +587,11 @@ module dfh_gap
     @(posedge i_clk) disable iff (!i_rst_n)
     (!o_busy && !i_cmd_valid && !i_rec_take && !i_ctrl_take && !i_rd_valid && !i_free_valid) |=>
         $stable(
-        {init_done_r, rec_tag_r, fresh_r, freed_r, freed_total_r}
-    ) && $stable(
-        {rd_pops_r, rd_freed_r, o_pop_valid, o_pop_channel}
+        {init_done_r, fresh_r, freed_total_r, o_pop_valid, o_pop_channel, free_r}
     );
   endproperty
   a_idle_stable :
   assert property (p_idle_stable);
-
-  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
-    localparam int BASE = group * CHANNELS_PER_GROUP;
-
-    property p_group_unwritten;
-      @(posedge i_clk) disable iff (!i_rst_n) !freed_group_write[group] |->
-          (freed_nxt[BASE+:CHANNELS_PER_GROUP] == freed_r[BASE+:CHANNELS_PER_GROUP]);
-    endproperty
-    a_group_unwritten :
-    assert property (p_group_unwritten);
-  end
 
   property p_records_conserved;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -584,11 +648,17 @@ module dfh_gap
   a_node_available :
   assert property (p_node_available);
 
-  property p_pop_counted;
-    @(posedge i_clk) disable iff (!i_rst_n) popped |-> (popped_appends != pops[popped_queue]);
+  // the pipeline's read sees every free before its cycle
+  logic [CELL_COUNT_W-1:0] shadow_rd_freed;
+  assign shadow_rd_freed = freed_r[i_rd_channel];
+
+  property p_freed_copy;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> (o_freed_cells == $past(
+        shadow_rd_freed
+    ));
   endproperty
-  a_pop_counted :
-  assert property (p_pop_counted);
+  a_freed_copy :
+  assert property (p_freed_copy);
 
   // reserved minus freed never goes negative, per channel and in total
   logic [CELL_COUNT_W-1:0] held_after_free;

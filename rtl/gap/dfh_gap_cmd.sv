@@ -6,6 +6,10 @@ module dfh_gap_cmd
     input logic i_rst_n,
     input logic i_init_done,
 
+    // initialization walk over the channel queues
+    input logic                 i_init_wr,
+    input logic [CHANNEL_W-1:0] i_init_channel,
+
     // channel group clocks, and the groups written in this cycle
     input  logic [NUM_GROUPS-1:0] i_group_clk,
     output logic [NUM_GROUPS-1:0] o_group_write,
@@ -38,12 +42,15 @@ module dfh_gap_cmd
     output logic      [CHANNEL_W-1:0] o_dest_channel,
     output gap_dest_t                 o_dest,
 
-    // append counts and classes seen by the release engine
-    output logic      [  NUM_QUEUES-1:0][APPEND_W-1:0] o_appends,
-    output logic      [NUM_CHANNELS-1:0][ CLASS_W-1:0] o_class,
-    output logic                                       o_wake,
-    output logic      [     QUEUE_W-1:0]               o_wake_queue,
-    output gap_link_t                                  o_wake_link,
+    // appends, with what an installed head needs, and classes, for the release engine
+    output logic                                      o_wake,
+    output logic      [     QUEUE_W-1:0]              o_wake_queue,
+    output gap_link_t                                 o_wake_link,
+    output logic      [      NODE_W-1:0]              o_wake_anchor,
+    output logic      [    APPEND_W-1:0]              o_wake_pops,
+    output logic      [    APPEND_W-1:0]              o_wake_appends,
+    output logic      [    APPEND_W-1:0]              o_discard_appends,
+    output logic      [NUM_CHANNELS-1:0][CLASS_W-1:0] o_class,
 
     // a gap record closed by a packet or a direct delivery
     output logic                 o_rec_free,
@@ -60,18 +67,16 @@ module dfh_gap_cmd
 );
 
   localparam int CMD_W = $bits(gap_cmd_t);
+  localparam int SEG_W = $bits(gap_seg_t);
   localparam int QUEUE_COUNT_W = $clog2(CMD_DEPTH + 4);
   localparam int STALL_LEVEL = CMD_DEPTH - CMD_STALL_FREE;
 
-  // per-queue tails and append counts, per-record segments
-  logic [NUM_QUEUES-1:0][NODE_W-1:0] tail_r;
-  logic [NUM_QUEUES-1:0][APPEND_W-1:0] append_r;
-  logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_r;
-  logic [NUM_QUEUES-1:0][NODE_W-1:0] tail_nxt;
-  logic [NUM_QUEUES-1:0][APPEND_W-1:0] append_nxt;
-  logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_nxt;
-  logic class_wr;
-  gap_seg_t [NUM_GAP_RECORDS-1:0] seg_r;
+  typedef struct packed {
+    logic [NODE_W-1:0]   tail;
+    logic [APPEND_W-1:0] appends;
+  } queue_row_t;
+
+  localparam int QUEUE_ROW_W = $bits(queue_row_t);
 
   // command queue
   logic cmd_valid;
@@ -79,6 +84,8 @@ module dfh_gap_cmd
   logic cmd_pop;
   logic [QUEUE_COUNT_W-1:0] cmd_count;
   logic queue_busy;
+  logic next_cmd_valid;
+  gap_cmd_t next_cmd;
   logic stall_r;
 
   // step in progress
@@ -93,40 +100,72 @@ module dfh_gap_cmd
   logic first_cycle;
   logic [GAP_REC_W-1:0] record;
   logic [GAP_REC_W-1:0] list_record;
-  logic [QUEUE_W-1:0] channel_queue;
   gap_seg_t own_seg;
   gap_seg_t list_seg;
   gap_link_t new_link;
   logic marker_close;
 
+  // reads for the step in x next cycle, and the step they were issued for
+  gap_uop_t same_uop;
+  gap_uop_t following_uop;
+  gap_uop_t queued_uop;
+  logic [CHANNEL_W-1:0] rd_channel;
+  logic [GAP_REC_W-1:0] rd_record;
+  logic [GAP_REC_W-1:0] rd_list_record;
+  logic rd_issued_r;
+  logic [CHANNEL_W-1:0] rd_channel_r;
+  logic [GAP_REC_W-1:0] rd_record_r;
+  logic [GAP_REC_W-1:0] rd_list_record_r;
+  queue_row_t queue_rd;
+  gap_seg_t own_rd;
+  gap_seg_t list_rd;
+
+  // channel queue of the step, read, then forwarded
+  logic [NODE_W-1:0] tail;
+  logic [APPEND_W-1:0] appends;
+
   // writes of this cycle
-  logic seg_wr_a;
-  logic [GAP_REC_W-1:0] seg_wr_a_index;
-  gap_seg_t seg_wr_a_data;
-  logic seg_wr_b;
-  logic [GAP_REC_W-1:0] seg_wr_b_index;
-  gap_seg_t seg_wr_b_data;
+  logic seg_wr;
+  logic [GAP_REC_W-1:0] seg_wr_index;
+  gap_seg_t seg_wr_data;
   logic queue_wr;
-  logic [QUEUE_W-1:0] queue_wr_index;
+  logic discard_wr;
   logic [NODE_W-1:0] queue_wr_tail;
   logic [APPEND_W-1:0] queue_wr_appends;
   logic phase_nxt;
   logic [SEG_COUNT_W:0] listed_delta;
+
+  // writes of the cycle before, forwarded into x
+  logic seg_wr_r;
+  logic [GAP_REC_W-1:0] seg_wr_index_r;
+  gap_seg_t seg_wr_data_r;
+  logic queue_wr_r;
+  logic [CHANNEL_W-1:0] queue_wr_channel_r;
+  queue_row_t queue_wr_data_r;
+
+  // classes and the discard queue in flops
+  logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_r;
+  logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_nxt;
+  logic class_wr;
+  logic [NODE_W-1:0] discard_tail_r;
+  logic [APPEND_W-1:0] discard_append_r;
 
   dfh_gap_queue #(
       .WIDTH (CMD_W),
       .DEPTH (CMD_DEPTH),
       .BYPASS(1'b1)
   ) u_cmd_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (i_cmd_valid),
-      .i_push_data(i_cmd),
-      .o_pop_valid(cmd_valid),
-      .i_pop      (cmd_pop),
-      .o_pop_data (cmd),
-      .o_count    (cmd_count),
-      .o_busy     (queue_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (i_cmd_valid),
+      .i_push_data (i_cmd),
+      .o_pop_valid (cmd_valid),
+      .i_pop       (cmd_pop),
+      .o_pop_data  (cmd),
+      .o_count     (cmd_count),
+      .o_busy      (queue_busy),
+      .o_next_valid(next_cmd_valid),
+      .o_next_data (next_cmd)
   );
 
   always_ff @(posedge i_clk) begin
@@ -144,20 +183,32 @@ module dfh_gap_cmd
   assign has_elem = (uop.elem_kind != ELEM_NONE);
   assign record = uop.record;
   assign list_record = uop.list_record;
-  assign channel_queue = QUEUE_W'(cmd.channel);
-  assign own_seg = seg_r[record];
-  assign list_seg = seg_r[list_record];
   assign new_link = '{node: i_node, elem: uop.elem};
   assign marker_close = (uop.elem_kind == ELEM_GAP) &&
       (uop.elem == ELEM_GAP_BASE + ELEM_W'(record));
   assign first_cycle = (step_r == '0) && !phase_r;
   assign last_step = (32'(step_r) + 1 >= 32'(cmd.uop_count));
 
+  // Rows read in the cycle before miss that cycle's own write, which is taken from its register.
+  always_comb begin
+    own_seg  = own_rd;
+    list_seg = list_rd;
+    if (seg_wr_r && (seg_wr_index_r == record)) own_seg = seg_wr_data_r;
+    if (seg_wr_r && (seg_wr_index_r == list_record)) list_seg = seg_wr_data_r;
+    tail    = queue_rd.tail;
+    appends = queue_rd.appends;
+    if (queue_wr_r && (queue_wr_channel_r == cmd.channel)) begin
+      tail    = queue_wr_data_r.tail;
+      appends = queue_wr_data_r.appends;
+    end
+  end
+
   always_comb begin
     need_node = 1'b0;
     if (cmd_valid && (cmd.uop_count != '0) && has_elem) begin
       case (uop.op)
-        GOP_APPEND, GOP_PREPEND, GOP_OPEN, GOP_SPLIT: need_node = 1'b1;
+        GOP_APPEND, GOP_PREPEND, GOP_OPEN: need_node = 1'b1;
+        GOP_SPLIT: need_node = phase_r;
         GOP_CLOSE: need_node = !phase_r;
         default: need_node = 1'b0;
       endcase
@@ -168,20 +219,17 @@ module dfh_gap_cmd
   assign advance = cmd_valid && (!need_node || i_node_valid);
   assign o_node_take = advance && need_node;
 
-  // step effects
+  // step effects, at most one segment and one queue write
   always_comb begin
-    seg_wr_a = 1'b0;
-    seg_wr_a_index = record;
-    seg_wr_a_data = own_seg;
-    seg_wr_b = 1'b0;
-    seg_wr_b_index = list_record;
-    seg_wr_b_data = list_seg;
+    seg_wr = 1'b0;
+    seg_wr_index = record;
+    seg_wr_data = own_seg;
     queue_wr = 1'b0;
-    queue_wr_index = channel_queue;
-    queue_wr_tail = tail_r[channel_queue];
-    queue_wr_appends = append_r[channel_queue];
+    discard_wr = 1'b0;
+    queue_wr_tail = tail;
+    queue_wr_appends = appends;
     o_link_wr = 1'b0;
-    o_link_wr_node = tail_r[channel_queue];
+    o_link_wr_node = tail;
     o_link_wr_data = new_link;
     o_rec_free = 1'b0;
     o_rec_free_index = record;
@@ -200,16 +248,19 @@ module dfh_gap_cmd
               o_link_wr = 1'b1;
               queue_wr = 1'b1;
               queue_wr_tail = i_node;
-              queue_wr_appends = append_r[channel_queue] + 1'b1;
+              queue_wr_appends = appends + 1'b1;
             end else if (list_seg.count == '0) begin
-              seg_wr_b = 1'b1;
-              seg_wr_b_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
+              seg_wr = 1'b1;
+              seg_wr_index = list_record;
+              seg_wr_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
             end else begin
               o_link_wr = 1'b1;
               o_link_wr_node = list_seg.tail;
-              seg_wr_b = 1'b1;
-              seg_wr_b_data.tail = i_node;
-              seg_wr_b_data.count = list_seg.count + 1'b1;
+              seg_wr = 1'b1;
+              seg_wr_index = list_record;
+              seg_wr_data = list_seg;
+              seg_wr_data.tail = i_node;
+              seg_wr_data.count = list_seg.count + 1'b1;
             end
           end
         end
@@ -218,11 +269,11 @@ module dfh_gap_cmd
           if (has_elem) begin
             o_linked = 1'b1;
             listed_delta = (SEG_COUNT_W + 1)'(1);
-            seg_wr_a = 1'b1;
-            seg_wr_a_data.head = new_link;
-            seg_wr_a_data.count = own_seg.count + 1'b1;
+            seg_wr = 1'b1;
+            seg_wr_data.head = new_link;
+            seg_wr_data.count = own_seg.count + 1'b1;
             if (own_seg.count == '0) begin
-              seg_wr_a_data.tail = i_node;
+              seg_wr_data.tail = i_node;
             end else begin
               o_link_wr = 1'b1;
               o_link_wr_node = i_node;
@@ -232,20 +283,25 @@ module dfh_gap_cmd
         end
 
         GOP_OPEN: begin
-          seg_wr_a = 1'b1;
-          seg_wr_a_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
+          seg_wr = 1'b1;
+          seg_wr_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
           o_linked = has_elem;
           listed_delta = (SEG_COUNT_W + 1)'(has_elem);
         end
 
+        // old segment to the new record, then the element into its own
         GOP_SPLIT: begin
-          seg_wr_a = 1'b1;
-          seg_wr_a_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
-          seg_wr_b = 1'b1;
-          seg_wr_b_index = uop.new_record;
-          seg_wr_b_data = own_seg;
-          o_linked = has_elem;
-          listed_delta = (SEG_COUNT_W + 1)'(has_elem);
+          seg_wr = 1'b1;
+          if (!phase_r) begin
+            seg_wr_index = uop.new_record;
+            seg_wr_data = own_seg;
+            step_done = 1'b0;
+            phase_nxt = 1'b1;
+          end else begin
+            seg_wr_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
+            o_linked = has_elem;
+            listed_delta = (SEG_COUNT_W + 1)'(has_elem);
+          end
         end
 
         // element, then segment, two cycles when both move
@@ -257,16 +313,19 @@ module dfh_gap_cmd
               o_link_wr = 1'b1;
               queue_wr = 1'b1;
               queue_wr_tail = i_node;
-              queue_wr_appends = append_r[channel_queue] + 1'b1;
+              queue_wr_appends = appends + 1'b1;
             end else if (list_seg.count == '0) begin
-              seg_wr_b = 1'b1;
-              seg_wr_b_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
+              seg_wr = 1'b1;
+              seg_wr_index = list_record;
+              seg_wr_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
             end else begin
               o_link_wr = 1'b1;
               o_link_wr_node = list_seg.tail;
-              seg_wr_b = 1'b1;
-              seg_wr_b_data.tail = i_node;
-              seg_wr_b_data.count = list_seg.count + 1'b1;
+              seg_wr = 1'b1;
+              seg_wr_index = list_record;
+              seg_wr_data = list_seg;
+              seg_wr_data.tail = i_node;
+              seg_wr_data.count = list_seg.count + 1'b1;
             end
             if (own_seg.count != '0) begin
               step_done = 1'b0;
@@ -278,16 +337,19 @@ module dfh_gap_cmd
               o_link_wr = 1'b1;
               queue_wr = 1'b1;
               queue_wr_tail = own_seg.tail;
-              queue_wr_appends = append_r[channel_queue] + APPEND_W'(own_seg.count);
+              queue_wr_appends = appends + APPEND_W'(own_seg.count);
             end else if (list_seg.count == '0) begin
-              seg_wr_b = 1'b1;
-              seg_wr_b_data = own_seg;
+              seg_wr = 1'b1;
+              seg_wr_index = list_record;
+              seg_wr_data = own_seg;
             end else begin
               o_link_wr = 1'b1;
               o_link_wr_node = list_seg.tail;
-              seg_wr_b = 1'b1;
-              seg_wr_b_data.tail = own_seg.tail;
-              seg_wr_b_data.count = list_seg.count + own_seg.count;
+              seg_wr = 1'b1;
+              seg_wr_index = list_record;
+              seg_wr_data = list_seg;
+              seg_wr_data.tail = own_seg.tail;
+              seg_wr_data.count = list_seg.count + own_seg.count;
             end
           end
           if (step_done) begin
@@ -298,14 +360,13 @@ module dfh_gap_cmd
         GOP_DISCARD: begin
           if (own_seg.count != '0) begin
             o_link_wr = 1'b1;
-            o_link_wr_node = tail_r[DISCARD_QUEUE];
+            o_link_wr_node = discard_tail_r;
             o_link_wr_data = own_seg.head;
-            queue_wr = 1'b1;
-            queue_wr_index = DISCARD_QUEUE;
+            discard_wr = 1'b1;
             queue_wr_tail = own_seg.tail;
-            queue_wr_appends = append_r[DISCARD_QUEUE] + APPEND_W'(own_seg.count);
-            seg_wr_a = 1'b1;
-            seg_wr_a_data.count = '0;
+            queue_wr_appends = discard_append_r + APPEND_W'(own_seg.count);
+            seg_wr = 1'b1;
+            seg_wr_data.count = '0;
           end
         end
 
@@ -331,85 +392,146 @@ module dfh_gap_cmd
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (seg_wr_a) seg_r[seg_wr_a_index] <= seg_wr_a_data;
-    if (seg_wr_b) seg_r[seg_wr_b_index] <= seg_wr_b_data;
+  // read addresses, for the step that x holds next cycle
+  assign same_uop = uop;
+  assign following_uop = cmd.uops[step_r+1'b1];
+  assign queued_uop = next_cmd.uops[0];
+
+  always_comb begin
+    if (!cmd_valid || cmd_pop) begin
+      rd_channel     = next_cmd.channel;
+      rd_record      = queued_uop.record;
+      rd_list_record = queued_uop.list_record;
+    end else if (advance && step_done) begin
+      rd_channel     = cmd.channel;
+      rd_record      = following_uop.record;
+      rd_list_record = following_uop.list_record;
+    end else begin
+      rd_channel     = cmd.channel;
+      rd_record      = same_uop.record;
+      rd_list_record = same_uop.list_record;
+    end
   end
 
-  // queue tails, append counts and classes, through the next-state copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_issued_r <= 1'b0;
+      seg_wr_r    <= 1'b0;
+      queue_wr_r  <= 1'b0;
+    end else begin
+      rd_issued_r <= (cmd_valid && !cmd_pop) || next_cmd_valid;
+      seg_wr_r    <= seg_wr;
+      queue_wr_r  <= queue_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_channel_r       <= rd_channel;
+    rd_record_r        <= rd_record;
+    rd_list_record_r   <= rd_list_record;
+    seg_wr_index_r     <= seg_wr_index;
+    seg_wr_data_r      <= seg_wr_data;
+    queue_wr_channel_r <= cmd.channel;
+    queue_wr_data_r    <= '{tail: queue_wr_tail, appends: queue_wr_appends};
+  end
+
+  // channel queue tails and append counts
+  // Ram enables are gated by reset, because the flops behind them are random until the first
+  // reset edge.
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH(QUEUE_ROW_W)
+  ) u_queue_ram (
+      .i_clk(i_clk),
+      .i_wr_en(i_rst_n && (queue_wr || i_init_wr)),
+      .i_wr_addr(i_init_wr ? i_init_channel : cmd.channel),
+      .i_wr_data (i_init_wr ? QUEUE_ROW_W'({ANCHOR_BASE + NODE_W'(i_init_channel), APPEND_W'(0)}) :
+                              QUEUE_ROW_W'({queue_wr_tail, queue_wr_appends})),
+      .i_wr_lanes(1'b1),
+      .i_rd_en(i_rst_n),
+      .i_rd_addr(rd_channel),
+      .o_rd_data(queue_rd)
+  );
+
+  // segments, one copy for each record a step reads
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_GAP_RECORDS),
+      .WIDTH(SEG_W)
+  ) u_own_seg_ram (
+      .i_clk     (i_clk),
+      .i_wr_en   (i_rst_n && seg_wr),
+      .i_wr_addr (seg_wr_index),
+      .i_wr_data (seg_wr_data),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (i_rst_n),
+      .i_rd_addr (rd_record),
+      .o_rd_data (own_rd)
+  );
+
+  dfh_ram_1r1w #(
+      .DEPTH(NUM_GAP_RECORDS),
+      .WIDTH(SEG_W)
+  ) u_list_seg_ram (
+      .i_clk     (i_clk),
+      .i_wr_en   (i_rst_n && seg_wr),
+      .i_wr_addr (seg_wr_index),
+      .i_wr_data (seg_wr_data),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (i_rst_n),
+      .i_rd_addr (rd_list_record),
+      .o_rd_data (list_rd)
+  );
+
+  // the discard queue stays in flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_tail_r   <= ANCHOR_BASE + NODE_W'(DISCARD_QUEUE);
+      discard_append_r <= '0;
+    end else if (discard_wr) begin
+      discard_tail_r   <= queue_wr_tail;
+      discard_append_r <= queue_wr_appends;
+    end
+  end
+
+  // classes, one gated clock per group
   assign class_wr = advance && first_cycle;
 
   always_comb begin
-    tail_nxt   = tail_r;
-    append_nxt = append_r;
-    class_nxt  = class_r;
-    if (queue_wr) begin
-      tail_nxt[queue_wr_index]   = queue_wr_tail;
-      append_nxt[queue_wr_index] = queue_wr_appends;
-    end
+    class_nxt = class_r;
     if (class_wr) begin
       class_nxt[cmd.channel] = cmd.class_id;
     end
   end
 
-  assign o_group_write = group_hit(
-      queue_wr, queue_wr_index
-  ) | group_hit(
-      class_wr, QUEUE_W'(cmd.channel)
-  );
+  assign o_group_write = group_hit(class_wr, QUEUE_W'(cmd.channel));
 
-  // the discard queue stays on the unit clock
-  logic [  NODE_W-1:0] discard_tail_r;
-  logic [APPEND_W-1:0] discard_append_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      discard_tail_r   <= ANCHOR_BASE + NODE_W'(DISCARD_QUEUE);
-      discard_append_r <= '0;
-    end else begin
-      discard_tail_r   <= tail_nxt[DISCARD_QUEUE];
-      discard_append_r <= append_nxt[DISCARD_QUEUE];
-    end
-  end
-
-  assign tail_r[DISCARD_QUEUE]   = discard_tail_r;
-  assign append_r[DISCARD_QUEUE] = discard_append_r;
-
-  // channel queues, one gated clock per group
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int BASE = group * CHANNELS_PER_GROUP;
 
-    logic [CHANNELS_PER_GROUP-1:0][  NODE_W-1:0] tail_group_r;
-    logic [CHANNELS_PER_GROUP-1:0][APPEND_W-1:0] append_group_r;
-    logic [CHANNELS_PER_GROUP-1:0][ CLASS_W-1:0] class_group_r;
+    logic [CHANNELS_PER_GROUP-1:0][CLASS_W-1:0] class_group_r;
 
     always_ff @(posedge i_group_clk[group]) begin
       if (!i_rst_n) begin
-        for (int queue = 0; queue < CHANNELS_PER_GROUP; queue++) begin
-          tail_group_r[queue] <= ANCHOR_BASE + NODE_W'(BASE + queue);
-        end
-        append_group_r <= '0;
-        class_group_r  <= '0;
+        class_group_r <= '0;
       end else begin
-        tail_group_r   <= tail_nxt[BASE+:CHANNELS_PER_GROUP];
-        append_group_r <= append_nxt[BASE+:CHANNELS_PER_GROUP];
-        class_group_r  <= class_nxt[BASE+:CHANNELS_PER_GROUP];
+        class_group_r <= class_nxt[BASE+:CHANNELS_PER_GROUP];
       end
     end
 
-    assign tail_r[BASE+:CHANNELS_PER_GROUP]   = tail_group_r;
-    assign append_r[BASE+:CHANNELS_PER_GROUP] = append_group_r;
-    assign class_r[BASE+:CHANNELS_PER_GROUP]  = class_group_r;
+    assign class_r[BASE+:CHANNELS_PER_GROUP] = class_group_r;
   end
 
   // only a queued command or a stall flag that has yet to fall changes state
   assign o_busy = queue_busy || (cmd_count != '0) || stall_r;
 
-  assign o_appends = append_r;
   assign o_class = class_r;
-  assign o_wake = queue_wr;
-  assign o_wake_queue = queue_wr_index;
+  assign o_wake = queue_wr || discard_wr;
+  assign o_wake_queue = discard_wr ? DISCARD_QUEUE : QUEUE_W'(cmd.channel);
   assign o_wake_link = o_link_wr_data;
+  assign o_wake_anchor = o_link_wr_node;
+  assign o_wake_pops = discard_wr ? discard_append_r : appends;
+  assign o_wake_appends = queue_wr_appends;
+  assign o_discard_appends = discard_append_r;
 
   // contents travel with the step that links the element
   assign o_content = uop.content;
@@ -448,17 +570,31 @@ module dfh_gap_cmd
   a_queue_room :
   assert property (p_queue_room);
 
+  // the step in x was read for in the cycle before
+  property p_read_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    cmd_valid |-> rd_issued_r && (rd_channel_r == cmd.channel) && (rd_record_r == record) &&
+        (rd_list_record_r == list_record);
+  endproperty
+  a_read_ahead :
+  assert property (p_read_ahead);
+
   // the release engine takes the link written at the old tail as the head of an empty queue
   property p_wake_links_tail;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    queue_wr |-> o_link_wr && (o_link_wr_node == tail_r[queue_wr_index]);
+    @(posedge i_clk) disable iff (!i_rst_n) queue_wr |-> o_link_wr && (o_link_wr_node == tail);
   endproperty
   a_wake_links_tail :
   assert property (p_wake_links_tail);
 
+  property p_no_traffic_in_init;
+    @(posedge i_clk) disable iff (!i_rst_n) i_init_wr |-> !cmd_valid;
+  endproperty
+  a_no_traffic_in_init :
+  assert property (p_no_traffic_in_init);
+
   property p_idle_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_cmd_valid) |=> $stable(
-        {tail_r, append_r, class_r, seg_r}
+        {class_r, discard_tail_r, discard_append_r}
     ) && $stable(
         {cmd_count, stall_r, step_r, phase_r}
     );
@@ -471,9 +607,7 @@ module dfh_gap_cmd
 
     property p_group_unwritten;
       @(posedge i_clk) disable iff (!i_rst_n) !o_group_write[group] |->
-          (tail_nxt[BASE+:CHANNELS_PER_GROUP] == tail_r[BASE+:CHANNELS_PER_GROUP])
-          && (append_nxt[BASE+:CHANNELS_PER_GROUP] == append_r[BASE+:CHANNELS_PER_GROUP])
-          && (class_nxt[BASE+:CHANNELS_PER_GROUP] == class_r[BASE+:CHANNELS_PER_GROUP]);
+          (class_nxt[BASE+:CHANNELS_PER_GROUP] == class_r[BASE+:CHANNELS_PER_GROUP]);
     endproperty
     a_group_unwritten :
     assert property (p_group_unwritten);
@@ -501,6 +635,13 @@ module dfh_gap_cmd
   endproperty
   a_append_has_elem :
   assert property (p_append_has_elem);
+
+  property p_split_records_differ;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    (cmd_valid && (cmd.uop_count != '0) && (uop.op == GOP_SPLIT)) |-> (uop.new_record != record);
+  endproperty
+  a_split_records_differ :
+  assert property (p_split_records_differ);
 `endif
 
 endmodule

@@ -33,6 +33,14 @@ package dfh_gap_pkg;
     logic [SEG_COUNT_W-1:0] count;
   } gap_seg_t;
 
+  // a queue's head as the release engine keeps it: the node to free when it leaves, its link,
+  // and the pops before it
+  typedef struct packed {
+    logic [NODE_W-1:0]   anchor;
+    gap_link_t           link;
+    logic [APPEND_W-1:0] pops;
+  } gap_head_t;
+
   // delivery-side fields of a channel, written with every command
   typedef struct packed {
     logic              dest_stream;

@@ -8,6 +8,7 @@ module dfh_gap_pool #(
     input  logic               i_enable,
     output logic               o_offer_valid,
     output logic [INDEX_W-1:0] o_offer,
+    output logic [INDEX_W-1:0] o_next_offer,
     input  logic               i_take,
     input  logic               i_free_a,
     input  logic [INDEX_W-1:0] i_free_a_index,
@@ -73,6 +74,7 @@ module dfh_gap_pool #(
 
   assign o_offer_valid = offer_valid_r;
   assign o_offer = offer_r;
+  assign o_next_offer = (load && next_valid) ? next_index : offer_r;
   assign o_free_count = free_count_r;
 
   // an empty offer is refilled once the bitmap holds a free entry

@@ -13,7 +13,11 @@ module dfh_gap_queue #(
     input  logic               i_pop,
     output logic [  WIDTH-1:0] o_pop_data,
     output logic [COUNT_W-1:0] o_count,
-    output logic               o_busy
+    output logic               o_busy,
+
+    // head of the next cycle, after this cycle's push and pop
+    output logic             o_next_valid,
+    output logic [WIDTH-1:0] o_next_data
 );
 
   localparam int OUT_DEPTH = 2;
@@ -30,6 +34,13 @@ module dfh_gap_queue #(
   logic out_push_ready;
   logic [1:0] out_count;
   logic [1:0] out_claimed;
+  logic in_valid;
+  logic [WIDTH-1:0] in_data;
+  logic head_valid_r;
+  logic [WIDTH-1:0] head_r;
+  logic second_valid_r;
+  logic [WIDTH-1:0] second_r;
+  logic out_pop;
 
   // With BYPASS set, a push into an idle queue goes straight to the output stage, which saves
   // the two cycles of the ram write and read.
@@ -78,25 +89,52 @@ module dfh_gap_queue #(
     end
   end
 
-  dfh_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(read_pending_r || (i_push && bypass)),
-      .o_push_ready(out_push_ready),
-      .i_push_data (read_pending_r ? ram_rd_data : i_push_data),
-      .o_pop_valid (o_pop_valid),
-      .i_pop_ready (i_pop),
-      .o_pop_data  (o_pop_data),
-      .o_count     (out_count)
-  );
+  // output stage, a head and a second entry
+  assign in_valid = read_pending_r || (i_push && bypass);
+  assign in_data = read_pending_r ? ram_rd_data : i_push_data;
+  assign out_pop = i_pop && head_valid_r;
+  assign out_count = 2'(head_valid_r) + 2'(second_valid_r);
+  assign out_push_ready = !second_valid_r || out_pop;
+
+  always_comb begin
+    o_next_valid = head_valid_r;
+    o_next_data  = head_r;
+    if (out_pop || !head_valid_r) begin
+      o_next_valid = second_valid_r || in_valid;
+      o_next_data  = second_valid_r ? second_r : in_data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r   <= 1'b0;
+      second_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= o_next_valid;
+      if (out_pop || !head_valid_r) begin
+        second_valid_r <= second_valid_r && in_valid;
+      end else if (!second_valid_r) begin
+        second_valid_r <= in_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((out_pop || !head_valid_r) && o_next_valid) begin
+      head_r <= o_next_data;
+    end
+    if (in_valid && (out_pop || !head_valid_r || !second_valid_r)) begin
+      second_r <= in_data;
+    end
+  end
+
+  assign o_pop_valid = head_valid_r;
+  assign o_pop_data = head_r;
 
   assign o_count = stored_r + COUNT_W'(read_pending_r) + COUNT_W'(out_count);
 
   // a full output stage with rows behind it waits without any change
-  assign o_busy  = read_issue || read_pending_r;
+  assign o_busy = read_issue || read_pending_r;
 
 `ifndef SYNTHESIS
   property p_no_overflow;
@@ -124,6 +162,22 @@ module dfh_gap_queue #(
   endproperty
   a_idle_stable :
   assert property (p_idle_stable);
+
+  property p_out_room;
+    @(posedge i_clk) disable iff (!i_rst_n) in_valid |-> out_push_ready;
+  endproperty
+  a_out_room :
+  assert property (p_out_room);
+
+  property p_next_head;
+    @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> (o_pop_valid == $past(
+        o_next_valid
+    )) && (!o_pop_valid || (o_pop_data == $past(
+        o_next_data
+    )));
+  endproperty
+  a_next_head :
+  assert property (p_next_head);
 
   property p_pop_valid;
     @(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_pop_valid;
