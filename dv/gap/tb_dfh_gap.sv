@@ -1024,6 +1024,8 @@ module tb_dfh_gap;
     int total;
     set_rates(0, 0, 100, 0, 2);
     drain_rate = 100;
+    // the command after reset may hold one of the cells named below
+    drain();
     for (int index = 0; index < NUM_ACTIVE; index++) busy_force[ACTIVE[index]] = 1;
     for (int round = 0; round < 24; round++) begin
       for (int index = 0; index < NUM_ACTIVE; index++) begin
@@ -1365,6 +1367,81 @@ module tb_dfh_gap;
     if (hits_split_close == 0) $fatal(1, "no close followed its split in the next cycle");
   endtask
 
+  // Thirty-two channels each reorder groups of eight packets into an open, three splits and four
+  // closes by direct deliveries, at the line rate of minimum frames. A split costs one command
+  // cycle, so the queue keeps up.
+  task automatic test_split_rate();
+    int phase[32];
+    int sent_commands;
+    int stalled;
+    int next;
+    set_rates(0, 0, 100, 0, 2);
+    for (int index = 0; index < 32; index++) phase[index] = 0;
+    sent_commands = 0;
+    stalled = 0;
+    next = 0;
+    wait_ready();
+    while (sent_commands < 2048) begin
+      if (stall) stalled++;
+      if (((cycle % 8) != 7) && ($urandom_range(0, 99) < 89) && rec_valid && !stall) begin
+        gap_cmd_t command;
+        item_t item;
+        int channel;
+        int open_gaps;
+        // channels join one by one, so that their groups do not run in step
+        if ((next * 9) > sent_commands) next = 0;
+        channel = 24 + next;
+        open_gaps = gaps[channel].size();
+        item = no_item();
+        command = new_cmd(channel, 0);
+        if (phase[next] < 4) begin
+          item = held_item(channel, alloc_cell(channel, 0));
+          command = new_cmd(channel, item.cells);
+        end
+        if (phase[next] == 0) begin
+          gap_c gap;
+          gap = new();
+          gap.record = take_record();
+          gap.seg.push_back(item);
+          command = with_uop(command, make_uop(GOP_OPEN, 0, 0, gap.record, 0, item));
+          gaps[channel].push_back(gap);
+        end else if (phase[next] < 4) begin
+          gap_c upper;
+          upper = new();
+          upper.record = take_record();
+          command = with_uop(
+              command,
+              make_uop(
+                  GOP_SPLIT, 0, 0, gaps[channel][open_gaps-1].record, upper.record, item)
+          );
+          upper.seg = gaps[channel][open_gaps-1].seg;
+          gaps[channel][open_gaps-1].seg.delete();
+          gaps[channel][open_gaps-1].seg.push_back(item);
+          gaps[channel].push_back(upper);
+        end else begin
+          gap_c gap;
+          gap = gaps[channel][0];
+          rec_allocated[gap.record] = 0;
+          command = new_cmd(channel, 0);
+          command = with_uop(command, make_uop(GOP_CLOSE, 1, 0, gap.record, 0, no_item()));
+          model_splice(channel, 1, 0, gap);
+          gaps[channel].delete(0);
+        end
+        phase[next] = (phase[next] + 1) % 8;
+        next = (next + 1) % 32;
+        sent_commands++;
+        send(command);
+      end else begin
+        step();
+      end
+    end
+    for (int index = 0; index < 32; index++) begin
+      if (gaps[24+index].size() != 0) restart_channel(24 + index, 0, 0);
+    end
+    settle();
+    if (stalled != 0) $fatal(1, "split pattern at line rate raised o_stall in %0d cycles", stalled);
+  endtask
+
   // classes of busy channels change while their elements pop
   task automatic test_class_change();
     set_rates(3, 3, 90, 10, 6);
@@ -1444,6 +1521,7 @@ module tb_dfh_gap;
     test_first_pop();
     test_two_records();
     test_split_close();
+    test_split_rate();
     if (hits_fetch_at_append == 0) $fatal(1, "no fetch met an append to its queue");
     drain();
     test_class_change();

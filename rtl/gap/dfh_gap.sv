@@ -67,7 +67,7 @@ module dfh_gap
   localparam int NODE_QUEUE_COUNT_W = $clog2(NUM_NODES + 4);
 
   logic init_done_r;
-  logic [QUEUE_W-1:0] init_index_r;
+  logic [CHANNEL_W-1:0] init_index_r;
   logic init_wr;
 
   // command side
@@ -168,7 +168,7 @@ module dfh_gap
       init_index_r <= '0;
     end else if (!init_done_r) begin
       init_index_r <= init_index_r + 1'b1;
-      if (32'(init_index_r) == NUM_QUEUES - 1) begin
+      if (32'(init_index_r) == NUM_CHANNELS - 1) begin
         init_done_r <= 1'b1;
       end
     end
@@ -181,8 +181,8 @@ module dfh_gap
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_init_done         (init_done_r),
-      .i_init_wr           (init_wr && !init_index_r[QUEUE_W-1]),
-      .i_init_channel      (CHANNEL_W'(init_index_r)),
+      .i_init_wr           (init_wr),
+      .i_init_channel      (init_index_r),
       .i_group_clk         (group_clk),
       .o_group_write       (cmd_group_write),
       .o_busy              (cmd_busy),
@@ -226,7 +226,7 @@ module dfh_gap
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_init_wr           (init_wr),
-      .i_init_queue        (init_index_r),
+      .i_init_channel      (init_index_r),
       .i_group_clk         (group_clk),
       .o_group_write       (rel_group_write),
       .o_busy              (rel_busy),
@@ -443,8 +443,8 @@ module dfh_gap
       .WIDTH(CELL_COUNT_W)
   ) u_freed_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && (free_r || (init_wr && !init_index_r[QUEUE_W-1]))),
-      .i_wr_addr (init_wr ? CHANNEL_W'(init_index_r) : free_channel_r),
+      .i_wr_en   (i_rst_n && (free_r || init_wr)),
+      .i_wr_addr (init_wr ? init_index_r : free_channel_r),
       .i_wr_data (init_wr ? '0 : freed_sum),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && i_free_valid),
@@ -459,8 +459,8 @@ module dfh_gap
       .WIDTH(CELL_COUNT_W)
   ) u_pipeline_freed_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && (free_r || (init_wr && !init_index_r[QUEUE_W-1]))),
-      .i_wr_addr (init_wr ? CHANNEL_W'(init_index_r) : free_channel_r),
+      .i_wr_en   (i_rst_n && (free_r || init_wr)),
+      .i_wr_addr (init_wr ? init_index_r : free_channel_r),
       .i_wr_data (init_wr ? '0 : freed_sum),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && i_rd_valid),

@@ -70,6 +70,7 @@ module dfh_gap_cmd
   localparam int SEG_W = $bits(gap_seg_t);
   localparam int QUEUE_COUNT_W = $clog2(CMD_DEPTH + 4);
   localparam int STALL_LEVEL = CMD_DEPTH - CMD_STALL_FREE;
+  localparam int SPLIT_PEND = 8;
 
   typedef struct packed {
     logic [NODE_W-1:0]   tail;
@@ -135,6 +136,22 @@ module dfh_gap_cmd
   logic phase_nxt;
   logic [SEG_COUNT_W:0] listed_delta;
 
+  // second segment writes of splits, held in age order until the port is free
+  logic [SPLIT_PEND-1:0] pend_valid_r;
+  logic [SPLIT_PEND-1:0][GAP_REC_W-1:0] pend_index_r;
+  gap_seg_t [SPLIT_PEND-1:0] pend_data_r;
+  logic [SPLIT_PEND-1:0] pend_valid_nxt;
+  logic [SPLIT_PEND-1:0][GAP_REC_W-1:0] pend_index_nxt;
+  gap_seg_t [SPLIT_PEND-1:0] pend_data_nxt;
+  logic [SPLIT_PEND-1:0] pend_keep;
+  logic pend_fill;
+  gap_seg_t pend_fill_data;
+  logic pend_drain;
+  logic split_wait;
+  logic seg_port_wr;
+  logic [GAP_REC_W-1:0] seg_port_index;
+  gap_seg_t seg_port_data;
+
   // writes of the cycle before, forwarded into x
   logic seg_wr_r;
   logic [GAP_REC_W-1:0] seg_wr_index_r;
@@ -189,10 +206,17 @@ module dfh_gap_cmd
   assign first_cycle = (step_r == '0) && !phase_r;
   assign last_step = (32'(step_r) + 1 >= 32'(cmd.uop_count));
 
-  // Rows read in the cycle before miss that cycle's own write, which is taken from its register.
+  // Rows read in the cycle before miss that cycle's own write, which is taken from its register,
+  // and a split's segment still waiting for the port.
   always_comb begin
     own_seg  = own_rd;
     list_seg = list_rd;
+    for (int entry = 0; entry < SPLIT_PEND; entry++) begin
+      if (pend_valid_r[entry] && (pend_index_r[entry] == record)) own_seg = pend_data_r[entry];
+      if (pend_valid_r[entry] && (pend_index_r[entry] == list_record)) begin
+        list_seg = pend_data_r[entry];
+      end
+    end
     if (seg_wr_r && (seg_wr_index_r == record)) own_seg = seg_wr_data_r;
     if (seg_wr_r && (seg_wr_index_r == list_record)) list_seg = seg_wr_data_r;
     tail    = queue_rd.tail;
@@ -207,16 +231,16 @@ module dfh_gap_cmd
     need_node = 1'b0;
     if (cmd_valid && (cmd.uop_count != '0) && has_elem) begin
       case (uop.op)
-        GOP_APPEND, GOP_PREPEND, GOP_OPEN: need_node = 1'b1;
-        GOP_SPLIT: need_node = phase_r;
+        GOP_APPEND, GOP_PREPEND, GOP_OPEN, GOP_SPLIT: need_node = 1'b1;
         GOP_CLOSE: need_node = !phase_r;
         default: need_node = 1'b0;
       endcase
     end
   end
 
-  // a step that needs a node waits for one
-  assign advance = cmd_valid && (!need_node || i_node_valid);
+  // a step that needs a node waits for one, and a split for the port of the one before
+  assign split_wait = (cmd.uop_count != '0) && (uop.op == GOP_SPLIT) && pend_valid_r[SPLIT_PEND-1];
+  assign advance = cmd_valid && (!need_node || i_node_valid) && !split_wait;
   assign o_node_take = advance && need_node;
 
   // step effects, at most one segment and one queue write
@@ -237,6 +261,8 @@ module dfh_gap_cmd
     step_done = 1'b1;
     phase_nxt = 1'b0;
     listed_delta = '0;
+    pend_fill = 1'b0;
+    pend_fill_data = own_seg;
 
     if (advance && (cmd.uop_count != '0)) begin
       case (uop.op)
@@ -289,19 +315,16 @@ module dfh_gap_cmd
           listed_delta = (SEG_COUNT_W + 1)'(has_elem);
         end
 
-        // old segment to the new record, then the element into its own
+        // The old segment moves to the new record now, and the element's own segment waits for
+        // the next free cycle of the port, so a split costs one command cycle.
         GOP_SPLIT: begin
           seg_wr = 1'b1;
-          if (!phase_r) begin
-            seg_wr_index = uop.new_record;
-            seg_wr_data = own_seg;
-            step_done = 1'b0;
-            phase_nxt = 1'b1;
-          end else begin
-            seg_wr_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
-            o_linked = has_elem;
-            listed_delta = (SEG_COUNT_W + 1)'(has_elem);
-          end
+          seg_wr_index = uop.new_record;
+          seg_wr_data = own_seg;
+          pend_fill = 1'b1;
+          pend_fill_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
+          o_linked = has_elem;
+          listed_delta = (SEG_COUNT_W + 1)'(has_elem);
         end
 
         // element, then segment, two cycles when both move
@@ -413,6 +436,55 @@ module dfh_gap_cmd
     end
   end
 
+  // segment port, the step first, then the oldest waiting split segment
+  assign pend_drain = pend_valid_r[0] && !seg_wr;
+  assign seg_port_wr = seg_wr || pend_drain;
+  assign seg_port_index = seg_wr ? seg_wr_index : pend_index_r[0];
+  assign seg_port_data = seg_wr ? seg_wr_data : pend_data_r[0];
+
+  // A waiting write is dropped when a step writes its record, or a later split writes it again,
+  // because those started from the forwarded segment. The entries stay packed in age order.
+  always_comb begin
+    for (int entry = 0; entry < SPLIT_PEND; entry++) begin
+      pend_keep[entry] = pend_valid_r[entry] && !((entry == 0) && pend_drain) &&
+          !(seg_wr && (seg_wr_index == pend_index_r[entry])) &&
+          !(pend_fill && (record == pend_index_r[entry]));
+    end
+    pend_valid_nxt = '0;
+    pend_index_nxt = pend_index_r;
+    pend_data_nxt  = pend_data_r;
+    begin
+      int slot;
+      slot = 0;
+      for (int entry = 0; entry < SPLIT_PEND; entry++) begin
+        if (pend_keep[entry]) begin
+          pend_valid_nxt[slot] = 1'b1;
+          pend_index_nxt[slot] = pend_index_r[entry];
+          pend_data_nxt[slot] = pend_data_r[entry];
+          slot = slot + 1;
+        end
+      end
+      if (pend_fill) begin
+        pend_valid_nxt[slot] = 1'b1;
+        pend_index_nxt[slot] = record;
+        pend_data_nxt[slot]  = pend_fill_data;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+    end else begin
+      pend_valid_r <= pend_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_index_r <= pend_index_nxt;
+    pend_data_r  <= pend_data_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_issued_r <= 1'b0;
@@ -420,7 +492,7 @@ module dfh_gap_cmd
       queue_wr_r  <= 1'b0;
     end else begin
       rd_issued_r <= (cmd_valid && !cmd_pop) || next_cmd_valid;
-      seg_wr_r    <= seg_wr;
+      seg_wr_r    <= seg_port_wr;
       queue_wr_r  <= queue_wr;
     end
   end
@@ -429,8 +501,8 @@ module dfh_gap_cmd
     rd_channel_r       <= rd_channel;
     rd_record_r        <= rd_record;
     rd_list_record_r   <= rd_list_record;
-    seg_wr_index_r     <= seg_wr_index;
-    seg_wr_data_r      <= seg_wr_data;
+    seg_wr_index_r     <= seg_port_index;
+    seg_wr_data_r      <= seg_port_data;
     queue_wr_channel_r <= cmd.channel;
     queue_wr_data_r    <= '{tail: queue_wr_tail, appends: queue_wr_appends};
   end
@@ -459,9 +531,9 @@ module dfh_gap_cmd
       .WIDTH(SEG_W)
   ) u_own_seg_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && seg_wr),
-      .i_wr_addr (seg_wr_index),
-      .i_wr_data (seg_wr_data),
+      .i_wr_en   (i_rst_n && seg_port_wr),
+      .i_wr_addr (seg_port_index),
+      .i_wr_data (seg_port_data),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n),
       .i_rd_addr (rd_record),
@@ -473,9 +545,9 @@ module dfh_gap_cmd
       .WIDTH(SEG_W)
   ) u_list_seg_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && seg_wr),
-      .i_wr_addr (seg_wr_index),
-      .i_wr_data (seg_wr_data),
+      .i_wr_en   (i_rst_n && seg_port_wr),
+      .i_wr_addr (seg_port_index),
+      .i_wr_data (seg_port_data),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n),
       .i_rd_addr (rd_list_record),
@@ -522,7 +594,7 @@ module dfh_gap_cmd
   end
 
   // only a queued command or a stall flag that has yet to fall changes state
-  assign o_busy = queue_busy || (cmd_count != '0) || stall_r;
+  assign o_busy = queue_busy || (cmd_count != '0) || stall_r || (|pend_valid_r);
 
   assign o_class = class_r;
   assign o_wake = queue_wr || discard_wr;

@@ -6,8 +6,8 @@ module dfh_gap_rel
     input logic i_rst_n,
 
     // initialization walk over the queues
-    input logic               i_init_wr,
-    input logic [QUEUE_W-1:0] i_init_queue,
+    input logic                 i_init_wr,
+    input logic [CHANNEL_W-1:0] i_init_channel,
 
     // channel group clocks, and the groups written in this cycle
     input  logic [NUM_GROUPS-1:0] i_group_clk,
@@ -102,6 +102,9 @@ module dfh_gap_rel
   logic [QUEUE_W-1:0] fetch_pick;
   logic f1_valid_r;
   logic [QUEUE_W-1:0] f1_queue_r;
+  logic f1_discard;
+  logic [NODE_W-1:0] f1_anchor_rd;
+  logic [APPEND_W-1:0] f1_pops_rd;
   logic [NODE_W-1:0] f1_anchor;
   logic [APPEND_W-1:0] f1_pops;
   logic [APPEND_W-1:0] f1_appends_rd;
@@ -176,8 +179,11 @@ module dfh_gap_rel
   logic [APPEND_W-1:0] pipeline_pops;
   logic rd_in_init_r;
 
-  // discard queue head, in flops
+  // discard queue, in flops
   gap_head_t discard_head_r;
+  logic [NODE_W-1:0] discard_anchor_r;
+  logic [APPEND_W-1:0] discard_pops_r;
+  logic channel_wake;
 
   // release entry register
   logic rel_valid_r;
@@ -209,54 +215,74 @@ module dfh_gap_rel
       .o_index  (fetch_pick)
   );
 
-  // anchor, pop count and append count of the picked queue, read in f0
+  // anchor, pop count and append count of the picked channel, read in f0
+  assign channel_wake = i_wake && !i_wake_queue[QUEUE_W-1];
+
   dfh_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(NUM_CHANNELS),
       .WIDTH(NODE_W)
   ) u_anchor_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && (pop || i_init_wr)),
-      .i_wr_addr (i_init_wr ? i_init_queue : pop_queue),
-      .i_wr_data (i_init_wr ? ANCHOR_BASE + NODE_W'(i_init_queue) : pop_head.link.node),
+      .i_wr_en   (i_rst_n && (channel_issue || i_init_wr)),
+      .i_wr_addr (i_init_wr ? i_init_channel : cand_channel_r),
+      .i_wr_data (i_init_wr ? ANCHOR_BASE + NODE_W'(i_init_channel) : pop_head.link.node),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && fetch_pick_valid),
-      .i_rd_addr (fetch_pick),
-      .o_rd_data (f1_anchor)
+      .i_rd_addr (CHANNEL_W'(fetch_pick)),
+      .o_rd_data (f1_anchor_rd)
   );
 
   dfh_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(NUM_CHANNELS),
       .WIDTH(APPEND_W)
   ) u_fetch_pops_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && (pop || i_init_wr)),
-      .i_wr_addr (i_init_wr ? i_init_queue : pop_queue),
+      .i_wr_en   (i_rst_n && (channel_issue || i_init_wr)),
+      .i_wr_addr (i_init_wr ? i_init_channel : cand_channel_r),
       .i_wr_data (i_init_wr ? '0 : pop_count_nxt),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && fetch_pick_valid),
-      .i_rd_addr (fetch_pick),
-      .o_rd_data (f1_pops)
+      .i_rd_addr (CHANNEL_W'(fetch_pick)),
+      .o_rd_data (f1_pops_rd)
   );
 
   dfh_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(NUM_CHANNELS),
       .WIDTH(APPEND_W)
   ) u_fetch_appends_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && (i_wake || i_init_wr)),
-      .i_wr_addr (i_init_wr ? i_init_queue : i_wake_queue),
+      .i_wr_en   (i_rst_n && (channel_wake || i_init_wr)),
+      .i_wr_addr (i_init_wr ? i_init_channel : CHANNEL_W'(i_wake_queue)),
       .i_wr_data (i_init_wr ? '0 : i_wake_appends),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && fetch_pick_valid),
-      .i_rd_addr (fetch_pick),
+      .i_rd_addr (CHANNEL_W'(fetch_pick)),
       .o_rd_data (f1_appends_rd)
   );
+
+  // the discard queue's own anchor and pop count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      discard_anchor_r <= ANCHOR_BASE + NODE_W'(DISCARD_QUEUE);
+      discard_pops_r   <= '0;
+    end else if (discard_turn) begin
+      discard_anchor_r <= pop_head.link.node;
+      discard_pops_r   <= pop_count_nxt;
+    end
+  end
+
+  assign f1_discard = (f1_queue_r == DISCARD_QUEUE);
+  assign f1_anchor = f1_discard ? discard_anchor_r : f1_anchor_rd;
+  assign f1_pops = f1_discard ? discard_pops_r : f1_pops_rd;
 
   // An append written in the f0 cycle is taken from its register, so f1 sees exactly the counts
   // written before it. One written in the f1 cycle is not seen, since its link is still being
   // written; its wake brings the queue back.
-  assign f1_appends = (append_wr_r && (append_wr_queue_r == f1_queue_r)) ? append_wr_count_r :
-      f1_appends_rd;
+  always_comb begin
+    f1_appends = f1_appends_rd;
+    if (append_wr_r && (append_wr_queue_r == f1_queue_r)) f1_appends = append_wr_count_r;
+    if (f1_discard) f1_appends = i_discard_appends;
+  end
 
   // f1, the anchor link is read only while pops are below appends
   assign f1_nonempty = (f1_pops != f1_appends);
@@ -476,16 +502,16 @@ module dfh_gap_rel
   end
 
   dfh_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(NUM_CHANNELS),
       .WIDTH(APPEND_W)
   ) u_cand_appends_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && (i_wake || i_init_wr)),
-      .i_wr_addr (i_init_wr ? i_init_queue : i_wake_queue),
+      .i_wr_en   (i_rst_n && (channel_wake || i_init_wr)),
+      .i_wr_addr (i_init_wr ? i_init_channel : CHANNEL_W'(i_wake_queue)),
       .i_wr_data (i_init_wr ? '0 : i_wake_appends),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && pick_valid),
-      .i_rd_addr (QUEUE_W'(pick_channel)),
+      .i_rd_addr (pick_channel),
       .o_rd_data (cand_appends_rd)
   );
 
@@ -530,8 +556,8 @@ module dfh_gap_rel
       .WIDTH(APPEND_W)
   ) u_pipeline_pops_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && ((channel_issue) || (i_init_wr && !i_init_queue[QUEUE_W-1]))),
-      .i_wr_addr (i_init_wr ? CHANNEL_W'(i_init_queue) : cand_channel_r),
+      .i_wr_en   (i_rst_n && (channel_issue || i_init_wr)),
+      .i_wr_addr (i_init_wr ? i_init_channel : cand_channel_r),
       .i_wr_data (i_init_wr ? '0 : pop_count_nxt),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && i_rd_valid),
@@ -817,7 +843,9 @@ module dfh_gap_rel
   assign shadow_rd_pops = shadow_pops_r[QUEUE_W'(i_rd_channel)];
 
   property p_pipeline_pops;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> (o_rd_pops == $past(shadow_rd_pops));
+    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> (o_rd_pops == $past(
+        shadow_rd_pops
+    ));
   endproperty
   a_pipeline_pops :
   assert property (p_pipeline_pops);
@@ -861,8 +889,7 @@ module dfh_gap_rel
   assert property (p_install_alone);
 
   property p_no_traffic_in_init;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_init_wr |-> !i_wake && !pop && !fetch_pick_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_init_wr |-> !i_wake && !pop && !fetch_pick_valid;
   endproperty
   a_no_traffic_in_init :
   assert property (p_no_traffic_in_init);
