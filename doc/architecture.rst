@@ -145,6 +145,103 @@ held element is popped 12 cycles after the stage-0 read of its packet, once its
 last row has set the written bit. The release engine follows its own copy of the
 append count, which counts the steps it has applied.
 
+No count is forwarded across the two sides of the queue earlier than a flop
+would show it. Each reader keeps its own RAM copy, written in the cycle the
+owner writes its count, and sees that write from the next cycle on, through
+the RAM or through a register of the write. A pop in the cycle of a
+``dfh_seq`` read of its channel is therefore read as the old count and counted
+once, from its report. A fetch in the cycle of an append does not see that
+append and does not read the link being written, and the append's wake makes
+the engine fetch again. This holds only while every queue write also writes
+its link in the same cycle (asserted as ``a_wake_links_tail``).
+
+``dfh_gap`` keeps its tables in RAMs, each read one cycle ahead of its use:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Read in
+     - Written in
+     - Forwarding
+   * - Queue tail and append count, per channel
+     - the cycle before the step, at the channel of the step that the
+       command stage holds next
+     - the step
+     - the step's write of the cycle before
+   * - Segments, two copies (own record, list record)
+     - as above, at the step's two records
+     - the step, or a waiting split write
+     - the write of the cycle before, and the split buffer
+   * - Heads, in an install bank and a fetch bank
+     - the pick
+     - install or fetch landing
+     - none, a head is picked only from the cycle after its write
+   * - Anchor, pop and append counts for fetches
+     - the fetch pick
+     - pop, command side
+     - the command side's append of the cycle before
+   * - Append count for the candidate
+     - the pick
+     - command side
+     - the command side's append of the cycle before
+   * - Pop count for ``dfh_seq``
+     - ``dfh_seq`` stage 0
+     - pop
+     - none
+   * - Freed cells, two copies
+     - the free, and ``dfh_seq`` stage 0
+     - the cycle after the free
+     - the add of the cycle before, to both readers
+   * - Record tags
+     - the cycle before the offer
+     - record take
+     - none, a taken record leaves the offer
+
+The command stage takes its read addresses from the command queue's next
+head, so a command that arrives from ``dfh_seq``'s output register is read for
+in that cycle and applied in the next, as when the tables were flops. A split
+writes the moved segment at once and leaves the split record's new segment in
+an eight-entry buffer, which drains in cycles without a segment write. A
+later write of the same record drops the waiting one. A close re-reads the
+segment that its first cycle wrote through the same forwarding.
+
+The release engine picks one candidate a cycle from the four class picks, the
+highest class whose staging has room, and reads its head entry and append
+count while it is picked. A head entry holds the link, the node to free when
+the head leaves and the pops before it, so the pop needs no other read. An
+install and a fetch landing can write heads in one cycle, so installs and
+fetches write separate banks and a per-queue flop bit names the bank. The
+candidate carries the class of its pick. Per-queue flags (head valid, held,
+written, fetched, wake, fetching) and each channel's class stay in flops,
+gated per channel group, and the discard queue is kept entirely in flops.
+
+A lone held packet on an idle queue leaves as follows. Cycle 0 is the stage-0
+read of its packet and the next packet of the channel follows 10 cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``dfh_gap``
+   * - 8
+     - the command is in ``o_gap_cmd``, and the queue row is read at its
+       channel
+   * - 9
+     - the append is applied and the head installed
+   * - 10
+     - written check of the head's first cell
+   * - 11
+     - pick, head entry and append count read
+   * - 12
+     - pop, pop counts written
+   * - 13
+     - ``o_pop_valid``, counted by the next packet in its stage 3
+
+``make test-gap`` checks the command-to-pop distance of this path (four cycles
+for a held packet, three for a control element) and the top-level test
+``gap_return_direct`` checks the return to direct delivery.
+
 ``dfh_seq`` takes resources in its decision cycle from offers that the owners
 keep ready, at most one of each per decision: a first cell from ``dfh_buf``, a
 gap record and its new tag from ``dfh_gap``, and a control element from
@@ -355,6 +452,24 @@ themselves.
      - ``dfh_buf``
    * - Release-queue links
      - 9025 nodes
+     - ``dfh_gap``
+   * - Queue tails and append counts
+     - 512 x 30 bits
+     - ``dfh_gap``
+   * - Segments, x2
+     - 256 x 57 bits
+     - ``dfh_gap``
+   * - Heads, x2 banks, and their first cells, x2
+     - 512 x 58 bits, 512 x 13 bits
+     - ``dfh_gap``
+   * - Anchors, pop counts x2, append counts x2
+     - 512 x 14 bits, 512 x 16 bits
+     - ``dfh_gap``
+   * - Freed cells, x2
+     - 512 x 16 bits
+     - ``dfh_gap``
+   * - Record tags
+     - 256 x 8 bits
      - ``dfh_gap``
    * - Counters
      - 512 x 512 bits

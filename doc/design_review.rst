@@ -122,3 +122,41 @@ Second review
      - High
      - Widen and compare against the new session's frontier for the restarting packet and the same-channel packet behind it.
      - ``make test-seq`` restart-widening case and the top-level test ``session_review``.
+
+Third review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R3-1
+     - With the per-queue tables in RAM, a read of the winner's head, anchor and pop count in the pop cycle, or of tail and append count before a command applies, adds a cycle to the pop path, and a minimum-frame channel never returns to direct delivery after a reorder.
+     - High
+     - The command stage reads its rows in the cycle the command arrives, from the command queue's next head. The one release candidate carries its head entry (link, node to free, pops before it) and append count, read while it is picked. Heads are banked by writer (install, fetch).
+     - ``make test-gap`` first-pop case (four cycles from command to pop for a held packet, three for a control element) and the top-level test ``gap_return_direct``; the path is shown in the architecture document, Gap path.
+   * - R3-2
+     - A pop count forwarded to ``dfh_seq`` in the pop cycle counts the pop twice, and a fetch that sees an append count in its write cycle reads the old link row.
+     - High
+     - No count crosses the two sides of the queue earlier than a flop would show it. Each reader keeps its own copy written in the owner's write cycle.
+     - ``make test-gap``: pipeline reads of a channel in the cycle of its pops, and fetches in the cycle of an append to their queue (both counted and required), with assertions that every pop and fetch uses exactly the counts written before its cycle.
+   * - R3-5
+     - One command step reads two segments, a split writes two records and a close re-reads the segment it has just written.
+     - Medium
+     - Class per channel stays in flops. The segment table has two read copies, the split's second write waits in a buffer that is forwarded to both reads, and the re-read is forwarded.
+     - ``make test-gap``: split followed by a close of the same record in the next cycle, two records of one channel changed by back-to-back decisions, and class changes under traffic.
+   * - R3-G1
+     - A split that takes two command cycles needs 1.07 command cycles per cycle when 32 channels at line rate each reorder groups of eight packets into three splits and four direct closes, so ``o_stall`` stays up and the ports drop frames.
+     - High
+     - The split writes the moved segment at once and its own new segment through an eight-entry buffer that drains in cycles without a segment write, so a split costs one command cycle.
+     - ``make test-gap`` split-rate case, which fails on any cycle with ``o_stall``.
+   * - R3-G2
+     - A pick of a refetched head in the cycle its fetch lands would read the head bank in its write cycle and pop the old head again.
+     - High
+     - The pick uses the flop bits, which show the landing from the next cycle, so one queue pops at most every third cycle, as before.
+     - ``make test-gap`` one-channel release rate (0.33 per cycle) and back-to-back case.
