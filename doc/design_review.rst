@@ -145,6 +145,11 @@ Third review
      - High
      - No count crosses the two sides of the queue earlier than a flop would show it. Each reader keeps its own copy written in the owner's write cycle.
      - ``make test-gap``: pipeline reads of a channel in the cycle of its pops, and fetches in the cycle of an append to their queue (both counted and required), with assertions that every pop and fetch uses exactly the counts written before its cycle.
+   * - R3-4
+     - A direct arrival, a release arrival and a leave can update the counts of three channels in one cycle. With the counts in a RAM, the read for a leave is issued before the write of a same-channel direct arrival, the leave clears direct-busy, a popped element overtakes the direct delivery, and the delivery is dropped below the next sequence.
+     - High
+     - ``dfh_out`` keeps its per-channel counts in flops.
+     - ``make test-out`` (a direct arrival followed one cycle later by a leave of the same channel while a popped element of the channel waits, counted and required by the testbench) and the top-level tests ``inorder``, ``gap_last_pop`` and ``gap_return_direct``.
    * - R3-5
      - One command step reads two segments, a split writes two records and a close re-reads the segment it has just written.
      - Medium
