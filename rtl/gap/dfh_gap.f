@@ -1,6 +1,7 @@
 rtl/common/dfh_ram_1r1w.sv
 rtl/common/dfh_fifo.sv
 rtl/common/dfh_clk_gate.sv
+rtl/common/dfh_group_gate.sv
 rtl/gap/dfh_gap_pkg.sv
 rtl/gap/dfh_gap_pick.sv
 rtl/gap/dfh_gap_queue.sv

@@ -141,9 +141,8 @@ module dfh_gap
   logic node_busy;
   logic rec_busy;
   logic ctrl_busy;
-  logic [NUM_GROUPS-1:0] cmd_group_write;
-  logic [NUM_GROUPS-1:0] rel_group_write;
-  logic [NUM_GROUPS-1:0] group_clk;
+  logic [NUM_GROUPS-1:0] cmd_group_clk_en;
+  logic [NUM_GROUPS-1:0] rel_group_clk_en;
 
   // cell accounting
   logic free_r;
@@ -183,8 +182,9 @@ module dfh_gap
       .i_init_done         (init_done_r),
       .i_init_wr           (init_wr),
       .i_init_channel      (init_index_r),
-      .i_group_clk         (group_clk),
-      .o_group_write       (cmd_group_write),
+      .i_test_mode         (i_test_mode),
+      .i_group_gating      (i_group_gating),
+      .o_group_clk_en      (cmd_group_clk_en),
       .o_busy              (cmd_busy),
       .i_cmd_valid         (i_cmd_valid),
       .i_cmd               (i_cmd),
@@ -227,8 +227,9 @@ module dfh_gap
       .i_rst_n             (i_rst_n),
       .i_init_wr           (init_wr),
       .i_init_channel      (init_index_r),
-      .i_group_clk         (group_clk),
-      .o_group_write       (rel_group_write),
+      .i_test_mode         (i_test_mode),
+      .i_group_gating      (i_group_gating),
+      .o_group_clk_en      (rel_group_clk_en),
       .o_busy              (rel_busy),
       .i_wake              (wake),
       .i_wake_queue        (wake_queue),
@@ -495,18 +496,8 @@ module dfh_gap
     end
   end
 
-  // channel groups, each gate open only in cycles that write one of its channels
-  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
-    assign o_group_clk_en[group] = cmd_group_write[group] || rel_group_write[group] ||
-        !i_group_gating || !i_rst_n;
-
-    dfh_clk_gate u_gate (
-        .i_clk      (i_clk),
-        .i_enable   (o_group_clk_en[group]),
-        .i_test_mode(i_test_mode),
-        .o_clk      (group_clk[group])
-    );
-  end
+  // channel groups, each side with its own gates
+  assign o_group_clk_en = cmd_group_clk_en | rel_group_clk_en;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -10,9 +10,10 @@ module dfh_gap_cmd
     input logic                 i_init_wr,
     input logic [CHANNEL_W-1:0] i_init_channel,
 
-    // channel group clocks, and the groups written in this cycle
-    input  logic [NUM_GROUPS-1:0] i_group_clk,
-    output logic [NUM_GROUPS-1:0] o_group_write,
+    // channel group clocks
+    input  logic                  i_test_mode,
+    input  logic                  i_group_gating,
+    output logic [NUM_GROUPS-1:0] o_group_clk_en,
     output logic                  o_busy,
 
     // commands from the channel pipeline
@@ -164,6 +165,8 @@ module dfh_gap_cmd
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_r;
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_nxt;
   logic class_wr;
+  logic [NUM_GROUPS-1:0] group_write;
+  logic [NUM_GROUPS-1:0] group_clk;
   logic [NODE_W-1:0] discard_tail_r;
   logic [APPEND_W-1:0] discard_append_r;
 
@@ -575,14 +578,28 @@ module dfh_gap_cmd
     end
   end
 
-  assign o_group_write = group_hit(class_wr, QUEUE_W'(cmd.channel));
+  assign group_write = group_hit(class_wr, QUEUE_W'(cmd.channel));
+
+  dfh_group_gate #(
+      .STATE_W(CHANNELS_PER_GROUP * CLASS_W)
+  ) u_group_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_gating   (i_group_gating),
+      .i_write    (group_write),
+      .o_clk_en   (o_group_clk_en),
+      .o_clk      (group_clk),
+      .i_state_nxt(class_nxt),
+      .i_state_r  (class_r)
+  );
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
     localparam int BASE = group * CHANNELS_PER_GROUP;
 
     logic [CHANNELS_PER_GROUP-1:0][CLASS_W-1:0] class_group_r;
 
-    always_ff @(posedge i_group_clk[group]) begin
+    always_ff @(posedge group_clk[group]) begin
       if (!i_rst_n) begin
         class_group_r <= '0;
       end else begin
@@ -673,17 +690,6 @@ module dfh_gap_cmd
   endproperty
   a_idle_stable :
   assert property (p_idle_stable);
-
-  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
-    localparam int BASE = group * CHANNELS_PER_GROUP;
-
-    property p_group_unwritten;
-      @(posedge i_clk) disable iff (!i_rst_n) !o_group_write[group] |->
-          (class_nxt[BASE+:CHANNELS_PER_GROUP] == class_r[BASE+:CHANNELS_PER_GROUP]);
-    endproperty
-    a_group_unwritten :
-    assert property (p_group_unwritten);
-  end
 
   property p_elem_kind;
     @(posedge i_clk) disable iff (!i_rst_n) o_linked |-> (elem_kind_of(

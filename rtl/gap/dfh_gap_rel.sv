@@ -9,9 +9,10 @@ module dfh_gap_rel
     input logic                 i_init_wr,
     input logic [CHANNEL_W-1:0] i_init_channel,
 
-    // channel group clocks, and the groups written in this cycle
-    input  logic [NUM_GROUPS-1:0] i_group_clk,
-    output logic [NUM_GROUPS-1:0] o_group_write,
+    // channel group clocks
+    input  logic                  i_test_mode,
+    input  logic                  i_group_gating,
+    output logic [NUM_GROUPS-1:0] o_group_clk_en,
     output logic                  o_busy,
 
     // appends and classes from the command side
@@ -76,6 +77,7 @@ module dfh_gap_rel
 
   localparam int DEQ_W = CELL_W + 1;
   localparam int HEAD_W = $bits(gap_head_t);
+  localparam int GROUP_STATE_W = 6 * CHANNELS_PER_GROUP;
 
   // per-queue flags that feed the picks
   logic [NUM_QUEUES-1:0] head_valid_r;
@@ -90,6 +92,10 @@ module dfh_gap_rel
   logic [NUM_QUEUES-1:0] head_fetched_nxt;
   logic [NUM_QUEUES-1:0] wake_nxt;
   logic [NUM_QUEUES-1:0] fetching_nxt;
+  logic [NUM_GROUPS-1:0] group_write;
+  logic [NUM_GROUPS-1:0] group_clk;
+  logic [NUM_GROUPS-1:0][GROUP_STATE_W-1:0] group_state_nxt;
+  logic [NUM_GROUPS-1:0][GROUP_STATE_W-1:0] group_state_r;
 
   // append count written by the command side in the cycle before
   logic append_wr_r;
@@ -643,15 +649,29 @@ module dfh_gap_rel
 
   // groups touched in this cycle, a superset of the entries that change
   always_comb begin
-    o_group_write = '0;
-    o_group_write = o_group_write | group_hit(fetch_pick_valid, fetch_pick);
-    o_group_write = o_group_write | group_hit(f1_valid_r, f1_queue_r);
-    o_group_write = o_group_write | group_hit(f2_valid_r, f2_queue_r);
-    o_group_write = o_group_write | group_hit(install_valid_r, install_queue_r);
-    o_group_write = o_group_write | group_hit(poll_valid_r, poll_queue_r);
-    o_group_write = o_group_write | group_hit(pop, pop_queue);
-    o_group_write = o_group_write | group_hit(i_wake, i_wake_queue);
+    group_write = '0;
+    group_write = group_write | group_hit(fetch_pick_valid, fetch_pick);
+    group_write = group_write | group_hit(f1_valid_r, f1_queue_r);
+    group_write = group_write | group_hit(f2_valid_r, f2_queue_r);
+    group_write = group_write | group_hit(install_valid_r, install_queue_r);
+    group_write = group_write | group_hit(poll_valid_r, poll_queue_r);
+    group_write = group_write | group_hit(pop, pop_queue);
+    group_write = group_write | group_hit(i_wake, i_wake_queue);
   end
+
+  dfh_group_gate #(
+      .STATE_W(GROUP_STATE_W)
+  ) u_group_gate (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_test_mode(i_test_mode),
+      .i_gating   (i_group_gating),
+      .i_write    (group_write),
+      .o_clk_en   (o_group_clk_en),
+      .o_clk      (group_clk),
+      .i_state_nxt(group_state_nxt),
+      .i_state_r  (group_state_r)
+  );
 
   // the discard queue stays on the unit clock
   logic [5:0] discard_flags_r;
@@ -689,7 +709,7 @@ module dfh_gap_rel
     logic [CHANNELS_PER_GROUP-1:0] wake_group_r;
     logic [CHANNELS_PER_GROUP-1:0] fetching_group_r;
 
-    always_ff @(posedge i_group_clk[group]) begin
+    always_ff @(posedge group_clk[group]) begin
       if (!i_rst_n) begin
         head_valid_group_r   <= '0;
         head_held_group_r    <= '0;
@@ -713,6 +733,23 @@ module dfh_gap_rel
     assign head_fetched_r[BASE+:CHANNELS_PER_GROUP] = head_fetched_group_r;
     assign wake_r[BASE+:CHANNELS_PER_GROUP] = wake_group_r;
     assign fetching_r[BASE+:CHANNELS_PER_GROUP] = fetching_group_r;
+
+    assign group_state_nxt[group] = {
+      head_valid_nxt[BASE+:CHANNELS_PER_GROUP],
+      head_held_nxt[BASE+:CHANNELS_PER_GROUP],
+      head_written_nxt[BASE+:CHANNELS_PER_GROUP],
+      head_fetched_nxt[BASE+:CHANNELS_PER_GROUP],
+      wake_nxt[BASE+:CHANNELS_PER_GROUP],
+      fetching_nxt[BASE+:CHANNELS_PER_GROUP]
+    };
+    assign group_state_r[group] = {
+      head_valid_group_r,
+      head_held_group_r,
+      head_written_group_r,
+      head_fetched_group_r,
+      wake_group_r,
+      fetching_group_r
+    };
   end
 
   // returns of the popped element and the old anchor node
@@ -910,25 +947,6 @@ module dfh_gap_rel
   endproperty
   a_idle_stable :
   assert property (p_idle_stable);
-
-  // a group whose gate stays closed keeps its entries
-  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group_check
-    localparam int BASE = group * CHANNELS_PER_GROUP;
-
-    property p_group_unwritten;
-      @(posedge i_clk) disable iff (!i_rst_n) !o_group_write[group] |->
-          (head_valid_nxt[BASE+:CHANNELS_PER_GROUP] == head_valid_r[BASE+:CHANNELS_PER_GROUP])
-          && (head_held_nxt[BASE+:CHANNELS_PER_GROUP] == head_held_r[BASE+:CHANNELS_PER_GROUP])
-          && (head_written_nxt[BASE+:CHANNELS_PER_GROUP] ==
-              head_written_r[BASE+:CHANNELS_PER_GROUP])
-          && (head_fetched_nxt[BASE+:CHANNELS_PER_GROUP] ==
-              head_fetched_r[BASE+:CHANNELS_PER_GROUP])
-          && (wake_nxt[BASE+:CHANNELS_PER_GROUP] == wake_r[BASE+:CHANNELS_PER_GROUP])
-          && (fetching_nxt[BASE+:CHANNELS_PER_GROUP] == fetching_r[BASE+:CHANNELS_PER_GROUP]);
-    endproperty
-    a_group_unwritten :
-    assert property (p_group_unwritten);
-  end
 
   property p_deq_push_room;
     @(posedge i_clk) disable iff (!i_rst_n) deq_push |-> deq_room;
