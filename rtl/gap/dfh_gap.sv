@@ -128,6 +128,11 @@ module dfh_gap
   // pools
   logic [GAP_REC_W-1:0] rec_next;
   logic [TAG_W-1:0] rec_tag_rd;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CTRL_W-1:0] ctrl_next;
+  logic node_next_valid;
+  logic [NODE_W-1:0] node_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(NUM_CTRL_ELEMS):0] ctrl_free_count;
   logic recycled_valid;
   logic [NODE_W-1:0] recycled_node;
@@ -379,7 +384,7 @@ module dfh_gap
       .i_enable      (init_done_r),
       .o_offer_valid (o_ctrl_valid),
       .o_offer       (o_ctrl),
-      .o_next_offer  (),
+      .o_next_offer  (ctrl_next),
       .i_take        (i_ctrl_take),
       .i_free_a      (rel_ctrl_free),
       .i_free_a_index(rel_ctrl_free_index),
@@ -394,15 +399,17 @@ module dfh_gap
       .WIDTH(NODE_W),
       .DEPTH(NUM_NODES)
   ) u_node_queue (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_push     (node_free),
-      .i_push_data(node_free_node),
-      .o_pop_valid(recycled_valid),
-      .i_pop      (node_take && recycled_valid),
-      .o_pop_data (recycled_node),
-      .o_count    (recycled_count),
-      .o_busy     (node_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push      (node_free),
+      .i_push_data (node_free_node),
+      .o_pop_valid (recycled_valid),
+      .i_pop       (node_take && recycled_valid),
+      .o_pop_data  (recycled_node),
+      .o_count     (recycled_count),
+      .o_busy      (node_busy),
+      .o_next_valid(node_next_valid),
+      .o_next_data (node_next)
   );
 
   assign fresh_valid = (fresh_r != ANCHOR_BASE);

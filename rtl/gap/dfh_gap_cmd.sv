@@ -87,7 +87,10 @@ module dfh_gap_cmd
   logic [QUEUE_COUNT_W-1:0] cmd_count;
   logic queue_busy;
   logic next_cmd_valid;
+  // only the channel and the first step's records of the next head are read
+  /* verilator lint_off UNUSEDSIGNAL */
   gap_cmd_t next_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic stall_r;
 
   // step in progress
@@ -108,9 +111,11 @@ module dfh_gap_cmd
   logic marker_close;
 
   // reads for the step in x next cycle, and the step they were issued for
+  /* verilator lint_off UNUSEDSIGNAL */
   gap_uop_t same_uop;
   gap_uop_t following_uop;
   gap_uop_t queued_uop;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CHANNEL_W-1:0] rd_channel;
   logic [GAP_REC_W-1:0] rd_record;
   logic [GAP_REC_W-1:0] rd_list_record;

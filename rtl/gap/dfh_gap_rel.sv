@@ -499,7 +499,7 @@ module dfh_gap_rel
       if (pick_valid) begin
         cand_channel_r <= pick_channel;
         cand_class_r   <= pick_class;
-        cand_fetched_r <= head_fetched_r[pick_channel];
+        cand_fetched_r <= head_fetched_r[QUEUE_W'(pick_channel)];
       end
       if (channel_issue) begin
         class_ptr_r[cand_class_r] <= cand_channel_r + 1'b1;
