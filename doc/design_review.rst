@@ -135,19 +135,34 @@ Third review
      - Severity
      - Fix
      - Test or run
+   * - R3-1
+     - With the per-queue tables in RAM, a read of the winner's head, anchor and pop count in the pop cycle, or of tail and append count before a command applies, adds a cycle to the pop path, and a minimum-frame channel never returns to direct delivery after a reorder.
+     - High
+     - The command stage reads its rows in the cycle the command arrives, from the command queue's next head. The one release candidate carries its head entry (link, node to free, pops before it) and append count, read while it is picked. Heads are banked by writer (install, fetch).
+     - ``make test-gap`` first-pop case (four cycles from command to pop for a held packet, three for a control element) and the top-level test ``gap_return_direct``; the path is shown in the architecture document, Gap path.
+   * - R3-2
+     - A pop count forwarded to ``dfh_seq`` in the pop cycle counts the pop twice, and a fetch that sees an append count in its write cycle reads the old link row.
+     - High
+     - No count crosses the two sides of the queue earlier than a flop would show it. Each reader keeps its own copy written in the owner's write cycle.
+     - ``make test-gap``: pipeline reads of a channel in the cycle of its pops, and fetches in the cycle of an append to their queue (both counted and required), with assertions that every pop and fetch uses exactly the counts written before its cycle.
    * - R3-3
      - With the timer-wheel links in one-write RAM, a remove and insert writes the next links twice, the previous links three times and two slot heads. At three cycles per list operation the walk of 256 records takes 9.3 us against the 8 us tolerance, and the 32-entry update queue, which has no backpressure, overflows after about 70 cycles of pairwise reordering at line rate and loses gap opens.
      - High
-     - Links, slot heads and one armed bit per record stay in flops, one list operation per cycle. Only the record fields move to RAM, in two copies for the update stages and the walker. The update queue is four RAM banks, one bank per update of a decision, and it stalls the issue point before it can overflow (R4-1).
+     - Links, slot heads and one armed bit per record stay in flops, one list operation per cycle. Only the record fields move to RAM, in two copies for the update stages and the walker. The update queue is four RAM banks, one bank per update of a decision, and it stalls the issue point before it can overflow (R4-3).
      - ``make test-rcv`` cases ``one_deadline_256`` (256 records on one level-1 deadline, every line wait and bound within the tolerance at 384 cycles per microsecond) and ``split_reorder`` (reordering with splits at line rate under ``a_no_overflow``), and the top-level gap tests with the same assertion.
    * - R3-4
      - A direct arrival, a release arrival and a leave can update the counts of three channels in one cycle. With the counts in a RAM, the read for a leave is issued before the write of a same-channel direct arrival, the leave clears direct-busy, a popped element overtakes the direct delivery, and the delivery is dropped below the next sequence.
      - High
      - ``dfh_out`` keeps its per-channel counts in flops.
      - ``make test-out`` (a direct arrival followed one cycle later by a leave of the same channel while a popped element of the channel waits, counted and required by the testbench) and the top-level tests ``inorder``, ``gap_last_pop`` and ``gap_return_direct``.
+   * - R3-5
+     - One command step reads two segments, a split writes two records and a close re-reads the segment it has just written.
+     - Medium
+     - Class per channel stays in flops. The segment table has two read copies, the split's second write waits in a buffer that is forwarded to both reads, and the re-read is forwarded.
+     - ``make test-gap``: split followed by a close of the same record in the next cycle, two records of one channel changed by back-to-back decisions, and class changes under traffic.
 
-Review of the RAM conversion of the recovery engine
----------------------------------------------------
+Review of the RAM conversion
+----------------------------
 
 .. list-table::
    :header-rows: 1
@@ -159,11 +174,21 @@ Review of the RAM conversion of the recovery engine
      - Fix
      - Test or run
    * - R4-1
+     - A split that takes two command cycles needs 1.07 command cycles per cycle when 32 channels at line rate each reorder groups of eight packets into three splits and four direct closes, so ``o_stall`` stays up and the ports drop frames.
+     - High
+     - The split writes the moved segment at once and its own new segment through an eight-entry buffer that drains in cycles without a segment write, so a split costs one command cycle.
+     - ``make test-gap`` split-rate case, which fails on any cycle with ``o_stall``.
+   * - R4-2
+     - A pick of a refetched head in the cycle its fetch lands would read the head bank in its write cycle and pop the old head again.
+     - High
+     - The pick uses the flop bits, which show the landing from the next cycle, so one queue pops at most every third cycle, as before.
+     - ``make test-gap`` one-channel release rate (0.33 per cycle) and back-to-back case.
+   * - R4-3
      - Every channel receives each group of eight sequences as n+7, n+1, n+3, n+5, n, n+2, n+4, n+6 at line rate. Each of the three splits also changes its parent, so 8 packets send 11 updates, 1.066 updates per cycle against a drain of one. The update queue, which had no backpressure, overflows after about 970 cycles and loses opens and closes.
      - High
      - The queue holds 128 updates and raises the issue stall while fewer than 96 entries are free, room for the decisions past the issue point.
      - ``make test-rcv`` case ``split_reorder`` (this pattern at 0.775 decisions per cycle, the stall honoured 20 cycles late, under ``a_no_overflow``).
-   * - R4-2
+   * - R4-4
      - Opening 256 records four per cycle overflows the update queue before the expiry bound is measured.
      - Low
      - The test opens one record per cycle on average, all within one microsecond.
