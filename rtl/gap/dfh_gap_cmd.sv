@@ -525,8 +525,8 @@ module dfh_gap_cmd
       .i_clk(i_clk),
       .i_wr_en(i_rst_n && (queue_wr || i_init_wr)),
       .i_wr_addr(i_init_wr ? i_init_channel : cmd.channel),
-      .i_wr_data (i_init_wr ? QUEUE_ROW_W'({ANCHOR_BASE + NODE_W'(i_init_channel), APPEND_W'(0)}) :
-                              QUEUE_ROW_W'({queue_wr_tail, queue_wr_appends})),
+      .i_wr_data (i_init_wr ? {ANCHOR_BASE + NODE_W'(i_init_channel), APPEND_W'(0)} :
+                              {queue_wr_tail, queue_wr_appends}),
       .i_wr_lanes(1'b1),
       .i_rd_en(i_rst_n),
       .i_rd_addr(rd_channel),
