@@ -486,6 +486,32 @@ corner and hold slack at the fast corner after routing (from
 the router's DRC count, area, utilization and cell count. A layout passes with
 every slack at or above zero and no DRC violation.
 
+Only ``dfh_rx`` was laid out in this build, and its detailed routing had not
+finished when the figures below were taken, so it has no sign-off result yet.
+The figures are the flow's own after global routing (``make pnr UNIT=rx``),
+the slack being the worst over both corners with parasitics estimated from the
+global routes. ``dfh_seq`` (107,687 cells) and ``dfh_out`` (222,181 cells) are
+above the size for a whole-unit layout and were not laid out, nor was any of
+their sub-modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Stage reached
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Utilization
+   * - ``dfh_rx``
+     - detailed routing started
+     - +575.3
+     - +0.04
+     - 68,851
+     - 14,957
+     - 43%
+
 Reset
 -----
 
