@@ -486,8 +486,9 @@ corner and hold slack at the fast corner after routing (from
 the router's DRC count, area, utilization and cell count. A layout passes with
 every slack at or above zero and no DRC violation.
 
-Only ``dfh_rx`` was laid out in this build, and its detailed routing had not
-finished when the figures below were taken, so it has no sign-off result yet.
+Only ``dfh_rx`` was laid out in this build. Its detailed routing was killed
+(signal 9, at 10.4 GB and with other jobs on the machine) in its first
+iteration, so it has no sign-off result yet.
 The figures are the flow's own after global routing (``make pnr UNIT=rx``),
 the slack being the worst over both corners with parasitics estimated from the
 global routes. ``dfh_seq`` (107,687 cells) and ``dfh_out`` (222,181 cells) are
@@ -505,7 +506,7 @@ their sub-modules.
      - Area (um\ :sup:`2`)
      - Utilization
    * - ``dfh_rx``
-     - detailed routing started
+     - global routing
      - +575.3
      - +0.04
      - 68,851
