@@ -883,7 +883,10 @@ that overlaps it, on the retransmission line of the A port, which fills the gap
 and releases the held packets. The driver answers the write master with OKAY
 40 cycles after each last write beat. The traced window starts 6,608 cycles
 after the traffic, when the trailing copies arrive, and lasts
-``POWER_FULL_CYCLES`` cycles (16,000 by default).
+``POWER_FULL_CYCLES`` cycles (16,000 by default). After the window the traffic
+runs 2,000 cycles more, and 12 us later every channel gets a heartbeat on
+both lines, which reveals a loss among its last packets. The run ends once no
+request has come for 20,000 cycles.
 
 With the session closed, the only traffic after setup is one heartbeat every
 100 us on ports 0 and 1 (channel 0 on lines A and B, 25 cycles apart), behind
