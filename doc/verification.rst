@@ -904,6 +904,14 @@ A workload counts only when the driver finds that it did what it claims, and
   per message, and the traced window holds records, write beats, requests and
   replies.
 
+``make power`` on this build measured 31.78 mW at full load and 1.653 mW with
+the session closed, 5.2% against the specification's limit of 10% (ASAP7 slow
+corner, memory macros not modelled). The netlists of ``dfh_gap`` and
+``dfh_rcv`` in that run were those of their flop-table versions (948,163 and
+780,435 cells). With the session closed, ``dfh_rcv`` (0.72 mW), ``dfh_dma``
+(0.31 mW, its ring interrupt timer) and ``dfh_seq`` (0.20 mW) take most of the
+power.
+
 Running
 -------
 
