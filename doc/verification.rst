@@ -1068,7 +1068,10 @@ that overlaps it, on the retransmission line of the A port, which fills the gap
 and releases the held packets. The driver answers the write master with OKAY
 40 cycles after each last write beat. The traced window starts 6,608 cycles
 after the traffic, when the trailing copies arrive, and lasts
-``POWER_FULL_CYCLES`` cycles (16,000 by default).
+``POWER_FULL_CYCLES`` cycles (16,000 by default). After the window the traffic
+runs 2,000 cycles more, and 12 us later every channel gets a heartbeat on
+both lines, which reveals a loss among its last packets. The run ends once no
+request has come for 20,000 cycles.
 
 With the session closed, the only traffic after setup is one heartbeat every
 100 us on ports 0 and 1 (channel 0 on lines A and B, 25 cycles apart), behind
@@ -1085,6 +1088,14 @@ A workload counts only when the driver finds that it did what it claims, and
   sequence, no ring drops a record, the write master writes at least one beat
   per message, and the traced window holds records, write beats, requests and
   replies.
+
+``make power`` on this build measured 31.78 mW at full load and 1.653 mW with
+the session closed, 5.2% against the specification's limit of 10% (ASAP7 slow
+corner, memory macros not modelled). The netlists of ``dfh_gap`` and
+``dfh_rcv`` in that run were those of their flop-table versions (948,163 and
+780,435 cells). With the session closed, ``dfh_rcv`` (0.72 mW), ``dfh_dma``
+(0.31 mW, its ring interrupt timer) and ``dfh_seq`` (0.20 mW) take most of the
+power.
 
 Running
 -------
