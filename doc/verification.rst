@@ -1267,21 +1267,23 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
    * - ``test``
      - The eleven unit testbenches with seed 1, each built once, and the 84
        top-level tests from one build
-     - 20 min
+     - 16 min
    * - ``elab``
      - Yosys elaboration checks of the whole design
      - 3 min
    * - ``formal``
      - The five proofs
-     - 1 min
+     - 20 s
    * - ``mutants-ci``
-     - Every fifth row of each unit
-     - 30 s to 1 min per row
+     - Every fifth row of each unit, 18 of the 80 rows
+     - 6 min
 
-CI must pass within 45 minutes on a machine with two cores. The times above
-were taken piece by piece with ``taskset -c 0,1`` on a shared eight-core
-machine that was loaded by other work at the same time, so they are upper
-estimates.
+CI must pass within 45 minutes on a machine with two cores. A run of
+``taskset -c 0,1 bash .ci/run`` in a fresh clone took 26 min 11 s on a shared
+eight-core machine that other work kept loaded at the same time, and the times
+above are taken from that run. A mutant row took between 6 s (``dfh_buf``,
+whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
+``dfh_gap``).
 
 These checks run outside CI:
 
