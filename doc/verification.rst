@@ -1278,12 +1278,14 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - Every fifth row of each unit, 18 of the 80 rows
      - 6 min
 
-CI must pass within 45 minutes on a machine with two cores. A run of
+CI aims at half an hour on a machine with two cores. A run of
 ``taskset -c 0,1 bash .ci/run`` in a fresh clone took 26 min 11 s on a shared
 eight-core machine that other work kept loaded at the same time, and the times
 above are taken from that run. A mutant row took between 6 s (``dfh_buf``,
 whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
-``dfh_gap``).
+``dfh_gap``). Once the six units with fewer than eight rows have their share
+drawn, the sample grows to about 35 rows, most of them in ``dfh_seq``, which
+adds about 10 minutes.
 
 These checks run outside CI:
 
