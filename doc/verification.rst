@@ -1397,9 +1397,9 @@ at least 150 rows is still to be drawn.
      - 1
    * - ``dfh_seq``
      - 5
-     - 3
+     - 1
      - 0
-     - 2
+     - 4
    * - ``dfh_gap``
      - 4
      - 3
