@@ -1456,9 +1456,9 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - Verilator ``-Wall`` on the top and on each unit, slang on the top
      - 1 min
    * - ``test``
-     - The eleven unit testbenches with seed 1, each built once, and the 84
+     - The eleven unit testbenches with seed 1, each built once, and the 102
        top-level tests from one build
-     - 16 min
+     - 19 min
    * - ``elab``
      - Yosys elaboration checks of the whole design
      - 3 min
@@ -1469,10 +1469,11 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - Every fifth row of each unit, 18 of the 80 rows
      - 6 min
 
-CI aims at half an hour on a machine with two cores. A run of
-``taskset -c 0,1 bash .ci/run`` in a fresh clone took 26 min 11 s on a shared
-eight-core machine that other work kept loaded at the same time, and the times
-above are taken from that run. A mutant row took between 6 s (``dfh_buf``,
+CI aims at half an hour on a machine with two cores. Runs of
+``taskset -c 0,1 bash .ci/run`` in a fresh clone were timed on a shared
+eight-core machine that other work kept loaded at the same time. With 84
+top-level tests the whole run took 26 min 11 s. With 102 the ``test`` target
+took 19 min, and the times above are taken from these runs. A mutant row took between 6 s (``dfh_buf``,
 whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
 ``dfh_gap``). Once the six units with fewer than eight rows have their share
 drawn, the sample grows to about 35 rows, most of them in ``dfh_seq``, which
