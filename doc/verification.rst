@@ -1335,11 +1335,12 @@ over the top-level logs into ``build/coverage/cover_hits.txt``. 44 were
 reached. ``split_no_record`` (a split with no free gap record) and
 ``control_pool_empty`` (a lost range with no free control element) were
 reached by no test. ``gap_split`` (a packet inside a gap that splits it in
-two) was reached once, by one test. The tests added since then reach all three and require them
-in their scenarios: gap_split_packet reaches ``gap_split`` and
-``split_no_record`` (a fifth gap on one channel), gap_pool_deadline
-``split_no_record`` with the pool empty, and gap_control_empty
-``control_pool_empty``.
+two) was reached once, by one test.
+The tests added after that run require all three in their scenarios:
+gap_split_packet reaches ``gap_split`` and ``split_no_record`` (a fifth gap on
+one channel), gap_pool_deadline ``split_no_record`` with the pool empty, and
+gap_control_empty ``control_pool_empty``. ``make coverage`` has not been run
+again with them.
 
 Mutants
 -------
@@ -1452,9 +1453,9 @@ at least 150 rows is still to be drawn.
      - 1
    * - ``dfh_seq``
      - 5
-     - 3
+     - 1
      - 0
-     - 2
+     - 4
    * - ``dfh_gap``
      - 4
      - 3
@@ -1511,23 +1512,28 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - Verilator ``-Wall`` on the top and on each unit, slang on the top
      - 1 min
    * - ``test``
-     - The eleven unit testbenches with seed 1, each built once, and the 84
+     - The eleven unit testbenches with seed 1, each built once, and the 102
        top-level tests from one build
-     - 20 min
+     - 19 min
    * - ``elab``
      - Yosys elaboration checks of the whole design
      - 3 min
    * - ``formal``
      - The five proofs
-     - 1 min
+     - 20 s
    * - ``mutants-ci``
-     - Every fifth row of each unit
-     - 30 s to 1 min per row
+     - Every fifth row of each unit, 18 of the 80 rows
+     - 6 min
 
-CI must pass within 45 minutes on a machine with two cores. The times above
-were taken piece by piece with ``taskset -c 0,1`` on a shared eight-core
-machine that was loaded by other work at the same time, so they are upper
-estimates.
+CI aims at half an hour on a machine with two cores. Runs of
+``taskset -c 0,1 bash .ci/run`` in a fresh clone were timed on a shared
+eight-core machine that other work kept loaded at the same time. With 84
+top-level tests the whole run took 26 min 11 s. With 102 the ``test`` target
+took 19 min, and the times above are taken from these runs. A mutant row took between 6 s (``dfh_buf``,
+whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
+``dfh_gap``). Once the six units with fewer than eight rows have their share
+drawn, the sample grows to about 35 rows, most of them in ``dfh_seq``, which
+adds about 10 minutes.
 
 These checks run outside CI:
 
@@ -1557,7 +1563,6 @@ These checks run outside CI:
    * - Synthesis, timing and power
      - Each takes from several minutes to hours and needs the OpenROAD flow.
      - ``make synth``, ``make power``
-after this build.
 
 Netlist test
 ------------
