@@ -1461,7 +1461,7 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - 19 min
    * - ``elab``
      - Yosys elaboration checks of the whole design
-     - 3 min
+     - 3 to 6 min
    * - ``formal``
      - The five proofs
      - 20 s
@@ -1472,8 +1472,8 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
 CI aims at half an hour on a machine with two cores. Runs of
 ``taskset -c 0,1 bash .ci/run`` in a fresh clone were timed on a shared
 eight-core machine that other work kept loaded at the same time. With 84
-top-level tests the whole run took 26 min 11 s. With 102 the ``test`` target
-took 19 min, and the times above are taken from these runs. A mutant row took between 6 s (``dfh_buf``,
+top-level tests the whole run took 26 min 11 s, and with 102 it took
+30 min 49 s. The times above are taken from these runs. A mutant row took between 6 s (``dfh_buf``,
 whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
 ``dfh_gap``). Once the six units with fewer than eight rows have their share
 drawn, the sample grows to about 35 rows, most of them in ``dfh_seq``, which
