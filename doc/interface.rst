@@ -308,7 +308,7 @@ Global registers
    * - 0x00004
      - ``VERSION``
      - RO
-     - 0x0001_0000.
+     - 31:16 major, 15:0 minor. Reads 0x0001_0000 (1.0).
    * - 0x00008
      - ``CAPABILITY``
      - RO
