@@ -11,9 +11,14 @@ if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
 }
 
 # setup at the slow corner and hold at the fast one, after routing
+# report_worst_slack has no corner option in this version, so each corner's worst slack is
+# read from its scene, in seconds, and written in picoseconds
 foreach {corner path} {WC max BC min BC max WC min} {
-  exec echo "corner $corner $path" >> $summary
-  report_worst_slack -$path -corner $corner -digits 1 >> $summary
+  set worst [sta::worst_slack_scene [sta::find_scene $corner] $path]
+  set out [open $summary a]
+  puts $out "corner $corner $path"
+  puts $out [format "worst slack %s %.1f" $path [expr {$worst * 1e12}]]
+  close $out
 }
 report_checks -path_delay max -corner WC -format full_clock_expanded > $::env(REPORTS_DIR)/dfh_setup_wc.rpt
 report_checks -path_delay min -corner BC -format full_clock_expanded > $::env(REPORTS_DIR)/dfh_hold_bc.rpt
