@@ -13,6 +13,8 @@ module tb_dfh_buf;
   localparam int RATE_MIN_PERMILLE = 980;
   localparam int BANK_CELLS = NUM_CELLS / NUM_BANKS;
   localparam int WAKE_FREE_CELLS = 256;
+  localparam int MIN_AWAKE_BANKS = 2;
+  localparam int SHORT_LIMIT = 8;
   localparam int CALM_HOLD = 500;
   localparam int EAGER_HOLD = 64;
   localparam int QUIET_LIMIT = 64;
@@ -176,6 +178,8 @@ module tb_dfh_buf;
   int resets;
   int sleeps;
   int wakes;
+  int free_banks;
+  int short_cycles;
 
   function automatic int pick_len();
     int roll;
@@ -492,6 +496,18 @@ module tb_dfh_buf;
         bank_sleep[bank] = 1'b1;
         sleeps++;
       end
+    end
+
+    // two awake banks with free cells
+    free_banks = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!bank_sleep[bank] && (int'(bank_cells[bank]) < BANK_CELLS)) free_banks++;
+    end
+    if ((bank_sleep != '0) && (free_banks < MIN_AWAKE_BANKS)) short_cycles++;
+    else short_cycles = 0;
+    if (short_cycles > SHORT_LIMIT) begin
+      $fatal(1, "%0d awake banks with free cells for %0d cycles while a bank sleeps", free_banks,
+             short_cycles);
     end
   endtask
 
