@@ -1441,6 +1441,7 @@ module tb_dfh_csr;
   task automatic test_init_holdoff();
     bit read_done = 0;
     bit write_done = 0;
+    logic [19:0] held_reads[2] = '{20'h20000 + 20'h10 * 7, 20'h40000 + 20'h10 * 9};
     apply_reset(urange(2, 6), urange(1500, 2500));
     fork
       begin
@@ -1459,6 +1460,15 @@ module tb_dfh_csr;
     join_any
     wait fork;
     if (!read_done) $fatal(1, "held table read never finished");
+
+    // status and counter reads wait for the walk too
+    foreach (held_reads[i]) begin
+      logic [31:0] value;
+      apply_reset(urange(2, 6), urange(1500, 2500));
+      read_value(held_reads[i], value);
+      if (!init_done) $fatal(1, "read of %h answered during initialization", held_reads[i]);
+    end
+
     // write side held, read side free
     apply_reset(urange(2, 6), urange(1500, 2500));
     fork
