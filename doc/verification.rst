@@ -1413,10 +1413,14 @@ runs every fifth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 80 rows. The rows of ``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``,
-``dfh_dma`` and ``dfh_pmu`` were last run on this RTL. The rows of the other
-six units were last run on an earlier version of their RTL, and their share of
-at least 150 rows is still to be drawn.
+The table holds 175 rows, 164 of them live. The rows of ``dfh_seq``,
+``dfh_gap``, ``dfh_out``, ``dfh_csr``, ``dfh_buf`` and ``dfh_rcv`` were run on
+this RTL. The rows of ``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``, ``dfh_dma``
+and ``dfh_pmu`` were not run again and keep the outcome of their last run.
+``prune`` dropped M036 and M038, whose lines are no longer in
+``dfh_rcv_wheel.sv``, and M045 and M080, whose lines the rewrite of the
+``dfh_pmu`` status register removed. This leaves ``dfh_pmu`` with six live
+rows, two short of eight. ``make mutants-ci`` runs 39 of the live rows.
 
 .. list-table::
    :header-rows: 1
@@ -1424,11 +1428,13 @@ at least 150 rows is still to be drawn.
    * - Unit
      - Rows
      - Killed
+     - Survived
      - Waived
      - Dropped
    * - ``dfh_rx``
      - 13
      - 12
+     - 0
      - 0
      - 1
    * - ``dfh_lkp``
@@ -1436,9 +1442,29 @@ at least 150 rows is still to be drawn.
      - 10
      - 0
      - 0
+     - 0
    * - ``dfh_hdr``
      - 8
      - 8
+     - 0
+     - 0
+     - 0
+   * - ``dfh_seq``
+     - 43
+     - 36
+     - 3
+     - 0
+     - 4
+   * - ``dfh_gap``
+     - 15
+     - 10
+     - 2
+     - 2
+     - 1
+   * - ``dfh_out``
+     - 21
+     - 20
+     - 1
      - 0
      - 0
    * - ``dfh_dma``
@@ -1446,41 +1472,31 @@ at least 150 rows is still to be drawn.
      - 15
      - 0
      - 0
-   * - ``dfh_pmu``
-     - 9
-     - 8
-     - 0
-     - 1
-   * - ``dfh_seq``
-     - 5
-     - 1
-     - 0
-     - 4
-   * - ``dfh_gap``
-     - 4
-     - 3
-     - 1
-     - 0
-   * - ``dfh_out``
-     - 4
-     - 4
-     - 0
      - 0
    * - ``dfh_csr``
-     - 4
-     - 4
+     - 12
+     - 12
+     - 0
      - 0
      - 0
    * - ``dfh_buf``
-     - 4
-     - 4
+     - 11
+     - 11
+     - 0
      - 0
      - 0
    * - ``dfh_rcv``
-     - 4
+     - 18
+     - 12
      - 3
      - 1
+     - 2
+   * - ``dfh_pmu``
+     - 9
+     - 6
      - 0
+     - 0
+     - 3
 
 Two rows of ``dfh_dma`` survived their first run and are killed by cases
 added for them. In the flush-bound case the ring after the full ring is left
@@ -1488,6 +1504,68 @@ disabled, so a flush that tests the wrong ring's state loses the waiting
 range (M068). The write-back case keeps a data burst waiting on three rings
 while four other rings each hold one record, and every producer value must be
 written back within 384 cycles (M070).
+
+Two rows of ``dfh_buf`` and ``dfh_csr`` survived their first run on this RTL
+and are killed by checks added for them. The buffer testbench stops when a
+bank sleeps for more than eight cycles while fewer than two awake banks have
+free cells, because the allocator must then ask for a bank to wake (M161).
+The register testbench reads a channel status word and a counter word during
+initialization, and neither read may be answered before it completes (M154).
+
+M035 and M041 were checked again on this RTL. Their lines moved to
+``dfh_rcv_build.sv`` line 285 and ``dfh_gap_cmd.sv`` line 323, and both
+arguments still hold. M143 is waived for the same reason as M041. The three
+waived rows are within the eight that 5% of the live rows allow.
+
+The rows below survived and are neither killed nor waived, so ``make mutants``
+still fails on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Reason it is not killed
+   * - M087
+     - ``dfh_seq``
+     - The testbench ties ``i_pop_valid`` low, so a pop reported after the
+       stage-0 read never reaches the preparation stage.
+   * - M112
+     - ``dfh_seq``
+     - ``queue_one`` is only used together with ``i_pop_valid``, which the
+       testbench ties low.
+   * - M107
+     - ``dfh_seq``
+     - No case makes the packet one stage ahead resolve to the high word below
+       its view while a packet of the same channel follows it.
+   * - M128
+     - ``dfh_out``
+     - The delivery stall rises one entry early, which only costs throughput,
+       and the testbench does not check the threshold.
+   * - M136
+     - ``dfh_gap``
+     - Later steps of a command rewrite the same class and destination, so
+       only the group clock enable opens more often, and the testbench does
+       not bound how often it opens.
+   * - M146
+     - ``dfh_gap``
+     - Not yet analysed.
+   * - M163
+     - ``dfh_rcv``
+     - No case rewrites a token-limited session while another session holds
+       tokens, so clearing the wrong bucket goes unseen.
+   * - M166
+     - ``dfh_rcv``
+     - A long stop takes two laps of 2\ :sup:`24` µs, more than 10\ :sup:`10`
+       cycles, which no unit run reaches.
+   * - M167
+     - ``dfh_rcv``
+     - Not yet analysed.
+
+Eight rows (M035, M162 to M165 and M169 to M171) sit in
+``dfh_rcv_build.sv``, which may still be replaced. If it is, ``prune`` drops
+the rows whose lines are gone and the unit's share is drawn again from the new
+file.
 
 Continuous integration
 ----------------------
