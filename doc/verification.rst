@@ -1409,18 +1409,19 @@ the argument in the row's note. At most 5% of the rows that are not dropped
 may be waived, and the run fails past that.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
-runs every fifth row of each unit (``MUTANT_EVERY``), counted in table order
+runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 175 rows, 164 of them live. The rows of ``dfh_seq``,
-``dfh_gap``, ``dfh_out``, ``dfh_csr``, ``dfh_buf`` and ``dfh_rcv`` were run on
-this RTL. The rows of ``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``, ``dfh_dma``
-and ``dfh_pmu`` were not run again and keep the outcome of their last run.
+The table holds 177 rows, 166 of them live. The rows of every unit but
+``dfh_lkp`` and ``dfh_hdr``, whose RTL did not change, were run on this RTL.
 ``prune`` dropped M036 and M038, whose lines are no longer in
 ``dfh_rcv_wheel.sv``, and M045 and M080, whose lines the rewrite of the
-``dfh_pmu`` status register removed. This leaves ``dfh_pmu`` with six live
-rows, two short of eight. ``make mutants-ci`` runs 39 of the live rows.
+``dfh_pmu`` status register removed, and two rows (M176, M177) were drawn for
+``dfh_pmu`` in their place. ``make mutants-ci`` runs 24 of the live rows, at
+least one of each unit. Every fifth row would be 39 rows, about 22 minutes of
+mutant builds on two cores, which with the rest of CI passes the 45-minute
+limit.
 
 .. list-table::
    :header-rows: 1
@@ -1492,8 +1493,8 @@ rows, two short of eight. ``make mutants-ci`` runs 39 of the live rows.
      - 1
      - 2
    * - ``dfh_pmu``
-     - 9
-     - 6
+     - 11
+     - 8
      - 0
      - 0
      - 3
@@ -1597,11 +1598,11 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - Yosys elaboration checks of the whole design
      - 3 to 6 min
    * - ``formal``
-     - The five proofs
-     - 20 s
+     - The seven proofs
+     - 30 s
    * - ``mutants-ci``
-     - Every fifth row of each unit, 18 of the 80 rows
-     - 6 min
+     - Every tenth row of each unit, 24 of the 177 rows
+     - about 12 min (estimated from the row times below)
 
 CI aims at half an hour on a machine with two cores. Runs of
 ``taskset -c 0,1 bash .ci/run`` in a fresh clone were timed on a shared
@@ -1609,9 +1610,7 @@ eight-core machine that other work kept loaded at the same time. With 84
 top-level tests the whole run took 26 min 11 s, and with 102 it took
 30 min 49 s. The times above are taken from these runs. A mutant row took between 6 s (``dfh_buf``,
 whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
-``dfh_gap``). Once the six units with fewer than eight rows have their share
-drawn, the sample grows to about 35 rows, most of them in ``dfh_seq``, which
-adds about 10 minutes.
+``dfh_gap``).
 
 These checks run outside CI:
 
