@@ -650,7 +650,12 @@ netlists and times the whole block.
 The table gives the figures of this build, each from ``make synth-<unit>``:
 cells as Yosys counts them before buffering, the worst setup slack of any
 path, and the worst slack of the paths into the RAM macros and out of their
-read data. ``dfh_gap`` and ``dfh_rcv`` were being rewritten and were not run.
+read data. ``dfh_gap`` (115,195 cells in ``make synth``) and ``dfh_rcv``
+(217,594 cells) were timed by ``make synth-gap`` and ``make synth-rcv`` only
+before the macro views existed, with their RAMs as empty shells. Their worst
+setup slack was 0.0 ps (on the enable latches of the channel-group clock
+gates, +379 ps from flop to flop) and +255.4 ps, and their RAM paths are not
+timed. The whole block has no slack figure (see the README's known issues).
 
 .. list-table::
    :header-rows: 1
@@ -729,14 +734,15 @@ corner and hold slack at the fast corner after routing (from
 the router's DRC count, area, utilization and cell count. A layout passes with
 every slack at or above zero and no DRC violation.
 
-Only ``dfh_rx`` was laid out in this build. Its detailed routing was killed
-(signal 9, at 10.4 GB and with other jobs on the machine) in its first
-iteration, so it has no sign-off result yet.
-The figures are the flow's own after global routing (``make pnr UNIT=rx``),
-the slack being the worst over both corners with parasitics estimated from the
-global routes. ``dfh_seq`` (107,687 cells) and ``dfh_out`` (222,181 cells) are
-above the size for a whole-unit layout and were not laid out, nor was any of
-their sub-modules.
+``dfh_pmu`` was laid out to the end and passes: every net routed, no DRC
+violation, and positive setup slack at the slow corner and hold slack at the
+fast corner with the extracted parasitics. ``dfh_rx`` and ``dfh_hdr`` reached
+detailed routing and were stopped there, ``dfh_rx`` when its router was
+killed at 10.4 GB with other jobs on the machine and ``dfh_hdr`` for time, so
+they have no sign-off result. Their figures are the flow's own after global
+routing, with parasitics estimated from the global routes. ``dfh_seq``
+(109,191 cells) and ``dfh_out`` (222,356 cells) are above the size for a
+whole-unit layout, and none of their sub-modules was laid out.
 
 .. list-table::
    :header-rows: 1
@@ -745,16 +751,34 @@ their sub-modules.
      - Stage reached
      - Setup slack (ps)
      - Hold slack (ps)
+     - DRC
      - Cells
      - Area (um\ :sup:`2`)
      - Utilization
+   * - ``dfh_pmu``
+     - routed, passes
+     - +11.3 (WC)
+     - +10.1 (BC)
+     - 0
+     - 6,788
+     - 805
+     - 42%
    * - ``dfh_rx``
      - global routing
      - +575.3
      - +0.04
+     - not routed
      - 68,851
      - 14,957
      - 43%
+   * - ``dfh_hdr``
+     - global routing
+     - +1,004.2
+     - not reported
+     - not routed
+     - not reported
+     - not reported
+     - not reported
 
 Reset
 -----
