@@ -441,16 +441,7 @@ module dfh_seq_decide
               FILL_FRONT: begin
                 steps.gaps[target].start = e_point;
                 steps.source[BOUND_START+int'(target)] = CAND_W'(CAND_END);
-                steps = add_update(
-                  steps,
-                  make_update(
-                    GUPD_CHANGE,
-                    steps.gaps[target].record,
-                    steps.gaps[target].tag,
-                    '0,
-                    e_point,
-                    steps.gaps[target].end_seq)
-                );
+                steps = add_update(steps, change_update(steps.gaps[target]));
                 if (target == '0) begin
                   steps.frontier = e_point;
                   steps.source[BOUND_E] = CAND_W'(CAND_END);
@@ -459,16 +450,7 @@ module dfh_seq_decide
               FILL_BACK: begin
                 steps.gaps[target].end_seq = s_point;
                 steps.source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
-                steps = add_update(
-                  steps,
-                  make_update(
-                    GUPD_CHANGE,
-                    steps.gaps[target].record,
-                    steps.gaps[target].tag,
-                    '0,
-                    steps.gaps[target].start,
-                    s_point)
-                );
+                steps = add_update(steps, change_update(steps.gaps[target]));
               end
               default: begin
                 steps = add_update(

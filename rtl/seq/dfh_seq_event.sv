@@ -332,16 +332,7 @@ module dfh_seq_event
           if (straddle) begin
             steps.gaps[0].start = i_cover;
             steps.source[BOUND_START] = CAND_W'(CAND_COVER);
-            steps = add_update(
-              steps,
-              make_update(
-                GUPD_CHANGE,
-                steps.gaps[0].record,
-                steps.gaps[0].tag,
-                '0,
-                i_cover,
-                steps.gaps[0].end_seq)
-            );
+            steps = add_update(steps, change_update(steps.gaps[0]));
           end
           if (!i_cover_le[BOUND_H]) begin
             steps.high_mark = i_cover;

@@ -336,6 +336,10 @@ package dfh_seq_pkg;
   function automatic gap_update_t close_update(input seq_gap_t gap);
     return make_update(GUPD_CLOSE, gap.record, gap.tag, '0, gap.start, gap.end_seq);
   endfunction
+
+  function automatic gap_update_t change_update(input seq_gap_t gap);
+    return make_update(GUPD_CHANGE, gap.record, gap.tag, '0, gap.start, gap.end_seq);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the first count gaps leave as markers, and their records and segments are returned
@@ -446,16 +450,7 @@ package dfh_seq_pkg;
     steps.gaps[steps.open-1].end_seq = end_seq;
     steps.gaps[steps.open-1].segment = segment;
     steps.source[BOUND_END+int'(steps.open)-1] = end_source;
-    steps = add_update(
-        steps,
-        make_update(
-            GUPD_CHANGE,
-            steps.gaps[steps.open-1].record,
-            steps.gaps[steps.open-1].tag,
-            '0,
-            steps.gaps[steps.open-1].start,
-            end_seq)
-    );
+    steps = add_update(steps, change_update(steps.gaps[steps.open-1]));
     return steps;
   endfunction
 
