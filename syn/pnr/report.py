@@ -47,6 +47,19 @@ for key in (("WC", "max"), ("BC", "min")):
     if key not in slack:
         problems.append("no %s %s slack" % key)
 
+# wall time and peak memory over every step log the flow wrote
+seconds = 0.0
+peak_kb = 0
+for name in glob.glob(os.path.join(logs, "*.log")):
+    for line in open(name, errors="replace"):
+        found = re.match(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\S*.*Peak memory: (\d+)KB", line)
+        if found:
+            hours, minutes, secs, kb = found.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak_kb = max(peak_kb, int(kb))
+if peak_kb == 0:
+    problems.append("no step times in the logs")
+
 drc = metric("detailedroute__route__drc_errors") if stage in ("detailedroute", "finish") else "-"
 cells = metric("%s__design__instance__count__stdcell" % stage) if reached else "-"
 macros = metrics.get("%s__design__instance__count__macros" % stage, "-")
@@ -63,7 +76,8 @@ passed = (
     and drc == 0
 )
 print(
-    "%-12s %-13s setup_wc %8s ps  hold_bc %8s ps  drc %5s  area %10s um2  util %5s  cells %7s  macros %3s  %s"
+    "%-12s %-13s setup_wc %8s ps  hold_bc %8s ps  drc %5s  area %10s um2  util %5s  cells %7s  macros %3s"
+    "  peak %5.1f GB  wall %6.1f min  %s"
     % (
         top,
         stage,
@@ -74,6 +88,8 @@ print(
         utilization if utilization == "-" else "%.2f" % utilization,
         cells,
         macros,
+        peak_kb / 1048576.0,
+        seconds / 60.0,
         "PASS" if passed else "FAIL " + ", ".join(problems or ["slack or drc"]),
     )
 )
