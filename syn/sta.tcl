@@ -9,11 +9,36 @@ foreach view [glob -nocomplain $::env(SYNTH_OUT)/macros/*.lib] {
   read_liberty $view
 }
 set top $::env(SYNTH_TOP)
-read_verilog $::env(SYNTH_OUT)/$top.v
+set out $::env(SYNTH_OUT)
+set by_unit [expr {$::env(SYNTH_GROUP) eq "unit"}]
+set units {u_rx u_lkp u_hdr u_seq u_gap u_buf u_rcv u_out u_dma u_csr u_pmu}
+read_verilog $out/$top.v
 link_design $top
 read_sdc $::env(SYNTH_SDC)
-set out $::env(SYNTH_OUT)
-set units {u_rx u_lkp u_hdr u_seq u_gap u_buf u_rcv u_out u_dma u_csr u_pmu}
+
+proc fail {message} {
+  puts "error: $message"
+  exit 1
+}
+
+# The enable latch of every clock gate is timed as a wire into the AND. With its clock arcs
+# disabled, the enable arrival passes through D to Q and meets the gating check of the AND
+# against the rising edge that the gate lets through, so no time is borrowed and the latch D pin
+# never shows the 0.0 ps of a borrowing latch.
+set latches [all_registers -level_sensitive -cells]
+if {[llength $latches] > 0} {
+  set_disable_timing -from CLK -to Q $latches
+  set_disable_timing -from CLK -to D $latches
+}
+puts "[llength $latches] clock gate latches timed through to their gating checks"
+
+# test mode held at 0
+if {[llength [get_ports -quiet i_test_mode]] > 0} {
+  if {[llength [find_timing_paths -from [get_ports i_test_mode] -path_delay max]] > 0} {
+    fail "a path from i_test_mode is still timed"
+  }
+  puts "case analysis: no timed path from i_test_mode"
+}
 
 # flops keep their rtl name only on the q net, so map cells to it before buffering
 set register_name [dict create]
@@ -22,13 +47,99 @@ foreach cell [all_registers -cells] {
     dict set register_name [get_full_name $cell] [get_full_name [get_nets -of_objects $pin]]
   }
 }
-puts "[dict size $register_name] flops mapped"
-
+set macro_cells [get_cells -hierarchical -quiet -filter "ref_name =~ fake*_dfh_*"]
+foreach cell $macro_cells {
+  dict set register_name [get_full_name $cell] [get_full_name $cell]
+}
 set map [open $out/registers.map w]
 dict for {cell name} $register_name {
   puts $map "$cell $name"
 }
 close $map
+puts "[dict size $register_name] registers and macros mapped"
+
+# Rows are the units beneath dfh_top, or the sub-module instances of one unit, taken from the
+# first u_ instance in the rtl name of a register.
+proc group_of {cell_name} {
+  global by_unit register_name top
+  if {$by_unit} {
+    set slash [string first / $cell_name]
+    if {$slash < 0} {
+      return top
+    }
+    set instance [lindex [split [string range $cell_name 0 [expr {$slash - 1}]] .] end]
+    regsub {\[.*} $instance {} instance
+    return $instance
+  }
+  set name $cell_name
+  if {[dict exists $register_name $cell_name]} {
+    set name [dict get $register_name $cell_name]
+  }
+  set parts [lrange [split $name .] 0 end-1]
+  foreach part $parts {
+    if {[string match u_* $part]} {
+      regsub {\[.*} $part {} part
+      return $part
+    }
+  }
+  if {[llength $parts] > 0} {
+    regsub {\[.*} [lindex $parts 0] {} part
+    return $part
+  }
+  return $top
+}
+
+proc cell_of {pin} {
+  if {[string first / [get_full_name $pin]] < 0} {
+    return ""
+  }
+  return [get_cells -of_objects $pin]
+}
+
+proc pin_name {pin} {
+  global register_name gate_latch
+  if {[dict exists $gate_latch [get_full_name $pin]]} {
+    return "[dict get $register_name [get_full_name [dict get $gate_latch [get_full_name $pin]]]] (gating check)"
+  }
+  set cell [cell_of $pin]
+  if {$cell eq ""} {
+    return [get_full_name $pin]
+  }
+  set cell_name [get_full_name $cell]
+  if {[dict exists $register_name $cell_name]} {
+    set name [dict get $register_name $cell_name]
+    if {[get_property $cell ref_name] ne "" && [string match fake* [get_property $cell ref_name]]} {
+      append name /[get_property $pin lib_pin_name]
+    }
+    return $name
+  }
+  return [get_full_name $pin]
+}
+
+proc pin_group {pin} {
+  global gate_latch
+  if {[dict exists $gate_latch [get_full_name $pin]]} {
+    return [group_of [get_full_name [dict get $gate_latch [get_full_name $pin]]]]
+  }
+  set cell [cell_of $pin]
+  if {$cell eq ""} {
+    return port
+  }
+  return [group_of [get_full_name $cell]]
+}
+
+# cells per unit before buffering, or registers per instance, since the logic of a flattened unit
+# keeps no instance name
+set cells [dict create]
+if {$by_unit} {
+  foreach cell [get_cells -hierarchical *] {
+    dict incr cells [group_of [get_full_name $cell]]
+  }
+} else {
+  dict for {cell name} $register_name {
+    dict incr cells [group_of $cell]
+  }
+}
 
 puts "before repair_design:"
 report_wns
@@ -40,95 +151,218 @@ set_max_fanout 32 [current_design]
 repair_design -pre_placement
 report_design_area
 
-# worst slack per unit, grouped by the rtl name of the capturing flop or by the macro instance
-set macro_cells [get_cells -hierarchical -quiet -filter "ref_name =~ fake*_dfh_*"]
-puts "[llength $macro_cells] ram macros timed"
-foreach cell $macro_cells {
-  dict set register_name [get_full_name $cell] [string map {/ .} [get_full_name $cell]]
-}
+# worst endpoint of each kind per row
 set worst [dict create]
-set worst_pin [dict create]
-foreach cell [concat [all_registers -cells] $macro_cells] {
-  set name [dict get $register_name [get_full_name $cell]]
-  set unit top
-  foreach part [lrange [split $name .] 0 1] {
-    regsub {\[.*} $part {} part
-    if {[lsearch -exact $units $part] >= 0} {
-      set unit $part
-    }
+proc note {group kind pin slack} {
+  global worst
+  if {$slack eq "" || $slack eq "INF"} {
+    return
   }
-  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
-    # a clock pin behind a clock gate carries the gate's slack, not a data path
-    if {[get_property $pin lib_pin_name] in {CLK i_clk}} {
-      continue
-    }
-    set slack [get_property $pin slack_max]
-    if {$slack eq "" || $slack eq "INF"} {
-      continue
-    }
-    if {![dict exists $worst $unit] || $slack < [dict get $worst $unit]} {
-      dict set worst $unit $slack
-      dict set worst_pin $unit $pin
-    }
+  if {![dict exists $worst $group $kind] || $slack < [lindex [dict get $worst $group $kind] 0]} {
+    dict set worst $group $kind [list $slack $pin]
   }
-}
-# cells per unit, by the first rtl name of each instance
-set cells [dict create]
-foreach cell [get_cells -hierarchical *] {
-  set unit top
-  foreach part [lrange [split [get_full_name $cell] ./] 0 1] {
-    regsub {\[.*} $part {} part
-    if {[lsearch -exact $units $part] >= 0} {
-      set unit $part
-    }
-  }
-  dict incr cells $unit
 }
 
-set report [open $out/unit_slack.rpt w]
-puts $report [format "%-6s %8s %8s" unit slack cells]
-foreach unit [concat $units top] {
-  if {[dict exists $worst $unit] || [dict exists $cells $unit]} {
-    set slack [expr {[dict exists $worst $unit] ? [format "%8.1f" [dict get $worst $unit]] : "-"}]
-    set count [expr {[dict exists $cells $unit] ? [dict get $cells $unit] : 0}]
-    puts $report [format "%-6s %8s %8d" $unit $slack $count]
+foreach cell [all_registers -edge_triggered -cells] {
+  set group [group_of [get_full_name $cell]]
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    if {[get_property $pin lib_pin_name] ne "CLK"} {
+      note $group flop $pin [get_property $pin slack_max]
+    }
   }
+}
+
+foreach cell $macro_cells {
+  set group [group_of [get_full_name $cell]]
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin direction] eq "output"} {
+      note $group ram_out $pin [get_property $pin slack_max]
+    } elseif {[get_property $pin lib_pin_name] ne "i_clk"} {
+      note $group ram_in $pin [get_property $pin slack_max]
+    }
+  }
+}
+
+# the gating check sits on the and gate behind the latch, past any buffer that repair added
+proc gating_pins {pin} {
+  set found {}
+  foreach load [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == input"] {
+    set cell [get_cells -of_objects $load]
+    if {[regexp {^(BUF|HB)} [get_property $cell ref_name]]} {
+      foreach output [get_pins -of_objects $cell -filter "direction == output"] {
+        lappend found {*}[gating_pins $output]
+      }
+    } else {
+      lappend found $load
+    }
+  }
+  return $found
+}
+set gate_latch [dict create]
+foreach cell $latches {
+  set group [group_of [get_full_name $cell]]
+  foreach pin [gating_pins [get_pins -of_objects $cell -filter "direction == output"]] {
+    dict set gate_latch [get_full_name $pin] $cell
+    note $group gate $pin [get_property $pin slack_max]
+  }
+}
+
+foreach port [all_outputs] {
+  note port output $port [get_property $port slack_max]
+}
+
+# OpenSTA frees the paths of one search at the next, so each path is read out at once
+proc path_facts {path} {
+  set depth 0
+  foreach point [lrange [get_property $path points] 1 end] {
+    set pin [get_property $point pin]
+    set cell [cell_of $pin]
+    if {$cell ne "" && [get_property $pin direction] eq "output"
+        && ![regexp {^(BUF|INV|HB)} [get_property $cell ref_name]]} {
+      incr depth
+    }
+  }
+  return [dict create start [get_property $path startpoint] end [get_property $path endpoint] \
+    slack [get_property $path slack] depth $depth]
+}
+
+proc worst_path {args} {
+  set paths [find_timing_paths -path_delay max {*}$args]
+  if {[llength $paths] == 0} {
+    return ""
+  }
+  return [path_facts [lindex $paths 0]]
+}
+
+# A path into a gating check starts at the latch, so it is joined to the worst path into the
+# latch D pin, which is no longer a timing check and is found as unconstrained.
+proc traced {facts} {
+  global gate_latch
+  set end [get_full_name [dict get $facts end]]
+  if {[dict exists $gate_latch $end]} {
+    set d_pin [get_pins -of_objects [dict get $gate_latch $end] -filter "lib_pin_name == D"]
+    set inner [worst_path -to $d_pin -unconstrained]
+    if {$inner ne ""} {
+      dict set facts start [dict get $inner start]
+      dict set facts latch $d_pin
+      dict incr facts depth [dict get $inner depth]
+    }
+  }
+  return $facts
+}
+
+proc format_slack {value} {
+  if {$value eq ""} {
+    return "-"
+  }
+  return [format %.1f $value]
+}
+
+# per-row table, closed by the worst of every row
+foreach group [dict keys $worst] {
+  if {$group ne "port"} {
+    dict for {kind entry} [dict get $worst $group] {
+      note all $kind [lindex $entry 1] [lindex $entry 0]
+    }
+  }
+}
+dict set cells all [expr [join [dict values $cells] +]]
+set rows [expr {$by_unit ? [concat $units top] : [lsort [lsearch -all -inline -not -exact [dict keys $cells] all]]}]
+foreach group [dict keys $worst] {
+  if {$group ni {port all} && [lsearch -exact $rows $group] < 0} {
+    lappend rows $group
+  }
+}
+lappend rows all
+set row_endpoints {}
+set report [open $out/unit_slack.rpt w]
+puts $report [format "%-16s %9s %9s %9s %9s %8s  %s" [expr {$by_unit ? "unit" : "instance"}] flop gate \
+  ram_in ram_out [expr {$by_unit ? "cells" : "regs"}] "worst flop path"]
+foreach group $rows {
+  set figures {}
+  foreach kind {flop gate ram_in ram_out} {
+    if {[dict exists $worst $group $kind]} {
+      lappend figures [format_slack [lindex [dict get $worst $group $kind] 0]]
+    } else {
+      lappend figures -
+    }
+  }
+  set count [expr {[dict exists $cells $group] ? [dict get $cells $group] : 0}]
+  set detail ""
+  if {[dict exists $worst $group flop]} {
+    set pin [lindex [dict get $worst $group flop] 1]
+    set detail "[pin_name [dict get [worst_path -to $pin] start]] -> [pin_name $pin]"
+    lappend row_endpoints $pin
+  }
+  puts $report [format "%-16s %9s %9s %9s %9s %8d  %s" $group {*}$figures $count $detail]
+}
+if {[dict exists $worst port output]} {
+  lassign [dict get $worst port output] slack pin
+  puts $report "worst output port [get_full_name $pin] [format_slack $slack]"
 }
 close $report
 
-# ram paths, into the macro pins and out of the read data
-set ram_report [open $out/ram_slack.rpt w]
-if {[llength $macro_cells] > 0} {
-  set into INF
-  foreach pin [get_pins -of_objects $macro_cells -filter "direction == input"] {
-    if {[get_property $pin lib_pin_name] eq "i_clk"} {
-      continue
-    }
-    set slack [get_property $pin slack_max]
-    if {$slack ne "" && $slack ne "INF" && ($into eq "INF" || $slack < $into)} {
-      set into $slack
-    }
+# worst gate of each row, traced back through its latch
+set gate_report [open $out/gate_slack.rpt w]
+foreach group $rows {
+  if {[dict exists $worst $group gate]} {
+    lassign [dict get $worst $group gate] slack pin
+    set facts [traced [worst_path -to $pin]]
+    set latch [dict get $gate_latch [get_full_name $pin]]
+    puts $gate_report [format "%-16s %9s %5d  %s -> %s" $group [format_slack $slack] [dict get $facts depth] \
+      [pin_name [dict get $facts start]] [dict get $register_name [get_full_name $latch]]]
   }
-  set from INF
-  foreach path [find_timing_paths -from $macro_cells -path_delay max -group_path_count 1] {
-    set from [get_property $path slack]
-  }
-  puts $ram_report "ram macros [llength $macro_cells] worst slack into [format %.1f $into] out of [format %.1f $from]"
-  report_checks -path_delay max -from $macro_cells -fields {slew cap fanout} -digits 1 > $out/ram_paths.rpt
-} else {
-  puts $ram_report "ram macros 0"
 }
-close $ram_report
-puts [exec cat $out/ram_slack.rpt]
+close $gate_report
 
-report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {slew cap fanout} -digits 1 > $out/timing_max.rpt
-foreach unit $units {
-  if {[dict exists $worst_pin $unit]} {
-    report_checks -path_delay max -to [dict get $worst_pin $unit] -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+# ten worst paths of every check, gating checks included
+set worst_paths {}
+foreach path [find_timing_paths -path_delay max -group_path_count 10 -endpoint_path_count 1 -sort_by_slack] {
+  lappend worst_paths [path_facts $path]
+}
+set worst_paths [lsort -real -index 5 $worst_paths]
+set worst_report [open $out/worst_paths.rpt w]
+puts $worst_report [format "%9s %5s  %-8s %-8s  %s" slack depth start end "startpoint -> endpoint"]
+file delete $out/timing_max.rpt
+foreach facts [lrange $worst_paths 0 9] {
+  set facts [traced $facts]
+  set start [dict get $facts start]
+  set end [dict get $facts end]
+  puts $worst_report [format "%9s %5d  %-8s %-8s  %s -> %s" [format_slack [dict get $facts slack]] \
+    [dict get $facts depth] [pin_group $start] [pin_group $end] [pin_name $start] [pin_name $end]]
+  if {[dict exists $facts latch]} {
+    report_checks -to [dict get $facts latch] -unconstrained -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+  }
+  report_checks -to $end -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+}
+close $worst_report
+foreach pin $row_endpoints {
+  report_checks -to $pin -fields {slew cap fanout} -digits 1 >> $out/timing_max.rpt
+}
+
+# every reported check, those between units included, must carry the setup uncertainty
+set checks 0
+set uncertain 0
+set timing [open $out/timing_max.rpt]
+foreach line [split [read $timing] \n] {
+  if {[regexp {slack \((MET|VIOLATED)\)} $line]} {
+    incr checks
+  }
+  if {[regexp {^\s*-[1-9][\d.]*\s+\S+\s+clock uncertainty} $line]} {
+    incr uncertain
   }
 }
+close $timing
+if {$checks == 0 || $uncertain != $checks} {
+  fail "$uncertain of $checks reported checks carry the setup clock uncertainty"
+}
+puts "setup clock uncertainty on $uncertain of $checks reported checks"
+
 report_tns > $out/tns.rpt
+report_wns >> $out/tns.rpt
 report_wns
 report_tns
 puts [exec cat $out/unit_slack.rpt]
+puts [exec cat $out/gate_slack.rpt]
+puts [exec cat $out/worst_paths.rpt]
 exit
