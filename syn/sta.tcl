@@ -21,14 +21,15 @@ proc fail {message} {
   exit 1
 }
 
-# The enable latch of every clock gate is timed as a wire into the AND. With its clock arcs
-# disabled, the enable arrival passes through D to Q and meets the gating check of the AND
-# against the rising edge that the gate lets through, so no time is borrowed and the latch D pin
-# never shows the 0.0 ps of a borrowing latch.
+# The enable latch of a clock gate is not checked itself. Its setup and hold arcs are disabled and
+# its borrow limit is lifted, so the enable arrival passes through D to Q unclipped and meets the
+# gating check of the AND against the rising edge that the gate lets through. The AND then sees
+# the later of the latch opening and the enable, and no latch D pin reports the 0.0 ps of borrowing.
+set half_period [expr {[get_property [get_clocks core_clock] period] / 2}]
 set latches [all_registers -level_sensitive -cells]
 if {[llength $latches] > 0} {
-  set_disable_timing -from CLK -to Q $latches
   set_disable_timing -from CLK -to D $latches
+  set_max_time_borrow [expr {20 * $half_period}] $latches
 }
 puts "[llength $latches] clock gate latches timed through to their gating checks"
 
@@ -108,8 +109,10 @@ proc pin_name {pin} {
   set cell_name [get_full_name $cell]
   if {[dict exists $register_name $cell_name]} {
     set name [dict get $register_name $cell_name]
-    if {[get_property $cell ref_name] ne "" && [string match fake* [get_property $cell ref_name]]} {
+    if {[string match fake* [get_property $cell ref_name]]} {
       append name /[get_property $pin lib_pin_name]
+    } elseif {[regexp {^D[HL]L} [get_property $cell ref_name]]} {
+      append name " (latch opening)"
     }
     return $name
   }
@@ -214,7 +217,8 @@ foreach port [all_outputs] {
 # OpenSTA frees the paths of one search at the next, so each path is read out at once
 proc path_facts {path} {
   set depth 0
-  foreach point [lrange [get_property $path points] 1 end] {
+  set points [get_property $path points]
+  foreach point [lrange $points 1 end] {
     set pin [get_property $point pin]
     set cell [cell_of $pin]
     if {$cell ne "" && [get_property $pin direction] eq "output"
@@ -223,7 +227,7 @@ proc path_facts {path} {
     }
   }
   return [dict create start [get_property $path startpoint] end [get_property $path endpoint] \
-    slack [get_property $path slack] depth $depth]
+    slack [get_property $path slack] depth $depth arrival [get_property [lindex $points end] arrival]]
 }
 
 proc worst_path {args} {
@@ -234,15 +238,16 @@ proc worst_path {args} {
   return [path_facts [lindex $paths 0]]
 }
 
-# A path into a gating check starts at the latch, so it is joined to the worst path into the
-# latch D pin, which is no longer a timing check and is found as unconstrained.
+# A path into a gating check starts at the latch. When the enable arrives after the latch opens,
+# it is joined to the worst path into the latch D pin, which is found as unconstrained because the
+# pin is no longer a check.
 proc traced {facts} {
-  global gate_latch
+  global gate_latch half_period
   set end [get_full_name [dict get $facts end]]
   if {[dict exists $gate_latch $end]} {
     set d_pin [get_pins -of_objects [dict get $gate_latch $end] -filter "lib_pin_name == D"]
     set inner [worst_path -to $d_pin -unconstrained]
-    if {$inner ne ""} {
+    if {$inner ne "" && [dict get $inner arrival] > $half_period} {
       dict set facts start [dict get $inner start]
       dict set facts latch $d_pin
       dict incr facts depth [dict get $inner depth]
