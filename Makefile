@@ -190,19 +190,24 @@ mutants-ci:
 
 # synthesis and timing, outside ci
 
+# largest units first, so that two side by side finish close together
+SYNTH_ORDER = rcv out buf gap dma seq csr rx lkp hdr pmu
+SYNTH_JOBS ?= 2
+
 synth:
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
-	@scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth $(addprefix dfh_,$(UNITS))
+	@SYNTH_JOBS=$(SYNTH_JOBS) scripts/synth.sh $(TOP) $(TOP_LIST) $(BUILD)/synth $(addprefix dfh_,$(SYNTH_ORDER))
 
-# one unit alone, from the rtl lines of its testbench list, with the same flow and clock
+# one unit alone, from the rtl lines of its testbench list, with the same flow and clock; its
+# netlist is kept with those of the block run and reused by it while the rtl is unchanged
 $(addprefix synth-,$(UNITS)): synth-%:
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
 	@test -f dv/$*/tb.f || { echo "error: dv/$*/tb.f is missing"; exit 1; }
 	@mkdir -p $(BUILD)/synth-$*
 	@grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/$*/tb.f > $(BUILD)/synth-$*/rtl.f
-	@scripts/synth.sh dfh_$* $(BUILD)/synth-$*/rtl.f $(BUILD)/synth-$*
+	@SYNTH_UNITS=$(BUILD)/synth/units scripts/synth.sh dfh_$* $(BUILD)/synth-$*/rtl.f $(BUILD)/synth-$*
 
 # dynamic power of two workloads from their switching activity, outside ci
 

@@ -8,8 +8,34 @@ out=$3
 shift 3
 units=("$@")
 unit_root=${SYNTH_UNITS:-$out/units}
+jobs=${SYNTH_JOBS:-2}
+memory_gb=${SYNTH_MEMORY_GB:-12}
 platform=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7
 mkdir -p "$out/lib"
+start_run=$(date +%s)
+
+megabytes() {
+  du -sm "$@" 2> /dev/null | awk '{sum += $1} END {print sum + 0}'
+}
+
+# peak disk use of a folder, sampled until the sampler is stopped
+sample_disk() {
+  local peak=0 size
+  while true; do
+    size=$(megabytes "$1")
+    if ((size > peak)); then
+      peak=$size
+      echo "$peak" > "$2"
+    fi
+    sleep 5
+  done
+}
+
+run_watcher=""
+trap '[ -z "$run_watcher" ] || kill "$run_watcher" 2> /dev/null || true' EXIT
+sample_disk "$out" "$out/disk_peak" &
+run_watcher=$!
+disown "$run_watcher"
 
 # slow corner, rvt
 libs=""
@@ -26,35 +52,108 @@ for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
   libs="$libs $target"
 done
 
-# one module into its own folder, with its memory wrappers left as macros
+# One module into its own folder, with its memory wrappers left as macros. Yosys and ABC write
+# their scratch files into the folder, which is cleared when the module is done, so only the
+# netlist, the macro views and the reports stay.
 synthesize() {
   local module=$1 dir=$2 read_args=$3 reuse=$4
+  local status=0 watcher
   mkdir -p "$dir"
-  SYNTH_TOP="$module" SYNTH_LIST="$list" SYNTH_OUT="$dir" SYNTH_LIBS="$libs" SYNTH_READ_ARGS="$read_args" \
-    SYNTH_REUSE="$reuse" PLATFORM="$platform" \
-    yosys -q -l "$dir/synth.log" -c syn/synth.tcl > /dev/null
+  rm -rf "$dir/tmp" "$dir/status" "$dir/synth.log.gz"
+  mkdir "$dir/tmp"
+  sample_disk "$dir" "$dir/disk_peak" &
+  watcher=$!
+  TMPDIR="$dir/tmp" SYNTH_TOP="$module" SYNTH_LIST="$list" SYNTH_OUT="$dir" SYNTH_LIBS="$libs" \
+    SYNTH_READ_ARGS="$read_args" SYNTH_REUSE="$reuse" PLATFORM="$platform" \
+    /usr/bin/time -v -o "$dir/time.txt" yosys -q -l "$dir/synth.log" -c syn/synth.tcl > /dev/null || status=$?
+  kill "$watcher" 2> /dev/null || true
+  wait "$watcher" 2> /dev/null || true
+  rm -rf "$dir/tmp" "$dir/gates.txt"
+  if [ "$status" -ne 0 ]; then
+    echo "error: synthesis of $module failed, see $dir/synth.log"
+    echo "$status" > "$dir/status"
+    return 1
+  fi
+  for file in "$module.v" area.rpt; do
+    if [ ! -s "$dir/$file" ]; then
+      echo "error: synthesis of $module left no $file"
+      echo 1 > "$dir/status"
+      return 1
+    fi
+  done
+  if [ ! -e "$dir/macros.txt" ]; then
+    echo "error: synthesis of $module left no macros.txt"
+    echo 1 > "$dir/status"
+    return 1
+  fi
+
+  local kept=""
+  if grep -q "netlist kept" "$dir/synth.log"; then
+    kept=", netlist kept as its elaborated rtl is unchanged"
+  fi
+  gzip -f "$dir/synth.log"
   if [ -s "$dir/arrays.txt" ]; then
     echo "$module: $(wc -l < "$dir/arrays.txt") arrays above 4096 bits outside the ram wrappers are flops," \
       "listed in $dir/arrays.txt"
   fi
+  local wall memory
+  wall=$(awk -F': ' '/Elapsed/ {print $2}' "$dir/time.txt")
+  memory=$(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$dir/time.txt")
+  echo "$module: $(grep -m 1 -E 'cells$' "$dir/area.rpt" | awk '{print $(NF-2)}') cells, $wall," \
+    "$memory GB peak, disk $(cat "$dir/disk_peak" 2> /dev/null || echo 0) MB peak and" \
+    "$(megabytes "$dir") MB kept$kept"
+  echo 0 > "$dir/status"
 }
 
+# Units run side by side up to SYNTH_JOBS at a time. Another one starts only while SYNTH_MEMORY_GB
+# are still available, because the largest units take several gigabytes each.
+memory_free() {
+  awk -v need="$memory_gb" '/MemAvailable/ {exit !($2 / 1048576 >= need)}' /proc/meminfo
+}
+
+reuse="syn/synth.tcl syn/ram_macros.tcl syn/macros.py syn/abc.script"
 if [ ${#units[@]} -eq 0 ]; then
-  synthesize "$top" "$out" "" ""
+  # a unit alone shares its netlist with the block run when SYNTH_UNITS is given
+  if [ -n "${SYNTH_UNITS:-}" ]; then
+    synthesize "$top" "$unit_root/$top" "" "$reuse"
+    rm -rf "$out/macros"
+    cp -r "$unit_root/$top/macros" "$out/macros"
+    cp "$unit_root/$top"/{"$top".v,area.rpt,macros.txt,arrays.txt} "$out/"
+  else
+    synthesize "$top" "$out" "" ""
+  fi
+  group=module
 else
   blackboxes=""
   for unit in "${units[@]}"; do
     blackboxes="$blackboxes --blackboxed-module $unit"
-    dir=$unit_root/$unit
-    start=$(date +%s)
-    synthesize "$unit" "$dir" "" "syn/synth.tcl syn/ram_macros.tcl syn/macros.py syn/abc.script"
-    if grep -q "netlist kept" "$dir/synth.log"; then
-      echo "$unit: netlist kept, its elaborated rtl is unchanged"
+  done
+  names=("${units[@]}" "$top")
+  for name in "${names[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ] || { [ "$(jobs -rp | wc -l)" -ge 1 ] && ! memory_free; }; do
+      wait -n || true
+    done
+    if [ "$name" = "$top" ]; then
+      synthesize "$top" "$out/glue" "$blackboxes" "" &
     else
-      echo "$unit: $(grep -m 1 -E 'cells$' "$dir/area.rpt" | awk '{print $(NF-2)}') cells in $(($(date +%s) - start)) s"
+      synthesize "$name" "$unit_root/$name" "" "$reuse" &
     fi
   done
-  synthesize "$top" "$out/glue" "$blackboxes" ""
+  wait || true
+
+  failed=""
+  for name in "${units[@]}"; do
+    if [ "$(cat "$unit_root/$name/status" 2> /dev/null)" != 0 ]; then
+      failed="$failed $name"
+    fi
+  done
+  if [ "$(cat "$out/glue/status" 2> /dev/null)" != 0 ]; then
+    failed="$failed $top"
+  fi
+  if [ -n "$failed" ]; then
+    echo "error: synthesis failed for$failed"
+    exit 1
+  fi
 
   # the top keeps its units as instances, so their netlists are stitched beneath it; the black boxes
   # carry the units' parameters, which the netlist reader of openroad does not accept
@@ -67,6 +166,7 @@ else
     cat "$unit_root/$unit/macros.txt" >> "$out/macros.txt"
     cp "$unit_root/$unit"/macros/*.{lef,lib,v} "$out/macros/" 2> /dev/null || true
   done
+  group=unit
 fi
 
 # port shells of the macros for netlist readers that take no liberty
@@ -80,26 +180,25 @@ if [ "${SYNTH_TIMING:-1}" = 0 ]; then
   exit 0
 fi
 
+reports="unit_slack.rpt gate_slack.rpt worst_paths.rpt timing_max.rpt tns.rpt"
+for report in $reports; do
+  rm -f "$out/$report"
+done
 SYNTH_TOP="$top" PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
-  openroad -no_init -no_splash -exit syn/sta.tcl | grep -v STA-1212 | tee "$out/sta.log"
-
-# worst paths with rtl register names and logic depth, buffers and inverters not counted
-python3 - "$out" <<'PYTHON' | tee "$out/worst_paths.rpt"
-import re, sys
-out = sys.argv[1]
-names = dict(line.split(maxsplit=1) for line in open(out + "/registers.map").read().splitlines())
-print("%8s %8s %5s  %s" % ("slack", "arrival", "depth", "startpoint -> endpoint"))
-for block in open(out + "/timing_max.rpt").read().split("Startpoint: ")[1:]:
-    start = block.split()[0]
-    end = re.search(r"Endpoint: (\S+)", block).group(1)
-    data = block.split("clock network delay")[1].split("data arrival time")[0]
-    cells = re.findall(r"[\^v] \S+/\w+ \((\w+)\)", data)
-    depth = sum(1 for cell in cells[2:-1] if not re.match(r"(BUF|INV|HB)", cell))
-    arrival = float(re.search(r"([-\d.]+)\s+data arrival time", block).group(1))
-    slack = float(re.search(r"([-\d.]+)\s+slack", block).group(1))
-    print("%8.1f %8.1f %5d  %s -> %s" % (slack, arrival, depth, names.get(start, start), names.get(end, end)))
-PYTHON
+  SYNTH_GROUP="$group" /usr/bin/time -v -o "$out/sta_time.txt" \
+  openroad -no_init -no_splash -exit syn/sta.tcl 2>&1 | grep -v STA-1212 | tee "$out/sta.log"
+for report in $reports; do
+  if [ ! -s "$out/$report" ]; then
+    echo "error: timing left no $report"
+    exit 1
+  fi
+done
 if [ ${#units[@]} -eq 0 ]; then
   grep -E 'Chip area|cells$' "$out/area.rpt" | tail -n 2
 fi
+kill "$run_watcher" 2> /dev/null || true
+echo "timing: $(awk -F': ' '/Elapsed/ {print $2}' "$out/sta_time.txt"), $(awk -F': ' '/Maximum resident/ \
+  {printf "%.1f", $2 / 1048576}' "$out/sta_time.txt") GB peak"
+echo "run: $(($(date +%s) - start_run)) s, disk $(cat "$out/disk_peak" 2> /dev/null || echo 0) MB peak and" \
+  "$(megabytes "$out") MB kept in $out"
 echo "reports in $out"
