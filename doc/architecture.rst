@@ -639,13 +639,98 @@ Synthesis and layout
 ``make synth-<unit>`` synthesizes one unit from the RTL lines of its
 testbench list with Yosys (``read_slang``, ``syn/synth.tcl``, ABC with
 ``syn/abc.script``) onto the ASAP7 RVT cells and times it in OpenSTA
-(``syn/sta.tcl``) at the slow corner before placement, with 520 ps on every
-data port and no wire load. The reset is a false path there, because it is
-not buffered before placement. The macros are timed from their Liberty views,
-so the paths into the RAM pins and out of the read data are timed, and
-``ram_slack.rpt`` gives the worst of each. ``make synth`` does the same for
-every unit, synthesizes the top with the units as black boxes, stitches the
-netlists and times the whole block.
+(``syn/sta.tcl``) at the slow corner before placement, with no wire load.
+``make synth`` synthesizes every unit and the top with the units as black
+boxes, stitches the netlists and times the whole block. The macros are timed
+from their Liberty views, so the paths into the RAM pins and out of the read
+data are timed.
+
+Both targets keep the unit netlists in ``build/synth/units``, each with a
+stamp of its elaborated RTL and of the flow files, and a unit is synthesized
+again only when its stamp changes. ``make synth`` runs two unit syntheses side
+by side (``SYNTH_JOBS``) and starts the second only while 12 GB of memory are
+available (``SYNTH_MEMORY_GB``). Yosys and ABC write their scratch files into
+the unit's folder, which is cleared as soon as the unit is done. Only the
+netlist, the macro views, the reports and the compressed log are kept. The run
+prints the cells, wall time, peak memory and peak and kept disk use of each
+unit and the wall time and disk use of the whole run. It fails if a unit
+fails or a report is missing.
+
+Both targets time the design from ``syn/dfh_top.sdc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - Clock ``core_clock`` on ``i_clk``
+     - 2,604 ps
+     - 384 MHz
+   * - Setup clock uncertainty
+     - 260 ps
+     - Stands in for wire delay and clock skew before placement. It applies to
+       every path, those between units and into clock gates included.
+   * - Input and output delay on every data port
+     - 520 ps
+     - A unit alone faces flops of the neighbouring units. In ``make synth``
+       only the block's own ports get these delays.
+   * - ``i_test_mode``
+     - case analysis 0
+     - A static scan pin that opens every clock gate. It never toggles in
+       mission mode.
+   * - ``i_rst_n``
+     - false path
+     - The reset is not buffered before placement, so only data pins are
+       timed.
+
+``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed or if a
+reported check lacks the uncertainty.
+
+A clock gate (``dfh_clk_gate``) is a latch that is transparent while the clock
+is low, followed by an AND. Its enable is timed by the clock-gating check that
+OpenSTA infers on the AND, against the rising edge that the gate lets through.
+``syn/sta.tcl`` disables the setup and hold arcs of the latch and lifts its
+borrow limit. The arrival of the enable then passes from D to Q unclipped, and
+the AND sees the later of the enable and the latch opening. No time is
+borrowed and the latch D pin is not a check, so a gate never shows the 0.0 ps
+of a borrowing latch, and an enable that arrives after the rising edge shows
+its whole negative slack. In a full path report the path starts at the latch,
+and the arrival of the enable after the falling edge appears as time given to
+the startpoint. ``gate_slack.rpt`` and ``worst_paths.rpt`` name the start of
+the worst path into the latch instead.
+
+Each endpoint belongs to the unit whose instance holds the flop, latch or
+macro, or to the top glue. For a unit alone it belongs to the first ``u_``
+instance in the RTL name of the register, or to the unit itself. The figures
+are taken after ``repair_design`` has buffered the netlist for fanout, slew
+and capacitance. The reports are written into ``build/synth`` or
+``build/synth-<unit>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Contents
+   * - ``unit_slack.rpt``
+     - For each unit and the top glue, or each sub-module instance of a unit
+       alone: the worst flop data endpoint with its start and end register,
+       the worst clock-gate enable, the worst path into a RAM macro and out of
+       its read data, and the cells before buffering. A unit alone gives
+       registers per instance instead of cells, because its flattened logic
+       keeps no instance names. The row ``all`` is the worst of every row,
+       and the worst output port closes the table.
+   * - ``gate_slack.rpt``
+     - The worst clock gate of each row with its logic depth, its startpoint
+       and its latch.
+   * - ``worst_paths.rpt``
+     - The ten worst paths of all checks with logic depth (buffers and
+       inverters not counted), start unit and end unit.
+   * - ``timing_max.rpt``
+     - The full reports of those paths and of the worst flop path of each
+       row.
+   * - ``tns.rpt``
+     - Total and worst negative slack.
 
 The table gives the figures of this build, each from ``make synth-<unit>``:
 cells as Yosys counts them before buffering, the worst setup slack of any
