@@ -309,6 +309,7 @@ close $report
 
 # worst gate of each row, traced back through its latch
 set gate_report [open $out/gate_slack.rpt w]
+puts $gate_report [format "%-16s %9s %5s  %s" [expr {$by_unit ? "unit" : "instance"}] slack depth "startpoint -> latch"]
 foreach group $rows {
   if {[dict exists $worst $group gate]} {
     lassign [dict get $worst $group gate] slack pin
