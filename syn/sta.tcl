@@ -167,6 +167,9 @@ proc note {group kind pin slack} {
 }
 
 foreach cell [all_registers -edge_triggered -cells] {
+  if {[string match fake* [get_property $cell ref_name]]} {
+    continue
+  }
   set group [group_of [get_full_name $cell]]
   foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
     if {[get_property $pin lib_pin_name] ne "CLK"} {
