@@ -89,7 +89,10 @@ module dfh_csr
     input  logic [      GAP_REC_W:0] i_free_records,
     output logic [PMU_CONTROL_W-1:0] o_pmu_control,
     output logic [   PMU_IDLE_W-1:0] o_pmu_idle,
-    input  logic [   CSR_DATA_W-1:0] i_pmu_status
+    input  logic [   CSR_DATA_W-1:0] i_pmu_status,
+
+    // register file clocked, so any output of it may change at the next edge
+    output logic o_regs_active
 );
 
   import dfh_csr_pkg::*;
@@ -228,6 +231,8 @@ module dfh_csr
   assign count_clk_en = i_cnt_valid || counter_read_valid || count_busy || !i_gating || !i_rst_n;
   assign port_count_clk_en = (i_port_cnt_inc != '0) || port_count_busy || !i_gating || !i_rst_n;
 
+  assign o_regs_active = regs_clk_en;
+
   dfh_clk_gate u_regs_gate (
       .i_clk      (i_clk),
       .i_enable   (regs_clk_en),
@@ -361,6 +366,7 @@ module dfh_csr
   dfh_csr_global u_global (
       .i_clk             (regs_clk),
       .i_rst_n           (i_rst_n),
+      .i_watch_clk       (i_clk),
       .i_write           (global_write),
       .i_write_reg       (wr_access.global_reg),
       .i_write_data      (w_data_r),
@@ -455,12 +461,25 @@ module dfh_csr
   a_no_table_access_before_init :
   assert property (p_no_table_access_before_init);
 
-  // answers to the status read and the lookup command arrive while the register file runs
+  // answers and events from other units arrive while the logic that takes them is clocked
   property p_answers_clocked;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_status_valid || i_lkp_reply_valid) |-> regs_clk_en;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_status_valid || i_lkp_reply_valid || i_tbl_rvalid ||
+        i_rcv_reg_rvalid || i_halt_valid || i_dma_error) |-> regs_clk_en;
   endproperty
   a_answers_clocked :
   assert property (p_answers_clocked);
+
+  property p_counts_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) i_cnt_valid |-> count_clk_en;
+  endproperty
+  a_counts_clocked :
+  assert property (p_counts_clocked);
+
+  property p_port_counts_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_port_cnt_inc != '0) |-> port_count_clk_en;
+  endproperty
+  a_port_counts_clocked :
+  assert property (p_port_counts_clocked);
 `endif
 
 endmodule

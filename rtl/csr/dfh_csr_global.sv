@@ -5,6 +5,9 @@ module dfh_csr_global
     input logic i_clk,
     input logic i_rst_n,
 
+    // free-running clock of the fewest-records watch
+    input logic i_watch_clk,
+
     input  logic                         i_write,
     input  global_reg_e                  i_write_reg,
     input  logic        [CSR_DATA_W-1:0] i_write_data,
@@ -206,8 +209,9 @@ module dfh_csr_global
     end
   end
 
-  // fewest free gap records since the last read of the gap status
-  always_ff @(posedge i_clk) begin
+  // The fewest free gap records since the last read of the gap status. The count can dip for a
+  // single cycle, so the watch runs on the free-running clock rather than keep the gate open.
+  always_ff @(posedge i_watch_clk) begin
     if (!i_rst_n) begin
       fewest_records_r <= (GAP_REC_W + 1)'(NUM_GAP_RECORDS);
     end else if (i_read_take && (i_read_reg == GLOBAL_GAP_STATUS)) begin
@@ -217,8 +221,8 @@ module dfh_csr_global
     end
   end
 
-  // a command in flight or a new low of the free records changes state without an access
-  assign o_busy = lkp_busy || ch_busy || (i_free_records < fewest_records_r);
+  // a command in flight changes state without an access
+  assign o_busy = lkp_busy || ch_busy;
 
   assign o_watermark   = watermark_r;
   assign o_pmu_control = pmu_control_r;
