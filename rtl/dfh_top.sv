@@ -135,6 +135,8 @@ module dfh_top
   seq_event_t                                              csr_event;
   logic                                                    rcv_event_valid;
   logic                                                    rcv_event_ready;
+  logic                                                    hdr_rcv_event_ready;
+  logic                                                    hdr_clocked;
   seq_event_t                                              rcv_event;
 
   // gap path
@@ -193,9 +195,13 @@ module dfh_top
   logic           [  NUM_PORTS-1:0]                        port_wake;
   logic           [  NUM_PORTS-1:0]                        port_busy;
   logic           [  NUM_PORTS-1:0]                        port_clk_en;
+  logic           [  NUM_PORTS-1:0]                        port_recent;
+  logic           [  NUM_UNITS-1:0]                        unit_wake;
   logic           [  NUM_UNITS-1:0]                        unit_req;
   logic           [  NUM_UNITS-1:0]                        unit_busy;
   logic           [  NUM_UNITS-1:0]                        unit_clk_en;
+  logic           [  NUM_UNITS-1:0]                        unit_recent;
+  logic                                                    regs_active;
   logic                                                    gap_busy;
   logic                                                    buf_busy;
   logic                                                    dma_busy;
@@ -207,6 +213,7 @@ module dfh_top
   logic           [ PMU_IDLE_W-1:0]                        pmu_idle;
   pmu_status_t                                             pmu_status;
   logic                                                    lkp_cmd_pending_r;
+  logic                                                    rec_take_r;
   logic                                                    lkp_clk;
   logic                                                    hdr_clk;
   logic                                                    seq_clk;
@@ -236,6 +243,8 @@ module dfh_top
   logic           [NUM_CLASSES-1:0][                  7:0] class_share;
   logic                                                    dma_valid;
   logic                                                    dma_ready;
+  logic                                                    dma_beat_ready;
+  logic                                                    dma_clocked;
   dma_beat_t                                               dma_beat;
   ring_cfg_t      [  NUM_RINGS-1:0]                        ring_cfg;
   logic           [  NUM_RINGS-1:0]                        ring_irq_ack;
@@ -302,6 +311,12 @@ module dfh_top
       .o_entries    (lkp_entries)
   );
 
+  // An expiry event offered to a stopped header unit is not taken, and its valid wakes the unit
+  // for the next cycle, so open gaps do not keep dfh_hdr clocked. Test mode clocks the unit
+  // whatever its enable, so it counts here as well.
+  assign hdr_clocked = unit_clk_en[UNIT_HDR] || i_test_mode;
+  assign rcv_event_ready = hdr_rcv_event_ready && hdr_clocked;
+
   // header extraction
   dfh_hdr u_hdr (
       .i_clk        (hdr_clk),
@@ -313,7 +328,7 @@ module dfh_top
       .o_event_ready(csr_event_ready),
       .i_event      (csr_event),
       .i_rcv_event_valid(rcv_event_valid),
-      .o_rcv_event_ready(rcv_event_ready),
+      .o_rcv_event_ready(hdr_rcv_event_ready),
       .i_rcv_event      (rcv_event),
       .i_stall      (dlv_stall),
       .o_pkt_valid  (pkt_valid),
@@ -525,12 +540,16 @@ module dfh_top
       .o_quiesced_channel(quiesced_channel)
   );
 
+  // a beat offered to a stopped dma unit waits for the cycle its valid wakes the unit
+  assign dma_clocked = unit_clk_en[UNIT_DMA] || i_test_mode;
+  assign dma_ready = dma_beat_ready && dma_clocked;
+
   // host rings
   dfh_dma u_dma (
       .i_clk        (dma_clk),
       .i_rst_n      (i_rst_n),
       .i_beat_valid (dma_valid),
-      .o_beat_ready (dma_ready),
+      .o_beat_ready (dma_beat_ready),
       .i_beat       (dma_beat),
       .i_ring_cfg   (ring_cfg),
       .i_irq_ack    (ring_irq_ack),
@@ -614,6 +633,7 @@ module dfh_top
       .o_pmu_control     (pmu_control),
       .o_pmu_idle        (pmu_idle),
       .i_pmu_status      (CSR_DATA_W'(pmu_status)),
+      .o_regs_active     (regs_active),
       .i_status_valid    (status_valid),
       .i_status          (status),
       .i_quiesced_valid  (quiesced_valid),
@@ -644,13 +664,24 @@ module dfh_top
     end
   end
 
+  // A gap record taken by dfh_seq comes back as a gap update two cycles later. Without an open
+  // record dfh_rcv gets no other update, so the take announces its next work.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_take_r <= 1'b0;
+    end else begin
+      rec_take_r <= rec_take;
+    end
+  end
+
   // unit requests and busy states
   always_comb begin
     unit_req = '0;
     unit_busy = '0;
     unit_req[UNIT_LKP] = (sum_valid != '0) || lkp_cmd_valid;
     unit_busy[UNIT_LKP] = !lkp_init_done || lkp_cmd_pending_r || res_valid;
-    unit_req[UNIT_HDR] = res_valid || csr_event_valid || rcv_event_valid || tbl_valid;
+    unit_req[UNIT_HDR] = res_valid || csr_event_valid || (rcv_event_valid && rcv_event_ready) ||
+        tbl_valid;
     unit_busy[UNIT_HDR] = !hdr_init_done || pkt_valid || tbl_rvalid;
     unit_req[UNIT_SEQ] = pkt_valid;
     unit_busy[UNIT_SEQ] = !seq_init_done || seq_dec_valid || seq_dlv_valid || cnt_valid ||
@@ -662,11 +693,32 @@ module dfh_top
     unit_req[UNIT_RCV] = (gap_upd_valid != '0) || rcv_reg_valid;
     unit_busy[UNIT_RCV] = rcv_busy;
     unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
-    unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || dlv_stall || quiesced_valid ||
+    unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || out_stall || quiesced_valid ||
         (direct_busy != '0);
-    unit_req[UNIT_DMA] = dma_valid || i_axi_bvalid || (ring_irq_ack != '0);
+    unit_req[UNIT_DMA] = (dma_valid && dma_ready) || i_axi_bvalid || (ring_irq_ack != '0);
     unit_busy[UNIT_DMA] = dma_busy;
   end
+
+  // A unit's requests come from the units that feed it, so it is woken for the next cycle while
+  // one of them is active or has been within the drain time of its pipeline. The register file
+  // wakes the units it drives while it is clocked.
+  always_comb begin
+    unit_wake = '0;
+    unit_wake[UNIT_LKP] = (port_recent != '0) || regs_active;
+    unit_wake[UNIT_HDR] = unit_recent[UNIT_LKP] || rcv_event_valid || regs_active;
+    unit_wake[UNIT_SEQ] = unit_recent[UNIT_HDR] || unit_recent[UNIT_GAP] || unit_recent[UNIT_BUF];
+    unit_wake[UNIT_GAP] = unit_recent[UNIT_HDR] || unit_recent[UNIT_SEQ] || unit_recent[UNIT_BUF];
+    unit_wake[UNIT_BUF] = (port_recent != '0) || unit_recent[UNIT_SEQ] || unit_recent[UNIT_GAP];
+    unit_wake[UNIT_RCV] = rec_take || rec_take_r || regs_active;
+    unit_wake[UNIT_OUT] = (port_recent != '0) || unit_recent[UNIT_SEQ] || unit_recent[UNIT_GAP] ||
+        unit_recent[UNIT_BUF];
+    unit_wake[UNIT_DMA] = dma_valid || regs_active;
+  end
+
+  // their outputs wake the next unit through a handshake instead
+  logic [2:0] unused_recent;
+
+  assign unused_recent = {unit_recent[UNIT_RCV], unit_recent[UNIT_OUT], unit_recent[UNIT_DMA]};
 
   // a group is clocked when the gate of either unit that holds its flops is open
   assign group_clk_en = (gap_group_clk_en & {NUM_GROUPS{unit_clk_en[UNIT_GAP]}}) |
@@ -700,9 +752,12 @@ module dfh_top
       .i_port_wake    (port_wake),
       .i_port_busy    (port_busy),
       .o_port_clk_en  (port_clk_en),
+      .o_port_recent  (port_recent),
+      .i_unit_wake    (unit_wake),
       .i_unit_req     (unit_req),
       .i_unit_busy    (unit_busy),
       .o_unit_clk_en  (unit_clk_en),
+      .o_unit_recent  (unit_recent),
       .o_group_gating (group_gating),
       .i_group_clk_en (group_clk_en),
       .i_bank_cells   (bank_cells),
@@ -765,5 +820,14 @@ module dfh_top
       .i_test_mode(i_test_mode),
       .o_clk      (dma_clk)
   );
+
+`ifndef SYNTHESIS
+  // every unit gate is open in each cycle with work offered to the unit or held by it
+  property p_unit_work_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) ((unit_req | unit_busy) & ~unit_clk_en) == '0;
+  endproperty
+  a_unit_work_clocked :
+  assert property (p_unit_work_clocked);
+`endif
 
 endmodule

@@ -17,6 +17,7 @@ module tb_dfh_pmu;
   logic         [    IDLE_W-1:0]                   idle_cycles;
   logic         [ NUM_PORTS-1:0]                   port_wake;
   logic         [ NUM_PORTS-1:0]                   port_busy;
+  logic         [ NUM_UNITS-1:0]                   unit_wake;
   logic         [ NUM_UNITS-1:0]                   unit_req;
   logic         [ NUM_UNITS-1:0]                   unit_busy;
   logic         [NUM_GROUPS-1:0]                   group_write;
@@ -25,7 +26,9 @@ module tb_dfh_pmu;
 
   pmu_status_t                                     status;
   logic         [ NUM_PORTS-1:0]                   port_clk_en;
+  logic         [ NUM_PORTS-1:0]                   port_recent;
   logic         [ NUM_UNITS-1:0]                   unit_clk_en;
+  logic         [ NUM_UNITS-1:0]                   unit_recent;
   logic         [NUM_GROUPS-1:0]                   group_clk_en;
   logic                                            group_gating;
   logic         [ NUM_BANKS-1:0]                   bank_sleep;
@@ -40,9 +43,12 @@ module tb_dfh_pmu;
       .i_port_wake    (port_wake),
       .i_port_busy    (port_busy),
       .o_port_clk_en  (port_clk_en),
+      .o_port_recent  (port_recent),
+      .i_unit_wake    (unit_wake),
       .i_unit_req     (unit_req),
       .i_unit_busy    (unit_busy),
       .o_unit_clk_en  (unit_clk_en),
+      .o_unit_recent  (unit_recent),
       .o_group_gating (group_gating),
       .i_group_clk_en (group_clk_en),
       .i_bank_cells   (bank_cells),
@@ -50,15 +56,21 @@ module tb_dfh_pmu;
       .o_bank_sleep   (bank_sleep)
   );
 
-  // group gates of the units open on their own writes, and all of them without permission
-  assign group_clk_en = group_write | {NUM_GROUPS{!group_gating}};
+  // group gates open on their own writes, all of them without permission, and none while both
+  // units that hold group flops are stopped
+  assign group_clk_en = (group_write | {NUM_GROUPS{!group_gating}}) &
+      {NUM_GROUPS{unit_clk_en[UNIT_GAP] || unit_clk_en[UNIT_OUT]}};
 
-  // reference model: a block stops once its idle count reaches the threshold (at least 16) and
-  // runs again in the first cycle with a request or busy; the count stops at the threshold
+  // Reference model. A block's gate is open in a cycle when gating is off, when the block was woken
+  // or active in the cycle before, or when its idle count had not reached the threshold (at least
+  // 16). The count advances only in cycles in which the gate is open, and stops at the threshold.
+  // A bank is awake in the cycle of its own activity as well, and its count sees that activity one
+  // cycle later.
   int idle_count[DOMAINS];
   int bank_idle_count[NUM_BANKS];
-  logic [DOMAINS-1:0] model_gated;
-  logic [NUM_BANKS-1:0] model_asleep;
+  logic [DOMAINS-1:0] model_open;
+  logic [NUM_BANKS-1:0] model_bank_open;
+  logic [NUM_BANKS-1:0] bank_active_seen;
   pmu_status_t model_status;
   bit model_valid = 1'b0;
 
@@ -79,7 +91,11 @@ module tb_dfh_pmu;
   endfunction
 
   function automatic logic [DOMAINS-1:0] activity();
-    activity = {unit_req | unit_busy, port_wake | port_busy};
+    activity = {unit_req | unit_busy, port_busy};
+  endfunction
+
+  function automatic logic [DOMAINS-1:0] wakes();
+    wakes = {unit_wake, port_wake};
   endfunction
 
   // partly used banks and then the lowest empty banks, until two banks with free cells are awake
@@ -106,8 +122,10 @@ module tb_dfh_pmu;
 
   always @(posedge clk) begin
     logic [DOMAINS-1:0] active;
+    logic [DOMAINS-1:0] wake;
     logic [NUM_BANKS-1:0] bank_active;
     logic [DOMAINS-1:0] expected;
+    logic [DOMAINS-1:0] expected_recent;
     logic [NUM_BANKS-1:0] expected_sleep;
     logic [DOMAINS-1:0] actual;
     bit allow;
@@ -115,20 +133,28 @@ module tb_dfh_pmu;
     int limit;
 
     active = activity();
+    wake = wakes();
     bank_active = bank_activity();
-    allow = rst_n && !test_mode && control.enable;
+    allow = rst_n && control.enable;
     allow_sleep = allow && control.bank_sleep;
     limit = effective_limit();
 
     // outputs of this cycle
-    expected = ~(model_gated & ~active &{DOMAINS{allow}});
-    expected_sleep = model_asleep & ~bank_active & {NUM_BANKS{allow_sleep}};
+    expected = model_open | {DOMAINS{!allow}};
+    expected_sleep = ~(model_bank_open | bank_active) & {NUM_BANKS{allow_sleep && !test_mode}};
+    for (int d = 0; d < DOMAINS; d++) begin
+      expected_recent[d] = active[d] || (idle_count[d] < MIN_IDLE_CYCLES);
+    end
     actual = {unit_clk_en, port_clk_en};
     if (group_gating !== allow) begin
       $fatal(1, "cycle %0d: group gating %b, expected %b", cycle, group_gating, allow);
     end
     if (actual !== expected) begin
       $fatal(1, "cycle %0d: enables %h, expected %h", cycle, actual, expected);
+    end
+    if (rst_n && {unit_recent, port_recent} !== expected_recent) begin
+      $fatal(1, "cycle %0d: recent %h, expected %h", cycle, {unit_recent, port_recent},
+             expected_recent);
     end
     if (bank_sleep !== expected_sleep) begin
       $fatal(1, "cycle %0d: bank sleep %b, expected %b", cycle, bank_sleep, expected_sleep);
@@ -150,20 +176,40 @@ module tb_dfh_pmu;
 
     // state for the next cycle
     for (int d = 0; d < DOMAINS; d++) begin
-      if (!rst_n || active[d]) idle_count[d] = 0;
-      else if (idle_count[d] < limit) idle_count[d]++;
-      model_gated[d] = rst_n && allow && !active[d] && (idle_count[d] >= limit);
+      bit expire;
+      expire = !active[d] && (idle_count[d] + 1 >= limit);
+      if (!rst_n) idle_count[d] = 0;
+      else if (expected[d] || test_mode) begin
+        if (active[d]) idle_count[d] = 0;
+        else if (idle_count[d] < limit) idle_count[d]++;
+      end
+      model_open[d] = !rst_n || !allow || wake[d] || !expire;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (!rst_n || bank_active[b]) bank_idle_count[b] = 0;
-      else if (bank_idle_count[b] < limit) bank_idle_count[b]++;
-      model_asleep[b] = rst_n && allow_sleep && !bank_active[b] && (bank_idle_count[b] >= limit);
+      bit expire;
+      bit bank_enable;
+      expire = !bank_active[b] && (bank_idle_count[b] + 1 >= limit);
+      bank_enable = model_bank_open[b] || !allow_sleep;
+      if (!rst_n) bank_idle_count[b] = 0;
+      else if (bank_enable || bank_active_seen[b] || test_mode) begin
+        if (bank_active[b]) bank_idle_count[b] = 0;
+        else if (bank_active_seen[b]) bank_idle_count[b] = 1;
+        else if (bank_idle_count[b] < limit) bank_idle_count[b]++;
+      end
+      model_bank_open[b]  = !rst_n || !allow_sleep || !expire;
+      bank_active_seen[b] = rst_n && bank_active[b];
     end
     if (!rst_n) begin
       model_valid  = 1'b1;
       model_status = '0;
     end else begin
-      model_status = {bank_sleep, ~group_clk_en, ~unit_clk_en, ~port_clk_en};
+      // every gate is open in test mode, whatever the enables
+      model_status = {
+        bank_sleep,
+        ~group_clk_en & {NUM_GROUPS{!test_mode}},
+        ~unit_clk_en & {NUM_UNITS{!test_mode}},
+        ~port_clk_en & {NUM_PORTS{!test_mode}}
+      };
     end
     cycle++;
   end
@@ -188,10 +234,19 @@ module tb_dfh_pmu;
     end
   endtask
 
+  // activity planned for the next cycle, which the wakes of this cycle announce
+  logic [NUM_PORTS-1:0] next_port_busy = '0;
+  logic [NUM_UNITS-1:0] next_unit_req = '0;
+  logic [NUM_UNITS-1:0] next_unit_busy = '0;
+
   task automatic quiet_inputs();
     port_wake = '0;
     port_busy = '0;
+    unit_wake = '0;
     unit_req = '0;
+    next_port_busy = '0;
+    next_unit_req = '0;
+    next_unit_busy = '0;
     unit_busy = '0;
     group_write = '0;
     bank_wake_req = '0;
@@ -203,11 +258,16 @@ module tb_dfh_pmu;
     end
   endfunction
 
+  // a few wakes announce nothing, to check that a wake alone opens the gate for one cycle
   task automatic random_inputs(input int pct);
-    port_wake = NUM_PORTS'(sparse(pct));
-    port_busy = NUM_PORTS'(sparse(pct));
-    unit_req = NUM_UNITS'(sparse(pct));
-    unit_busy = NUM_UNITS'(sparse(pct));
+    port_busy = next_port_busy;
+    unit_req = next_unit_req;
+    unit_busy = next_unit_busy;
+    next_port_busy = NUM_PORTS'(sparse(pct));
+    next_unit_req = NUM_UNITS'(sparse(pct));
+    next_unit_busy = NUM_UNITS'(sparse(pct));
+    port_wake = next_port_busy | NUM_PORTS'(sparse(pct / 4));
+    unit_wake = next_unit_req | next_unit_busy | NUM_UNITS'(sparse(pct / 4));
     group_write = NUM_GROUPS'(sparse(pct));
   endtask
 
@@ -222,6 +282,9 @@ module tb_dfh_pmu;
     port_wake[0] = 1'b1;
     next_cycle();
     port_wake[0] = 1'b0;
+    port_busy[0] = 1'b1;
+    next_cycle();
+    port_busy[0] = 1'b0;
     while (port_clk_en[0]) begin
       count++;
       if (count > idle + MIN_IDLE_CYCLES + 4)
@@ -267,7 +330,7 @@ module tb_dfh_pmu;
     control.bank_sleep = 1'b1;
     rst_n = 1'b1;
     quiet_inputs();
-    port_wake[3] = 1'b1;
+    port_busy[3] = 1'b1;
     unit_req[UNIT_SEQ] = 1'b1;
     group_write[5] = 1'b1;
     next_cycle();
@@ -284,6 +347,9 @@ module tb_dfh_pmu;
 
     // a busy block stays clocked however long it is busy
     idle_cycles = IDLE_W'(20);
+    unit_wake[UNIT_OUT] = 1'b1;
+    next_cycle();
+    unit_wake[UNIT_OUT] = 1'b0;
     unit_busy[UNIT_OUT] = 1'b1;
     repeat (200) begin
       next_cycle();
@@ -293,13 +359,12 @@ module tb_dfh_pmu;
     repeat (30) next_cycle();
     if (unit_clk_en[UNIT_OUT]) $fatal(1, "unit still clocked after going idle");
 
-    // test mode opens every gate at once
+    // test mode acts at the gates alone and leaves the enables as they are
     test_mode = 1'b1;
-    next_cycle();
-    if (port_clk_en != '1 || unit_clk_en != '1 || group_gating || bank_sleep != '0) begin
-      $fatal(1, "test mode left a gate closed");
-    end
     repeat (50) next_cycle();
+    if (port_clk_en != '0 || unit_clk_en != '0 || !group_gating) begin
+      $fatal(1, "test mode changed the enables");
+    end
     test_mode = 1'b0;
     repeat (30) next_cycle();
 

@@ -11,15 +11,18 @@ module dfh_pmu
     input  logic         [IDLE_W-1:0] i_idle_cycles,
     output pmu_status_t               o_status,
 
-    // ports
+    // ports, woken by a beat at the input stage
     input  logic [NUM_PORTS-1:0] i_port_wake,
     input  logic [NUM_PORTS-1:0] i_port_busy,
     output logic [NUM_PORTS-1:0] o_port_clk_en,
+    output logic [NUM_PORTS-1:0] o_port_recent,
 
-    // central units, indexed by unit_e
+    // central units, indexed by unit_e, woken a cycle ahead of their requests
+    input  logic [NUM_UNITS-1:0] i_unit_wake,
     input  logic [NUM_UNITS-1:0] i_unit_req,
     input  logic [NUM_UNITS-1:0] i_unit_busy,
     output logic [NUM_UNITS-1:0] o_unit_clk_en,
+    output logic [NUM_UNITS-1:0] o_unit_recent,
 
     // channel groups of 64, gated by their own write enables in the units
     output logic                  o_group_gating,
@@ -36,7 +39,8 @@ module dfh_pmu
   logic              allow_sleep;
   logic [IDLE_W-1:0] limit;
 
-  assign allow_gate = i_rst_n && !i_test_mode && i_control.enable;
+  // Test mode is left to the gates, so that it never enters an enable path.
+  assign allow_gate = i_rst_n && i_control.enable;
   assign allow_sleep = allow_gate && i_control.bank_sleep;
 
   // short thresholds would stop a unit while its pipeline still holds work
@@ -50,9 +54,11 @@ module dfh_pmu
         .i_test_mode(i_test_mode),
         .i_allow    (allow_gate),
         .i_limit    (limit),
-        .i_request  (i_port_wake[p]),
+        .i_wake     (i_port_wake[p]),
+        .i_request  (1'b0),
         .i_busy     (i_port_busy[p]),
-        .o_enable   (o_port_clk_en[p])
+        .o_enable   (o_port_clk_en[p]),
+        .o_recent   (o_port_recent[p])
     );
   end
 
@@ -64,9 +70,11 @@ module dfh_pmu
         .i_test_mode(i_test_mode),
         .i_allow    (allow_gate),
         .i_limit    (limit),
+        .i_wake     (i_unit_wake[u]),
         .i_request  (i_unit_req[u]),
         .i_busy     (i_unit_busy[u]),
-        .o_enable   (o_unit_clk_en[u])
+        .o_enable   (o_unit_clk_en[u]),
+        .o_recent   (o_unit_recent[u])
     );
   end
 
@@ -84,6 +92,7 @@ module dfh_pmu
   logic no_partial;
   logic one_partial;
   logic [NUM_BANKS-1:0] bank_awake;
+  logic [NUM_BANKS-1:0] bank_request;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -100,57 +109,92 @@ module dfh_pmu
   assign no_partial = (bank_partial == '0);
   assign one_partial = ((bank_partial & (bank_partial - 1'b1)) == '0);
   assign spare = (one_partial ? first_empty : '0) | (no_partial ? second_empty : '0);
+  assign bank_request = i_bank_wake_req | spare;
 
+  // A bank wakes in the cycle it is asked for, so its request bypasses the registered enable. Bank
+  // sleep is no clock enable, so test mode wakes the banks here.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    dfh_pmu_idle u_idle (
+    logic bank_enable;
+    logic unused_recent;
+
+    dfh_pmu_idle #(
+        .UNANNOUNCED(1'b1)
+    ) u_idle (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_test_mode(i_test_mode),
         .i_allow    (allow_sleep),
         .i_limit    (limit),
-        .i_request  (i_bank_wake_req[b] || spare[b]),
+        .i_wake     (1'b0),
+        .i_request  (bank_request[b]),
         .i_busy     (!bank_empty[b]),
-        .o_enable   (bank_awake[b])
+        .o_enable   (bank_enable),
+        .o_recent   (unused_recent)
     );
+
+    assign bank_awake[b] = bank_enable || bank_request[b] || !bank_empty[b] || i_test_mode;
   end
 
   assign o_bank_sleep = ~bank_awake;
 
-  // status, clocked only when a bit changes
-  pmu_status_t status_r;
-  pmu_status_t status_nxt;
-  logic        status_clk;
+  // status
+  logic [ NUM_PORTS-1:0] ports_gated_r;
+  logic [ NUM_UNITS-1:0] units_gated_r;
+  logic [NUM_GROUPS-1:0] groups_gated_r;
+  logic [ NUM_BANKS-1:0] banks_asleep_r;
+  logic                  gates_changed;
+  logic                  groups_may_change;
+  logic                  status_clk;
 
-  assign status_nxt = '{
-          banks_asleep: o_bank_sleep,
-          groups_gated: ~i_group_clk_en,
-          units_gated: ~o_unit_clk_en,
-          ports_gated: ~o_port_clk_en
-      };
+  // Port, unit and group bits take a gated clock. Their enables are flops, and no group is clocked
+  // while both units that hold group flops are stopped, so that case needs no compare. Test mode
+  // opens the status gate with the others and clears the bits, as every gate is then open.
+  assign gates_changed = ((~o_port_clk_en ^ ports_gated_r) != '0) ||
+      ((~o_unit_clk_en ^ units_gated_r) != '0);
+  assign groups_may_change = o_unit_clk_en[UNIT_GAP] || o_unit_clk_en[UNIT_OUT] ||
+      (groups_gated_r != '1);
 
   dfh_clk_gate u_status_gate (
       .i_clk      (i_clk),
-      .i_enable   ((status_nxt != status_r) || !i_rst_n),
+      .i_enable   (gates_changed || groups_may_change || !i_rst_n),
       .i_test_mode(i_test_mode),
       .o_clk      (status_clk)
   );
 
   always_ff @(posedge status_clk) begin
     if (!i_rst_n) begin
-      status_r <= '0;
+      ports_gated_r  <= '0;
+      units_gated_r  <= '0;
+      groups_gated_r <= '0;
     end else begin
-      status_r <= status_nxt;
+      ports_gated_r  <= ~o_port_clk_en & {NUM_PORTS{!i_test_mode}};
+      units_gated_r  <= ~o_unit_clk_en & {NUM_UNITS{!i_test_mode}};
+      groups_gated_r <= ~i_group_clk_en & {NUM_GROUPS{!i_test_mode}};
     end
   end
 
-  assign o_status = status_r;
+  // a sleeping bank can wake in any cycle, so its bits are clocked every cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      banks_asleep_r <= '0;
+    end else begin
+      banks_asleep_r <= o_bank_sleep;
+    end
+  end
+
+  assign o_status = '{
+          banks_asleep: banks_asleep_r,
+          groups_gated: groups_gated_r,
+          units_gated: units_gated_r,
+          ports_gated: ports_gated_r
+      };
 
   logic [29:0] unused_control;
 
   assign unused_control = i_control.reserved;
 
 `ifndef SYNTHESIS
-  // reset and test mode open every gate
+  // reset opens every gate
   property p_reset_opens;
     @(posedge i_clk) !i_rst_n |-> (&o_port_clk_en && &o_unit_clk_en && !o_group_gating
         && (o_bank_sleep == '0));
@@ -158,25 +202,34 @@ module dfh_pmu
   a_reset_opens :
   assert property (p_reset_opens);
 
-  property p_test_mode_opens;
-    @(posedge i_clk) i_test_mode |-> (&o_port_clk_en && &o_unit_clk_en && !o_group_gating
-        && (o_bank_sleep == '0));
-  endproperty
-  a_test_mode_opens :
-  assert property (p_test_mode_opens);
+  // a wake opens the gate for the next cycle
+  logic [NUM_PORTS-1:0] port_wake_r;
+  logic [NUM_UNITS-1:0] unit_wake_r;
 
-  // a request is served in its own cycle
-  property p_port_wake_served;
-    @(posedge i_clk) disable iff (!i_rst_n) ((i_port_wake | i_port_busy) & ~o_port_clk_en) == '0;
-  endproperty
-  a_port_wake_served :
-  assert property (p_port_wake_served);
+  always_ff @(posedge i_clk) begin
+    port_wake_r <= i_port_wake;
+    unit_wake_r <= i_unit_wake;
+  end
 
-  property p_unit_req_served;
+  property p_wake_opens;
+    @(posedge i_clk) disable iff (!i_rst_n) ((port_wake_r & ~o_port_clk_en) == '0) &&
+        ((unit_wake_r & ~o_unit_clk_en) == '0);
+  endproperty
+  a_wake_opens :
+  assert property (p_wake_opens);
+
+  // work finds its clock running
+  property p_port_busy_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_port_busy & ~o_port_clk_en) == '0;
+  endproperty
+  a_port_busy_clocked :
+  assert property (p_port_busy_clocked);
+
+  property p_unit_work_clocked;
     @(posedge i_clk) disable iff (!i_rst_n) ((i_unit_req | i_unit_busy) & ~o_unit_clk_en) == '0;
   endproperty
-  a_unit_req_served :
-  assert property (p_unit_req_served);
+  a_unit_work_clocked :
+  assert property (p_unit_work_clocked);
 
   // without permission every group gate is open
   property p_groups_open;

@@ -77,6 +77,7 @@ module dfh_rx
       .i_rx_tkeep   (i_rx_tkeep),
       .i_rx_tlast   (i_rx_tlast),
       .i_rx_tuser   (i_rx_tuser),
+      .i_clk_en     (i_clk_en),
       .i_run        (run),
       .o_beat_valid (in_valid),
       .o_beat       (in_beat),
@@ -296,7 +297,9 @@ module dfh_rx
     end
   end
 
-  assign o_busy = (drain_count_r != '0) || (wr_ptr != free_ptr) || (commit_ptr != done_ptr)
+  // A beat in the input stage counts as busy, and a beat at the MAC input wakes the port, so the
+  // gated stages run in the cycle the beat leaves the input register.
+  assign o_busy = in_valid || (drain_count_r != '0) || (wr_ptr != free_ptr) || (commit_ptr != done_ptr)
       || o_sum_valid || o_dlv_valid || o_hold_valid || (cnt_inc_r != '0);
 
 `ifndef SYNTHESIS

@@ -16,6 +16,7 @@ module dfh_rx_input
     input logic                  i_rx_tuser,
 
     // beat to the gated stages, taken at every edge that i_run lets through
+    input  logic      i_clk_en,
     input  logic      i_run,
     output logic      o_beat_valid,
     output mac_beat_t o_beat,
@@ -61,24 +62,28 @@ module dfh_rx_input
   end
 
   // elastic buffer, bypassed while it is empty and the gated stages run
-  mac_beat_t                  held_r     [HOLD_BEATS];
+  mac_beat_t                  held_r         [HOLD_BEATS];
   logic      [HOLD_PTR_W-1:0] held_wr_r;
   logic      [HOLD_PTR_W-1:0] held_rd_r;
   logic                       held_empty;
   logic                       held_full;
   logic                       push;
   logic                       pop;
+  logic                       held_enable;
+  logic                       control_enable;
   logic                       held_clk;
 
-  assign held_empty = (held_wr_r == held_rd_r);
-  assign held_full  = (held_wr_r - held_rd_r) == HOLD_PTR_W'(HOLD_BEATS);
-  assign push       = in_valid_r && !(i_run && held_empty);
-  assign pop        = i_run && !held_empty;
+  assign held_empty     = (held_wr_r == held_rd_r);
+  assign held_full      = (held_wr_r - held_rd_r) == HOLD_PTR_W'(HOLD_BEATS);
+  assign push           = in_valid_r && !(i_run && held_empty);
+  assign pop            = i_run && !held_empty;
 
   // the valid flag and the pointers change only with a beat in the register or the buffer
+  assign control_enable = i_rx_tvalid || in_valid_r || !held_empty || !i_rst_n;
+
   dfh_clk_gate u_control_gate (
       .i_clk      (i_clk),
-      .i_enable   (i_rx_tvalid || in_valid_r || !held_empty || !i_rst_n),
+      .i_enable   (control_enable),
       .i_test_mode(i_test_mode),
       .o_clk      (control_clk)
   );
@@ -97,9 +102,13 @@ module dfh_rx_input
     end
   end
 
+  // The enable leaves out the test mode that push sees through i_run, so it covers every push
+  // while the gate itself adds the test mode.
+  assign held_enable = in_valid_r && !(i_clk_en && held_empty);
+
   dfh_clk_gate u_held_gate (
       .i_clk      (i_clk),
-      .i_enable   (push),
+      .i_enable   (held_enable),
       .i_test_mode(i_test_mode),
       .o_clk      (held_clk)
   );
@@ -112,7 +121,7 @@ module dfh_rx_input
 
   assign o_beat_valid = held_empty ? in_valid_r : 1'b1;
   assign o_beat       = held_empty ? in_beat_r : held_r[held_rd_r[HOLD_PTR_W-2:0]];
-  assign o_wake       = in_valid_r || !held_empty;
+  assign o_wake       = i_rx_tvalid;
 
 `ifndef SYNTHESIS
   property p_keep_contiguous;
@@ -133,6 +142,19 @@ module dfh_rx_input
   endproperty
   a_held_no_overflow :
   assert property (p_held_no_overflow);
+
+  // every push and every pointer or valid change finds its gate open
+  property p_held_gate_open;
+    @(posedge i_clk) disable iff (!i_rst_n) push |-> held_enable;
+  endproperty
+  a_held_gate_open :
+  assert property (p_held_gate_open);
+
+  property p_control_gate_open;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_rx_tvalid || push || pop) |-> control_enable;
+  endproperty
+  a_control_gate_open :
+  assert property (p_control_gate_open);
 
   property p_held_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) (held_wr_r - held_rd_r) <= HOLD_PTR_W'(HOLD_BEATS);
