@@ -493,6 +493,70 @@ the stop has lasted longer than the longest fill (255 tokens of 65,535 us), and
 every bucket is filled at once on the restart, which also keeps the time
 differences of the buckets inside 32 bits.
 
+Clock enables
+-------------
+
+Every clock gate is a ``dfh_clk_gate``, a latch that is transparent while the
+clock is low followed by an AND. An enable must settle at the latch before the
+falling edge, less the 260 ps of setup uncertainty, so that no time is borrowed
+through the latch into the high phase. Every enable is therefore a flop with at
+most a few gates after it. ``i_test_mode`` is ORed in at the latch and enters
+no enable logic, and reset opens each gate through one OR, so that every gated
+flop sees an edge in a reset of one cycle.
+
+The unit and port enables are flops in ``dfh_pmu_idle``, computed in the cycle
+before they apply from the block's own activity and from the wakes that
+``dfh_top`` builds from the units that feed it. A unit's requests are often
+decided late in the cycle that sends them (the offer takes of ``dfh_seq`` pass
+more than 30 logic levels), so they reach only the D input of the enable flop
+and the idle count. Where a unit offers work through a handshake
+(``dfh_rcv`` to ``dfh_hdr``, ``dfh_out`` to ``dfh_dma``), ``dfh_top`` masks the
+ready with the consumer's enable, and the valid wakes the consumer for the next
+cycle. ``a_unit_work_clocked`` in ``dfh_top`` checks that every unit is clocked
+in each cycle with a request or busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Enable
+     - Levels after the flop
+   * - Unit gates in ``dfh_top``, ``u_clk_gate`` of ``dfh_rx``
+     - Enable flop of ``dfh_pmu_idle``, ORed with reset and with ``PMU_CONTROL``
+       bit 0 clear.
+     - 1
+   * - ``u_count_gate`` of ``dfh_pmu_idle``
+     - The same enable, and for a bank the flop of its activity in the cycle
+       before.
+     - 1
+   * - ``u_status_gate`` of ``dfh_pmu``
+     - Enable flops against the status bits.
+     - 5
+   * - ``u_in_gate``, ``u_control_gate``, ``u_held_gate`` of ``dfh_rx_input``
+     - ``i_rx_tvalid``, the input valid flop, the beat buffer pointers and the
+       port enable.
+     - 4
+   * - ``u_front_gate`` of ``dfh_csr``
+     - The AXI4-Lite valids.
+     - 1
+   * - ``u_regs_gate`` of ``dfh_csr``
+     - Holding flags, engine, bridge and command states, the interrupt
+       acknowledgements, the halt flop of ``dfh_seq`` and the error flop of
+       ``dfh_dma``.
+     - 2
+   * - ``u_count_gate`` of ``dfh_csr``
+     - The counter event flop of ``dfh_seq``, the engine state and the counter
+       pipeline valids.
+     - 1
+   * - ``u_port_count_gate`` of ``dfh_csr``
+     - The counter pulse flops of the eight ports.
+     - 5
+
+The levels are those of the worst path to each latch in ``make synth-pmu``,
+``make synth-rx`` and ``make synth-csr``, where the ports of a unit stand for
+the flops of its neighbours. The group gates of ``dfh_gap`` and ``dfh_out`` take
+the write enables of their own unit.
+
 Latency budget
 --------------
 

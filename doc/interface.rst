@@ -1121,43 +1121,61 @@ Power management
 ----------------
 
 The power manager stops the clock of every port and central unit that has been
-idle for ``PMU_IDLE`` consecutive cycles and restarts it in the first cycle
+idle for ``PMU_IDLE`` consecutive cycles and restarts it for the first cycle
 that brings work. A port is gated behind its input register. Gating is off
 after reset and is enabled by ``PMU_CONTROL`` bit 0.
 
-A block counts as idle in a cycle in which it is neither asked for work nor
-busy. A request opens the clock in its own cycle, so a unit that is asked for
-work in a cycle is clocked in that cycle. The busy lines of ``dfh_gap``,
-``dfh_buf`` and ``dfh_dma`` are exact: each is set whenever the unit's state would change at
-the next edge without a request. The other blocks report the work they hold
-at their boundaries, and ``PMU_IDLE`` values below 16 act as 16 so that their
-pipelines drain before the clock stops.
+A block counts as active in a cycle in which it is asked for work or busy, and
+as idle in any other cycle. Every clock enable is a flop, so the decision to
+clock a block in a cycle is taken in the cycle before. A block is clocked in a
+cycle when gating is off, when it was active or woken in the cycle before, or
+when fewer than ``PMU_IDLE`` idle cycles have passed since it was last active.
+A block is woken by the blocks that feed it, one cycle ahead of the work they
+may send, as the table below gives. A wake opens the clock for one cycle and
+does not restart the idle count, which advances only in cycles in which the
+block is clocked. A unit counts as recently active in a cycle in which it is
+active or was active in one of the 16 cycles before.
+
+The busy lines of ``dfh_gap``, ``dfh_buf`` and ``dfh_dma`` are exact: each is
+set whenever the unit's state would change at the next edge without a request.
+The other blocks report the work they hold at their boundaries, and
+``PMU_IDLE`` values below 16 act as 16 so that their pipelines drain before
+the clock stops.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
      - Status bit
+     - Woken by
      - Requests
      - Busy
    * - Port p
      - p
-     - A MAC beat.
-     - A held beat, a frame or summary in the port FIFO, a row on its way out.
+     - A MAC beat at the input register.
+     - None.
+     - A beat in the input register or beat buffer, a frame or summary in the
+       port FIFO, a row on its way out.
    * - ``dfh_lkp``
      - 8
+     - A port recently active, the register file clocked.
      - A summary offered by any port, a command.
      - Initialization, a command or lookup in flight.
    * - ``dfh_hdr``
      - 9
-     - A lookup result, an event, a table access.
+     - ``dfh_lkp`` recently active, an expiry event offered by ``dfh_rcv``,
+       the register file clocked.
+     - A lookup result, an event from the register file, an expiry event
+       taken, a table access.
      - Initialization, a packet or table read in flight.
    * - ``dfh_seq``
      - 10
+     - ``dfh_hdr``, ``dfh_gap`` or ``dfh_buf`` recently active.
      - A packet or event from ``dfh_hdr``.
      - Initialization, a decision or any of its outputs in flight.
    * - ``dfh_gap``
      - 11
+     - ``dfh_hdr``, ``dfh_seq`` or ``dfh_buf`` recently active.
      - A command, a gap record or control element taken, a pipeline read,
        freed cells from ``dfh_buf``.
      - Initialization, a queued command, a release queue with elements (head,
@@ -1165,6 +1183,7 @@ pipelines drain before the clock stops.
        release entry in flight, a node read, an empty offer with free entries.
    * - ``dfh_buf``
      - 12
+     - A port, ``dfh_seq`` or ``dfh_gap`` recently active.
      - A first cell taken, a hold entry, a hold row from any port, a dequeue
        request.
      - Initialization, a header or row write waiting in the skid, a tail row,
@@ -1173,18 +1192,22 @@ pipelines drain before the clock stops.
        request.
    * - ``dfh_rcv``
      - 13
+     - A gap record taken by ``dfh_seq`` in the cycle or the cycle before, the
+       register file clocked.
      - A gap update, a register access.
      - Initialization, a register read in flight, a gap update not yet
        applied, an open gap record, an expiry waiting for its slot, a request
        job queued, a request frame being built or sent.
    * - ``dfh_out``
      - 14
+     - A port, ``dfh_seq``, ``dfh_gap`` or ``dfh_buf`` recently active.
      - A delivery-order entry, a delivered row, a release entry or row.
-     - A record in progress, a stall, a quiesce report, a direct delivery
-       outstanding.
+     - A record in progress, its own stall, a quiesce report, a direct
+       delivery outstanding.
    * - ``dfh_dma``
      - 15
-     - A message beat, a write response, an interrupt acknowledgement.
+     - A message beat offered, the register file clocked.
+     - A message beat taken, a write response, an interrupt acknowledgement.
      - A ring enable or disable not yet taken, an interrupt due, an interrupt
        timer between its first record and its interrupt (at most 2^24 us), a
        beat or lost-range record being admitted, a queued lost-range record, a
@@ -1192,10 +1215,24 @@ pipelines drain before the clock stops.
        write response outstanding.
 
 A port keeps its input register and a buffer of four beats clocked at all
-times. The first beat of a frame at a gated port restarts the port's clock in
-the cycle it leaves the input register, so the frame is neither lost nor
-delayed. Beats that arrive before the clock runs are held in the buffer and
-replayed in order.
+times. The first beat of a frame at a gated port wakes the port as it enters
+the input register, so the port's clock runs in the cycle the beat leaves it
+and the frame is neither lost nor delayed. The buffer holds beats that leave
+the input register while the port's clock is stopped and replays them in
+order. In the block this does not happen, because the wake comes a cycle
+ahead.
+
+``dfh_hdr`` takes an expiry event from ``dfh_rcv``, and ``dfh_dma`` takes a
+message beat from ``dfh_out``, only in a cycle in which its own clock runs. An
+event or beat offered to a stopped unit wakes it and is taken one cycle later,
+so an open gap or a message stream that does not reach the rings keeps
+neither unit clocked.
+
+Because every enable is known a cycle ahead, a unit that receives its work in
+the cycle it is decided must be clocked whenever that work can come.
+``dfh_seq`` takes a first cell from ``dfh_buf`` in its decision cycle, so
+``dfh_buf`` runs in every cycle after one in which ``dfh_seq`` was recently
+active, also at line rate with nothing held.
 
 Recovery engine
 ~~~~~~~~~~~~~~~
@@ -1237,15 +1274,18 @@ access. ``i_test_mode`` or ``i_rst_n`` low opens all three.
        front stage, a lookup or channel command in flight, a request to the
        table port of ``dfh_hdr`` or the register window of ``dfh_rcv`` in
        flight, a channel event waiting for ``dfh_hdr``, a ring interrupt
-       acknowledgement, a DMA write error or channel halt arriving, or a
-       free gap-record count below the lowest seen since the last
-       ``GAP_STATUS`` read.
+       acknowledgement, or a DMA write error or channel halt arriving.
    * - Channel counters
      - A counter event from ``dfh_seq``, a counter read waiting for its
        slot, an update or read in the counter pipeline, or the
        initialization walk.
    * - Port counters
      - A counter pulse from any port, or a registered pulse not yet added.
+
+The fewest free gap records of ``GAP_STATUS`` are tracked on the
+free-running clock, because the count can dip for a single cycle. Every
+enable of these gates is a flop of the block or of the unit that sends the
+event, with a few gates after it.
 
 Nothing seen at the ports depends on these gates. An access accepted in the
 first cycle after a long idle period is answered with the latency and the
@@ -1316,11 +1356,13 @@ stay clocked:
 
 Each heartbeat clocks its port, ``dfh_lkp``, ``dfh_hdr``, ``dfh_seq`` and
 ``dfh_gap`` (one pipeline read), each for ``PMU_IDLE`` idle cycles after its
-last work, and ``dfh_out`` when the heartbeat produces a marker. The port counters and the
-channel counters of ``dfh_csr`` run only in the cycles of the heartbeat's
-counter updates. ``dfh_rcv`` is
-clocked only while a gap that a heartbeat opened is waiting. ``dfh_buf`` stays
-gated unless packets are held. A channel group is clocked only in the cycles in
+last work, and ``dfh_out`` when the heartbeat produces a marker. ``dfh_buf`` and
+``dfh_out`` also run, with no idle time of their own, in the cycles in which the
+port and the pipeline units wake them, which end 17 cycles after the last of
+these was active. The port counters and the channel counters of ``dfh_csr`` run
+only in the cycles of the heartbeat's counter updates. ``dfh_rcv`` is clocked
+only while a gap that a heartbeat opened is waiting. A channel group is clocked
+only in the cycles in
 which an entry of one of its channels arrives at or leaves ``dfh_out``, or
 ``dfh_gap`` writes one of its channels.
 
@@ -1347,9 +1389,9 @@ Where requests meet
    * - Lookup command and channel command at once
      - Independent; they complete in any order.
    * - ``PMU_CONTROL`` or ``PMU_IDLE`` write while blocks are gated
-     - The new value applies from the cycle after the write. Clearing bit 0 restarts every clock and bank at once. A larger ``PMU_IDLE`` restarts a block whose idle count is below it.
+     - The new value applies from the cycle after the write. Clearing bit 0 restarts every clock and bank at once. A larger ``PMU_IDLE`` restarts a block whose idle count is below it, from the cycle after the new value applies.
    * - MAC beat in the cycle its port is gated
-     - The beat is held and replayed. The port's clock runs from the next cycle.
+     - The beat wakes the port, whose clock runs from the next cycle, when the beat leaves the input register.
 
 Reset and initialization
 ------------------------
