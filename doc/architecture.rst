@@ -531,7 +531,7 @@ in each cycle with a request or busy.
      - 1
    * - ``u_status_gate`` of ``dfh_pmu``
      - Enable flops against the status bits.
-     - 5
+     - 4
    * - ``u_in_gate``, ``u_control_gate``, ``u_held_gate`` of ``dfh_rx_input``
      - ``i_rx_tvalid``, the input valid flop, the beat buffer pointers and the
        port enable.

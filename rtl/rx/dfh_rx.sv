@@ -299,8 +299,8 @@ module dfh_rx
 
   // A beat in the input stage counts as busy, and a beat at the MAC input wakes the port, so the
   // gated stages run in the cycle the beat leaves the input register.
-  assign o_busy = in_valid || (drain_count_r != '0) || (wr_ptr != free_ptr) || (commit_ptr != done_ptr)
-      || o_sum_valid || o_dlv_valid || o_hold_valid || (cnt_inc_r != '0);
+  assign o_busy = in_valid || (drain_count_r != '0) || (wr_ptr != free_ptr)
+      || (commit_ptr != done_ptr) || o_sum_valid || o_dlv_valid || o_hold_valid || (cnt_inc_r != '0);
 
 `ifndef SYNTHESIS
   // summaries taken but not yet decided
