@@ -94,7 +94,8 @@ module dfh_buf_alloc
     );
   end
 
-  // bank choice
+  // bank choice, on the sleep state of the last cycle
+  logic [BANKS-1:0] sleep_r;
   logic [BANKS-1:0] candidate;
   logic [BANKS-1:0] in_use;
   logic [BANKS-1:0] spread;
@@ -103,13 +104,14 @@ module dfh_buf_alloc
   logic offer_need;
   logic [BANK_SEL_W:0] spare_pick;
   logic [BANK_SEL_W:0] offer_pick;
+  logic spare_claim;
   logic spare_fill;
   logic offer_fill;
 
   always_comb begin
     int taken;
     for (int bank = 0; bank < BANKS; bank++) begin
-      candidate[bank] = init_done_r && !i_bank_sleep[bank] && list_head_valid[bank];
+      candidate[bank] = init_done_r && !sleep_r[bank] && list_head_valid[bank];
       in_use[bank] = (bank_cells_r[bank] != '0);
     end
 
@@ -125,15 +127,19 @@ module dfh_buf_alloc
     preferred = candidate & (in_use | spread);
   end
 
-  // the spare is filled first because an accepted packet must never wait for a cell
-  assign spare_need = !spare_valid_r || i_spare_take;
+  // The picks use only registered state, so a take or a sleep input reaches the free lists
+  // through the final enables alone. A bank that fell asleep in this cycle is skipped by its
+  // enable and the refill comes one cycle later.
+  assign spare_need = !spare_valid_r;
   assign offer_need = !offer_valid_r || i_cell_take;
   assign spare_pick = pick(preferred, spare_ptr_r);
-  assign spare_fill = spare_need && spare_pick[BANK_SEL_W];
+  assign spare_claim = spare_need && spare_pick[BANK_SEL_W];
   assign offer_pick = pick(
-      preferred & ~(spare_fill ? BANKS'(1) << spare_pick[BANK_SEL_W-1:0] : '0), offer_ptr_r
+      preferred & ~(spare_claim ? BANKS'(1) << spare_pick[BANK_SEL_W-1:0] : '0), offer_ptr_r
   );
-  assign offer_fill = offer_need && offer_pick[BANK_SEL_W];
+  assign spare_fill = spare_claim && !i_bank_sleep[spare_pick[BANK_SEL_W-1:0]];
+  assign offer_fill = offer_need && offer_pick[BANK_SEL_W]
+      && !i_bank_sleep[offer_pick[BANK_SEL_W-1:0]];
 
   always_comb begin
     list_pop = '0;
@@ -155,14 +161,20 @@ module dfh_buf_alloc
       spare_cell_r  <= '0;
       offer_ptr_r   <= '0;
       spare_ptr_r   <= '0;
+      sleep_r       <= '0;
     end else begin
+      sleep_r <= i_bank_sleep;
+
       if (!init_done_r) begin
         init_cell_r <= init_cell_r + 1'b1;
         init_done_r <= (init_cell_r == BANK_FILL_W'(BANK_CELLS));
       end
 
-      if (spare_need) begin
-        spare_valid_r <= spare_fill;
+      // a spare take is never followed by another within four cycles, so the refill waits
+      if (i_spare_take) begin
+        spare_valid_r <= 1'b0;
+      end else if (spare_fill) begin
+        spare_valid_r <= 1'b1;
       end
       if (spare_fill) begin
         spare_cell_r <= {spare_pick[BANK_SEL_W-1:0], list_head_cell[spare_pick[BANK_SEL_W-1:0]]};
@@ -186,6 +198,7 @@ module dfh_buf_alloc
   logic [BANK_SEL_W:0] sleeper;
   logic short;
   logic wake_set;
+  logic recheck_r;
 
   always_comb begin
     awake_free  = '0;
@@ -194,13 +207,13 @@ module dfh_buf_alloc
     sleeper     = '0;
     for (int bank = 0; bank < BANKS; bank++) begin
       all_free = all_free + TOTAL_FILL_W'(list_count[bank]);
-      if (!i_bank_sleep[bank]) begin
+      if (!sleep_r[bank]) begin
         awake_free  = awake_free + TOTAL_FILL_W'(list_count[bank]);
         awake_banks = awake_banks + (BANK_SEL_W + 1)'(list_count[bank] != '0);
       end
     end
     for (int bank = BANKS - 1; bank >= 0; bank--) begin
-      if (i_bank_sleep[bank]) begin
+      if (sleep_r[bank]) begin
         sleeper = {1'b1, BANK_SEL_W'(bank)};
       end
     end
@@ -210,6 +223,34 @@ module dfh_buf_alloc
   assign short = (awake_free < TOTAL_FILL_W'(WAKE_FREE_CELLS))
       || (awake_banks < (BANK_SEL_W + 1)'(MIN_AWAKE_BANKS));
   assign wake_set = init_done_r && sleeper[BANK_SEL_W] && short;
+
+  // The wake check works on registered counts and sleep state, so the cycle after any change
+  // to them is clocked to let the check see it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recheck_r <= 1'b1;
+    end else begin
+      recheck_r <= !init_done_r || (list_push != '0) || (list_pop != '0)
+          || (sleep_r != i_bank_sleep);
+    end
+  end
+
+  // One adder per update port instead of one per bank. The two pops always name different
+  // banks, and a free to the bank of a pop cancels it. During the walk every bank holds the
+  // same count.
+  logic [BANK_SEL_W-1:0] free_bank;
+  logic [BANK_FILL_W-1:0] spare_bank_next;
+  logic [BANK_FILL_W-1:0] offer_bank_next;
+  logic [BANK_FILL_W-1:0] free_bank_next;
+  logic spare_bank_freed;
+  logic offer_bank_freed;
+
+  assign free_bank = i_free_cell[CELL_ID_W-1-:BANK_SEL_W];
+  assign spare_bank_freed = i_free_valid && (free_bank == spare_pick[BANK_SEL_W-1:0]);
+  assign offer_bank_freed = i_free_valid && (free_bank == offer_pick[BANK_SEL_W-1:0]);
+  assign spare_bank_next = bank_cells_r[spare_pick[BANK_SEL_W-1:0]] + 1'b1;
+  assign offer_bank_next = bank_cells_r[offer_pick[BANK_SEL_W-1:0]] + 1'b1;
+  assign free_bank_next = bank_cells_r[free_bank] - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,9 +263,23 @@ module dfh_buf_alloc
       if (wake_set) begin
         wake_req_r[sleeper[BANK_SEL_W-1:0]] <= 1'b1;
       end
+
       for (int bank = 0; bank < BANKS; bank++) begin
-        bank_cells_r[bank] <= bank_cells_r[bank] + BANK_FILL_W'(list_pop[bank])
-            - BANK_FILL_W'(list_push[bank]);
+        if (!init_done_r) begin
+          if (list_push[bank]) begin
+            bank_cells_r[bank] <= BANK_FILL_W'(BANK_CELLS - 1) - init_cell_r;
+          end
+        end else if (spare_fill && (spare_pick[BANK_SEL_W-1:0] == BANK_SEL_W'(bank))) begin
+          if (!spare_bank_freed) begin
+            bank_cells_r[bank] <= spare_bank_next;
+          end
+        end else if (offer_fill && (offer_pick[BANK_SEL_W-1:0] == BANK_SEL_W'(bank))) begin
+          if (!offer_bank_freed) begin
+            bank_cells_r[bank] <= offer_bank_next;
+          end
+        end else if (i_free_valid && (free_bank == BANK_SEL_W'(bank))) begin
+          bank_cells_r[bank] <= free_bank_next;
+        end
       end
     end
   end
@@ -238,9 +293,12 @@ module dfh_buf_alloc
   assign o_bank_wake_req = wake_req_r;
   assign o_free_cells = all_free;
 
-  // a refill, a wake request or a free-list read is the only change without a take or a free
-  assign o_busy = !init_done_r || spare_fill || offer_fill || (wake_req_r != '0) || wake_set ||
-      (list_busy != '0);
+  // Busy is built from flops and a few gates because it drives the clock enable. An empty
+  // offer or spare counts while any list has a head, even if its bank sleeps, because a wake
+  // follows.
+  assign o_busy = !init_done_r || recheck_r || (wake_req_r != '0) || (list_busy != '0)
+      || ((!spare_valid_r || !offer_valid_r) && (list_head_valid != '0))
+      || (sleep_r != i_bank_sleep);
 
 `ifndef SYNTHESIS
   property p_list_room;
