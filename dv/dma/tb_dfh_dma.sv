@@ -1759,6 +1759,18 @@ module tb_dfh_dma;
         if (ring_status[14].irq) $fatal(1, "time interrupt without a new record");
       end
 
+      // a record completed with IRQ_COUNT and IRQ_TIME at zero starts no timer, so the busy
+      // line falls once the writes are done and stays low
+      cfg_request[14].irq_time_us = 24'd0;
+      repeat (2) @(posedge clk);
+      send_spaced(14, 400, 10, 0);
+      wait_idle(100);
+      for (int i = 0; i < 3 * CYCLES_PER_US; i++) begin
+        @(posedge clk);
+        if (busy) $fatal(1, "block busy after a record with IRQ_COUNT and IRQ_TIME zero");
+        if (ring_status[14].irq) $fatal(1, "interrupt with IRQ_COUNT and IRQ_TIME zero");
+      end
+
       // once every interrupt is acknowledged, an enabled ring with nothing to write lets the
       // clock stop
       pulse_ack('1);

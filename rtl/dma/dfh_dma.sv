@@ -199,7 +199,14 @@ module dfh_dma
       .o_busy        (axi_busy)
   );
 
-  // rows in staging plus bursts and write-backs awaiting their response, per ring
+  // Rows in staging plus bursts and write-backs awaiting their response, per ring. A burst pop
+  // and an issue name the same ring, because a discarded burst carries its ring on the issue
+  // port too, so their change is formed once.
+  logic [INFLIGHT_W-1:0] issue_change;
+
+  assign issue_change = INFLIGHT_W'(issue_valid)
+      - (burst_pop ? INFLIGHT_W'(burst.last_beat) + 1'b1 : '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= '0;
@@ -208,8 +215,7 @@ module dfh_dma
         inflight_r[r] <= inflight_r[r]
             + INFLIGHT_W'(row_valid[0] && (row_meta[0].ring == RING_W'(r)))
             + INFLIGHT_W'(row_valid[1] && (row_meta[1].ring == RING_W'(r)))
-            + INFLIGHT_W'(issue_valid && (issue_ring == RING_W'(r)))
-            - ((burst_pop && (burst.ring == RING_W'(r))) ? INFLIGHT_W'(burst.last_beat) + 1'b1 : '0)
+            + ((issue_ring == RING_W'(r)) ? issue_change : '0)
             - INFLIGHT_W'(retire_valid && (retire_ring == RING_W'(r)));
       end
     end
@@ -218,6 +224,23 @@ module dfh_dma
   // interrupts and status
   logic [NUM_RINGS-1:0] irq;
   logic [NUM_RINGS-1:0] irq_busy;
+  logic [NUM_RINGS-1:0][IRQ_COUNT_W-1:0] irq_count;
+  logic [IRQ_COUNT_W:0] done_sum;
+  logic [IRQ_COUNT_W-1:0] done_count;
+
+  // completed records of one ring per cycle, added once for all rings
+  assign done_sum = {1'b0, irq_count[done_ring]} + (IRQ_COUNT_W + 1)'(done_records);
+
+  // an acknowledgement in the same cycle restarts the count from this completion
+  always_comb begin
+    if (i_irq_ack[done_ring]) begin
+      done_count = IRQ_COUNT_W'(done_records);
+    end else if (done_sum[IRQ_COUNT_W]) begin
+      done_count = '1;
+    end else begin
+      done_count = done_sum[IRQ_COUNT_W-1:0];
+    end
+  end
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     dfh_dma_irq #(
@@ -231,6 +254,8 @@ module dfh_dma
         .i_irq_time_us (i_ring_cfg[r].irq_time_us),
         .i_done_valid  (done_valid && (done_ring == RING_W'(r))),
         .i_done_records(done_records),
+        .i_count_sum   (done_count),
+        .o_count       (irq_count[r]),
         .o_irq         (irq[r]),
         .o_busy        (irq_busy[r])
     );
@@ -256,6 +281,12 @@ module dfh_dma
   endproperty
   a_idle_stable :
   assert property (p_idle_stable);
+
+  property p_pop_issue_ring;
+    @(posedge i_clk) disable iff (!i_rst_n) burst_pop |-> (issue_ring == burst.ring);
+  endproperty
+  a_pop_issue_ring :
+  assert property (p_pop_issue_ring);
 
   property p_error_stops;
     @(posedge i_clk) disable iff (!i_rst_n) error_valid |-> !stopped_r[error_ring];
