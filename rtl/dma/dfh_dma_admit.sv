@@ -63,7 +63,7 @@ module dfh_dma_admit
   assign in_span = (in_record.rec_type == REC_LOST) ? in_record.count : SEQ_W'(1);
 
   // the range end is added in two halves over two stages to keep 64-bit carries short
-  assign in_end_low = {1'b0, in_record.seq[HALF_W-1:0]} + {1'b0, in_span[HALF_W-1:0]};
+  assign in_end_low = select_add(in_record.seq[HALF_W-1:0], in_span[HALF_W-1:0]);
 
   // bytes past keep are written as zero
   always_comb begin

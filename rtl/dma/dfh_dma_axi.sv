@@ -64,6 +64,7 @@ module dfh_dma_axi
   logic [NUM_RINGS-1:0][31:0] producer_r;
   logic [NUM_RINGS-1:0][31:0] written_back_r;
   logic [NUM_RINGS-1:0] writeback_busy_r;
+  logic [NUM_RINGS-1:0] writeback_behind_r;
   logic [NUM_RINGS-1:0] writeback_pending;
   logic [NUM_RINGS-1:0] writeback_request;
   logic [NUM_RINGS-1:0][WAIT_W-1:0] writeback_wait_r;
@@ -73,8 +74,7 @@ module dfh_dma_axi
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      writeback_pending[r] = i_ring_enabled[r] && !writeback_busy_r[r]
-          && (producer_r[r] != written_back_r[r]);
+      writeback_pending[r] = i_ring_enabled[r] && !writeback_busy_r[r] && writeback_behind_r[r];
 
       // a write-back yields to waiting data bursts for a bounded time, so it costs little bandwidth
       writeback_request[r] = writeback_pending[r]
@@ -356,25 +356,40 @@ module dfh_dma_axi
   assign o_error_valid = b_valid_r && !b_okay_r && b_live;
   assign o_error_ring = b_entry_r.ring;
 
+  // producer and written-back values, with their difference kept in a flop for the busy line
+  logic [NUM_RINGS-1:0][31:0] producer_nxt;
+  logic [NUM_RINGS-1:0][31:0] written_back_nxt;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      producer_nxt[r] = producer_r[r];
+      written_back_nxt[r] = written_back_r[r];
+      if (i_ring_restart[r]) begin
+        producer_nxt[r] = '0;
+        written_back_nxt[r] = '0;
+      end else begin
+        if (o_done_valid && (o_done_ring == RING_W'(r))) begin
+          producer_nxt[r] = b_entry_r.producer;
+        end
+        if (issue_writeback && (writeback_ring == RING_W'(r))) begin
+          written_back_nxt[r] = producer_r[r];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      producer_r       <= '0;
-      written_back_r   <= '0;
-      writeback_busy_r <= '0;
-      writeback_wait_r <= '0;
+      producer_r         <= '0;
+      written_back_r     <= '0;
+      writeback_behind_r <= '0;
+      writeback_busy_r   <= '0;
+      writeback_wait_r   <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        if (i_ring_restart[r]) begin
-          producer_r[r]     <= '0;
-          written_back_r[r] <= '0;
-        end else begin
-          if (o_done_valid && (o_done_ring == RING_W'(r))) begin
-            producer_r[r] <= b_entry_r.producer;
-          end
-          if (issue_writeback && (writeback_ring == RING_W'(r))) begin
-            written_back_r[r] <= producer_r[r];
-          end
-        end
+        producer_r[r] <= producer_nxt[r];
+        written_back_r[r] <= written_back_nxt[r];
+        writeback_behind_r[r] <= (producer_nxt[r] != written_back_nxt[r]);
         if (!writeback_pending[r] || (issue_writeback && (writeback_ring == RING_W'(r)))) begin
           writeback_wait_r[r] <= '0;
         end else if (32'(writeback_wait_r[r]) != WRITEBACK_WAIT) begin

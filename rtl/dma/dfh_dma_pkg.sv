@@ -75,4 +75,16 @@ package dfh_dma_pkg;
     range_t range;
   } range_entry_t;
 
+  // 32-bit sum with carry out. The upper half is chosen by the carry of the lower half, because
+  // a 32-bit ripple behind an input delay does not fit in the cycle.
+  function automatic logic [32:0] select_add(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [16:0] high;
+    logic [16:0] high_carry;
+    low = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+    high = {1'b0, a[31:16]} + {1'b0, b[31:16]};
+    high_carry = {1'b0, a[31:16]} + {1'b0, b[31:16]} + 17'd1;
+    return low[16] ? {high_carry, low[15:0]} : {high, low[15:0]};
+  endfunction
+
 endpackage

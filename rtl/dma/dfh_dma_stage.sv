@@ -200,9 +200,10 @@ module dfh_dma_stage
       .o_count     (data_count)
   );
 
-  // work in hand
+  // work in hand. Without rows arriving the free count changes only after a data read, which
+  // data_valid_r already covers.
   assign o_busy = (write_ptr_r != data_ptr_r) || build_valid_r || data_valid_r || open_r
-      || o_burst_valid || o_data_valid || (o_free != free_nxt);
+      || o_burst_valid || o_data_valid;
 
   // staging banks
   for (genvar b = 0; b < 2; b++) begin : g_bank
