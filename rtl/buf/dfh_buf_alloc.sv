@@ -235,23 +235,6 @@ module dfh_buf_alloc
     end
   end
 
-  // One adder per update port instead of one per bank. The two pops always name different
-  // banks, and a free to the bank of a pop cancels it. During the walk every bank holds the
-  // same count.
-  logic [BANK_SEL_W-1:0] free_bank;
-  logic [BANK_FILL_W-1:0] spare_bank_next;
-  logic [BANK_FILL_W-1:0] offer_bank_next;
-  logic [BANK_FILL_W-1:0] free_bank_next;
-  logic spare_bank_freed;
-  logic offer_bank_freed;
-
-  assign free_bank = i_free_cell[CELL_ID_W-1-:BANK_SEL_W];
-  assign spare_bank_freed = i_free_valid && (free_bank == spare_pick[BANK_SEL_W-1:0]);
-  assign offer_bank_freed = i_free_valid && (free_bank == offer_pick[BANK_SEL_W-1:0]);
-  assign spare_bank_next = bank_cells_r[spare_pick[BANK_SEL_W-1:0]] + 1'b1;
-  assign offer_bank_next = bank_cells_r[offer_pick[BANK_SEL_W-1:0]] + 1'b1;
-  assign free_bank_next = bank_cells_r[free_bank] - 1'b1;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wake_req_r <= '0;
@@ -265,21 +248,8 @@ module dfh_buf_alloc
       end
 
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (!init_done_r) begin
-          if (list_push[bank]) begin
-            bank_cells_r[bank] <= BANK_FILL_W'(BANK_CELLS - 1) - init_cell_r;
-          end
-        end else if (spare_fill && (spare_pick[BANK_SEL_W-1:0] == BANK_SEL_W'(bank))) begin
-          if (!spare_bank_freed) begin
-            bank_cells_r[bank] <= spare_bank_next;
-          end
-        end else if (offer_fill && (offer_pick[BANK_SEL_W-1:0] == BANK_SEL_W'(bank))) begin
-          if (!offer_bank_freed) begin
-            bank_cells_r[bank] <= offer_bank_next;
-          end
-        end else if (i_free_valid && (free_bank == BANK_SEL_W'(bank))) begin
-          bank_cells_r[bank] <= free_bank_next;
-        end
+        bank_cells_r[bank] <= bank_cells_r[bank] + BANK_FILL_W'(list_pop[bank])
+            - BANK_FILL_W'(list_push[bank]);
       end
     end
   end
