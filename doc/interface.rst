@@ -277,8 +277,9 @@ behaves as disabled until software clears and sets its enable.
 A ring's interrupt rises when, since its last acknowledgement, the number of
 records (lost-range records included) whose writes completed reaches ``IRQ_COUNT`` (if not zero), or
 ``IRQ_TIME`` microseconds (384 cycles each, if not zero) have passed since the
-first such record. Writing 1 to ``STATUS`` bit 1 acknowledges it and restarts
-the count and the timer.
+first such record. The timer advances only in cycles in which ``IRQ_TIME`` is
+not zero, so time spent with ``IRQ_TIME`` at zero is not counted. Writing 1 to
+``STATUS`` bit 1 acknowledges it and restarts the count and the timer.
 
 Registers
 ---------
@@ -1169,8 +1170,9 @@ pipelines drain before the clock stops.
        request.
      - Initialization, a header or row write waiting in the skid, a tail row,
        a packet being read or discarded, release rows not yet taken, cells or
-       a packet report being freed, a free-list or offer refill, a bank wake
-       request.
+       a packet report being freed, a free-list or offer refill, an empty offer
+       or spare while a free list has cells, a bank wake request, a change of
+       ``o_bank_sleep``, the cycle after a free-list push or pop.
    * - ``dfh_rcv``
      - 13
      - A gap update, a register access.
@@ -1186,7 +1188,8 @@ pipelines drain before the clock stops.
      - 15
      - A message beat, a write response, an interrupt acknowledgement.
      - A ring enable or disable not yet taken, an interrupt due, an interrupt
-       timer between its first record and its interrupt (at most 2^24 us), a
+       timer of a ring with ``IRQ_TIME`` not zero between its first record and
+       its interrupt (at most 2^24 us), a
        beat or lost-range record being admitted, a queued lost-range record, a
        staged row or burst, an address or data beat or write-back waiting, a
        write response outstanding.
@@ -1282,7 +1285,9 @@ A buffer bank with no cells in use is put to sleep after the same idle time
 when ``PMU_CONTROL`` bits 0 and 1 are set. A bank that holds cells never
 sleeps. Two banks with free cells stay awake, the partly used banks and then
 the lowest empty ones, because ``dfh_buf`` asks for a wake whenever fewer than
-two awake banks have free cells or fewer than 256 free cells are awake. The
+two awake banks have free cells or fewer than 256 free cells are awake. It
+checks this on the sleep state of the cycle before, so a request follows the
+bank sleep change that causes it by two cycles. The
 offered first cell and the enqueue spare count as used, so the banks that hold
 them are partly used even when the buffer holds no packet, and which two banks
 stay awake depends on where those cells were taken. A sleeping bank is
@@ -1308,9 +1313,10 @@ stay clocked:
      - Never gated, because they must see arriving work and register
        accesses.
    * - ``dfh_dma``
-     - Busy while the interrupt timer of a ring runs, from the ring's first
-       completed record after an acknowledgement until its interrupt rises,
-       or for 2^24 us when it does not rise.
+     - Busy while the interrupt timer of a ring with ``IRQ_TIME`` not zero
+       runs, from the ring's first completed record after an acknowledgement
+       until its interrupt rises, or for 2^24 us when it does not rise. With
+       ``IRQ_TIME`` zero on every ring, the unit is clocked only for its writes.
    * - Two buffer banks
      - Kept awake for the next allocation.
 
