@@ -295,6 +295,17 @@ cell taken from the offer is followed by exactly one hold entry for it. A
 popped element is presented to ``dfh_out`` in the cycle after the pop, and the
 engine pops only on ``i_rel_room``.
 
+The allocator of ``dfh_buf`` picks the banks for the offered first cell and the
+enqueue spare from registered state only: the free-list heads, the bank cell
+counts and the bank sleep state of the cycle before. A cell take and the
+present sleep state act only on the final pop enables, so a bank that falls
+asleep in the cycle of a pick is skipped and its refill follows a cycle later.
+The spare is refilled in the cycle after its take, which costs no rate because
+a packet takes a spare at most once in four rows. The busy line of
+``dfh_buf`` is built from flops and a few gates, and it is set in the cycle
+after every free-list push or pop and every sleep change so that the wake
+check, which works on registered counts, sees the new state.
+
 ``dfh_seq`` reports every gap it opens, changes, splits or closes to
 ``dfh_rcv`` as ``gap_update_t`` (up to four per decision). ``dfh_rcv`` arms the
 record's timer and sends its expiries and request outcomes back as
@@ -691,10 +702,10 @@ timed. The whole block has no slack figure (see the README's known issues).
      - +912.8
      - +1,077.9
    * - ``dfh_dma``
-     - 117,140
-     - +186.6
-     - +864.0
-     - +807.2
+     - 118,309
+     - +80.3
+     - +617.6
+     - +563.5
    * - ``dfh_csr``
      - 51,740
      - +890.1
@@ -711,12 +722,24 @@ timed. The whole block has no slack figure (see the README's known issues).
      - no RAM
      - no RAM
 
+The rows of ``dfh_dma`` and ``dfh_buf`` were measured with the 260 ps of setup
+clock uncertainty in ``syn/dfh_top.sdc``.
+
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range
 RAM (``u_admit.u_range_ram``) in the decision cycle, and the upper half is
 finished from registers between the staging row register and the staging RAM,
 because a 64-bit borrow chain does not fit behind the RAM's read time. No row
-waits an extra cycle for it.
+waits an extra cycle for it. The end of a dropped range is added in the same
+two halves, the lower one in the input stage and the upper one in the decision
+stage. The lower half chooses between two sums of its upper 16 bits by the
+carry of its lower 16 bits, because the synthesized adders ripple and a 32-bit
+chain behind the input delay does not fit.
+
+The interrupt count of every ring in ``dfh_dma`` is updated by one shared
+adder, because write responses complete one ring per cycle. The in-flight
+count of each ring takes the rows entering staging, a burst leaving staging
+together with its issue as one change, and the response that retires it.
 
 ``make pnr UNIT=<unit>`` lays out one unit with the stock OpenROAD flow from
 ``syn/pnr/config.mk`` and ``syn/pnr/dfh.sdc``: the slang front end, the macro
