@@ -712,10 +712,10 @@ timed. The whole block has no slack figure (see the README's known issues).
      - +1,860.9
      - +890.1
    * - ``dfh_buf``
-     - 117,532
-     - +73.4
-     - +1,340.3
-     - +1,984.7
+     - 117,520
+     - +235.2
+     - +1,250.9
+     - +1,724.7
    * - ``dfh_pmu``
      - 3,815
      - +957.8
