@@ -11,9 +11,35 @@ package dfh_out_pkg;
   localparam int STAGE_ROOM = 2;
   localparam int RELROW_SLOTS = 2;
 
-  // per-channel counts of work inside the unit
+  // Per-channel counts of work inside the unit. They run through maximal-length feedback
+  // sequences (x^7 + x^6 + 1 and x^5 + x^3 + 1) instead of binary, because a step then only
+  // moves bits and 512 channels need no adders. A count is only ever compared with zero.
   localparam int DIRECT_COUNT_W = 7;
   localparam int POPPED_COUNT_W = 5;
+
+  function automatic logic [DIRECT_COUNT_W-1:0] direct_step_up(logic [DIRECT_COUNT_W-1:0] count);
+    return {count[5:0], count[6] ^ count[5]};
+  endfunction
+
+  function automatic logic [DIRECT_COUNT_W-1:0] direct_step_down(logic [DIRECT_COUNT_W-1:0] count);
+    return {count[0] ^ count[6], count[6:1]};
+  endfunction
+
+  function automatic logic [POPPED_COUNT_W-1:0] popped_step_up(logic [POPPED_COUNT_W-1:0] count);
+    return {count[3:0], count[4] ^ count[2]};
+  endfunction
+
+  function automatic logic [POPPED_COUNT_W-1:0] popped_step_down(logic [POPPED_COUNT_W-1:0] count);
+    return {count[0] ^ count[3], count[4:1]};
+  endfunction
+
+  // zero, one, and the largest count, which a further step would wrap to zero
+  localparam logic [DIRECT_COUNT_W-1:0] DIRECT_ZERO = DIRECT_COUNT_W'(1);
+  localparam logic [DIRECT_COUNT_W-1:0] DIRECT_ONE = direct_step_up(DIRECT_ZERO);
+  localparam logic [DIRECT_COUNT_W-1:0] DIRECT_LAST = direct_step_down(DIRECT_ZERO);
+  localparam logic [POPPED_COUNT_W-1:0] POPPED_ZERO = POPPED_COUNT_W'(1);
+  localparam logic [POPPED_COUNT_W-1:0] POPPED_ONE = popped_step_up(POPPED_ZERO);
+  localparam logic [POPPED_COUNT_W-1:0] POPPED_LAST = popped_step_down(POPPED_ZERO);
 
   // row window between the port reader and the walk
   localparam int WINDOW_ROWS = 8;

@@ -70,8 +70,8 @@ module dfh_out_stage
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int s = 0; s < STAGE_DEPTH; s++) begin
         if (i_direct_leave && (rel_r[c][s].channel == i_direct_leave_channel)
-            && (older_r[c][s] != '0)) begin
-          older_r[c][s] <= older_r[c][s] - 1'b1;
+            && (older_r[c][s] != DIRECT_ZERO)) begin
+          older_r[c][s] <= direct_step_down(older_r[c][s]);
         end
       end
       if (push[c]) begin
@@ -85,7 +85,7 @@ module dfh_out_stage
     for (int c = 0; c < NUM_CLASSES; c++) begin
       o_head_valid[c]   = (count_r[c] != '0);
       o_head[c]         = rel_r[c][rd_slot_r[c]];
-      o_head_waiting[c] = (older_r[c][rd_slot_r[c]] != '0);
+      o_head_waiting[c] = (older_r[c][rd_slot_r[c]] != DIRECT_ZERO);
     end
   end
 
