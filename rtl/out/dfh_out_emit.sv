@@ -78,6 +78,7 @@ module dfh_out_emit
   logic [KEEP_COUNT_W-1:0] keep_count;
   logic [OUT_KEEP_W-1:0] keep;
   logic [WINDOW_GRANULES-1:0][GRANULE_W-1:0] window_granules;
+  logic [GRANULE_INDEX_W:0][WINDOW_GRANULES-1:0][GRANULE_W-1:0] rotated;
   logic [BEAT_GRANULES-1:0][GRANULE_W-1:0] granules;
   logic [GRANULE_INDEX_W-1:0] first_granule;
 
@@ -133,13 +134,19 @@ module dfh_out_emit
     end
   end
 
-  // coarse shift, whole granules out of the circular window
+  // coarse shift, whole granules out of the circular window. The window is rotated in steps
+  // of 32 granules down to one, so the steps share their muxes across the beat.
   assign window_granules = i_window;
   assign first_granule   = window_start[WINDOW_ADDR_W-1:3];
   always_comb begin
-    for (int g = 0; g < BEAT_GRANULES; g++) begin
-      granules[g] = window_granules[first_granule+GRANULE_INDEX_W'(g)];
+    rotated[GRANULE_INDEX_W] = window_granules;
+    for (int level = GRANULE_INDEX_W - 1; level >= 0; level--) begin
+      for (int g = 0; g < WINDOW_GRANULES; g++) begin
+        rotated[level][g] = first_granule[level]
+            ? rotated[level+1][(g+(1<<level))%WINDOW_GRANULES] : rotated[level+1][g];
+      end
     end
+    granules = rotated[0][BEAT_GRANULES-1:0];
   end
 
   always_ff @(posedge i_clk) begin

@@ -56,7 +56,6 @@ module dfh_out_walk
   logic [LEN_W-1:0] remaining_r;
   logic [REL_OFFSET_W-1:0] field_last_r;
   logic [WINDOW_ADDR_W-1:0] field_addr_r;
-  logic [WINDOW_ADDR_W-1:0] field_next_addr_r;
   logic [BYTE_INDEX_W-1:0] start_r;
   logic [ROW_INDEX_W-1:0] base_r;
   logic [ROW_INDEX_W-1:0] free_row_r;
@@ -87,6 +86,7 @@ module dfh_out_walk
 
   // walk step
   logic [WINDOW_BYTES_TOTAL-1:0][7:0] window_bytes;
+  logic [WINDOW_ADDR_W:0][8*WINDOW_BYTES_TOTAL-1:0] field_rotated;
   logic [7:0] field_first;
   logic [7:0] field_second;
   logic [15:0] field_value;
@@ -136,10 +136,21 @@ module dfh_out_walk
   assign entry_field_offset = 9'(entry.framing.first_msg_offset) + 9'(entry.framing.len_offset);
   assign entry_remaining = {1'b0, entry.payload_len} - (LEN_W + 1)'(entry.framing.first_msg_offset);
 
-  // length field bytes from the window
+  // length field bytes from the window, rotated to the field in steps of 256 bytes down to one,
+  // which reads the two bytes for little more than the cost of one
   assign window_bytes = i_window;
-  assign field_first = window_bytes[field_addr_r];
-  assign field_second = window_bytes[field_next_addr_r];
+  always_comb begin
+    field_rotated[WINDOW_ADDR_W] = window_bytes;
+    for (int level = WINDOW_ADDR_W - 1; level >= 0; level--) begin
+      field_rotated[level] = field_addr_r[level] ? ((field_rotated[level+1] >> (8 << level))
+          | (field_rotated[level+1] << (8 * WINDOW_BYTES_TOTAL - (8 << level))))
+          : field_rotated[level+1];
+    end
+  end
+
+  assign field_first  = field_rotated[0][7:0];
+  assign field_second = field_rotated[0][15:8];
+
   always_comb begin
     if (!two_bytes_r) begin
       field_value = {8'd0, field_first};
@@ -331,7 +342,6 @@ module dfh_out_walk
       remaining_r <= entry_remaining[LEN_W] ? '0 : entry_remaining[LEN_W-1:0];
       field_last_r <= REL_OFFSET_W'(entry_field_offset) + REL_OFFSET_W'(entry_field_bytes) - 1'b1;
       field_addr_r <= {next_base_r[WINDOW_SLOT_W-1:0], 6'd0} + entry_field_offset;
-      field_next_addr_r <= {next_base_r[WINDOW_SLOT_W-1:0], 6'd0} + entry_field_offset + 1'b1;
       start_r <= {next_base_r, 6'd0} + BYTE_INDEX_W'(entry.framing.first_msg_offset);
       base_r <= next_base_r;
       free_row_r <= next_base_r + ROW_INDEX_W'(entry_rows);
@@ -341,12 +351,11 @@ module dfh_out_walk
       index_r <= '0;
     end else begin
       if (advance) begin
-        remaining_r       <= remaining_r - LEN_W'(msg_len);
-        field_last_r      <= field_last_r + REL_OFFSET_W'(msg_len);
-        field_addr_r      <= field_addr_r + WINDOW_ADDR_W'(msg_len);
-        field_next_addr_r <= field_next_addr_r + WINDOW_ADDR_W'(msg_len);
-        start_r           <= start_r + BYTE_INDEX_W'(msg_len);
-        found_r           <= found_r + 1'b1;
+        remaining_r  <= remaining_r - LEN_W'(msg_len);
+        field_last_r <= field_last_r + REL_OFFSET_W'(msg_len);
+        field_addr_r <= field_addr_r + WINDOW_ADDR_W'(msg_len);
+        start_r      <= start_r + BYTE_INDEX_W'(msg_len);
+        found_r      <= found_r + 1'b1;
       end
       if (push && (item == ITEM_MESSAGE)) begin
         index_r <= index_r + 1'b1;
