@@ -37,17 +37,20 @@ module dfh_out_queue #(
 
   logic prefetch_push;
   logic [WIDTH-1:0] prefetch_data;
-  logic prefetch_ready;
-  logic [PREFETCH_COUNT_W-1:0] prefetch_count;
+  logic prefetch_pop;
+  logic [PREFETCH_DEPTH-1:0][WIDTH-1:0] prefetch_r;
+  logic [PREFETCH_DEPTH-1:0][WIDTH-1:0] prefetch_shifted;
+  logic [PREFETCH_COUNT_W-1:0] prefetch_count_r;
+  logic [PREFETCH_COUNT_W-1:0] prefetch_fill;
   logic [TOTAL_W-1:0] total_nxt;
 
   // an entry skips the ram when nothing older is stored there
   assign ram_empty = (ram_count_r == '0);
   assign bypass = i_push && ram_empty && !read_pending_r
-      && (prefetch_count < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
+      && (prefetch_count_r < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
   assign ram_write = i_push && !bypass;
   assign ram_read = !ram_empty
-      && ((prefetch_count + PREFETCH_COUNT_W'(read_pending_r)) < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
+      && ((prefetch_count_r + PREFETCH_COUNT_W'(read_pending_r)) < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
 
   dfh_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -68,20 +71,30 @@ module dfh_out_queue #(
   assign prefetch_push = read_pending_r || bypass;
   assign prefetch_data = read_pending_r ? ram_rd_data : i_push_data;
 
-  dfh_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(PREFETCH_DEPTH)
-  ) u_prefetch (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(prefetch_push),
-      .o_push_ready(prefetch_ready),
-      .i_push_data (prefetch_data),
-      .o_pop_valid (o_head_valid),
-      .i_pop_ready (i_pop),
-      .o_pop_data  (o_head),
-      .o_count     (prefetch_count)
-  );
+  // The prefetch entries shift toward the head on a pop, so the head is a register and every
+  // entry bit is one three-way mux instead of a write enable and a read mux.
+  assign prefetch_pop  = i_pop && o_head_valid;
+  assign prefetch_fill = prefetch_count_r - PREFETCH_COUNT_W'(prefetch_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prefetch_count_r <= '0;
+    end else begin
+      prefetch_count_r <= prefetch_fill + PREFETCH_COUNT_W'(prefetch_push);
+    end
+  end
+
+  assign prefetch_shifted = prefetch_pop ? (prefetch_r >> WIDTH) : prefetch_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < PREFETCH_DEPTH; e++) begin
+      prefetch_r[e] <= (prefetch_push && (prefetch_fill == PREFETCH_COUNT_W'(e))) ? prefetch_data
+          : prefetch_shifted[e];
+    end
+  end
+
+  assign o_head_valid = (prefetch_count_r != '0);
+  assign o_head = prefetch_r[0];
 
   // occupancy
   always_comb begin
@@ -94,7 +107,7 @@ module dfh_out_queue #(
   end
 
   assign total_nxt = TOTAL_W'(ram_count_nxt) + TOTAL_W'(ram_read)
-      + TOTAL_W'(prefetch_count) + TOTAL_W'(prefetch_push) - TOTAL_W'(i_pop && o_head_valid);
+      + TOTAL_W'(prefetch_count_r) + TOTAL_W'(prefetch_push) - TOTAL_W'(i_pop && o_head_valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -131,7 +144,8 @@ module dfh_out_queue #(
   assert property (p_no_overflow);
 
   property p_prefetch_room;
-    @(posedge i_clk) disable iff (!i_rst_n) prefetch_push |-> prefetch_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        prefetch_push |-> (prefetch_count_r < PREFETCH_COUNT_W'(PREFETCH_DEPTH));
   endproperty
   a_prefetch_room :
   assert property (p_prefetch_room);
