@@ -7,7 +7,10 @@ module tb_dfh_out;
   localparam int STREAM = 0;
   localparam int RING = 1;
   localparam int SKID_MAX = 24;
-  localparam int STALL_LEVEL = 32;
+  // class queue depth and the skid that the stall leaves free
+  localparam int QUEUE_DEPTH = 64;
+  localparam int QUEUE_SKID = 32;
+  localparam int STALL_LEVEL = QUEUE_DEPTH - QUEUE_SKID;
   // entries the unit can hold between its class queues and its outputs
   localparam int PIPE_ENTRIES = 14;
   localparam int LATENCY_MAX = 7;
@@ -204,6 +207,7 @@ module tb_dfh_out;
   longint rate_beats;
   bit stall_phase;
   int stall_cycles;
+  bit room_phase;
 
   // measurements
   longint cycle;
@@ -1126,6 +1130,8 @@ module tb_dfh_out;
   longint cover_release_quiesce;
   longint cross_checked;
   longint cover_arrive_leave;
+  longint cover_direct_cancel;
+  longint cover_popped_cancel;
   bit previous_cand_select;
   bit previous_direct_arrive;
   logic [CHANNEL_W-1:0] previous_direct_channel;
@@ -1154,8 +1160,10 @@ module tb_dfh_out;
       if (u_dut.cand_select && previous_cand_select) cover_back_to_back++;
       if (u_dut.u_track.i_leave && !u_dut.u_track.i_leave_release && previous_direct_arrive
           && (u_dut.u_track.i_leave_channel == previous_direct_channel)
-          && u_dut.u_track.popped_busy_r[previous_direct_channel])
+          && u_dut.u_track.popped_busy_nxt[previous_direct_channel])
         cover_arrive_leave++;
+      if ((u_dut.u_track.direct_up & u_dut.u_track.direct_down) != '0) cover_direct_cancel++;
+      if ((u_dut.u_track.popped_up & u_dut.u_track.popped_down) != '0) cover_popped_cancel++;
       previous_direct_arrive = u_dut.u_track.i_direct_arrive;
       previous_direct_channel = u_dut.u_track.i_direct_channel;
       previous_cand_select = u_dut.cand_select;
@@ -1286,6 +1294,18 @@ module tb_dfh_out;
       end
       if (stall_phase && dlv_stall) stall_cycles++;
 
+      // with nothing leaving, the entries sent are the occupancy of the one class queue in use
+      if (room_phase && sent_history.size() == 3) begin
+        if (dlv_stall != (sent_history[1] > STALL_LEVEL)) begin
+          $fatal(1, "stall %0d with %0d entries queued, expected above %0d", dlv_stall,
+                 sent_history[1], STALL_LEVEL);
+        end
+      end
+      if (room_phase && sent_total > QUEUE_DEPTH) begin
+        $fatal(1, "%0d entries sent into a queue of %0d", sent_total, QUEUE_DEPTH);
+      end
+      if (room_phase && dlv_stall) stall_cycles++;
+
       // port rows
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (port_valid[p] && port_ready[p]) begin
@@ -1322,7 +1342,7 @@ module tb_dfh_out;
       if (channel_release[index] && unsent_direct[index] > 0) begin
         unsent_direct[index]--;
         last_direct_cycle[index] = cycle;
-        if (u_dut.u_track.popped_count_r[entry.channel] != '0) direct_during_flight++;
+        if (u_dut.u_track.popped_busy_nxt[entry.channel]) direct_during_flight++;
       end
       dlv_valid <= 1'b1;
       dlv <= entry;
@@ -1876,6 +1896,32 @@ module tb_dfh_out;
     drain();
   endtask
 
+  // The first entry of the class is a packet whose port holds its payload back, so nothing
+  // leaves the queue and the stall can be checked against the exact occupancy.
+  task automatic room_trial();
+    int index = pick(0, CHANNELS - 1);
+    dlv_entry_t head;
+    drain();
+    skid_full = 1'b1;
+    send_pct = 100;
+    head = make_packet(index, SHAPE_TINY, int'(CYCLE_LIMIT), 0, 0);
+    send_queue.push_back(head);
+    sent_total = 0;
+    sent_history.delete();
+    stall_cycles = 0;
+    room_phase = 1'b1;
+    while (stall_cycles < 40) begin
+      if (send_queue.size() < 2) begin
+        send_queue.push_back(make_marker(index, 0));
+      end
+      step();
+    end
+    room_phase = 1'b0;
+    skid_full = 1'b0;
+    port_queue[head.port][0].ready_cycle = cycle;
+    drain();
+  endtask
+
   // reset in the middle of traffic, then an entry in the first cycle out of reset
   task automatic reset_trial();
     random_traffic(pick(20, 120), 20);
@@ -1916,6 +1962,7 @@ module tb_dfh_out;
     skid_full = 1'b0;
     forced_port = -1;
     stall_phase = 1'b0;
+    room_phase = 1'b0;
     share_phase = 1'b0;
     release_on = 1'b0;
     reset_pop = 1'b0;
@@ -1966,6 +2013,7 @@ module tb_dfh_out;
 
     for (int round = 0; round < 2; round++) begin
       stall_trial();
+      room_trial();
     end
     $display("tb_dfh_out: stall trials done, %0d rises", stall_rises);
 
@@ -2018,6 +2066,8 @@ module tb_dfh_out;
         cover_direct_wait, cover_release_wait, cover_trim_straddle, trims_planned,
         cover_trim_below, all_below_planned, cover_back_to_back, cover_release_quiesce,
         direct_during_flight, room_refusals, cross_checked, cover_arrive_leave);
+    $display("tb_dfh_out: cover same-channel arrival and leave, direct %0d, popped %0d",
+             cover_direct_cancel, cover_popped_cancel);
     if (cover_direct_wait == 0 || cover_release_wait == 0 || cover_trim_straddle == 0
         || cover_trim_below == 0 || cover_back_to_back == 0 || cover_release_quiesce == 0
         || direct_during_flight == 0 || room_refusals == 0 || cross_checked == 0
