@@ -1111,7 +1111,7 @@ module tb_dfh_out;
         u_dut.beat_count);
     $display("wr_row %0d release %0d full %b, walk base %0d start %0d field_last %0d",
              u_dut.wr_row, u_dut.release_row, u_dut.window_full, u_dut.u_walk.base_r,
-             u_dut.u_walk.start_r, u_dut.u_walk.field_last_r);
+             u_dut.u_walk.start_r, u_dut.u_walk.field_last_byte_r);
   endfunction
 
   // internal events the random traffic should reach

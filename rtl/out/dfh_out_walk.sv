@@ -54,7 +54,7 @@ module dfh_out_walk
   logic [MIN_LEN_W-1:0] min_len_r;
   logic [LEN_W-1:0] payload_len_r;
   logic [LEN_W-1:0] remaining_r;
-  logic [REL_OFFSET_W-1:0] field_last_r;
+  logic [REL_OFFSET_W-1:0] field_last_byte_r;
   logic [WINDOW_ADDR_W-1:0] field_addr_r;
   logic [BYTE_INDEX_W-1:0] start_r;
   logic [ROW_INDEX_W-1:0] base_r;
@@ -163,10 +163,10 @@ module dfh_out_walk
 
   // one message per cycle
   assign msg_len = per_message_r ? WALK_LEN_W'(field_value) + WALK_LEN_W'(adder_r) : WALK_LEN_W'(remaining_r);
-  assign field_beyond = per_message_r ? (field_last_r >= REL_OFFSET_W'(payload_len_r)) : (remaining_r == '0);
+  assign field_beyond = per_message_r ? (field_last_byte_r >= REL_OFFSET_W'(payload_len_r)) : (remaining_r == '0);
   // the reader can still be behind the packet start, so the distance is signed
   assign rows_arrived = i_wr_row - base_r;
-  assign field_row_ahead = ROW_INDEX_W'(field_last_r[REL_OFFSET_W-1:6]) - rows_arrived;
+  assign field_row_ahead = ROW_INDEX_W'(field_last_byte_r[REL_OFFSET_W-1:6]) - rows_arrived;
   assign field_arrived = !per_message_r || field_row_ahead[ROW_INDEX_W-1];
   assign bad_len = per_message_r
       && ((msg_len < WALK_LEN_W'(min_len_r)) || (msg_len > WALK_LEN_W'(remaining_r)));
@@ -340,7 +340,7 @@ module dfh_out_walk
       min_len_r <= MIN_LEN_W'(entry.framing.len_offset) + MIN_LEN_W'(entry_field_bytes);
       payload_len_r <= entry.payload_len;
       remaining_r <= entry_remaining[LEN_W] ? '0 : entry_remaining[LEN_W-1:0];
-      field_last_r <= REL_OFFSET_W'(entry_field_offset) + REL_OFFSET_W'(entry_field_bytes) - 1'b1;
+      field_last_byte_r <= REL_OFFSET_W'(entry_field_offset) + REL_OFFSET_W'(entry_field_bytes) - 1'b1;
       field_addr_r <= {next_base_r[WINDOW_SLOT_W-1:0], 6'd0} + entry_field_offset;
       start_r <= {next_base_r, 6'd0} + BYTE_INDEX_W'(entry.framing.first_msg_offset);
       base_r <= next_base_r;
@@ -351,11 +351,11 @@ module dfh_out_walk
       index_r <= '0;
     end else begin
       if (advance) begin
-        remaining_r  <= remaining_r - LEN_W'(msg_len);
-        field_last_r <= field_last_r + REL_OFFSET_W'(msg_len);
-        field_addr_r <= field_addr_r + WINDOW_ADDR_W'(msg_len);
-        start_r      <= start_r + BYTE_INDEX_W'(msg_len);
-        found_r      <= found_r + 1'b1;
+        remaining_r       <= remaining_r - LEN_W'(msg_len);
+        field_last_byte_r <= field_last_byte_r + REL_OFFSET_W'(msg_len);
+        field_addr_r      <= field_addr_r + WINDOW_ADDR_W'(msg_len);
+        start_r           <= start_r + BYTE_INDEX_W'(msg_len);
+        found_r           <= found_r + 1'b1;
       end
       if (push && (item == ITEM_MESSAGE)) begin
         index_r <= index_r + 1'b1;
