@@ -54,8 +54,8 @@ module dfh_out_track
   logic [CHANNEL_W-1:0] leave_channel_r;
 
   logic direct_leave;
-  logic direct_leave_r;
-  logic release_leave_r;
+  logic pending_direct_leave;
+  logic pending_release_leave;
   logic [NUM_CHANNELS-1:0] direct_up;
   logic [NUM_CHANNELS-1:0] direct_down;
   logic [NUM_CHANNELS-1:0] popped_up;
@@ -95,8 +95,8 @@ module dfh_out_track
   end
 
   // decoded updates
-  assign direct_leave_r  = leave_r && !leave_release_r;
-  assign release_leave_r = leave_r && leave_release_r;
+  assign pending_direct_leave  = leave_r && !leave_release_r;
+  assign pending_release_leave = leave_r && leave_release_r;
 
   always_comb begin
     direct_up = '0;
@@ -104,9 +104,9 @@ module dfh_out_track
     popped_up = '0;
     popped_down = '0;
     direct_up[arrive_channel_r] = arrive_r;
-    direct_down[leave_channel_r] = direct_leave_r;
+    direct_down[leave_channel_r] = pending_direct_leave;
     popped_up[release_channel_r] = release_r;
-    popped_down[leave_channel_r] = release_leave_r;
+    popped_down[leave_channel_r] = pending_release_leave;
   end
 
   // The counts are linear feedback sequences, so a channel steps its count by moving bits
@@ -215,14 +215,14 @@ module dfh_out_track
 `ifndef SYNTHESIS
   property p_direct_leave_counted;
     @(posedge i_clk) disable iff (!i_rst_n)
-        direct_leave_r |-> (direct_count_r[leave_channel_r] != DIRECT_ZERO);
+        pending_direct_leave |-> (direct_count_r[leave_channel_r] != DIRECT_ZERO);
   endproperty
   a_direct_leave_counted :
   assert property (p_direct_leave_counted);
 
   property p_release_leave_counted;
     @(posedge i_clk) disable iff (!i_rst_n)
-        release_leave_r |-> (popped_count_r[leave_channel_r] != POPPED_ZERO);
+        pending_release_leave |-> (popped_count_r[leave_channel_r] != POPPED_ZERO);
   endproperty
   a_release_leave_counted :
   assert property (p_release_leave_counted);
