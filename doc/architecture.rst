@@ -74,9 +74,13 @@ the state between two slots.
 Flow control
 ------------
 
-Nothing upstream of the port FIFOs can stall. ``dfh_out`` raises its stall when
-any class queue has fewer free entries than the entries that can still be in
-flight behind the issue point. ``dfh_rcv`` raises its stall when its update
+Nothing upstream of the port FIFOs can stall. Each class queue of ``dfh_out``
+holds 64 entries and keeps 32 of them as skid for the entries that can still be
+in flight behind the issue point. Its stall (``o_dlv_stall``) is asserted two
+cycles after the cycle that presents an entry taking any class queue above 32
+entries, and it falls two cycles after a cycle in which every class queue holds
+32 or fewer. It is therefore never raised while every class queue has at least
+32 free entries. ``dfh_rcv`` raises its stall when its update
 queue has fewer than 96 free entries, room for 24 more decisions of four
 updates each. The arbiter then stops issuing, summaries wait
 in the port packet queues, and a port whose FIFO fills drops whole frames as
@@ -276,12 +280,26 @@ its channel are counted. The counts are kept in flops, because a direct arrival,
 a release arrival and a leave can change three channels in one cycle. With a
 RAM, the read for a leave would be issued before the write of a same-channel
 arrival in the cycle before it, the leave would clear the channel's direct-busy
-flag, and a popped element could overtake the direct delivery. ``dfh_gap`` takes
+flag, and a popped element could overtake the direct delivery. The arrivals and
+the leave of one cycle are registered and written into the counts in the next
+cycle, so the enables of the channel-group clock gates come straight from flops.
+Every read of a count (``o_direct_busy`` and the checks of the class queue heads
+and arrivals) takes the next state, so it already sees the registered update.
+An arrival and a leave of one channel in one cycle cancel. ``dfh_gap`` takes
 at least three cycles from a command to the first pop that the command allows,
 so a direct delivery decided before that pop is already counted when the engine
-checks ``o_direct_busy``. A released packet or message below the channel's next
-sequence is trimmed or dropped at release, which is how snapshot-covered data
-leaves. Every selected entry moves the channel's next sequence except a quiesce
+checks ``o_direct_busy``.
+
+The counts run through maximal-length linear feedback sequences instead of
+binary, with x^7 + x^6 + 1 for direct deliveries (126 at most) and x^5 + x^3 + 1
+for popped elements (30 at most). A step then only moves bits, so the 512
+channels need no adders, and a count is only ever compared with its zero state
+(``DIRECT_ZERO``, ``POPPED_ZERO``). The release staging keeps, per slot, the
+direct deliveries of its channel that are older than the element, in the same
+sequence, and steps it down on each direct leave of the channel.
+
+A released packet or message below the channel's next sequence is trimmed or
+dropped at release, which is how snapshot-covered data leaves. Every selected entry moves the channel's next sequence except a quiesce
 and a snapshot packet, direct or held, whose sequences are those of the snapshot
 line. ``dfh_out`` leaves both out of the selections that it passes to
 ``dfh_out_relrow``. A discarded packet never reaches ``dfh_out``, because
@@ -686,10 +704,10 @@ timed. The whole block has no slack figure (see the README's known issues).
      - +2,034.0
      - +880.5
    * - ``dfh_out``
-     - 222,181
-     - +322.8
-     - +912.8
-     - +1,077.9
+     - 194,225
+     - +169.2
+     - +665.3
+     - +812.6
    * - ``dfh_dma``
      - 117,140
      - +186.6
@@ -710,6 +728,48 @@ timed. The whole block has no slack figure (see the README's known issues).
      - +957.8
      - no RAM
      - no RAM
+
+The ``dfh_out`` row was measured with the 260 ps setup uncertainty of
+``syn/dfh_top.sdc`` and the other rows without it. The enable latches of the
+channel-group clock gates in ``dfh_out`` have +981.5 ps, because their enables
+come from flops. The split of ``dfh_out`` by sub-module below was counted by
+the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without
+its ``flatten`` step, which gives 199,295 cells in all instead of the 194,225 of
+the flattened netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Cells
+   * - ``dfh_out_track`` with ``dfh_group_gate``
+     - 60,673
+   * - ``dfh_out_queue``, x4
+     - 27,712
+   * - ``dfh_out_emit``
+     - 20,153
+   * - ``dfh_out_stage``
+     - 18,508
+   * - ``dfh_out_rows``
+     - 16,743
+   * - ``dfh_out_relrow``
+     - 11,317
+   * - Beat FIFO
+     - 10,927
+   * - ``dfh_out_walk``
+     - 9,234
+   * - ``dfh_out`` own logic
+     - 7,877
+   * - Command FIFO
+     - 7,138
+   * - Entry FIFO
+     - 6,680
+   * - ``dfh_out_sched``
+     - 1,815
+   * - Read FIFO
+     - 518
+   * - Total
+     - 199,295
 
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range
@@ -741,8 +801,8 @@ detailed routing and were stopped there, ``dfh_rx`` when its router was
 killed at 10.4 GB with other jobs on the machine and ``dfh_hdr`` for time, so
 they have no sign-off result. Their figures are the flow's own after global
 routing, with parasitics estimated from the global routes. ``dfh_seq``
-(109,191 cells) and ``dfh_out`` (222,356 cells) are above the size for a
-whole-unit layout, and none of their sub-modules was laid out.
+(109,191 cells) and ``dfh_out`` (194,225 cells in ``make synth-out``) are
+above the size for a whole-unit layout, and none of their sub-modules was laid out.
 
 .. list-table::
    :header-rows: 1
