@@ -8,6 +8,7 @@ rtl/gap/dfh_gap_pick.sv
 rtl/gap/dfh_gap_queue.sv
 rtl/gap/dfh_gap_pool.sv
 rtl/gap/dfh_gap_cmd.sv
+rtl/gap/dfh_gap_rel_queue.sv
 rtl/gap/dfh_gap_rel.sv
 rtl/gap/dfh_gap.sv
 dv/gap/tb_dfh_gap.sv

@@ -137,8 +137,8 @@ module tb_dfh_gap;
 
   // a fetch that checks its counts in the cycle an append to its queue is written
   always @(posedge dut_clk) begin
-    if (rst_n && dut.u_rel.f1_valid_r && dut.u_rel.i_wake &&
-        (dut.u_rel.i_wake_queue == dut.u_rel.f1_queue_r))
+    if (rst_n && dut.u_rel.u_queue.f1_valid_r && dut.u_rel.i_wake &&
+        (dut.u_rel.i_wake_queue == dut.u_rel.u_queue.f1_queue_r))
       hits_fetch_at_append <= hits_fetch_at_append + 1;
   end
 

@@ -147,6 +147,7 @@ module dfh_gap
   logic rec_busy;
   logic ctrl_busy;
   logic [NUM_GROUPS-1:0] cmd_group_clk_en;
+  logic [NUM_GROUPS-1:0] cmd_groups;
   logic [NUM_GROUPS-1:0] rel_group_clk_en;
 
   // cell accounting
@@ -190,6 +191,7 @@ module dfh_gap
       .i_test_mode         (i_test_mode),
       .i_group_gating      (i_group_gating),
       .o_group_clk_en      (cmd_group_clk_en),
+      .o_cmd_groups        (cmd_groups),
       .o_busy              (cmd_busy),
       .i_cmd_valid         (i_cmd_valid),
       .i_cmd               (i_cmd),
@@ -234,6 +236,7 @@ module dfh_gap
       .i_init_channel      (init_index_r),
       .i_test_mode         (i_test_mode),
       .i_group_gating      (i_group_gating),
+      .i_cmd_groups        (cmd_groups),
       .o_group_clk_en      (rel_group_clk_en),
       .o_busy              (rel_busy),
       .i_wake              (wake),

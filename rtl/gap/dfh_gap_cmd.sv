@@ -14,6 +14,7 @@ module dfh_gap_cmd
     input  logic                  i_test_mode,
     input  logic                  i_group_gating,
     output logic [NUM_GROUPS-1:0] o_group_clk_en,
+    output logic [NUM_GROUPS-1:0] o_cmd_groups,
     output logic                  o_busy,
 
     // commands from the channel pipeline
@@ -170,7 +171,7 @@ module dfh_gap_cmd
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_r;
   logic [NUM_CHANNELS-1:0][CLASS_W-1:0] class_nxt;
   logic class_wr;
-  logic [NUM_GROUPS-1:0] group_write;
+  logic [NUM_GROUPS-1:0] cmd_group_r;
   logic [NUM_GROUPS-1:0] group_clk;
   logic [NODE_W-1:0] discard_tail_r;
   logic [APPEND_W-1:0] discard_append_r;
@@ -505,6 +506,18 @@ module dfh_gap_cmd
     end
   end
 
+  // The group of the command that x holds next cycle opens the gates of both sides, because a
+  // class write or an append decoded from the step arrives too late for the gate latches.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_group_r <= '0;
+    end else begin
+      cmd_group_r <= group_hit((cmd_valid && !cmd_pop) || next_cmd_valid, QUEUE_W'(rd_channel));
+    end
+  end
+
+  assign o_cmd_groups = cmd_group_r;
+
   always_ff @(posedge i_clk) begin
     rd_channel_r       <= rd_channel;
     rd_record_r        <= rd_record;
@@ -583,8 +596,6 @@ module dfh_gap_cmd
     end
   end
 
-  assign group_write = group_hit(class_wr, QUEUE_W'(cmd.channel));
-
   dfh_group_gate #(
       .STATE_W(CHANNELS_PER_GROUP * CLASS_W)
   ) u_group_gate (
@@ -592,7 +603,7 @@ module dfh_gap_cmd
       .i_rst_n    (i_rst_n),
       .i_test_mode(i_test_mode),
       .i_gating   (i_group_gating),
-      .i_write    (group_write),
+      .i_write    (cmd_group_r),
       .o_clk_en   (o_group_clk_en),
       .o_clk      (group_clk),
       .i_state_nxt(class_nxt),
@@ -718,6 +729,36 @@ module dfh_gap_cmd
   endproperty
   a_append_has_elem :
   assert property (p_append_has_elem);
+
+  // class and destination are written once, in the first cycle of each command
+  logic cmd_started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_started_r <= 1'b0;
+    end else if (advance) begin
+      cmd_started_r <= !cmd_pop;
+    end
+  end
+
+  property p_class_once;
+    @(posedge i_clk) disable iff (!i_rst_n) advance |-> (class_wr == !cmd_started_r);
+  endproperty
+  a_class_once :
+  assert property (p_class_once);
+
+  property p_class_open;
+    @(posedge i_clk) disable iff (!i_rst_n) class_wr |-> o_group_clk_en[cmd.channel[CHANNEL_W-1-:GROUP_W]];
+  endproperty
+  a_class_open :
+  assert property (p_class_open);
+
+  // appends reach the release side only in the groups that its gates hold open
+  property p_wake_group;
+    @(posedge i_clk) disable iff (!i_rst_n) queue_wr |-> cmd_group_r[cmd.channel[CHANNEL_W-1-:GROUP_W]];
+  endproperty
+  a_wake_group :
+  assert property (p_wake_group);
 
   property p_split_records_differ;
     @(posedge i_clk) disable iff (!i_rst_n)
