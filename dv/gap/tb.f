@@ -15,3 +15,7 @@ dv/gap/tb_dfh_gap.sv
 dv/formal/dfh_fifo_props.sv
 dv/formal/fifo_bind.sv
 dv/formal/gap_queue_bind.sv
+dv/formal/dfh_gap_rel_queue_props.sv
+dv/formal/dfh_gap_node_props.sv
+dv/formal/gap_rel_queue_bind.sv
+dv/formal/gap_node_bind.sv

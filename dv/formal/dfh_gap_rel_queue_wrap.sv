@@ -1,0 +1,263 @@
+module dfh_gap_rel_queue_wrap
+  import dfh_pkg::*;
+  import dfh_gap_pkg::*;
+#(
+    parameter  int QUEUES       = 3,
+    parameter  int NODES        = 6,
+    parameter  int GROUP_SIZE   = 1,
+    localparam int CHANNELS     = QUEUES - 1,
+    localparam int CHANNEL_BITS = $clog2(CHANNELS),
+    localparam int QUEUE_BITS   = CHANNEL_BITS + 1,
+    localparam int GROUPS       = CHANNELS / GROUP_SIZE
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // one append, of one element on a node from the free pool
+    input logic                  i_append,
+    input logic [QUEUE_BITS-1:0] i_append_queue,
+    input logic [    NODE_W-1:0] i_append_node,
+    input logic [           1:0] i_append_kind,
+
+    // picks and pops as the release engine makes them
+    input logic                    i_head_rd,
+    input logic [CHANNEL_BITS-1:0] i_head_rd_channel,
+    input logic                    i_pop_channel,
+    input logic                    i_pop_discard,
+
+    input logic i_written
+);
+
+  localparam int TAG_INDEX_W = 4;
+  localparam int TAG_W = QUEUE_BITS + TAG_INDEX_W;
+  localparam int NODE_BITS = $clog2(NODES);
+  localparam int LINK_W = $bits(gap_link_t);
+  localparam int ANCHOR_FIRST = NODES - QUEUES;
+  localparam logic [QUEUE_BITS-1:0] DISCARD = QUEUE_BITS'(CHANNELS);
+  localparam int GROUP_BITS = $clog2(GROUP_SIZE);
+
+  logic first_r = 1'b1;
+  logic init_wr;
+  logic init_done_r;
+  logic [CHANNEL_BITS-1:0] init_index_r;
+
+  // command side of the queues: tails, append counts, and the owner of every node
+  logic [NODE_W-1:0] tail_r[QUEUES];
+  logic [APPEND_W-1:0] appends_r[QUEUES];
+  logic [QUEUE_BITS:0] owner_r[NODES];
+  logic [TAG_INDEX_W-1:0] next_index_r[QUEUES];
+  logic [APPEND_W-1:0] wake_appends;
+  logic [ELEM_W-1:0] append_elem;
+  logic [TAG_W-1:0] append_tag;
+  gap_link_t append_link;
+  logic [GROUPS-1:0] cmd_groups;
+
+  // release queue ports
+  logic [GROUPS-1:0] group_clk_en;
+  logic queue_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [APPEND_W-1:0] rd_pops;
+  logic link_rd;
+  logic [NODE_W-1:0] link_rd_node;
+  gap_link_t link_rd_data;
+  logic [CELL_W-1:0] written_cell;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [QUEUES-1:0] head_valid;
+  logic [QUEUES-1:0] head_held;
+  logic [QUEUES-1:0] head_written;
+  logic cand_valid;
+  logic [CHANNEL_BITS-1:0] cand_channel;
+  gap_head_t pop_head;
+
+  // popped element and what it should be
+  logic pop;
+  logic [QUEUE_BITS-1:0] pop_queue;
+  logic [TAG_W-1:0] pop_tag;
+  logic [TAG_INDEX_W-1:0] expect_index_r[QUEUES];
+  logic [NODE_W-1:0] pop_node;
+  logic [NODE_W-1:0] pop_anchor;
+
+  always_ff @(posedge i_clk) first_r <= 1'b0;
+
+  // the walk over the channel rows, then traffic
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r  <= 1'b0;
+      init_index_r <= '0;
+    end else if (!init_done_r) begin
+      init_index_r <= init_index_r + 1'b1;
+      if (32'(init_index_r) == CHANNELS - 1) init_done_r <= 1'b1;
+    end
+  end
+
+  assign init_wr = !init_done_r;
+
+  // Element values carry their queue and their place in it, in bits that the bases of the three
+  // kinds leave clear.
+  assign append_tag = {i_append_queue, next_index_r[i_append_queue]};
+  always_comb begin
+    case (i_append_kind)
+      2'd1: append_elem = ELEM_GAP_BASE + ELEM_W'(append_tag);
+      2'd2: append_elem = ELEM_CTRL_BASE + ELEM_W'(append_tag);
+      default: append_elem = ELEM_W'(append_tag);
+    endcase
+  end
+  assign append_link = '{node: i_append_node, elem: append_elem};
+  assign wake_appends = appends_r[i_append_queue] + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        tail_r[queue] <= NODE_W'(ANCHOR_FIRST + queue);
+        appends_r[queue] <= '0;
+        next_index_r[queue] <= '0;
+        expect_index_r[queue] <= '0;
+      end
+      for (int node = 0; node < NODES; node++) begin
+        owner_r[node] <= (node >= ANCHOR_FIRST) ? (QUEUE_BITS + 1)'(node - ANCHOR_FIRST) :
+            (QUEUE_BITS + 1)'(QUEUES);
+      end
+    end else begin
+      if (pop) begin
+        owner_r[NODE_BITS'(pop_anchor)] <= (QUEUE_BITS + 1)'(QUEUES);
+        expect_index_r[pop_queue] <= expect_index_r[pop_queue] + 1'b1;
+      end
+      if (i_append) begin
+        tail_r[i_append_queue] <= i_append_node;
+        appends_r[i_append_queue] <= wake_appends;
+        next_index_r[i_append_queue] <= next_index_r[i_append_queue] + 1'b1;
+        owner_r[NODE_BITS'(i_append_node)] <= (QUEUE_BITS + 1)'(i_append_queue);
+      end
+    end
+  end
+
+  // The groups of appends come straight from the append here. In the unit they come from a flop,
+  // which a check in dfh_gap_cmd ties to the append.
+  always_comb begin
+    cmd_groups = '0;
+    if (i_append && !i_append_queue[QUEUE_BITS-1]) begin
+      cmd_groups[CHANNEL_BITS'(i_append_queue)>>GROUP_BITS] = 1'b1;
+    end
+  end
+
+  // reset first, appends of free nodes after the walk, and picks and pops as dfh_gap_rel makes
+  // them
+  always_comb begin
+    if (first_r) assume (!i_rst_n);
+    if (!first_r) assume (i_rst_n);
+    assume (!i_append || (init_done_r && (32'(i_append_queue) < QUEUES) &&
+        (32'(i_append_node) < NODES) && (owner_r[NODE_BITS'(i_append_node)] ==
+        (QUEUE_BITS + 1)'(QUEUES)) && (i_append_kind != 2'd3)));
+    assume (!i_head_rd || (head_valid[i_head_rd_channel] && !(cand_valid &&
+        (cand_channel == i_head_rd_channel)) && (!head_held[i_head_rd_channel] ||
+        head_written[i_head_rd_channel])));
+    assume (!i_pop_channel || (cand_valid && head_valid[cand_channel]));
+    assume (!i_pop_discard || (head_valid[DISCARD] && (!head_held[DISCARD] ||
+        head_written[DISCARD])));
+    assume (!(i_pop_channel && i_pop_discard));
+  end
+
+  dfh_ram_1r1w #(
+      .DEPTH(NODES),
+      .WIDTH(LINK_W)
+  ) u_link_ram (
+      .i_clk     (i_clk),
+      .i_wr_en   (i_rst_n && i_append),
+      .i_wr_addr (NODE_BITS'(tail_r[i_append_queue])),
+      .i_wr_data (append_link),
+      .i_wr_lanes(1'b1),
+      .i_rd_en   (i_rst_n && link_rd),
+      .i_rd_addr (NODE_BITS'(link_rd_node)),
+      .o_rd_data (link_rd_data)
+  );
+
+  dfh_gap_rel_queue #(
+      .QUEUES    (QUEUES),
+      .NODES     (NODES),
+      .GROUP_SIZE(GROUP_SIZE)
+  ) u_queue (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_wr        (init_wr),
+      .i_init_channel   (init_index_r),
+      .i_test_mode      (1'b0),
+      .i_group_gating   (1'b0),
+      .i_cmd_groups     (cmd_groups),
+      .o_group_clk_en   (group_clk_en),
+      .o_busy           (queue_busy),
+      .i_wake           (i_append),
+      .i_wake_queue     (i_append_queue),
+      .i_wake_link      (append_link),
+      .i_wake_anchor    (tail_r[i_append_queue]),
+      .i_wake_pops      (appends_r[i_append_queue]),
+      .i_wake_appends   (wake_appends),
+      .i_discard_appends(appends_r[DISCARD]),
+      .i_rd_valid       (1'b0),
+      .i_rd_channel     ('0),
+      .o_rd_pops        (rd_pops),
+      .o_link_rd        (link_rd),
+      .o_link_rd_node   (link_rd_node),
+      .i_link_rd_data   (link_rd_data),
+      .o_written_cell   (written_cell),
+      .i_written        (i_written),
+      .o_head_valid     (head_valid),
+      .o_head_held      (head_held),
+      .o_head_written   (head_written),
+      .i_head_rd        (i_head_rd),
+      .i_head_rd_channel(i_head_rd_channel),
+      .o_cand_valid     (cand_valid),
+      .o_cand_channel   (cand_channel),
+      .i_pop_channel    (i_pop_channel),
+      .i_pop_discard    (i_pop_discard),
+      .o_pop_head       (pop_head)
+  );
+
+  dfh_gap_node_props #(
+      .QUEUES    (QUEUES),
+      .NODES     (NODES),
+      .QUEUE_BITS(QUEUE_BITS)
+  ) u_node_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_link_wr     (i_append),
+      .i_link_wr_node(tail_r[i_append_queue]),
+      .i_link_wr_data(append_link),
+      .i_node_take   (i_append),
+      .i_node        (i_append_node),
+      .i_pop         (pop),
+      .i_pop_queue   (pop_queue),
+      .i_pop_anchor  (pop_anchor),
+      .i_pop_elem    (pop_head.link.elem)
+  );
+
+  // the popped element is the next of its own queue, in append order
+  assign pop = i_pop_channel || i_pop_discard;
+  assign pop_queue = i_pop_discard ? DISCARD : QUEUE_BITS'(cand_channel);
+  assign pop_tag = pop_head.link.elem[TAG_W-1:0];
+  assign pop_node = pop_head.link.node;
+  assign pop_anchor = pop_head.anchor;
+
+  // paths that the bound has to reach
+  always_comb begin
+    if (i_rst_n) begin
+      cover (pop && (pop_head.pops == 16'd1));
+      cover (pop && (pop_head.pops == 16'd2));
+      cover (pop && (pop_queue == DISCARD) && (pop_head.pops == 16'd1));
+      cover (i_append && (32'(i_append_node) >= ANCHOR_FIRST));
+      cover (pop && (32'(pop_anchor) < ANCHOR_FIRST));
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && pop) begin
+      assert (pop_tag == {pop_queue, expect_index_r[pop_queue]});
+      assert (appends_r[pop_queue] != pop_head.pops);
+      // both nodes belong to the popping queue, and the anchor alone goes back to the pool
+      assert ((32'(pop_anchor) < NODES) && (owner_r[NODE_BITS'(pop_anchor)] ==
+          (QUEUE_BITS + 1)'(pop_queue)));
+      assert ((32'(pop_node) < NODES) && (owner_r[NODE_BITS'(pop_node)] ==
+          (QUEUE_BITS + 1)'(pop_queue)));
+    end
+  end
+
+endmodule
