@@ -218,6 +218,41 @@ candidate carries the class of its pick. Per-queue flags (head valid, held,
 written, fetched, wake, fetching) and each channel's class stay in flops,
 gated per channel group, and the discard queue is kept entirely in flops.
 
+The queues themselves are in ``dfh_gap_rel_queue``: anchors, pop and append
+counts, heads, the fetch stages, the written poll, the per-queue flags and
+the discard queue. Its numbers of queues, link nodes and channels per group
+are parameters whose defaults are the full sizes. ``dfh_gap_rel`` keeps the
+class picks, the issue between the candidate and the discard queue, the
+dequeue FIFO and the release entry.
+
+Every channel-group gate takes its enable from flops through a few gates, so
+the gate latches never borrow time. The enable is a superset of the cycles in
+which a group's flops change:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source of a change
+     - Enable term, registered in the cycle before
+   * - Class write, append (command side)
+     - the group of the command that the step stage holds, from the read
+       address registered for the step
+   * - Fetch pick
+     - any queue of the group with a wake and neither a head nor a fetch
+   * - Fetch stages, installed head, written poll
+     - the queue held in ``f1``, ``f2``, the install register and the poll
+       register
+   * - Pop
+     - the candidate's channel
+
+The command-side term keeps a group open for every cycle in which one of its
+commands is applied, not only in the cycle of the class write, and both
+sides use it. Simulation checks each source against the enable
+(``a_class_open``, ``a_wake_open``, ``a_fetch_open``, ``a_pop_open``), and
+``a_group_open`` checks that a group's flags change only in a cycle with its
+enable. ``a_class_once`` checks that the class and delivery fields are
+written exactly in the first cycle of each command.
+
 A lone held packet on an idle queue leaves as follows. Cycle 0 is the stage-0
 read of its packet and the next packet of the channel follows 10 cycles later.
 

@@ -1204,6 +1204,18 @@ own assertions to Verilator.
        in one cycle pop two different banks, a list is popped only when it is
        not empty, and nothing is offered during the walk.
      - unbounded, k-induction of depth 4, ``smtbmc yices``
+   * - ``gap_rel_queue``
+     - ``dfh_gap_rel_queue``, 3 queues (2 channels and the discard queue), 6
+       link nodes, one channel per group
+     - Every pop takes the element linked behind its queue's anchor, so each
+       element appended leaves exactly once and in append order, and only
+       from a queue that holds one. The popped node and the freed anchor both
+       belong to the popping queue, only the anchor returns to the free pool,
+       and a popped node is never another queue's anchor. An append to an
+       idle queue is linked at its anchor. The discard queue's anchor, pop
+       count and head match the pops. A channel group's gate is open in every
+       cycle in which one of its flags changes.
+     - bounded to depth 11, ``abc bmc3``
    * - ``lkp_arb``
      - ``dfh_lkp`` port arbiter at full size, 8 ports
      - At most one grant, only to an offering port and never in the free slot.
@@ -1219,6 +1231,33 @@ return are arbitrary, which no property depends on. The sum over all banks
 only, because the solver does not finish the induction step with it. The
 invariants of ``dfh_buf_fifo`` that the induction needs
 (``dfh_buf_fifo_count_props``) are proved with it.
+
+The ``gap_rel_queue`` wrapper plays the command side and the release engine.
+It keeps each queue's tail and append count, writes the link RAM, takes
+nodes from a free pool that it models with an owner per node, and makes
+appends of one element each. An element's value carries its queue and its
+place in that queue, so the check of a pop compares the popped element with
+the next place still owed. Picks and pops follow the rules of
+``dfh_gap_rel``: a pick only of a ready head that is not the candidate, a
+channel pop only of the candidate, a discard pop only of a ready head, and
+never both. The written bits from ``dfh_buf`` are free inputs. Group gating
+is off in the proof, and ``gap_clk_gate.sv`` replaces the latch of the clock
+gate with a wire, so the gate property is stated on the gate's enable.
+``dfh_gap_node_props`` checks the chain walk against a copy of every link
+written. It is bound to ``dfh_gap`` in simulation, where it also checks that
+a node leaves the free pool only while unused.
+
+The proof is bounded because an induction needs invariants over every head,
+count and link RAM row, and the bounded search slows by about 2.4 times per
+cycle. Depth 11 checks steps 0 to 10, where step 0 is the reset cycle and
+steps 1 and 2 are the walk. The cover statements of the wrapper, run once
+in cover mode with ``smtbmc yices`` to depth 14, show what the bound reaches:
+an append takes a freed anchor node at step 5, a queue pops its second
+element at step 7 and its third at step 9, and the discard queue pops its
+second element at step 7. Longer
+runs of these paths, a full free pool and appends of whole segments are
+left to simulation. ``make formal-gap_rel_queue`` took 113 s on the shared
+eight-core machine.
 
 The bounds are tight. The arbiter proof fails with 6 grants and the
 ``gap_queue`` proof without bypass fails with 1 cycle. A read pointer that
@@ -1237,13 +1276,11 @@ coverage run also check them in Verilator.
 
 These were not proved:
 
-* The two-lock release queue of ``dfh_gap`` (``dfh_gap_rel`` and
-  ``dfh_gap_cmd``) and the single wheel entry per record of
-  ``dfh_rcv_wheel``. Both take their sizes from ``dfh_pkg`` (513 queues,
-  9,025 link nodes and 256 records), which is too large for a proof. A proof
-  at two channels needs a parameter for the number of queues and link nodes
-  on ``dfh_gap_rel`` and ``dfh_gap_cmd``, and one for the number of records on
-  ``dfh_rcv_wheel``, each with the full size as its default.
+* The command side of the release queues (``dfh_gap_cmd``), whose tails and
+  segments the ``gap_rel_queue`` wrapper replaces, and the single wheel entry
+  per record of ``dfh_rcv_wheel``, which takes its size from ``dfh_pkg`` (256
+  records). A proof of the wheel needs a parameter for the number of records
+  with the full size as its default.
 * That a cell is never on a free list and held at once. The free lists of
   ``dfh_buf_alloc`` take 1,025 cycles to fill after reset, which is beyond a
   bounded proof, and an induction needs the contents of the lists. The proof
