@@ -6,17 +6,17 @@ module dfh_gap_node_props
     parameter int NODES      = NUM_NODES,
     parameter int QUEUE_BITS = QUEUE_W
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_link_wr,
-    input logic [    NODE_W-1:0] i_link_wr_node,
-    input gap_link_t             i_link_wr_data,
-    input logic                  i_node_take,
-    input logic [    NODE_W-1:0] i_node,
-    input logic                  i_pop,
-    input logic [QUEUE_BITS-1:0] i_pop_queue,
-    input logic [    NODE_W-1:0] i_pop_anchor,
-    input logic [    ELEM_W-1:0] i_pop_elem
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_link_wr,
+    input logic      [    NODE_W-1:0] i_link_wr_node,
+    input gap_link_t                  i_link_wr_data,
+    input logic                       i_node_take,
+    input logic      [    NODE_W-1:0] i_node,
+    input logic                       i_pop,
+    input logic      [QUEUE_BITS-1:0] i_pop_queue,
+    input logic      [    NODE_W-1:0] i_pop_anchor,
+    input logic      [    ELEM_W-1:0] i_pop_elem
 );
 
   localparam int ANCHOR_FIRST = NODES - QUEUES;
@@ -30,7 +30,7 @@ module dfh_gap_node_props
   gap_link_t pop_link;
 
   assign pop_anchor = anchor_r[i_pop_queue];
-  assign pop_link = link_r[pop_anchor];
+  assign pop_link   = link_r[pop_anchor];
 
   always_ff @(posedge i_clk) begin
     if (i_link_wr) link_r[i_link_wr_node] <= i_link_wr_data;
@@ -47,8 +47,8 @@ module dfh_gap_node_props
       end
     end else begin
       if (i_pop) begin
-        used_r[pop_anchor]     <= 1'b0;
-        anchor_r[i_pop_queue]  <= pop_link.node;
+        used_r[pop_anchor]    <= 1'b0;
+        anchor_r[i_pop_queue] <= pop_link.node;
       end
       if (i_node_take) begin
         used_r[i_node]   <= 1'b1;

@@ -102,7 +102,7 @@ module dfh_gap_rel_queue_wrap
       default: append_elem = ELEM_W'(append_tag);
     endcase
   end
-  assign append_link = '{node: i_append_node, elem: append_elem};
+  assign append_link  = '{node: i_append_node, elem: append_elem};
   assign wake_appends = appends_r[i_append_queue] + 1'b1;
 
   always_ff @(posedge i_clk) begin

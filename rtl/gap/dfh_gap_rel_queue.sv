@@ -25,13 +25,13 @@ module dfh_gap_rel_queue
     output logic              o_busy,
 
     // appends from the command side
-    input logic                     i_wake,
+    input logic                       i_wake,
     input logic      [QUEUE_BITS-1:0] i_wake_queue,
-    input gap_link_t                i_wake_link,
-    input logic      [  NODE_W-1:0] i_wake_anchor,
-    input logic      [APPEND_W-1:0] i_wake_pops,
-    input logic      [APPEND_W-1:0] i_wake_appends,
-    input logic      [APPEND_W-1:0] i_discard_appends,
+    input gap_link_t                  i_wake_link,
+    input logic      [    NODE_W-1:0] i_wake_anchor,
+    input logic      [  APPEND_W-1:0] i_wake_pops,
+    input logic      [  APPEND_W-1:0] i_wake_appends,
+    input logic      [  APPEND_W-1:0] i_discard_appends,
 
     // pop counts read by the pipeline, data one cycle after the address
     input  logic                    i_rd_valid,
@@ -741,9 +741,9 @@ module dfh_gap_rel_queue
   assert property (p_pipeline_pops);
 
   property p_pop_ready;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    pop |-> head_valid_r[pop_queue] &&
-        ((elem_kind_of(pop_head.link.elem) != ELEM_HELD) || head_written_r[pop_queue]);
+    @(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid_r[pop_queue] && ((elem_kind_of(
+        pop_head.link.elem
+    ) != ELEM_HELD) || head_written_r[pop_queue]);
   endproperty
   a_pop_ready :
   assert property (p_pop_ready);
@@ -792,14 +792,16 @@ module dfh_gap_rel_queue
   property p_wake_open;
     @(posedge i_clk) disable iff (!i_rst_n)
     (i_wake && !i_wake_queue[QUEUE_BITS-1]) |-> o_group_clk_en[group_index(
-        CHANNEL_BITS'(i_wake_queue))];
+        CHANNEL_BITS'(i_wake_queue)
+    )];
   endproperty
   a_wake_open :
   assert property (p_wake_open);
 
   property p_pop_open;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    i_pop_channel |-> o_group_clk_en[group_index(cand_channel_r)];
+    @(posedge i_clk) disable iff (!i_rst_n) i_pop_channel |-> o_group_clk_en[group_index(
+        cand_channel_r
+    )];
   endproperty
   a_pop_open :
   assert property (p_pop_open);
@@ -807,7 +809,8 @@ module dfh_gap_rel_queue
   property p_fetch_open;
     @(posedge i_clk) disable iff (!i_rst_n)
     (fetch_pick_valid && !fetch_pick[QUEUE_BITS-1]) |-> o_group_clk_en[group_index(
-        CHANNEL_BITS'(fetch_pick))];
+        CHANNEL_BITS'(fetch_pick)
+    )];
   endproperty
   a_fetch_open :
   assert property (p_fetch_open);
