@@ -685,12 +685,14 @@ netlists and times the whole block.
 The table gives the figures of this build, each from ``make synth-<unit>``:
 cells as Yosys counts them before buffering, the worst setup slack of any
 path, and the worst slack of the paths into the RAM macros and out of their
-read data. ``dfh_gap`` (115,195 cells in ``make synth``) and ``dfh_rcv``
-(217,594 cells) were timed by ``make synth-gap`` and ``make synth-rcv`` only
-before the macro views existed, with their RAMs as empty shells. Their worst
-setup slack was 0.0 ps (on the enable latches of the channel-group clock
-gates, +379 ps from flop to flop) and +255.4 ps, and their RAM paths are not
+read data. ``dfh_rcv`` (217,594 cells in ``make synth``) was timed by
+``make synth-rcv`` only before the macro views existed, with its RAMs as
+empty shells. Its worst setup slack was +255.4 ps, and its RAM paths are not
 timed. The whole block has no slack figure (see the README's known issues).
+The worst path of ``dfh_gap`` runs from the command step (``step_r``)
+through the decode of an append into the D pins of the release queues' wake
+flags, 26 logic levels. The enable latches of the channel-group clock gates
+are driven from flops and have +981.5 ps, so they borrow no time.
 
 .. list-table::
    :header-rows: 1
@@ -720,6 +722,11 @@ timed. The whole block has no slack figure (see the README's known issues).
      - +58.5
      - +2,034.0
      - +880.5
+   * - ``dfh_gap``
+     - 114,646
+     - +138.6
+     - +329.7
+     - +491.2
    * - ``dfh_out``
      - 222,181
      - +322.8
