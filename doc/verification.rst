@@ -1256,8 +1256,8 @@ an append takes a freed anchor node at step 5, a queue pops its second
 element at step 7 and its third at step 9, and the discard queue pops its
 second element at step 7. Longer
 runs of these paths, a full free pool and appends of whole segments are
-left to simulation. ``make formal-gap_rel_queue`` took 113 s on the shared
-eight-core machine.
+left to simulation. ``make formal-gap_rel_queue`` took 113 s and 171 s in
+two runs on the shared eight-core machine.
 
 The bounds are tight. The arbiter proof fails with 6 grants and the
 ``gap_queue`` proof without bypass fails with 1 cycle. A read pointer that
