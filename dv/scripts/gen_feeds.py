@@ -2750,10 +2750,11 @@ def t_pmu_resume(case):
         seq = rate_feed(case, port, ch, 1, 300, 100 + port, 1032)
         rate_feed(case, port, ch, seq, 600, resume + port, 1032)
     pmu_expect(case, resume - 400, 0xFFFFFFFF, ALL_GATED)
-    # at line rate with nothing held only the buffer, the recovery engine and the DMA unit
-    # have nothing to do
-    idle = units(UNIT_BUF, UNIT_RCV, UNIT_DMA)
-    pmu_expect(case, resume + 3000, ALL_PORTS | ALL_UNITS, idle)
+    # At line rate with nothing held the recovery engine and the DMA unit have nothing to do.
+    # The buffer is woken while dfh_seq is active, because a hold takes its first cell in the
+    # decision cycle, so it is not checked here.
+    idle = units(UNIT_RCV, UNIT_DMA)
+    pmu_expect(case, resume + 3000, (ALL_PORTS | ALL_UNITS) & ~units(UNIT_BUF), idle)
     case.param("no_overflow", 1)
     case.param("drain_limit", 200)
     case.param("resume_at", resume)
@@ -2900,8 +2901,8 @@ def t_pmu_random(case):
     pmu_enable(case, GATE_ENABLE | BANK_SLEEP, idle=16)
     t_random(case, pauses=((5000, 3000), (12000, 3000)))
     # checked 300 cycles before the first frame after each pause, with dfh_dma clocked while
-    # a ring is enabled
-    rings = any(line.startswith("ring ") for line in case.lines)
+    # a ring with an interrupt time is enabled, since only that timer runs without records
+    rings = any(line.startswith("ring ") and int(line.split()[-1]) != 0 for line in case.lines)
     expected = ALL_GATED & ~(units(UNIT_DMA) if rings else 0)
     starts = sorted(cycle for frames in case.frames.values() for cycle, _, _, _ in frames)
     quiet = sorted(zip(starts, starts[1:]), key=lambda pair: pair[0] - pair[1])[:2]
