@@ -345,13 +345,27 @@ steps themselves are functions of ``dfh_seq_pkg`` that the decision and the
 event unit share, so closing every open gap as a marker at a session start, a
 quiesce or a channel reset is written once.
 
-The offer takes leave the unit in the decision cycle, and the next-state selects
-of the decision have hundreds of loads each. A second copy of the decision logic,
-fed from its own copies of the stage-3 flops, therefore drives the takes and the
-outcome that the next decision reads. The 64-bit sums and compares are split
-into two words, with the high word selected by the low word's carry. This holds
-for L + 1 in stage 0, the widening of L in stage 1, the compares of stage 2 and
-the range lengths of stage 4. The lost count of a decision adds up to seven
+The decision loop holds only stage 3. The row and the outcome that a decision
+reads are selected into its stage-3 flops as the decision ahead ends: the new row
+and outcome of that decision when the packet behind it is of the same channel,
+and otherwise the row from stage 2 with an outcome that names every bound as
+read. From these flops one cycle holds the selects among the stage-2 compares,
+the admission checks, the choice of gap, the list steps and the new row, and no
+select by channel. The unit has five stages (0 to 4), and a decision leaves it
+five cycles after its packet enters.
+
+The selects of the decision have thousands of loads each, so the decision logic
+is built three times, each copy from its own copies of the stage-3 flops. The
+first copy makes the new row. The second makes the offer takes, which leave the
+unit in the decision cycle, and the outcome that the next decision reads. The
+third makes the decision, entry, command and updates that stage 4 registers.
+The take copies are reset to zeros and the output copies to ones, which keeps
+synthesis from merging the three sets.
+
+The 64-bit sums and compares are split into two words, with the high word
+selected by the low word's carry. This holds for the end sequence and L + 1 in
+stage 0, the widening of L in stage 1, the compares of stage 2 and the range
+lengths of stage 4. The lost count of a decision adds up to seven
 ranges in carry-save form before its one carry chain.
 
 Timer wheel

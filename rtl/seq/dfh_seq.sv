@@ -81,38 +81,44 @@ module dfh_seq
   seq_core_t                      s2_base;
   seq_line_t                      s2_line;
 
-  // stage 3, decision
+  // stage 3, decision of the next row
   logic                           s3_valid_r;
   seq_pkt_t                       s3_pkt_r;
   seq_prep_t                      s3_prep_r;
-  seq_core_t                      s3_base_r;
   seq_line_t                      s3_line_r;
+  seq_core_t                      s3_view_r;
+  seq_outcome_t                   s3_outcome_r;
+  logic                           s3_held_r;
   seq_core_t                      s3_core;
   seq_outcome_t                   s3_outcome;
-  logic           [    SEQ_W-1:0] s3_first_seq;
-  logic                           s3_line_update;
-  logic                           s3_status;
-  logic                           s3_dec_valid;
-  port_decision_t                 s3_dec;
-  logic                           s3_dlv_valid;
-  dlv_entry_t                     s3_dlv;
-  logic                           s3_cnt_valid;
-  cnt_event_t                     s3_cnt;
-  logic                           s3_halt;
-  seq_gap_out_t                   s3_gap;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                           cell_take;
   logic                           rec_take;
   logic                           ctrl_take;
+  logic           [    SEQ_W-1:0] core_first_seq;
+  logic                           core_line_update;
+  logic                           core_status;
+  logic                           core_dec_valid;
+  port_decision_t                 core_dec;
+  logic                           core_dlv_valid;
+  dlv_entry_t                     core_dlv;
+  logic                           core_cnt_valid;
+  cnt_event_t                     core_cnt;
+  logic                           core_halt;
+  seq_gap_out_t                   core_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
+  seq_core_t                      next_view;
+  seq_outcome_t                   next_outcome;
 
-  // stage 3 again, for the offer takes alone
+  // stage 3 again, for the offer takes and the outcome
   seq_pkt_t                       take_pkt_r;
   seq_prep_t                      take_prep_r;
-  seq_core_t                      take_base_r;
-  seq_core_t                      take_core_r;
+  seq_core_t                      take_view_r;
   seq_outcome_t                   take_outcome_r;
-  seq_core_t                      take_core;
+  logic                           take_held_r;
   seq_outcome_t                   take_outcome;
   /* verilator lint_off UNUSEDSIGNAL */
+  seq_core_t                      take_core;
   logic           [    SEQ_W-1:0] take_first_seq;
   logic                           take_line_update;
   logic                           take_status;
@@ -126,12 +132,36 @@ module dfh_seq
   seq_gap_out_t                   take_gap;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // stage 3 a third time, for the outputs
+  seq_pkt_t                       out_pkt_r;
+  seq_prep_t                      out_prep_r;
+  seq_core_t                      out_view_r;
+  seq_outcome_t                   out_outcome_r;
+  logic                           out_held_r;
+  logic           [    SEQ_W-1:0] s3_first_seq;
+  logic                           s3_line_update;
+  logic                           s3_status;
+  logic                           s3_dec_valid;
+  port_decision_t                 s3_dec;
+  logic                           s3_dlv_valid;
+  dlv_entry_t                     s3_dlv;
+  logic                           s3_cnt_valid;
+  cnt_event_t                     s3_cnt;
+  logic                           s3_halt;
+  seq_gap_out_t                   s3_gap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           out_cell_take;
+  logic                           out_rec_take;
+  logic                           out_ctrl_take;
+  seq_core_t                      out_core;
+  seq_outcome_t                   out_outcome;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // decision results, which are also the forwarding source for the next stages
   logic                           d_valid_r;
   logic                           d_hit_r;
   logic           [CHANNEL_W-1:0] d_channel_r;
   seq_core_t                      d_core_r;
-  seq_outcome_t                   d_outcome_r;
 
   // rows on their way into the ram, newest first
   logic                           t_valid;
@@ -171,33 +201,33 @@ module dfh_seq
 
   // stage 2, compares
   dfh_seq_prep u_prep (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (s1_valid),
-      .i_pkt         (s1_pkt),
-      .i_narrow      (s1_narrow),
-      .i_end         (s1_end),
-      .i_need        (s1_need),
-      .i_row         (s1_row),
-      .i_same        (s1_same),
-      .i_own_cover   (s1_own_cover),
-      .i_pop_count   (i_pop_count),
-      .i_freed_cells (i_freed_cells),
-      .i_freed_total (i_freed_total),
-      .i_pop_valid   (i_pop_valid),
-      .i_pop_channel (i_pop_channel),
-      .i_watermark   (i_watermark),
-      .i_ahead_valid (s3_valid_r),
-      .i_ahead_pkt   (s3_pkt_r),
-      .i_ahead_prep  (s3_prep_r),
-      .i_ahead_base  (s3_base_r),
-      .i_decided_core(d_core_r),
-      .i_cell_take   (o_cell_take),
-      .o_valid       (s2_valid),
-      .o_pkt         (s2_pkt),
-      .o_prep        (s2_prep),
-      .o_base        (s2_base),
-      .o_line        (s2_line)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_valid            (s1_valid),
+      .i_pkt              (s1_pkt),
+      .i_narrow           (s1_narrow),
+      .i_end              (s1_end),
+      .i_need             (s1_need),
+      .i_row              (s1_row),
+      .i_same             (s1_same),
+      .i_own_cover        (s1_own_cover),
+      .i_pop_count        (i_pop_count),
+      .i_freed_cells      (i_freed_cells),
+      .i_freed_total      (i_freed_total),
+      .i_pop_valid        (i_pop_valid),
+      .i_pop_channel      (i_pop_channel),
+      .i_watermark        (i_watermark),
+      .i_ahead_valid      (s3_valid_r),
+      .i_ahead_pkt        (s3_pkt_r),
+      .i_ahead_prep       (s3_prep_r),
+      .i_ahead_frontier_hi(s3_view_r.frontier[SEQ_W-1:HALF_W]),
+      .i_decided_core     (d_core_r),
+      .i_cell_take        (o_cell_take),
+      .o_valid            (s2_valid),
+      .o_pkt              (s2_pkt),
+      .o_prep             (s2_prep),
+      .o_base             (s2_base),
+      .o_line             (s2_line)
   );
 
   always_ff @(posedge i_clk) begin
@@ -208,101 +238,160 @@ module dfh_seq
     end
   end
 
+  // The row and outcome that a decision reads are selected here, as the decision ahead
+  // ends, so that the decision does not start behind a select of several thousand loads.
+  always_comb begin
+    next_view    = s2_prep.same_ahead ? s3_core : s2_base;
+    next_outcome = s2_prep.same_ahead ? take_outcome : plain_outcome();
+  end
+
   always_ff @(posedge i_clk) begin
-    s3_pkt_r  <= s2_pkt;
-    s3_prep_r <= s2_prep;
-    s3_base_r <= s2_base;
-    s3_line_r <= s2_line;
+    s3_pkt_r     <= s2_pkt;
+    s3_prep_r    <= s2_prep;
+    s3_line_r    <= s2_line;
+    s3_view_r    <= next_view;
+    s3_outcome_r <= next_outcome;
+    s3_held_r    <= take_outcome.held;
   end
 
   // stage 3, the decision selects among compare results
   dfh_seq_decide u_decide (
-      .i_valid        (s3_valid_r),
-      .i_pkt          (s3_pkt_r),
-      .i_prep         (s3_prep_r),
-      .i_base         (s3_base_r),
-      .i_ahead_core   (d_core_r),
-      .i_ahead_outcome(d_outcome_r),
-      .i_pop_valid    (i_pop_valid),
-      .i_pop_channel  (i_pop_channel),
-      .i_cell_valid   (i_cell_valid),
-      .i_cell         (i_cell),
-      .i_rec_valid    (i_rec_valid),
-      .i_rec          (i_rec),
-      .i_rec_tag      (i_rec_tag),
-      .i_ctrl_valid   (i_ctrl_valid),
-      .i_ctrl         (i_ctrl),
-      .o_cell_take    (cell_take),
-      .o_rec_take     (rec_take),
-      .o_ctrl_take    (ctrl_take),
-      .o_core         (s3_core),
-      .o_outcome      (s3_outcome),
-      .o_first_seq    (s3_first_seq),
-      .o_line_update  (s3_line_update),
-      .o_status       (s3_status),
-      .o_dec_valid    (s3_dec_valid),
-      .o_dec          (s3_dec),
-      .o_dlv_valid    (s3_dlv_valid),
-      .o_dlv          (s3_dlv),
-      .o_cnt_valid    (s3_cnt_valid),
-      .o_cnt          (s3_cnt),
-      .o_halt         (s3_halt),
-      .o_gap          (s3_gap)
+      .i_valid       (s3_valid_r),
+      .i_pkt         (s3_pkt_r),
+      .i_prep        (s3_prep_r),
+      .i_view        (s3_view_r),
+      .i_view_outcome(s3_outcome_r),
+      .i_ahead_held  (s3_held_r),
+      .i_pop_valid   (i_pop_valid),
+      .i_pop_channel (i_pop_channel),
+      .i_cell_valid  (i_cell_valid),
+      .i_cell        (i_cell),
+      .i_rec_valid   (i_rec_valid),
+      .i_rec         (i_rec),
+      .i_rec_tag     (i_rec_tag),
+      .i_ctrl_valid  (i_ctrl_valid),
+      .i_ctrl        (i_ctrl),
+      .o_cell_take   (cell_take),
+      .o_rec_take    (rec_take),
+      .o_ctrl_take   (ctrl_take),
+      .o_core        (s3_core),
+      .o_outcome     (s3_outcome),
+      .o_first_seq   (core_first_seq),
+      .o_line_update (core_line_update),
+      .o_status      (core_status),
+      .o_dec_valid   (core_dec_valid),
+      .o_dec         (core_dec),
+      .o_dlv_valid   (core_dlv_valid),
+      .o_dlv         (core_dlv),
+      .o_cnt_valid   (core_cnt_valid),
+      .o_cnt         (core_cnt),
+      .o_halt        (core_halt),
+      .o_gap         (core_gap)
   );
 
-  // The takes leave the unit in the decision cycle, and the decision signals that
-  // select the next row have hundreds of loads each. A second decision from its own
-  // copies of the stage-3 flops drives the takes and the outcome alone, so they do
-  // not wait behind that buffering. The copies are reset, which keeps synthesis from
-  // merging them with the originals.
+  // The decision signals that select the next row and the outputs have thousands of loads
+  // each. Three copies of the decision, each from its own copies of the stage-3 flops, share
+  // them out: the first drives the row, the second the takes, which leave the unit in the
+  // decision cycle, and the outcome, and the third the outputs. The take copies are reset
+  // to zeros and the output copies to ones, which keeps synthesis from merging the sets.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       take_pkt_r     <= '0;
       take_prep_r    <= '0;
-      take_base_r    <= '0;
-      take_core_r    <= '0;
+      take_view_r    <= '0;
       take_outcome_r <= '0;
+      take_held_r    <= 1'b0;
     end else begin
       take_pkt_r     <= s2_pkt;
       take_prep_r    <= s2_prep;
-      take_base_r    <= s2_base;
-      take_core_r    <= s3_core;
-      take_outcome_r <= take_outcome;
+      take_view_r    <= next_view;
+      take_outcome_r <= next_outcome;
+      take_held_r    <= take_outcome.held;
     end
   end
 
   dfh_seq_decide u_decide_take (
-      .i_valid        (s3_valid_r),
-      .i_pkt          (take_pkt_r),
-      .i_prep         (take_prep_r),
-      .i_base         (take_base_r),
-      .i_ahead_core   (take_core_r),
-      .i_ahead_outcome(take_outcome_r),
-      .i_pop_valid    (i_pop_valid),
-      .i_pop_channel  (i_pop_channel),
-      .i_cell_valid   (i_cell_valid),
-      .i_cell         (i_cell),
-      .i_rec_valid    (i_rec_valid),
-      .i_rec          (i_rec),
-      .i_rec_tag      (i_rec_tag),
-      .i_ctrl_valid   (i_ctrl_valid),
-      .i_ctrl         (i_ctrl),
-      .o_cell_take    (o_cell_take),
-      .o_rec_take     (o_rec_take),
-      .o_ctrl_take    (o_ctrl_take),
-      .o_core         (take_core),
-      .o_outcome      (take_outcome),
-      .o_first_seq    (take_first_seq),
-      .o_line_update  (take_line_update),
-      .o_status       (take_status),
-      .o_dec_valid    (take_dec_valid),
-      .o_dec          (take_dec),
-      .o_dlv_valid    (take_dlv_valid),
-      .o_dlv          (take_dlv),
-      .o_cnt_valid    (take_cnt_valid),
-      .o_cnt          (take_cnt),
-      .o_halt         (take_halt),
-      .o_gap          (take_gap)
+      .i_valid       (s3_valid_r),
+      .i_pkt         (take_pkt_r),
+      .i_prep        (take_prep_r),
+      .i_view        (take_view_r),
+      .i_view_outcome(take_outcome_r),
+      .i_ahead_held  (take_held_r),
+      .i_pop_valid   (i_pop_valid),
+      .i_pop_channel (i_pop_channel),
+      .i_cell_valid  (i_cell_valid),
+      .i_cell        (i_cell),
+      .i_rec_valid   (i_rec_valid),
+      .i_rec         (i_rec),
+      .i_rec_tag     (i_rec_tag),
+      .i_ctrl_valid  (i_ctrl_valid),
+      .i_ctrl        (i_ctrl),
+      .o_cell_take   (o_cell_take),
+      .o_rec_take    (o_rec_take),
+      .o_ctrl_take   (o_ctrl_take),
+      .o_core        (take_core),
+      .o_outcome     (take_outcome),
+      .o_first_seq   (take_first_seq),
+      .o_line_update (take_line_update),
+      .o_status      (take_status),
+      .o_dec_valid   (take_dec_valid),
+      .o_dec         (take_dec),
+      .o_dlv_valid   (take_dlv_valid),
+      .o_dlv         (take_dlv),
+      .o_cnt_valid   (take_cnt_valid),
+      .o_cnt         (take_cnt),
+      .o_halt        (take_halt),
+      .o_gap         (take_gap)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_pkt_r     <= '1;
+      out_prep_r    <= '1;
+      out_view_r    <= '1;
+      out_outcome_r <= '1;
+      out_held_r    <= 1'b1;
+    end else begin
+      out_pkt_r     <= s2_pkt;
+      out_prep_r    <= s2_prep;
+      out_view_r    <= next_view;
+      out_outcome_r <= next_outcome;
+      out_held_r    <= take_outcome.held;
+    end
+  end
+
+  dfh_seq_decide u_decide_out (
+      .i_valid       (s3_valid_r),
+      .i_pkt         (out_pkt_r),
+      .i_prep        (out_prep_r),
+      .i_view        (out_view_r),
+      .i_view_outcome(out_outcome_r),
+      .i_ahead_held  (out_held_r),
+      .i_pop_valid   (i_pop_valid),
+      .i_pop_channel (i_pop_channel),
+      .i_cell_valid  (i_cell_valid),
+      .i_cell        (i_cell),
+      .i_rec_valid   (i_rec_valid),
+      .i_rec         (i_rec),
+      .i_rec_tag     (i_rec_tag),
+      .i_ctrl_valid  (i_ctrl_valid),
+      .i_ctrl        (i_ctrl),
+      .o_cell_take   (out_cell_take),
+      .o_rec_take    (out_rec_take),
+      .o_ctrl_take   (out_ctrl_take),
+      .o_core        (out_core),
+      .o_outcome     (out_outcome),
+      .o_first_seq   (s3_first_seq),
+      .o_line_update (s3_line_update),
+      .o_status      (s3_status),
+      .o_dec_valid   (s3_dec_valid),
+      .o_dec         (s3_dec),
+      .o_dlv_valid   (s3_dlv_valid),
+      .o_dlv         (s3_dlv),
+      .o_cnt_valid   (s3_cnt_valid),
+      .o_cnt         (s3_cnt),
+      .o_halt        (s3_halt),
+      .o_gap         (s3_gap)
   );
 
   always_ff @(posedge i_clk) begin
@@ -317,7 +406,6 @@ module dfh_seq
 
   always_ff @(posedge i_clk) begin
     d_core_r    <= s3_core;
-    d_outcome_r <= take_outcome;
     d_channel_r <= s3_pkt_r.channel;
   end
 
@@ -426,7 +514,7 @@ module dfh_seq
     @(posedge i_clk) disable iff (!i_rst_n)
     (s3_valid_r && s3_pkt_r.hit && !s3_core.halted && s3_core.session_valid &&
         !s3_outcome.session_change && (s3_pkt_r.kind != EVENT_CHANNEL_RESET)) |->
-        (s3_core.frontier >= (s3_prep_r.same_ahead ? d_core_r.frontier : s3_base_r.frontier));
+        (s3_core.frontier >= s3_view_r.frontier);
   endproperty
   a_frontier_monotonic :
   assert property (p_frontier_monotonic);
@@ -486,6 +574,16 @@ module dfh_seq
   a_take_copy :
   assert property (p_take_copy);
 
+  property p_output_copy;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    s3_valid_r |-> (out_core == s3_core) && (out_outcome == s3_outcome) &&
+        ({out_cell_take, out_rec_take, out_ctrl_take} == {cell_take, rec_take, ctrl_take}) &&
+        ({s3_dec_valid, s3_dlv_valid, s3_cnt_valid} == {core_dec_valid, core_dlv_valid, core_cnt_valid}) &&
+        (s3_gap == core_gap) && (s3_dlv == core_dlv);
+  endproperty
+  a_output_copy :
+  assert property (p_output_copy);
+
   property p_cell_offer;
     @(posedge i_clk) disable iff (!i_rst_n) o_cell_take |-> i_cell_valid;
   endproperty
@@ -544,8 +642,7 @@ module dfh_seq
     @(posedge i_clk) disable iff (!i_rst_n)
     (s3_valid_r && (s3_pkt_r.kind == EVENT_NONE) && (s3_pkt_r.line == LINE_SNAPSHOT) &&
         !s3_pkt_r.snap_end) |->
-        ((s3_core.frontier == (s3_prep_r.same_ahead ? d_core_r.frontier : s3_base_r.frontier)) &&
-         (s3_core.high_mark == (s3_prep_r.same_ahead ? d_core_r.high_mark : s3_base_r.high_mark)));
+        ((s3_core.frontier == s3_view_r.frontier) && (s3_core.high_mark == s3_view_r.high_mark));
   endproperty
   a_snapshot_keeps_bounds :
   assert property (p_snapshot_keeps_bounds);

@@ -8,9 +8,9 @@ module dfh_seq_decide
     input seq_pkt_t     i_pkt,
     /* verilator lint_on UNUSEDSIGNAL */
     input seq_prep_t    i_prep,
-    input seq_core_t    i_base,
-    input seq_core_t    i_ahead_core,
-    input seq_outcome_t i_ahead_outcome,
+    input seq_core_t    i_view,
+    input seq_outcome_t i_view_outcome,
+    input logic         i_ahead_held,
 
     // pops reported in the decision cycle
     input logic                 i_pop_valid,
@@ -164,9 +164,9 @@ module dfh_seq_decide
 
   dfh_seq_view u_view (
       .i_prep          (prep),
-      .i_base          (i_base),
-      .i_ahead_core    (i_ahead_core),
-      .i_ahead_outcome (i_ahead_outcome),
+      .i_view          (i_view),
+      .i_view_outcome  (i_view_outcome),
+      .i_ahead_held    (i_ahead_held),
       .o_view          (view),
       .o_e_cmp         (view_e_cmp),
       .o_h_cmp         (view_h_cmp),

@@ -297,6 +297,16 @@ package dfh_seq_pkg;
     return update;
   endfunction
 
+  // the outcome seen by a packet with no decision of its channel ahead
+  function automatic seq_outcome_t plain_outcome();
+    seq_outcome_t outcome;
+    outcome = '0;
+    for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
+      outcome.source[bound] = CAND_W'(bound);
+    end
+    return outcome;
+  endfunction
+
   // list steps
 
   // a row is read only for its bounds, gaps and appends

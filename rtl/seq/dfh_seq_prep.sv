@@ -24,15 +24,15 @@ module dfh_seq_prep
     input logic [            13:0] i_watermark,
 
     // the packet one stage ahead, in its decision, and the row it decided
-    input logic      i_ahead_valid,
+    input logic                   i_ahead_valid,
     // the decision stage registers are passed whole and read in part
     /* verilator lint_off UNUSEDSIGNAL */
-    input seq_pkt_t  i_ahead_pkt,
-    input seq_prep_t i_ahead_prep,
-    input seq_core_t i_ahead_base,
+    input seq_pkt_t               i_ahead_pkt,
+    input seq_prep_t              i_ahead_prep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_core_t i_decided_core,
-    input logic      i_cell_take,
+    input logic      [HALF_W-1:0] i_ahead_frontier_hi,
+    input seq_core_t              i_decided_core,
+    input logic                   i_cell_take,
 
     // stage 2
     output logic      o_valid,
@@ -101,8 +101,7 @@ module dfh_seq_prep
   // the range of a 4-byte packet one stage ahead gets its high word only in its own
   // decision, so the packet behind it is compared against every high word that
   // decision can pick
-  assign ahead_view_hi = i_ahead_prep.same_ahead ? i_decided_core.frontier[SEQ_W-1:HALF_W] :
-      i_ahead_base.frontier[SEQ_W-1:HALF_W];
+  assign ahead_view_hi = i_ahead_frontier_hi;
 
   always_comb begin
     hi_cand[HI_DEC] = ahead_view_hi - 1'b1;

@@ -6,9 +6,9 @@ module dfh_seq_view
     /* verilator lint_off UNUSEDSIGNAL */
     input seq_prep_t    i_prep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_core_t    i_base,
-    input seq_core_t    i_ahead_core,
-    input seq_outcome_t i_ahead_outcome,
+    input seq_core_t    i_view,
+    input seq_outcome_t i_view_outcome,
+    input logic         i_ahead_held,
 
     output seq_core_t                        o_view,
     output seq_cmp_t                         o_e_cmp,
@@ -63,14 +63,14 @@ module dfh_seq_view
 
   // state after the packet one stage ahead, and the compare set of each of its bounds
   always_comb begin
-    view = i_prep.same_ahead ? i_ahead_core : i_base;
+    view = i_view;
 
     // the range of the packet ahead, at the high words its own decision picked
     s_cmp = i_prep.cmp[CAND_S];
     end_cmp = i_prep.cmp[CAND_END];
-    if (i_ahead_outcome.narrow) begin
-      s_cmp   = i_prep.cmp[CAND_S_HI+int'(i_ahead_outcome.first_hi)];
-      end_cmp = i_prep.cmp[CAND_END_HI+int'(i_ahead_outcome.end_hi)];
+    if (i_view_outcome.narrow) begin
+      s_cmp   = i_prep.cmp[CAND_S_HI+int'(i_view_outcome.first_hi)];
+      end_cmp = i_prep.cmp[CAND_END_HI+int'(i_view_outcome.end_hi)];
     end
 
     // the cover is compared at full width, so a 4-byte range ahead always needs its high word
@@ -78,15 +78,15 @@ module dfh_seq_view
     s_cover_lt   = i_prep.cover_lt[CAND_S];
     end_cover_le = i_prep.cover_le[CAND_END];
     end_cover_lt = i_prep.cover_lt[CAND_END];
-    if (i_ahead_outcome.narrow) begin
-      s_cover_le   = i_prep.cover_le[CAND_S_HI+int'(i_ahead_outcome.first_hi)];
-      s_cover_lt   = i_prep.cover_lt[CAND_S_HI+int'(i_ahead_outcome.first_hi)];
-      end_cover_le = i_prep.cover_le[CAND_END_HI+int'(i_ahead_outcome.end_hi)];
-      end_cover_lt = i_prep.cover_lt[CAND_END_HI+int'(i_ahead_outcome.end_hi)];
+    if (i_view_outcome.narrow) begin
+      s_cover_le   = i_prep.cover_le[CAND_S_HI+int'(i_view_outcome.first_hi)];
+      s_cover_lt   = i_prep.cover_lt[CAND_S_HI+int'(i_view_outcome.first_hi)];
+      end_cover_le = i_prep.cover_le[CAND_END_HI+int'(i_view_outcome.end_hi)];
+      end_cover_lt = i_prep.cover_lt[CAND_END_HI+int'(i_view_outcome.end_hi)];
     end
 
     for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
-      source[bound] = i_prep.same_ahead ? i_ahead_outcome.source[bound] : CAND_W'(bound);
+      source[bound] = i_view_outcome.source[bound];
       if (source[bound] == CAND_W'(CAND_S)) begin
         bound_cmp[bound] = s_cmp;
       end else if (source[bound] == CAND_W'(CAND_END)) begin
@@ -109,31 +109,31 @@ module dfh_seq_view
 
     o_id_current  = i_prep.id_current;
     o_id_previous = i_prep.id_previous;
-    if (i_prep.same_ahead && i_ahead_outcome.session_change) begin
+    if (i_view_outcome.session_change) begin
       o_id_current = i_prep.id_ahead;
-      if (i_ahead_outcome.restart) begin
+      if (i_view_outcome.restart) begin
         o_id_previous = i_prep.id_current;
       end
     end
 
-    if (i_prep.same_ahead && i_ahead_outcome.line_a_update) begin
+    if (i_view_outcome.line_a_update) begin
       o_fresh = view.a_seen && i_prep.fresh_ahead;
     end else begin
       o_fresh = view.a_seen && i_prep.fresh_base;
     end
 
-    o_queue_empty = i_prep.queue_empty && !(i_prep.same_ahead && i_ahead_outcome.appended);
-    o_quota_ok = (i_prep.same_ahead && i_ahead_outcome.held) ? i_prep.quota_ahead : i_prep.quota_base;
-    o_room_ok = i_ahead_outcome.held ? i_prep.room_ahead : i_prep.room_base;
+    o_queue_empty = i_prep.queue_empty && !i_view_outcome.appended;
+    o_quota_ok = i_view_outcome.held ? i_prep.quota_ahead : i_prep.quota_base;
+    o_room_ok = i_ahead_held ? i_prep.room_ahead : i_prep.room_base;
   end
 
   // first open gap that the packet overlaps, before any session start
   always_comb begin
-    ahead_value[BOUND_E] = i_ahead_core.frontier;
-    ahead_value[BOUND_H] = i_ahead_core.high_mark;
+    ahead_value[BOUND_E] = i_view.frontier;
+    ahead_value[BOUND_H] = i_view.high_mark;
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
-      ahead_value[BOUND_START+gap] = i_ahead_core.gaps[gap].start;
-      ahead_value[BOUND_END+gap]   = i_ahead_core.gaps[gap].end_seq;
+      ahead_value[BOUND_START+gap] = i_view.gaps[gap].start;
+      ahead_value[BOUND_END+gap]   = i_view.gaps[gap].end_seq;
     end
 
     // A widened 4-byte sequence has the frontier's high word, one above or one below,
@@ -145,9 +145,9 @@ module dfh_seq_view
     if (i_prep.same_ahead) begin
       for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
         bound_hi_same[bound] = ahead_value[bound][SEQ_W-1:HALF_W] ==
-            i_ahead_core.frontier[SEQ_W-1:HALF_W];
+            i_view.frontier[SEQ_W-1:HALF_W];
         bound_hi_next[bound] =
-            next_word(ahead_value[bound][SEQ_W-1:HALF_W], i_ahead_core.frontier[SEQ_W-1:HALF_W]);
+            next_word(ahead_value[bound][SEQ_W-1:HALF_W], i_view.frontier[SEQ_W-1:HALF_W]);
       end
     end
 
@@ -216,6 +216,6 @@ module dfh_seq_view
   assign o_overlap = overlap;
   assign o_target = target;
   assign o_fill = fill;
-  assign o_cover_stale = i_prep.cover_ahead && !i_ahead_outcome.cover_set;
+  assign o_cover_stale = i_prep.cover_ahead && !i_view_outcome.cover_set;
 
 endmodule
