@@ -670,6 +670,9 @@ before the macro views existed, with their RAMs as empty shells. Their worst
 setup slack was 0.0 ps (on the enable latches of the channel-group clock
 gates, +379 ps from flop to flop) and +255.4 ps, and their RAM paths are not
 timed. The whole block has no slack figure (see the README's known issues).
+``dfh_seq`` has not been synthesized since its decision was built in three
+copies. Before that, ``make synth-seq`` gave 111,923 cells and a worst setup
+slack of -244.8 ps, with +1,774.0 ps into its RAM and +620.2 ps out of it.
 
 .. list-table::
    :header-rows: 1
@@ -695,10 +698,10 @@ timed. The whole block has no slack figure (see the README's known issues).
      - +1,477.5
      - +1,929.6
    * - ``dfh_seq``
-     - 107,687
-     - +58.5
-     - +2,034.0
-     - +880.5
+     - not synthesized
+     - not timed
+     - not timed
+     - not timed
    * - ``dfh_out``
      - 222,181
      - +322.8
