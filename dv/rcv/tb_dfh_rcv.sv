@@ -52,6 +52,27 @@ module tb_dfh_rcv;
       .o_long_stop    (long_stop)
   );
 
+  // a time base with short laps, so that the long stop is reached in a run
+  localparam int LAP_CYCLES_PER_US = 2;
+  localparam int LAP_BIT = 3;
+  logic lap_engine_clk_en;
+  logic [31:0] lap_now_us;
+  logic lap_step;
+  logic lap_long_stop;
+  bit lap_done;
+
+  dfh_rcv_time #(
+      .CYCLES_PER_US(LAP_CYCLES_PER_US),
+      .LAP_BIT      (LAP_BIT)
+  ) lap_time_base (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_engine_clk_en(lap_engine_clk_en),
+      .o_now_us       (lap_now_us),
+      .o_step         (lap_step),
+      .o_long_stop    (lap_long_stop)
+  );
+
   dfh_rcv #(
       .LAG_LIMIT(LAG_LIMIT)
   ) dut (
@@ -1193,6 +1214,37 @@ module tb_dfh_rcv;
     end
   endfunction
 
+  // the long stop rises once the low time bits have wrapped twice while the engine is stopped
+  initial begin
+    lap_engine_clk_en = 1'b1;
+    lap_done = 1'b0;
+    wait (rst_n);
+    for (int round = 0; round < 3; round++) begin
+      longint stopped_at;
+      repeat ($urandom_range(1, 40)) @(posedge clk);
+      #0.1;
+      if (lap_long_stop) $fatal(1, "long stop while the engine runs");
+      @(negedge clk);
+      lap_engine_clk_en = 1'b0;
+      stopped_at = longint'(lap_now_us);
+      for (int waited = 0; waited < 4 * LAP_CYCLES_PER_US * (1 << LAP_BIT); waited++) begin
+        longint laps;
+        @(posedge clk);
+        #0.1;
+        laps = (longint'(lap_now_us) >> LAP_BIT) - (stopped_at >> LAP_BIT);
+        if (lap_long_stop != (laps >= 2)) begin
+          $fatal(1, "long stop %0d after %0d laps of the stopped engine", lap_long_stop, laps);
+        end
+      end
+      @(negedge clk);
+      lap_engine_clk_en = 1'b1;
+      @(posedge clk);
+      #0.1;
+      if (lap_long_stop) $fatal(1, "long stop held after the engine restarted");
+    end
+    lap_done = 1'b1;
+  end
+
   initial begin
     fast_rst_n = 1'b0;
     fast_upd_valid = '0;
@@ -1645,6 +1697,59 @@ module tb_dfh_rcv;
     end
     cases["token_bucket"]++;
 
+    // a rewrite of a token word empties that session's bucket only, while its neighbour holds tokens
+    begin
+      longint written;
+      longint first_frame[2];
+      sessions[4].token_interval = 100;
+      sessions[4].bucket_depth = 2;
+      reg_write_word('h20 * 4 + 4 * 5, session_word(4, 5));
+      wait_us(260);
+      // the first retry comes after the token, so the waiting request is still wanted
+      sessions[5].first_backoff = 300;
+      reg_write_word('h20 * 5 + 4 * 4, session_word(5, 4));
+      sessions[5].token_interval = 100;
+      sessions[5].bucket_depth = 2;
+      reg_write_word('h20 * 5 + 4 * 5, session_word(5, 5));
+      written = cycle;
+      void'(open_gap(341, 9_000, 9_010, 4, RECOVERY_RETRANS, 2, 400, 1'b0));
+      void'(open_gap(342, 9_000, 9_010, 5, RECOVERY_RETRANS, 2, 400, 1'b0));
+      wait_quiet(700);
+      for (int index = 0; index < 2; index++) begin
+        first_frame[index] = -1;
+        for (int frame = 0; frame < session_frames[4+index].size(); frame++) begin
+          if ((first_frame[index] < 0) && (session_frames[4+index][frame] >= written)) begin
+            first_frame[index] = session_frames[4+index][frame];
+          end
+        end
+        if (first_frame[index] < 0) $fatal(1, "no request of session %0d", 4 + index);
+      end
+      if (first_frame[0] - written > us_to_cycles(50)) begin
+        $fatal(1, "session 4 waited %0d cycles with tokens", first_frame[0] - written);
+      end
+      if (first_frame[1] - written < us_to_cycles(98)) begin
+        $fatal(1, "session 5 sent %0d cycles after its bucket was emptied", first_frame[1] - written);
+      end
+      sessions[4].token_interval = 5;
+      sessions[4].bucket_depth = 3;
+      reg_write_word('h20 * 4 + 4 * 5, session_word(4, 5));
+      sessions[5].first_backoff = 4;
+      sessions[5].token_interval = 2;
+      sessions[5].bucket_depth = 1;
+      reg_write_word('h20 * 5 + 4 * 4, session_word(5, 4));
+      reg_write_word('h20 * 5 + 4 * 5, session_word(5, 5));
+    end
+    cases["token_rewrite"]++;
+
+    // after a long time with nothing armed, a deadline in the current level-1 slot is still met
+    begin
+      wait_us(700);
+      while ((now_us & 32'hFF) > 150) @(posedge clk);
+      void'(open_gap(343, 11_000, 11_020, 0, RECOVERY_MARK_LOST, 40, 300, 1'b1));
+      wait_quiet(400);
+    end
+    cases["idle_wheel"]++;
+
     // snapshot mode, with and without a snapshot request
     for (int index = 0; index < 8; index++) begin
       void'(open_gap(
@@ -1810,6 +1915,8 @@ module tb_dfh_rcv;
     $display("%0d request frames (%0d timed attempts, %0d after close), %0d splits, %0d reads",
              frames_checked, attempts_checked, stale_frames, split_frames, reads_checked);
     wait (fast_done);
+    if (!lap_done) $fatal(1, "long stop check did not finish");
+    cases["long_stop"]++;
     foreach (cases[name]) $display("case %s", name);
     $display("PASS tb_dfh_rcv");
     $finish;

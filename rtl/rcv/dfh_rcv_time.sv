@@ -1,7 +1,9 @@
 module dfh_rcv_time
   import dfh_rcv_pkg::*;
 #(
-    parameter int CYCLES_PER_US = 384
+    parameter int CYCLES_PER_US = 384,
+    // two wraps of the low time bits outlast every bucket fill (255 tokens of 65,535 us)
+    parameter int LAP_BIT = 24
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,9 +18,6 @@ module dfh_rcv_time
 
   localparam int PRESCALE_W = $clog2(CYCLES_PER_US);
   localparam int LAPS_W = 2;
-
-  // two wraps of the low time bits outlast every bucket fill (255 tokens of 65,535 us)
-  localparam int LAP_BIT = 24;
 
   logic [PRESCALE_W-1:0] prescale_r;
   logic [TICK_W-1:0] now_r;
