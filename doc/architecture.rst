@@ -468,6 +468,66 @@ updates per 8 packets, more than one per cycle at line rate, so the queue
 raises the issue stall (see Flow control) instead of relying on the average
 rate. ``a_no_overflow`` checks that the queue never overflows.
 
+Request builder
+---------------
+
+``dfh_rcv_build`` takes one job at a time from the job queue, decides whether
+its record gets a request, and builds the frame one 16-byte beat at a time from
+the session's template row. The row stays in the output register of the
+template RAM, which the builder reads again in every cycle in which it needs
+the row, because a register access may read another row in a cycle without a
+builder read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycles
+     - Work
+   * - ``BUILD_FETCH``
+     - 1
+     - The record's bounds, request fields and cursor arrive, and the session
+       registers are captured.
+   * - ``BUILD_PREP``, ``BUILD_SPAN``
+     - 2
+     - The start sequence and the remaining span. The template row is read
+       from ``BUILD_SPAN`` on.
+   * - ``BUILD_DECIDE``
+     - 1
+     - Token, count, acknowledgement and requeue. The IHL is taken from the
+       row, giving the UDP offset.
+   * - ``BUILD_SCAN``
+     - 1 to 4
+     - One beat a cycle with its fields inserted and both checksum fields zero.
+       Each beat is summed in the next cycle.
+   * - ``BUILD_SUM``, ``BUILD_FOLD``
+     - 2
+     - The last beat is summed, then both sums are folded and complemented.
+       The first beat is read again in ``BUILD_FOLD``.
+   * - ``BUILD_SEND``
+     - 0 to 3
+     - The remaining beats are read again with the checksums in place.
+
+A frame of n beats therefore reaches ``o_req`` n + 4 cycles after
+``BUILD_DECIDE``, and a job that sends occupies the builder for 2n + 6 cycles,
+14 for a full template. The builder takes its next job while the last beats
+drain. Sent beats pass a two-entry queue in front of ``o_req``, and a beat is
+read only when the queue has room for it, so a stalled ``o_req`` holds neither
+the template RAM nor the register window.
+
+A field of up to 16 bytes at offset o covers lanes (o + k) mod 16 of the beats
+that hold bytes o to o + 15, whichever beat it falls in. Each field is
+therefore rotated by the low four bits of its offset, and a beat takes the
+lanes that lie in the field's range. The IPv4 total length and header checksum
+are placed as one 16-byte field at ``ip_offset``, and the UDP source port,
+length and checksum as one at the UDP offset.
+
+The IPv4 header sum and the UDP sum are plain 24-bit sums over the beats. The
+UDP sum starts with the protocol and UDP length and takes the pseudo-header
+addresses byte by byte. At an odd ``ip_offset`` those words straddle the even
+word grid of the frame, so each of their bytes is weighted by the parity of
+its position against that of ``ip_offset``.
+
 Recovery engine clock
 ---------------------
 

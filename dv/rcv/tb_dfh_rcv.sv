@@ -1702,14 +1702,14 @@ module tb_dfh_rcv;
       longint written;
       longint first_frame[2];
       sessions[4].token_interval = 100;
-      sessions[4].bucket_depth = 2;
+      sessions[4].bucket_depth   = 2;
       reg_write_word('h20 * 4 + 4 * 5, session_word(4, 5));
       wait_us(260);
       // the first retry comes after the token, so the waiting request is still wanted
       sessions[5].first_backoff = 300;
       reg_write_word('h20 * 5 + 4 * 4, session_word(5, 4));
       sessions[5].token_interval = 100;
-      sessions[5].bucket_depth = 2;
+      sessions[5].bucket_depth   = 2;
       reg_write_word('h20 * 5 + 4 * 5, session_word(5, 5));
       written = cycle;
       void'(open_gap(341, 9_000, 9_010, 4, RECOVERY_RETRANS, 2, 400, 1'b0));
@@ -1728,14 +1728,15 @@ module tb_dfh_rcv;
         $fatal(1, "session 4 waited %0d cycles with tokens", first_frame[0] - written);
       end
       if (first_frame[1] - written < us_to_cycles(98)) begin
-        $fatal(1, "session 5 sent %0d cycles after its bucket was emptied", first_frame[1] - written);
+        $fatal(1, "session 5 sent %0d cycles after its bucket was emptied",
+               first_frame[1] - written);
       end
       sessions[4].token_interval = 5;
-      sessions[4].bucket_depth = 3;
+      sessions[4].bucket_depth   = 3;
       reg_write_word('h20 * 4 + 4 * 5, session_word(4, 5));
-      sessions[5].first_backoff = 4;
+      sessions[5].first_backoff  = 4;
       sessions[5].token_interval = 2;
-      sessions[5].bucket_depth = 1;
+      sessions[5].bucket_depth   = 1;
       reg_write_word('h20 * 5 + 4 * 4, session_word(5, 4));
       reg_write_word('h20 * 5 + 4 * 5, session_word(5, 5));
     end

@@ -43,11 +43,10 @@ module dfh_rcv_build
     output logic o_busy
 );
 
-  localparam int WORDS = TEMPLATE_BYTES / 2;
-  localparam int PART_WORDS = 4;
-  localparam int PARTS = WORDS / PART_WORDS;
-  localparam int SUM_W = 24;
   localparam int BEAT_BYTES = REQ_DATA_W / 8;
+  localparam int BEAT_WORDS = BEAT_BYTES / 2;
+  localparam int SUM_W = 24;
+  localparam int POS_W = FRAME_LEN_W;
   localparam logic [15:0] PROTOCOL_UDP = 16'd17;
 
   typedef enum logic [3:0] {
@@ -56,15 +55,20 @@ module dfh_rcv_build
     BUILD_PREP   = 4'd2,
     BUILD_SPAN   = 4'd3,
     BUILD_DECIDE = 4'd4,
-    BUILD_FRAME  = 4'd5,
+    BUILD_SCAN   = 4'd5,
     BUILD_SUM    = 4'd6,
-    BUILD_TOTAL  = 4'd7,
-    BUILD_MERGE  = 4'd8,
-    BUILD_FOLD   = 4'd9,
-    BUILD_SEND   = 4'd10
+    BUILD_FOLD   = 4'd7,
+    BUILD_SEND   = 4'd8
   } build_e;
 
-  typedef logic [TEMPLATE_BYTES-1:0][7:0] frame_t;
+  typedef logic [BEAT_BYTES-1:0][7:0] beat_t;
+
+  typedef struct packed {
+    logic [REQ_DATA_W-1:0] data;
+    logic [REQ_KEEP_W-1:0] keep;
+    logic                  last;
+    logic [PORT_W-1:0]     dest;
+  } req_beat_t;
 
   build_e state_r;
   logic [GAP_REC_W-1:0] record_r;
@@ -80,21 +84,6 @@ module dfh_rcv_build
   logic [SEQ_W-1:0] remaining_r;
   logic more_r;
   logic [31:0] count_r;
-  frame_t frame_r;
-  logic [FRAME_LEN_W-1:0] len_r;
-  logic [FRAME_LEN_W-1:0] ip_offset_r;
-  logic [FRAME_LEN_W-1:0] udp_offset_r;
-  logic [5:0] ip_len_r;
-  logic [PARTS-1:0][SUM_W-1:0] ip_part_r;
-  logic [PARTS-1:0][SUM_W-1:0] udp_part_r;
-  logic [3:0][15:0] pseudo_word_r;
-  logic [15:0] udp_len_r;
-  logic [1:0][SUM_W-1:0] ip_half_r;
-  logic [1:0][SUM_W-1:0] udp_half_r;
-  logic [1:0][SUM_W-1:0] pseudo_half_r;
-  logic [SUM_W-1:0] ip_total_r;
-  logic [SUM_W-1:0] udp_total_r;
-  logic [BEATS_W-1:0] beat_r;
 
   // job intake
   logic take;
@@ -239,73 +228,187 @@ module dfh_rcv_build
     end
   end
 
-  assign o_tpl_rd_en = send;
+  // frame geometry
+  logic [FRAME_LEN_W-1:0] len;
+  logic [POS_W-1:0] ip_offset;
+  logic [5:0] ip_len_r;
+  logic [POS_W-1:0] udp_offset_r;
+  logic [15:0] total_len;
+  logic [15:0] udp_len;
+  logic [BEATS_W-1:0] last_beat;
+
+  assign len = (cfg_r.template_len > FRAME_LEN_W'(TEMPLATE_BYTES)) ? FRAME_LEN_W'(TEMPLATE_BYTES) :
+      ((cfg_r.template_len == '0) ? FRAME_LEN_W'(1) : cfg_r.template_len);
+  assign ip_offset = POS_W'(cfg_r.ip_offset);
+  assign total_len = 16'(len) - 16'(ip_offset);
+  assign udp_len = 16'(len) - 16'(udp_offset_r);
+  assign last_beat = BEATS_W'((len - 1'b1) >> 4);
+
+  // The template row is read again in every cycle in which its data is needed, because a register
+  // access may read another row in a cycle without a builder read.
+  logic scan_read;
+  logic send_read;
+  logic [BEATS_W-1:0] read_beat_r;
+  logic [BEATS_W-1:0] data_beat_r;
+
+  assign scan_read = (state_r == BUILD_SPAN) || (state_r == BUILD_DECIDE) ||
+      ((state_r == BUILD_SCAN) && (data_beat_r != last_beat));
+  assign o_tpl_rd_en = scan_read || send_read;
   assign o_tpl_rd_session = info_r.session;
 
-  // request frame from the template
-  frame_t frame;
-  logic [FRAME_LEN_W-1:0] len;
-  logic [FRAME_LEN_W-1:0] ip_offset;
-  logic [FRAME_LEN_W-1:0] udp_offset;
-  logic [5:0] ip_len;
-
-  always_comb begin
-    frame_t template_bytes;
-    logic [15:0] total_len;
-    logic [15:0] udp_len;
-    template_bytes = frame_t'(i_tpl_data);
-    frame = template_bytes;
-    len = (cfg_r.template_len > FRAME_LEN_W'(TEMPLATE_BYTES)) ? FRAME_LEN_W'(TEMPLATE_BYTES) :
-        ((cfg_r.template_len == '0) ? FRAME_LEN_W'(1) : cfg_r.template_len);
-    ip_offset = FRAME_LEN_W'(cfg_r.ip_offset);
-    ip_len = {template_bytes[cfg_r.ip_offset][3:0], 2'b00};
-    udp_offset = ip_offset + FRAME_LEN_W'(ip_len);
-    total_len = 16'(len) - 16'(ip_offset);
-    udp_len = 16'(len) - 16'(udp_offset);
-
-    // session id, then sequence and count
-    if (cfg_r.insert_id) begin
-      for (int index = 0; index < SESSION_ID_BYTES; index++) begin
-        if ((index < int'(cfg_r.id_len)) && (int'(cfg_r.id_offset) + index < TEMPLATE_BYTES)) begin
-          frame[int'(cfg_r.id_offset)+index] = info_r.session_id[8*index+:8];
-        end
-      end
-    end
-    for (int index = 0; index < 8; index++) begin
-      int width;
-      width = cfg_r.seq_64 ? 8 : 4;
-      if ((index < width) && (int'(cfg_r.seq_offset) + index < TEMPLATE_BYTES)) begin
-        frame[int'(cfg_r.seq_offset)+index] =
-            cfg_r.seq_big_endian ? seq_r[8*(width-1-index)+:8] : seq_r[8*index+:8];
-      end
-    end
-    for (int index = 0; index < 4; index++) begin
-      int width;
-      width = cfg_r.count_32 ? 4 : 2;
-      if ((index < width) && (int'(cfg_r.count_offset) + index < TEMPLATE_BYTES)) begin
-        frame[int'(cfg_r.count_offset)+index] =
-            cfg_r.count_big_endian ? count_r[8*(width-1-index)+:8] : count_r[8*index+:8];
-      end
-    end
-
-    // lengths, reply port and cleared checksums, in network order
-    for (int index = 0; index < TEMPLATE_BYTES; index++) begin
-      if (index == int'(ip_offset) + 2) frame[index] = total_len[15:8];
-      if (index == int'(ip_offset) + 3) frame[index] = total_len[7:0];
-      if ((index == int'(ip_offset) + 10) || (index == int'(ip_offset) + 11)) frame[index] = '0;
-      if (index == int'(udp_offset)) frame[index] = info_r.reply_port[15:8];
-      if (index == int'(udp_offset) + 1) frame[index] = info_r.reply_port[7:0];
-      if (index == int'(udp_offset) + 4) frame[index] = udp_len[15:8];
-      if (index == int'(udp_offset) + 5) frame[index] = udp_len[7:0];
-      if ((index == int'(udp_offset) + 6) || (index == int'(udp_offset) + 7)) frame[index] = '0;
-      if (index >= int'(len)) frame[index] = '0;
+  // header length from the template, ahead of the first beat
+  always_ff @(posedge i_clk) begin
+    if (state_r == BUILD_DECIDE) begin
+      logic [3:0] ihl;
+      ihl = i_tpl_data[8*cfg_r.ip_offset+:4];
+      ip_len_r <= {ihl, 2'b00};
+      udp_offset_r <= ip_offset + POS_W'({ihl, 2'b00});
     end
   end
 
-  // checksum words
-  function automatic logic [15:0] word_at(input frame_t bytes, input int index);
-    return (index + 1 < TEMPLATE_BYTES) ? {bytes[index], bytes[index+1]} : 16'h0000;
+  // inserted fields of the beat whose template bytes the ram holds
+  logic [15:0] ip_checksum_r;
+  logic [15:0] udp_checksum_r;
+  beat_t beat;
+  logic [REQ_KEEP_W-1:0] beat_keep;
+
+  // field bytes rotated to their place in any beat, since a beat starts at a multiple of 16
+  function automatic beat_t rotate(input beat_t bytes, input logic [3:0] amount);
+    beat_t rotated;
+    rotated = bytes;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (amount[stage]) begin
+        beat_t step;
+        for (int index = 0; index < BEAT_BYTES; index++) begin
+          step[index] = rotated[(index-(1<<stage))&(BEAT_BYTES-1)];
+        end
+        rotated = step;
+      end
+    end
+    return rotated;
   endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] rotate_mask(input logic [BEAT_BYTES-1:0] mask,
+                                                        input logic [3:0] amount);
+    logic [BEAT_BYTES-1:0] rotated;
+    rotated = mask;
+    for (int stage = 0; stage < 4; stage++) begin
+      if (amount[stage]) begin
+        logic [BEAT_BYTES-1:0] step;
+        for (int index = 0; index < BEAT_BYTES; index++) begin
+          step[index] = rotated[(index-(1<<stage))&(BEAT_BYTES-1)];
+        end
+        rotated = step;
+      end
+    end
+    return rotated;
+  endfunction
+
+  // bytes of a 16-byte field at offset that fall into the beat
+  function automatic logic [BEAT_BYTES-1:0] window(input logic [POS_W-1:0] offset,
+                                                   input logic [BEATS_W-1:0] beat_index);
+    logic [BEAT_BYTES-1:0] covered;
+    logic [POS_W-4:0] first;
+    first = {1'b0, offset[POS_W-1:4]};
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      if (index >= int'(offset[3:0])) begin
+        covered[index] = ((POS_W - 3)'(beat_index) == first);
+      end else begin
+        covered[index] = ((POS_W - 3)'(beat_index) == first + 1'b1);
+      end
+    end
+    return covered;
+  endfunction
+
+  always_comb begin
+    beat_t id_bytes;
+    beat_t seq_bytes;
+    beat_t count_bytes;
+    beat_t ip_bytes;
+    beat_t udp_bytes;
+    logic [BEAT_BYTES-1:0] id_mask;
+    logic [BEAT_BYTES-1:0] seq_mask;
+    logic [BEAT_BYTES-1:0] count_mask;
+    logic [BEAT_BYTES-1:0] ip_mask;
+    logic [BEAT_BYTES-1:0] udp_mask;
+    logic [BEAT_BYTES-1:0] id_hit;
+    logic [BEAT_BYTES-1:0] seq_hit;
+    logic [BEAT_BYTES-1:0] count_hit;
+    logic [BEAT_BYTES-1:0] ip_hit;
+    logic [BEAT_BYTES-1:0] udp_hit;
+    int seq_width;
+    int count_width;
+
+    // fields at offset zero
+    seq_width = cfg_r.seq_64 ? 8 : 4;
+    count_width = cfg_r.count_32 ? 4 : 2;
+    id_bytes = beat_t'(info_r.session_id);
+    seq_bytes = '0;
+    count_bytes = '0;
+    id_mask = '0;
+    seq_mask = '0;
+    count_mask = '0;
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      id_mask[index] = cfg_r.insert_id && (index < int'(cfg_r.id_len));
+    end
+    for (int index = 0; index < 8; index++) begin
+      if (index < seq_width) begin
+        seq_bytes[index] = cfg_r.seq_big_endian ? seq_r[8*(seq_width-1-index)+:8] :
+            seq_r[8*index+:8];
+        seq_mask[index] = 1'b1;
+      end
+    end
+    for (int index = 0; index < 4; index++) begin
+      if (index < count_width) begin
+        count_bytes[index] = cfg_r.count_big_endian ? count_r[8*(count_width-1-index)+:8] :
+            count_r[8*index+:8];
+        count_mask[index] = 1'b1;
+      end
+    end
+    ip_bytes = '0;
+    {ip_bytes[2], ip_bytes[3]} = total_len;
+    {ip_bytes[10], ip_bytes[11]} = ip_checksum_r;
+    ip_mask = 16'h0C0C;
+    udp_bytes = '0;
+    {udp_bytes[0], udp_bytes[1]} = info_r.reply_port;
+    {udp_bytes[4], udp_bytes[5]} = udp_len;
+    {udp_bytes[6], udp_bytes[7]} = udp_checksum_r;
+    udp_mask = 16'h00F3;
+
+    // placed in this beat
+    id_bytes = rotate(id_bytes, cfg_r.id_offset[3:0]);
+    seq_bytes = rotate(seq_bytes, cfg_r.seq_offset[3:0]);
+    count_bytes = rotate(count_bytes, cfg_r.count_offset[3:0]);
+    ip_bytes = rotate(ip_bytes, ip_offset[3:0]);
+    udp_bytes = rotate(udp_bytes, udp_offset_r[3:0]);
+    id_hit = rotate_mask(id_mask, cfg_r.id_offset[3:0]) &
+        window(POS_W'(cfg_r.id_offset), data_beat_r);
+    seq_hit = rotate_mask(seq_mask, cfg_r.seq_offset[3:0]) &
+        window(POS_W'(cfg_r.seq_offset), data_beat_r);
+    count_hit = rotate_mask(count_mask, cfg_r.count_offset[3:0]) &
+        window(POS_W'(cfg_r.count_offset), data_beat_r);
+    ip_hit = rotate_mask(ip_mask, ip_offset[3:0]) & window(ip_offset, data_beat_r);
+    udp_hit = rotate_mask(udp_mask, udp_offset_r[3:0]) & window(udp_offset_r, data_beat_r);
+
+    // later fields win, bytes past the frame read zero
+    beat = i_tpl_data[REQ_DATA_W*data_beat_r+:REQ_DATA_W];
+    for (int index = 0; index < BEAT_BYTES; index++) begin
+      if (id_hit[index]) beat[index] = id_bytes[index];
+      if (seq_hit[index]) beat[index] = seq_bytes[index];
+      if (count_hit[index]) beat[index] = count_bytes[index];
+      if (ip_hit[index]) beat[index] = ip_bytes[index];
+      if (udp_hit[index]) beat[index] = udp_bytes[index];
+      beat_keep[index] = (POS_W'({data_beat_r, 4'(index)}) < len);
+      if (!beat_keep[index]) beat[index] = '0;
+    end
+  end
+
+  // checksum sums over the beats, one beat behind the scan
+  logic sum_valid_r;
+  logic [BEATS_W-1:0] sum_beat_r;
+  beat_t sum_data_r;
+  logic [SUM_W-1:0] ip_sum_r;
+  logic [SUM_W-1:0] udp_sum_r;
 
   // two end-around carries are enough for a sum below 2^24
   function automatic logic [15:0] fold(input logic [SUM_W-1:0] sum);
@@ -313,6 +416,120 @@ module dfh_rcv_build
     once = 17'(sum[15:0]) + 17'(sum[SUM_W-1:16]);
     return once[15:0] + 16'(once[16]);
   endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_valid_r <= 1'b0;
+    end else begin
+      sum_valid_r <= (state_r == BUILD_SCAN);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == BUILD_SCAN) begin
+      sum_beat_r <= data_beat_r;
+      sum_data_r <= beat;
+    end
+  end
+
+  // The pseudo-header words start at ip_offset + 12, so at an odd offset they straddle the even
+  // grid of the frame words. Each of their bytes is therefore weighted by its own parity against
+  // that of ip_offset, which keeps the plain sum of the pseudo-header words.
+  always_ff @(posedge i_clk) begin
+    if (state_r == BUILD_DECIDE) begin
+      ip_sum_r  <= '0;
+      udp_sum_r <= '0;
+    end else if (sum_valid_r) begin
+      logic [SUM_W-1:0] ip_terms;
+      logic [SUM_W-1:0] udp_terms;
+      logic [  POS_W:0] pseudo_start;
+      logic [  POS_W:0] pseudo_end;
+      pseudo_start = (POS_W + 1)'(ip_offset) + (POS_W + 1)'(12);
+      pseudo_end   = pseudo_start + (POS_W + 1)'(8);
+      // a pseudo-header word from byte 63 reads as zero
+      if (ip_offset[0] && (pseudo_end > (POS_W + 1)'(TEMPLATE_BYTES - 1))) begin
+        pseudo_end = (POS_W + 1)'(TEMPLATE_BYTES - 1);
+      end
+      ip_terms  = '0;
+      udp_terms = (sum_beat_r == '0) ? (SUM_W'(PROTOCOL_UDP) + SUM_W'(udp_len)) : '0;
+      for (int word = 0; word < BEAT_WORDS; word++) begin
+        logic [POS_W:0] at;
+        logic [15:0] value;
+        at = (POS_W + 1)'({sum_beat_r, 4'(2 * word)});
+        value = {sum_data_r[2*word], sum_data_r[2*word+1]};
+        if ((at >= (POS_W + 1)'(ip_offset)) &&
+            (at < (POS_W + 1)'(ip_offset) + (POS_W + 1)'(ip_len_r))) begin
+          ip_terms = ip_terms + SUM_W'(value);
+        end
+        if ((at >= (POS_W + 1)'(udp_offset_r)) && (at < (POS_W + 1)'(len))) begin
+          udp_terms = udp_terms + SUM_W'(value);
+        end
+        for (int half = 0; half < 2; half++) begin
+          logic [POS_W:0] byte_at;
+          byte_at = at + (POS_W + 1)'(half);
+          if ((byte_at >= pseudo_start) && (byte_at < pseudo_end)) begin
+            if ((half == 0) != ip_offset[0]) begin
+              udp_terms = udp_terms + SUM_W'({sum_data_r[2*word+half], 8'h00});
+            end else begin
+              udp_terms = udp_terms + SUM_W'(sum_data_r[2*word+half]);
+            end
+          end
+        end
+      end
+      ip_sum_r  <= ip_sum_r + ip_terms;
+      udp_sum_r <= udp_sum_r + udp_terms;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == BUILD_DECIDE) begin
+      ip_checksum_r  <= '0;
+      udp_checksum_r <= '0;
+    end else if (state_r == BUILD_FOLD) begin
+      ip_checksum_r  <= ~fold(ip_sum_r);
+      // a computed zero is sent as all ones, since zero means no checksum
+      udp_checksum_r <= (fold(udp_sum_r) == '1) ? '1 : ~fold(udp_sum_r);
+    end
+  end
+
+  // request beats leave through two entries, and a beat is read only when its entry is free
+  logic send_valid_r;
+  logic [1:0] req_count;
+  logic req_push_ready;
+  logic req_pop;
+  req_beat_t req_push;
+  req_beat_t req_out;
+
+  assign req_pop = o_req_tvalid && i_req_tready;
+  // the first beat is read while the checksums are folded, and lands after them
+  assign send_read = ((state_r == BUILD_FOLD) || (state_r == BUILD_SEND)) &&
+      ((3'(req_count) + 3'(send_valid_r) - 3'(req_pop)) < 3'd2);
+  assign req_push = '{
+          data: beat,
+          keep: beat_keep,
+          last: (data_beat_r == last_beat),
+          dest: cfg_r.egress_port
+      };
+
+  dfh_fifo #(
+      .WIDTH($bits(req_beat_t)),
+      .DEPTH(2)
+  ) u_req_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(send_valid_r),
+      .o_push_ready(req_push_ready),
+      .i_push_data (req_push),
+      .o_pop_valid (o_req_tvalid),
+      .i_pop_ready (i_req_tready),
+      .o_pop_data  (req_out),
+      .o_count     (req_count)
+  );
+
+  assign o_req_tdata = req_out.data;
+  assign o_req_tkeep = req_out.keep;
+  assign o_req_tlast = req_out.last;
+  assign o_req_tdest = req_out.dest;
 
   always_ff @(posedge i_clk) begin
     case (state_r)
@@ -336,66 +553,6 @@ module dfh_rcv_build
       BUILD_DECIDE: begin
         count_r <= count;
       end
-      BUILD_FRAME: begin
-        frame_r <= frame;
-        len_r <= len;
-        ip_offset_r <= ip_offset;
-        udp_offset_r <= udp_offset;
-        ip_len_r <= ip_len;
-      end
-      BUILD_SUM: begin
-        for (int part = 0; part < PARTS; part++) begin
-          logic [PART_WORDS-1:0][SUM_W-1:0] ip_terms;
-          logic [PART_WORDS-1:0][SUM_W-1:0] udp_terms;
-          for (int slot = 0; slot < PART_WORDS; slot++) begin
-            int word;
-            word = part * PART_WORDS + slot;
-            ip_terms[slot] = '0;
-            udp_terms[slot] = '0;
-            if ((2 * word >= int'(ip_offset_r)) && (2 * word < int'(ip_offset_r) + int'(ip_len_r))) begin
-              ip_terms[slot] = SUM_W'(word_at(frame_r, 2 * word));
-            end
-            if ((2 * word >= int'(udp_offset_r)) && (2 * word < int'(len_r))) begin
-              udp_terms[slot] = SUM_W'(word_at(frame_r, 2 * word));
-            end
-          end
-          ip_part_r[part]  <= (ip_terms[0] + ip_terms[1]) + (ip_terms[2] + ip_terms[3]);
-          udp_part_r[part] <= (udp_terms[0] + udp_terms[1]) + (udp_terms[2] + udp_terms[3]);
-        end
-        for (int index = 0; index < 4; index++) begin
-          pseudo_word_r[index] <= word_at(frame_r, int'(ip_offset_r) + 12 + 2 * index);
-        end
-        udp_len_r <= 16'(len_r) - 16'(udp_offset_r);
-      end
-      BUILD_TOTAL: begin
-        for (int half = 0; half < 2; half++) begin
-          ip_half_r[half] <= (ip_part_r[4*half] + ip_part_r[4*half+1]) +
-              (ip_part_r[4*half+2] + ip_part_r[4*half+3]);
-          udp_half_r[half] <= (udp_part_r[4*half] + udp_part_r[4*half+1]) +
-              (udp_part_r[4*half+2] + udp_part_r[4*half+3]);
-        end
-        pseudo_half_r[0] <= (SUM_W'(pseudo_word_r[0]) + SUM_W'(pseudo_word_r[1])) +
-            (SUM_W'(pseudo_word_r[2]) + SUM_W'(pseudo_word_r[3]));
-        pseudo_half_r[1] <= SUM_W'(PROTOCOL_UDP) + SUM_W'(udp_len_r);
-      end
-      BUILD_MERGE: begin
-        ip_total_r  <= ip_half_r[0] + ip_half_r[1];
-        udp_total_r <= (udp_half_r[0] + udp_half_r[1]) + (pseudo_half_r[0] + pseudo_half_r[1]);
-      end
-      BUILD_FOLD: begin
-        logic [15:0] ip_checksum;
-        logic [15:0] udp_checksum;
-        ip_checksum  = ~fold(ip_total_r);
-        udp_checksum = ~fold(udp_total_r);
-        // a computed zero is sent as all ones, since zero means no checksum
-        if (udp_checksum == '0) udp_checksum = '1;
-        for (int index = 0; index < TEMPLATE_BYTES; index++) begin
-          if (index == int'(ip_offset_r) + 10) frame_r[index] <= ip_checksum[15:8];
-          if (index == int'(ip_offset_r) + 11) frame_r[index] <= ip_checksum[7:0];
-          if (index == int'(udp_offset_r) + 6) frame_r[index] <= udp_checksum[15:8];
-          if (index == int'(udp_offset_r) + 7) frame_r[index] <= udp_checksum[7:0];
-        end
-      end
       default: ;
     endcase
   end
@@ -404,31 +561,43 @@ module dfh_rcv_build
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= BUILD_IDLE;
-      beat_r  <= '0;
+      read_beat_r <= '0;
+      data_beat_r <= '0;
+      send_valid_r <= 1'b0;
     end else begin
+      send_valid_r <= send_read;
+      if (send_read) begin
+        data_beat_r <= read_beat_r;
+        read_beat_r <= read_beat_r + 1'b1;
+      end
       case (state_r)
         BUILD_IDLE: begin
           if (take && take_live) state_r <= BUILD_FETCH;
         end
-        BUILD_FETCH:  state_r <= BUILD_PREP;
-        BUILD_PREP:   state_r <= BUILD_SPAN;
-        BUILD_SPAN:   state_r <= BUILD_DECIDE;
-        BUILD_DECIDE: state_r <= send ? BUILD_FRAME : BUILD_IDLE;
-        BUILD_FRAME:  state_r <= BUILD_SUM;
-        BUILD_SUM:    state_r <= BUILD_TOTAL;
-        BUILD_TOTAL:  state_r <= BUILD_MERGE;
-        BUILD_MERGE:  state_r <= BUILD_FOLD;
-        BUILD_FOLD: begin
-          state_r <= BUILD_SEND;
-          beat_r  <= '0;
+        BUILD_FETCH: state_r <= BUILD_PREP;
+        BUILD_PREP: state_r <= BUILD_SPAN;
+        BUILD_SPAN: state_r <= BUILD_DECIDE;
+        BUILD_DECIDE: begin
+          state_r <= send ? BUILD_SCAN : BUILD_IDLE;
+          data_beat_r <= '0;
         end
-        BUILD_SEND: begin
-          if (i_req_tready) begin
-            if (o_req_tlast) begin
-              state_r <= BUILD_IDLE;
-            end else begin
-              beat_r <= beat_r + 1'b1;
-            end
+        BUILD_SCAN: begin
+          if (data_beat_r == last_beat) begin
+            state_r <= BUILD_SUM;
+          end else begin
+            data_beat_r <= data_beat_r + 1'b1;
+          end
+        end
+        BUILD_SUM: begin
+          state_r <= BUILD_FOLD;
+          read_beat_r <= '0;
+        end
+        BUILD_FOLD, BUILD_SEND: begin
+          // the last beat is placed from the ram in the first idle cycle
+          if (send_read && (read_beat_r == last_beat)) begin
+            state_r <= BUILD_IDLE;
+          end else begin
+            state_r <= BUILD_SEND;
           end
         end
         default: state_r <= BUILD_IDLE;
@@ -436,20 +605,7 @@ module dfh_rcv_build
     end
   end
 
-  // request stream
-  always_comb begin
-    logic [FRAME_LEN_W:0] beat_start;
-    beat_start   = (FRAME_LEN_W + 1)'(beat_r) * (FRAME_LEN_W + 1)'(BEAT_BYTES);
-    o_req_tvalid = (state_r == BUILD_SEND);
-    o_req_tdata  = frame_r[BEAT_BYTES*beat_r+:BEAT_BYTES];
-    for (int index = 0; index < BEAT_BYTES; index++) begin
-      o_req_tkeep[index] = (beat_start + (FRAME_LEN_W + 1)'(index)) < (FRAME_LEN_W + 1)'(len_r);
-    end
-    o_req_tlast = (beat_start + (FRAME_LEN_W + 1)'(BEAT_BYTES)) >= (FRAME_LEN_W + 1)'(len_r);
-    o_req_tdest = cfg_r.egress_port;
-  end
-
-  assign o_busy = (state_r != BUILD_IDLE);
+  assign o_busy = (state_r != BUILD_IDLE) || send_valid_r || o_req_tvalid;
 
 `ifndef SYNTHESIS
   property p_req_stable;
@@ -479,6 +635,24 @@ module dfh_rcv_build
   endproperty
   a_count_in_range :
   assert property (p_count_in_range);
+
+  // every read beat finds its entry free
+  property p_beat_room;
+    @(posedge i_clk) disable iff (!i_rst_n) send_valid_r |-> req_push_ready;
+  endproperty
+  a_beat_room :
+  assert property (p_beat_room);
+
+  // the row read for a beat is the session's own
+  property p_row_held;
+    @(posedge i_clk) disable iff (!i_rst_n) ((state_r == BUILD_SCAN) || send_valid_r) |-> $past(
+        o_tpl_rd_en
+    ) && ($past(
+        o_tpl_rd_session
+    ) == info_r.session);
+  endproperty
+  a_row_held :
+  assert property (p_row_held);
 `endif
 
 endmodule
