@@ -28,6 +28,14 @@ MODEL_CFLAGS = -O2 -mcx16 -pthread
 # -O1 builds the unit testbenches faster than Verilator's default -Os, and they also run faster
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=-O1"
 
+# The tests run instrumented unless COVERAGE=0, so that make ci gets its coverage from the same
+# runs. The mutant copies build the same way, which keeps their compiles in ccache.
+COVERAGE ?= 1
+COVERAGE_BUILD = $(BUILD)/coverage
+ifeq ($(COVERAGE),1)
+SIM_FLAGS += --coverage-line --coverage-user
+endif
+
 UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
 UNIT_RESULTS = $(addprefix $(RESULTS)/,$(addsuffix .result,$(UNIT_RUNS)))
 
@@ -50,7 +58,7 @@ endef
 # every target runs even when an earlier one fails, and the result is the worst
 ci:
 	@failed=""; \
-	for target in lint test elab formal mutants-ci; do \
+	for target in lint test coverage elab formal mutants-ci; do \
 	  $(MAKE) -k --no-print-directory $$target || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
@@ -109,11 +117,15 @@ $(UNIT_RESULTS): $(RESULTS)/%.result: FORCE
 	@unit=$(word 1,$(subst ., ,$*)); seed=$(word 2,$(subst ., ,$*)); \
 	log=$(RESULTS)/$*.log; \
 	read -r status kind detail < $(BUILD)/$$unit/build.status; \
+	data=$(COVERAGE_BUILD)/units/$*.dat; \
+	rm -f $$data; \
 	if [ "$$status" != PASS ]; then \
 	  echo "FAIL $$kind $$detail" > $@; \
 	else \
 	  rc=0; \
-	  timeout $(SIM_TIMEOUT) $(BUILD)/$$unit/sim +seed=$$seed +verilator+rand+reset+2 > $$log 2>&1 || rc=$$?; \
+	  mkdir -p $(COVERAGE_BUILD)/units; \
+	  timeout $(SIM_TIMEOUT) $(BUILD)/$$unit/sim +seed=$$seed +verilator+rand+reset+2 \
+	    $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$data) > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 124 ]; then echo "FAIL timeout after $(SIM_TIMEOUT) s, see $$log" > $@; \
 	  elif [ $$rc -ge 128 ]; then echo "FAIL crash signal $$((rc - 128)), see $$log" > $@; \
 	  elif [ $$rc -ne 0 ]; then echo "FAIL check exit $$rc, see $$log" > $@; \
@@ -128,7 +140,8 @@ $(RESULTS)/top.result: FORCE
 	  echo "FAIL missing dv/top/top.mk" > $@; \
 	else \
 	  rc=0; \
-	  $(MAKE) --no-print-directory -f dv/top/top.mk test-top > $$log 2>&1 || rc=$$?; \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk test-top COVERAGE=$(COVERAGE) \
+	    COVERAGE_DIR=$(COVERAGE_BUILD)/top > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -ne 0 ]; then echo "FAIL check exit $$rc, see $$log" > $@; \
 	  elif ! grep -qw PASS $$log; then echo "FAIL check no PASS line, see $$log" > $@; \
 	  else echo "PASS" > $@; fi; \
@@ -213,7 +226,7 @@ power:
 	$(call need_tool,sta)
 	@SYNTH_UNITS=$(BUILD)/synth/units scripts/power.sh $(BUILD)/power $(addprefix dfh_,$(UNITS))
 
-# formal proofs, in ci, and coverage, outside it
+# formal proofs and the coverage of the last test run
 include mk/checks.mk
 include mk/flow.mk
 

@@ -3,10 +3,6 @@ FORMAL_BUILD = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
 FORMAL_PROOFS = $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
-COVERAGE_BUILD = $(BUILD)/coverage
-COVERAGE_FLAGS = --coverage-line --coverage-user
-COVERAGE_JOBS ?= 2
-
 .PHONY: formal coverage $(addprefix formal-,$(FORMAL_PROOFS))
 
 # formal proofs, one result line each. A timeout, an undecided proof or a tool error fails.
@@ -32,10 +28,9 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	else status=PASS; fi; \
 	echo "$$status $*: $$kind, $$(( $$(date +%s) - start )) s" > $(FORMAL_BUILD)/$*.result
 
-# line, branch and cover-point coverage of the top-level suite and the unit testbenches
-
+# Line, branch and cover-point coverage of the last make test, read from its data without running
+# anything. Data missing or older than its simulator fails, so a run with COVERAGE=0 cannot pass.
 coverage:
-	$(call need_tool,$(VERILATOR))
 	$(call need_tool,verilator_coverage)
-	@VERILATOR=$(VERILATOR) COVERAGE_FLAGS="$(COVERAGE_FLAGS)" COVERAGE_JOBS=$(COVERAGE_JOBS) \
+	@COVERAGE_RUNS="$(UNIT_RUNS)" COVERAGE_UNITS="$(UNITS)" BUILD=$(BUILD) TOP_LIST=$(TOP_LIST) \
 	  scripts/coverage.sh $(COVERAGE_BUILD)

@@ -2,124 +2,246 @@
 set -uo pipefail
 
 out=${1:-build/coverage}
+tests=${COVERAGE_TESTS-$(awk '!/^[[:space:]]*(#|$)/ {print $1}' dv/top/tests.txt)}
+runs=${COVERAGE_RUNS-}
 units=${COVERAGE_UNITS-rx lkp hdr seq gap out dma csr buf rcv pmu}
-verilator=${VERILATOR:-verilator}
-flags=${COVERAGE_FLAGS:---coverage-line --coverage-user}
-jobs=${COVERAGE_JOBS:-2}
-target=90
+build=${BUILD:-build}
+top_list=${TOP_LIST:-rtl/dfh_top.f}
+top_sim=${TOP_SIM:-$build/top/obj/Vdfh_top}
+top_logs=${TOP_LOGS:-$build/top/logs}
 exclusions=dv/coverage/exclusions.txt
+plan=doc/verification.rst
+target=90
 
-mkdir -p "$out/top/coverage" "$out/units"
 failed=""
+fail() {
+  echo "error: $*"
+  failed="$failed
+$*"
+}
 
-# top-level suite, with one file of counts per test from the bound dumper. The builds take the
-# source lists of the tests, which already bind the formal properties.
-{
-  cat rtl/dfh_top.f
-  echo dv/coverage/dfh_cov_dump.sv
-  echo "$(pwd)/dv/coverage/dfh_cov_dump.cpp"
-} > "$out/top.f"
-# COVERAGE_TOP=0 keeps the top-level results of the previous run
-if [ "${COVERAGE_TOP:-1}" = 1 ]; then
-  rm -f "$out"/top/coverage/*.dat
-  DFH_COVERAGE_DIR=$(cd "$out/top/coverage" && pwd) make --no-print-directory -f dv/top/top.mk test-top \
-    TOP_BUILD="$out/top" TOP_LIST="$out/top.f" TOP_JOBS="$jobs" VERILATOR="$verilator $flags" \
-    > "$out/top.txt" 2>&1 || failed="$failed top"
-fi
-tail -n 1 "$out/top.txt"
+command -v verilator_coverage > /dev/null || { echo "error: verilator_coverage not found on PATH"; exit 1; }
+mkdir -p "$out"
+rm -f "$out"/merged.dat "$out"/merged.info "$out"/summary.txt "$out"/cover_points.txt "$out"/uncovered.txt
 
-# unit testbenches, seed 1 each
-for unit in $units; do
-  dir=$out/units/$unit
-  mkdir -p "$dir"
-  rm -f "$dir/coverage.dat"
-  grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*//' "dv/$unit/tb.f" > "$dir/tb.f"
-  if ! "$verilator" --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$jobs" $flags \
-      --top-module "tb_dfh_$unit" -f "$dir/tb.f" -Mdir "$dir" -o sim > "$dir/build.log" 2>&1; then
-    echo "unit $unit: build failed, see $dir/build.log"
-    failed="$failed $unit"
-    continue
-  fi
-  if timeout 600 "$dir/sim" +seed=1 +verilator+rand+reset+2 \
-      "+verilator+coverage+file+$dir/coverage.dat" > "$dir/run.log" 2>&1 &&
-      grep -q '^PASS' "$dir/run.log"; then
-    echo "unit $unit: PASS"
+# data files of this run
+files=()
+check_data() {
+  local data=$1 sim=$2
+  if [ ! -s "$data" ]; then
+    fail "no coverage data $data"
+  elif [ ! "$data" -nt "$sim" ]; then
+    fail "coverage data $data is older than its simulator $sim"
   else
-    echo "unit $unit: FAIL, see $dir/run.log"
-    failed="$failed $unit"
+    files+=("$data")
   fi
+}
+for test in $tests; do
+  check_data "$out/top/$test.dat" "$top_sim"
 done
+for run in $runs; do
+  check_data "$out/units/$run.dat" "$build/${run%%.*}/sim"
+done
+[ -n "$tests$runs" ] || fail "no runs given"
 
-# merge, then line and branch figures per rtl folder. A line's instances count once, a statement
-# block is not a branch, and assertion-only code under `ifndef SYNTHESIS and the lines listed in
-# the exclusions are left out.
-rm -f "$out/uncovered.txt"
-verilator_coverage --write "$out/merged.dat" "$out"/top/coverage/*.dat "$out"/units/*/coverage.dat ||
-  exit 1
-verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" || exit 1
-awk -v target=$target -v uncovered="$out/uncovered.txt" '
-  function load(path,    text, n, depth) {
+# exclusions, each group of entries under the comment that gives its reason
+awk '
+  /^[ \t]*$/ { reason = ""; last = "blank"; next }
+  /^#/ { text = $0; sub(/^#[ \t]*/, "", text)
+         reason = (last == "comment") ? reason " " text : text; last = "comment"; next }
+  ($1 == "line" || $1 == "region") && NF >= 3 {
+    if (reason == "") { print "error: exclusions line " NR " has no reason: " $0; bad = 1 }
+    kind = $1; path = $2; sub(/^[^ \t]+[ \t]+[^ \t]+[ \t]+/, "")
+    printf "%s\t%s\t%s\t%s\n", kind, path, $0, reason; last = "entry"; next }
+  { print "error: exclusions line " NR " does not parse: " $0; bad = 1 }
+  END { exit bad }' "$exclusions" > "$out/exclusions.tsv" || fail "$exclusions is not valid"
+
+# merge
+if [ ${#files[@]} -gt 0 ]; then
+  verilator_coverage --write "$out/merged.dat" "${files[@]}" &&
+    verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" ||
+    fail "verilator_coverage could not merge the data"
+fi
+[ -s "$out/merged.info" ] || : > "$out/merged.info"
+
+# Lines and branches per unit. A line or branch counts once however many instances or parameter
+# sets contain it, and a statement block is a line, not a branch. The rtl folders other than common
+# are units, rtl/common is a row of its own, and the files directly under rtl/ are the top.
+grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*//' "$top_list" | sed 's|^\./||' > "$out/sources.txt"
+: > "$out/uncovered.txt"
+awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sources="$out/sources.txt" '
+  function unit_of(path) {
+    if (path ~ /^rtl\/common\//) return "common"
+    if (match(path, /^rtl\/[a-z]+\//)) return substr(path, 5, RLENGTH - 5)
+    if (path ~ /^rtl\/[^\/]+$/) return "top"
+    return ""
+  }
+  function applies(rule, path) {
+    return rule_path[rule] == path || (rule_path[rule] ~ /\/$/ && index(path, rule_path[rule]) == 1)
+  }
+  function load(path,    text, n, depth, rule) {
     n = 0; depth = 0
     while ((getline text < path) > 0) {
-      source[path, ++n] = text
-      if (depth == 0 && text ~ /^[ \t]*`ifndef[ \t]+SYNTHESIS/) depth = 1
-      else if (depth > 0 && text ~ /^[ \t]*`if/) depth++
-      if (depth > 0) skip[path, n] = 1
-      if (depth > 0 && text ~ /^[ \t]*`endif/) depth--
-      for (rule = 1; rule <= rules; rule++)
-        if (rule_file[rule] == path && text ~ rule_text[rule]) skip[path, n] = 1
+      n++
+      source[path, n] = text
+      if (depth == 1 && text ~ /^[ \t]*`(else|elsif)/) depth = 0
+      if (depth > 0) {
+        skip[path, n] = depth_rule
+        if (text ~ /^[ \t]*`if/) depth++
+        else if (text ~ /^[ \t]*`endif/) depth--
+        continue
+      }
+      for (rule = 1; rule <= rules; rule++) {
+        if (!applies(rule, path) || text !~ rule_text[rule]) continue
+        skip[path, n] = rule; used[rule]++
+        if (rule_kind[rule] == "region") { depth = 1; depth_rule = rule }
+        break
+      }
     }
     close(path)
+    if (n == 0) { print "error: cannot read " path; bad = 1 }
   }
-  FNR == NR { if ($0 !~ /^[ \t]*(#|$)/) { rules++; rule_file[rules] = $1
-              sub(/^[^ \t]+[ \t]+/, ""); rule_text[rules] = $0 }
-              next }
-  /^SF:/ { file = substr($0, 4); unit = ""
-           if (match(file, /rtl\/[a-z]+\//)) unit = substr(file, RSTART + 4, RLENGTH - 5)
-           else if (match(file, /rtl\/dfh_[a-z]+\.sv$/)) unit = "top"
-           if (unit != "") load(file) }
+  FILENAME == ARGV[1] { split($0, f, "\t"); rules++
+                        rule_kind[rules] = f[1]; rule_path[rules] = f[2]; rule_text[rules] = f[3]; next }
+  FILENAME == sources { if (unit_of($0) != "") expect[unit_of($0)] = 1; next }
+  /^SF:/ { file = substr($0, 4); sub(/^\.\//, "", file); unit = unit_of(file)
+           if (unit != "" && !(file in loaded)) { loaded[file] = 1; load(file) }
+           next }
   unit == "" { next }
   /^DA:/ { split(substr($0, 4), f, ",")
-           if ((file, f[1]) in skip) next
-           lines[unit]++
-           if (f[2] > 0) hit[unit]++
-           else print file ":" f[1] ": " source[file, f[1]] > uncovered }
+           key = file SUBSEP f[1]
+           if (key in line_seen) { if (f[2] > 0) line_hit[key] = 1; next }
+           line_seen[key] = unit
+           if ((file, f[1]) in skip) { line_out[key] = 1; excluded_lines[unit]++; next }
+           if (f[2] > 0) line_hit[key] = 1
+           next }
   /^BRDA:/ { split(substr($0, 6), f, ",")
-             if (f[3] == "block" || (file, f[1]) in skip) next
+             if (f[3] == "block") next
              key = file SUBSEP f[1] SUBSEP f[3]
-             if (!(key in seen)) { seen[key] = 1; branches[unit]++; missed[key] = unit }
-             if (f[4] != "-" && f[4] > 0 && (key in missed)) { delete missed[key]; taken[unit]++ } }
-  function pct(a, b) { return b ? 100 * a / b : 100 }
+             if (!(key in branch_seen)) {
+               branch_seen[key] = unit
+               if ((file, f[1]) in skip) { branch_out[key] = 1; excluded_branches[unit]++ }
+             }
+             if (f[4] != "-" && f[4] > 0) branch_hit[key] = 1
+             next }
+  function pct(a, b) { return b ? 100 * a / b : 0 }
   END {
-    for (key in missed) { split(key, k, SUBSEP); print k[1] ":" k[2] ": " k[3] " not taken" > uncovered }
-    bad = 0
-    printf "%-8s %14s %8s %14s %8s\n", "unit", "lines", "%", "branches", "%"
-    for (u in lines) {
-      low = pct(hit[u], lines[u]) < target || pct(taken[u], branches[u]) < target
-      printf "%-8s %6d/%-7d %8.1f %6d/%-7d %8.1f%s\n", u, hit[u], lines[u], pct(hit[u], lines[u]),
-        taken[u], branches[u], pct(taken[u], branches[u]), low ? "  below target" : "" | "sort"
-      all_lines += lines[u]; all_hit += hit[u]; all_branches += branches[u]; all_taken += taken[u]
-      if (low) bad = 1
+    for (key in line_seen) {
+      if (key in line_out) continue
+      u = line_seen[key]; lines[u]++
+      if (key in line_hit) hit[u]++
+      else { split(key, k, SUBSEP); print k[1] ":" k[2] ": " source[k[1], k[2]] > uncovered }
     }
-    close("sort")
-    printf "%-8s %6d/%-7d %8.1f %6d/%-7d %8.1f\n", "all", all_hit, all_lines, pct(all_hit, all_lines),
-      all_taken, all_branches, pct(all_taken, all_branches)
+    for (key in branch_seen) {
+      if (key in branch_out) continue
+      u = branch_seen[key]; branches[u]++
+      if (key in branch_hit) taken[u]++
+      else { split(key, k, SUBSEP); print k[1] ":" k[2] ": " k[3] " not taken" > uncovered }
+    }
+    close(uncovered)
+
+    n = split(units " common top", names, " ")
+    for (i = 1; i <= n; i++) named[names[i]] = 1
+    for (u in expect) if (!(u in named)) { names[++n] = u; named[u] = 1 }
+    for (u in lines) if (!(u in named)) { names[++n] = u; named[u] = 1 }
+    printf "%-8s %16s %16s %10s\n", "unit", "lines", "branches", "excluded"
+    for (i = 1; i <= n; i++) {
+      u = names[i]
+      note = ""
+      if (!lines[u]) { note = "  no data"; bad = 1 }
+      else if (pct(hit[u], lines[u]) < target || pct(taken[u], branches[u]) < target) {
+        note = "  below " target "%"; bad = 1
+      }
+      printf "%-8s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%% %5d/%-4d%s\n", u, hit[u], lines[u],
+        pct(hit[u], lines[u]), taken[u], branches[u], pct(taken[u], branches[u]),
+        excluded_lines[u], excluded_branches[u], note
+      all_lines += lines[u]; all_hit += hit[u]; all_branches += branches[u]; all_taken += taken[u]
+      all_excluded_lines += excluded_lines[u]; all_excluded_branches += excluded_branches[u]
+    }
+    printf "%-8s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%% %5d/%-4d\n", "all", all_hit, all_lines,
+      pct(all_hit, all_lines), all_taken, all_branches, pct(all_taken, all_branches),
+      all_excluded_lines, all_excluded_branches
+    for (rule = 1; rule <= rules; rule++)
+      if (!used[rule] && rule_path[rule] !~ /\/$/ && !(rule_path[rule] in loaded)) {
+        loaded[rule_path[rule]] = 1
+        load(rule_path[rule])
+      }
+    for (rule = 1; rule <= rules; rule++)
+      if (!used[rule]) {
+        print "error: exclusion " rule_kind[rule] " " rule_path[rule] " " rule_text[rule] " matches no line"
+        bad = 1
+      }
     exit bad
-  }' "$exclusions" "$out/merged.info" | tee "$out/summary.txt"
-below=$?
+  }' "$out/exclusions.tsv" "$out/sources.txt" "$out/merged.info" > "$out/summary.txt" ||
+  fail "line or branch coverage below $target%, a unit without data or a stale exclusion"
+sort -o "$out/uncovered.txt" "$out/uncovered.txt"
+cat "$out/summary.txt"
 
-# the model and testbench cover points, summed over the top-level logs
-names=$(grep -ho 'cover_\?\[[^]]*\]' dv/top/model.cpp dv/top/harness.cpp | grep -o '"[^"]*"' | tr -d '"' | sort -u)
-cat "$out"/top/logs/*.log 2> /dev/null | grep '^cover:' | tr ' ' '\n' | grep '=' |
-  awk -F= '{ count[$1] += $2; if ($2 > 0) tests[$1]++ }
-    END { for (n in count) print n, count[n], tests[n] + 0 }' | sort > "$out/cover_hits.txt"
-missed=""
-for name in $names; do
-  awk -v n="$name" '$1 == n && $2 > 0 { f = 1 } END { exit !f }' "$out/cover_hits.txt" ||
-    missed="$missed $name"
+# user cover points from the SystemVerilog, which must all be reached
+if [ -s "$out/merged.dat" ]; then
+  awk '/^C / { point = $0; sub(/^C \047/, "", point); count = point; sub(/\047 [0-9]+$/, "", point)
+               sub(/.* /, "", count)
+               n = split(point, fields, "\001"); page = ""; where = ""; name = ""
+               for (i = 1; i <= n; i++) {
+                 split(fields[i], pair, "\002")
+                 if (pair[1] == "page") page = pair[2]
+                 if (pair[1] == "f") where = pair[2] where
+                 if (pair[1] == "l") where = where ":" pair[2]
+                 if (pair[1] == "o") name = pair[2]
+               }
+               if (page !~ /^v_user/) next
+               total[where " " name] += count }
+       END { for (p in total) print (total[p] > 0 ? "hit " : "missed ") p, total[p] }' \
+    "$out/merged.dat" | sort > "$out/user_points.txt"
+  user_missed=$(grep -c '^missed' "$out/user_points.txt")
+  echo "SystemVerilog cover points: $(wc -l < "$out/user_points.txt"), missed $user_missed"
+  grep '^missed' "$out/user_points.txt"
+  [ "$user_missed" -eq 0 ] || fail "$user_missed SystemVerilog cover points not reached"
+fi
+
+# The cover points of the test plan, summed over the top-level logs. A name counted by the model or
+# the testbench that the plan does not list is only noted.
+plan_points=$(awk '
+  /^\.\. list-table::/ { table = 0; next }
+  /^[ \t]+:name: cover-points$/ { table = 1; next }
+  table && /^[^ \t]/ { table = 0 }
+  table && /^   \* - / { row++; if (row > 1) { name = $0; sub(/^   \* - /, "", name); print name } }' "$plan")
+for name in $plan_points; do
+  [[ $name =~ ^\`\`[a-z0-9_^]+\`\`$ ]] || fail "cover point table in $plan has an unparsed name: $name"
 done
-echo "cover points: $(echo $names | wc -w) named, missed:${missed:- none}"
+plan_points=$(echo "$plan_points" | tr -d '`')
+[ -n "$plan_points" ] || fail "no cover point table (:name: cover-points) in $plan"
+logs=()
+for test in $tests; do
+  log=$top_logs/$test.log
+  if grep -q '^cover:' "$log" 2> /dev/null; then logs+=("$log"); else fail "no cover line in $log"; fi
+done
+if [ ${#logs[@]} -gt 0 ]; then
+  grep -h '^cover:' "${logs[@]}" | sed 's/^cover://' | tr ' ' '\n' | grep '=' |
+    awk -F= '{ count[$1] += $2; if ($2 > 0) tests[$1]++ }
+      END { for (n in count) print n, count[n], tests[n] + 0 }' | sort > "$out/cover_counts.txt"
+else
+  : > "$out/cover_counts.txt"
+fi
+{
+  printf '%-24s %10s %6s\n' "cover point" "count" "tests"
+  missed=0
+  for name in $plan_points; do
+    read -r count hits < <(awk -v n="$name" '$1 == n { print $2, $3; f = 1 } END { if (!f) print 0, 0 }' \
+      "$out/cover_counts.txt")
+    if [ "$count" -gt 0 ]; then status=""; else status="  missed"; missed=$((missed + 1)); fi
+    printf '%-24s %10d %6d%s\n' "$name" "$count" "$hits" "$status"
+  done
+  echo "$(echo $plan_points | wc -w) cover points in the test plan, $missed missed"
+  for name in $(awk '{ print $1 }' "$out/cover_counts.txt"); do
+    grep -qxF "$name" <<< "$plan_points" || echo "note: $name is counted but not in the test plan"
+  done
+} > "$out/cover_points.txt"
+cat "$out/cover_points.txt"
+grep -q '  missed$' "$out/cover_points.txt" && fail "cover points of the test plan not reached"
 
-[ -z "$failed" ] || echo "coverage runs failed:$failed"
-[ $below -eq 0 ] || echo "coverage below $target% of lines or branches"
-[ -z "$failed" ] && [ $below -eq 0 ]
+if [ -n "$failed" ]; then
+  echo "coverage failed:$failed"
+  exit 1
+fi
+echo "coverage passed"

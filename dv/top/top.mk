@@ -12,6 +12,8 @@ TOP_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)
 TOP_TIMEOUT ?= 600
 TOP_JOBS ?= 2
 KNOWN_FAILURES = dv/known_failures.txt
+COVERAGE ?= 1
+COVERAGE_DIR ?= build/coverage/top
 
 ifneq ($(shell command -v ccache),)
 export OBJCACHE = ccache
@@ -25,19 +27,32 @@ RTL_SOURCES = $(shell cat $(TOP_LIST))
 # properties proved by make formal, bound into the design so that every test checks them too
 PROPERTY_SOURCES = $(wildcard dv/formal/dfh_*_props.sv) $(wildcard dv/formal/*_bind.sv)
 
+# with COVERAGE=1 a bound module writes the counts of each test to its own file in COVERAGE_DIR
+ifeq ($(COVERAGE),1)
+COVERAGE_FLAGS = --coverage-line --coverage-user
+COVERAGE_SOURCES = dv/coverage/dfh_cov_dump.sv $(abspath dv/coverage/dfh_cov_dump.cpp)
+endif
+
 # The constructors and initial blocks run once, so they are compiled without optimization, which
 # takes about a fifth off the build and leaves the run time as it was.
 VERILATOR_FLAGS = --cc --build --exe --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -j $(TOP_JOBS) \
   -CFLAGS "-std=c++17 -I$(abspath dv/top)" \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-  --top-module dfh_top -Mdir $(TOP_OBJ) -o Vdfh_top
+  --top-module dfh_top -Mdir $(TOP_OBJ) -o Vdfh_top $(COVERAGE_FLAGS)
+BUILD_COMMAND = $(VERILATOR) $(VERILATOR_FLAGS) -f $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $(HARNESS_SOURCES)
+
+# The command is kept in a file that changes only with it, so that a change of flags rebuilds.
+# The job count is left out because it does not change the model.
+TOP_COMMAND = $(TOP_BUILD)/command.txt
+COMMAND_TEXT = $(subst -j $(TOP_JOBS) ,,$(BUILD_COMMAND))
+$(shell mkdir -p $(TOP_BUILD); echo '$(COMMAND_TEXT)' | cmp -s - $(TOP_COMMAND) || echo '$(COMMAND_TEXT)' > $(TOP_COMMAND))
 
 .PHONY: test-top top-build top-cases
 
-$(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(HARNESS_SOURCES) $(HARNESS_HEADERS)
+$(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(TOP_COMMAND)
 	@mkdir -p $(TOP_OBJ)
-	$(VERILATOR) $(VERILATOR_FLAGS) -f $(TOP_LIST) $(PROPERTY_SOURCES) $(HARNESS_SOURCES) > $(TOP_BUILD)/build.log 2>&1 \
+	$(BUILD_COMMAND) > $(TOP_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 
 top-build: $(TOP_SIM)
@@ -51,17 +66,17 @@ top-cases:
 # every test runs and reports, a build failure fails them all and a case that cannot be
 # generated fails its own test
 test-top:
-	@mkdir -p $(TOP_LOGS) $(TOP_CASES); \
+	@mkdir -p $(TOP_LOGS) $(TOP_CASES) $(if $(COVERAGE_SOURCES),$(COVERAGE_DIR)); \
 	setup=""; \
 	$(MAKE) --no-print-directory -f dv/top/top.mk top-build || setup="build failed, see $(TOP_BUILD)/build.log"; \
 	run_one() { \
 	  name=$$1; seed=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
 	  log=$(TOP_LOGS)/$$name.log; rc=0; \
-	  rm -rf $(TOP_CASES)/$$name $(TOP_LOGS)/$$name.req.pcap*; \
+	  rm -rf $(TOP_CASES)/$$name $(TOP_LOGS)/$$name.req.pcap* $(COVERAGE_DIR)/$$name.dat; \
 	  if ! $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; then \
 	    echo "FAIL $$name no case, see $(TOP_LOGS)/$$name.gen.log"; return; \
 	  fi; \
-	  timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
+	  $(if $(COVERAGE_SOURCES),DFH_COVERAGE_DIR=$(abspath $(COVERAGE_DIR))) timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
 	    +req_pcap=$(TOP_LOGS)/$$name.req.pcap \
 	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
 	  if [ $$rc -eq 124 ]; then echo "FAIL $$name timeout after $(TOP_TIMEOUT) s"; \
