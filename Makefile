@@ -33,7 +33,8 @@ SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAK
 COVERAGE ?= 1
 COVERAGE_BUILD = $(BUILD)/coverage
 ifeq ($(COVERAGE),1)
-SIM_FLAGS += --coverage-line --coverage-user
+COVERAGE_CONFIG = $(COVERAGE_BUILD)/units.vlt
+SIM_FLAGS += --coverage-line --coverage-user $(COVERAGE_CONFIG)
 endif
 
 UNIT_RUNS = $(foreach unit,$(UNITS),$(foreach seed,$(SEEDS),$(unit).$(seed)))
@@ -95,7 +96,13 @@ $(addprefix lint-,$(UNITS)): lint-%:
 # test
 
 # a build or a run writes one result line and never stops make, so every run is reported
-$(BUILD)/%/build.status: FORCE
+# the files that dv/coverage/exclusions.txt leaves out whole are built without coverage points
+$(COVERAGE_BUILD)/units.vlt: dv/coverage/exclusions.txt
+	@mkdir -p $(@D)
+	@{ echo '`verilator_config'; \
+	  awk '$$1 == "file" && NF == 2 { print "coverage_off -file \"*" $$2 "\"" }' $<; } > $@
+
+$(BUILD)/%/build.status: FORCE $(COVERAGE_CONFIG)
 	@mkdir -p $(@D)
 	@if ! command -v $(VERILATOR) > /dev/null; then \
 	  echo "FAIL missing $(VERILATOR) not found on PATH" > $@; \

@@ -49,6 +49,9 @@ awk '
   /^[ \t]*$/ { reason = ""; last = "blank"; next }
   /^#/ { text = $0; sub(/^#[ \t]*/, "", text)
          reason = (last == "comment") ? reason " " text : text; last = "comment"; next }
+  $1 == "file" && NF == 2 {
+    if (reason == "") { print "error: exclusions line " NR " has no reason: " $0; bad = 1 }
+    printf "%s\t%s\t\t%s\n", $1, $2, reason; last = "entry"; next }
   ($1 == "line" || $1 == "region") && NF >= 3 {
     if (reason == "") { print "error: exclusions line " NR " has no reason: " $0; bad = 1 }
     kind = $1; path = $2; sub(/^[^ \t]+[ \t]+[^ \t]+[ \t]+/, "")

@@ -29,8 +29,9 @@ PROPERTY_SOURCES = $(wildcard dv/formal/dfh_*_props.sv) $(wildcard dv/formal/*_b
 
 # with COVERAGE=1 a bound module writes the counts of each test to its own file in COVERAGE_DIR
 ifeq ($(COVERAGE),1)
+COVERAGE_CONFIG = $(TOP_BUILD)/coverage.vlt
 COVERAGE_FLAGS = --coverage-line --coverage-user
-COVERAGE_SOURCES = dv/coverage/dfh_cov_dump.sv $(abspath dv/coverage/dfh_cov_dump.cpp)
+COVERAGE_SOURCES = dv/coverage/dfh_cov_dump.sv $(abspath dv/coverage/dfh_cov_dump.cpp) $(COVERAGE_CONFIG)
 endif
 
 # The constructors and initial blocks run once, so they are compiled without optimization, which
@@ -54,6 +55,12 @@ $(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $
 	@mkdir -p $(TOP_OBJ)
 	$(BUILD_COMMAND) > $(TOP_BUILD)/build.log 2>&1 \
 	  || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
+
+# the files that dv/coverage/exclusions.txt leaves out whole are built without coverage points
+$(COVERAGE_CONFIG): dv/coverage/exclusions.txt
+	@mkdir -p $(@D)
+	@{ echo '`verilator_config'; \
+	  awk '$$1 == "file" && NF == 2 { print "coverage_off -file \"*" $$2 "\"" }' $<; } > $@
 
 top-build: $(TOP_SIM)
 
