@@ -1252,95 +1252,249 @@ These were not proved:
 Coverage
 ~~~~~~~~
 
-``make coverage`` (``scripts/coverage.sh``) builds the top-level testbench
-and every unit testbench with ``--coverage-line --coverage-user``, runs the
-top-level suite on two jobs and each unit testbench with seed 1, merges the
-counts with ``verilator_coverage`` and reports lines and branches for each
-folder of ``rtl``. The top-level testbench writes one file of counts per test
-through a bound module (``dv/coverage/dfh_cov_dump.sv``) whose ``final`` block
-calls a DPI function. A branch is one direction of an ``if``, a ``case`` item
-or a conditional operator, and a line or branch counts once however many
-instances contain it. Assertion-only code under ```ifndef SYNTHESIS`` is left
-out, because it holds no design logic, and ``dv/coverage/exclusions.txt``
-lists every other line left out with its reason. The lines and branches that
-were not reached are written to ``build/coverage/uncovered.txt``.
+Coverage is taken from the runs of ``make test`` itself, so the suite runs
+once for both. With ``COVERAGE=1``, the default, the top-level testbench and
+every unit testbench are built with ``--coverage-line --coverage-user`` and
+with assertions on. Each top-level test writes its counts to
+``build/coverage/top/NAME.dat`` through a bound module
+(``dv/coverage/dfh_cov_dump.sv``) whose ``final`` block calls a DPI function,
+so tests running side by side never share a file. Each unit run writes
+``build/coverage/units/UNIT.SEED.dat``. A run deletes its own file before it
+starts. ``make coverage`` (``scripts/coverage.sh``) merges the files of the
+tests in ``dv/top/tests.txt`` and of the unit runs of ``SEEDS`` with
+``verilator_coverage`` and checks them. It builds and runs nothing, and
+``make ci`` runs it directly after ``make test``. ``make test COVERAGE=0``
+builds without instrumentation, after which ``make coverage`` fails for want
+of data. The mutant copies build with the same flags as ``make test``, so their
+compiles still come from ccache.
 
-The target is 90% of lines and 90% of branches in every unit. The check
-fails below it, and when a build or a run fails. ``COVERAGE_TOP=0`` reuses
-the top-level counts of the previous run.
-
-The figures below were measured once by ``make coverage`` with
-``COVERAGE_JOBS=2``, every build from the same sources. All 84 top-level tests
-and the eleven unit testbenches passed. The run took 81 minutes on a shared
-eight-core machine under load from other work. A unit whose RTL has changed
-since must be measured again.
+A line is a source line that carries a coverage point. A branch is one arm of
+an ``if`` or ``else``, a ``case`` item (``default`` included) or one side of a
+conditional operator. Verilator's line coverage puts a point on each of these,
+so branch coverage needs no other option. A statement block counts as a line
+only. A line or branch counts once however many instances or parameter sets
+contain it, and it is reached when any of them reaches it. Files are
+attributed to rows as follows.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Lines
-     - Branches
-   * - ``dfh_buf``
-     - 357 of 357 (100%)
-     - 328 of 329 (99.7%)
-   * - ``dfh_csr``
-     - 529 of 531 (99.6%)
-     - 518 of 520 (99.6%)
-   * - ``dfh_dma``
-     - 482 of 482 (100%)
-     - 473 of 474 (99.8%)
-   * - ``dfh_gap``
-     - 454 of 457 (99.3%)
-     - 425 of 431 (98.6%)
-   * - ``dfh_hdr``
-     - 230 of 230 (100%)
-     - 201 of 201 (100%)
-   * - ``dfh_lkp``
-     - 452 of 456 (99.1%)
-     - 337 of 344 (98.0%)
-   * - ``dfh_out``
-     - 644 of 644 (100%)
-     - 570 of 573 (99.5%)
-   * - ``dfh_pmu``
-     - 25 of 25 (100%)
-     - 22 of 22 (100%)
-   * - ``dfh_rcv``
-     - 586 of 604 (97.0%)
-     - 557 of 584 (95.4%)
-   * - ``dfh_rx``
-     - 464 of 466 (99.6%)
-     - 392 of 395 (99.2%)
-   * - ``dfh_seq``
-     - 1,483 of 1,483 (100%)
-     - 1,168 of 1,169 (99.9%)
-   * - ``rtl/common``
-     - 36 of 36 (100%)
-     - 37 of 37 (100%)
-   * - ``dfh_top`` and ``dfh_pkg``
-     - 28 of 28 (100%)
-     - 4 of 4 (100%)
-   * - All
-     - 5,770 of 5,799 (99.5%)
-     - 5,032 of 5,083 (99.0%)
+   * - Files
+     - Row
+   * - ``rtl/UNIT/*.sv``
+     - The unit
+   * - ``rtl/common/*.sv`` (FIFO, RAM and clock-gate wrappers)
+     - ``common``, reached through every unit that instantiates them
+   * - ``rtl/dfh_top.sv`` and ``rtl/dfh_pkg.sv``
+     - ``top``
+   * - ``dv/``
+     - Not counted
 
-Of the 29 lines not reached, 18 are in ``dfh_rcv`` (15 in ``dfh_rcv_wheel``),
-and of the 51 branches not taken, 27. The others are a few ``default`` arms
-and fallback paths in ``dfh_lkp_engine``, ``dfh_gap_cmd``, ``dfh_rx_parse``
-and ``dfh_csr``, and single branches in five more units.
+``make coverage`` fails when any of the following holds:
 
-The model and the testbench name 46 cover points (``cover[...]`` in
-``dv/top/model.cpp`` and ``dv/top/harness.cpp``), and the script sums them
-over the top-level logs into ``build/coverage/cover_hits.txt``. 44 were
-reached. ``split_no_record`` (a split with no free gap record) and
-``control_pool_empty`` (a lost range with no free control element) were
-reached by no test. ``gap_split`` (a packet inside a gap that splits it in
-two) was reached once, by one test.
-The tests added after that run require all three in their scenarios:
-gap_split_packet reaches ``gap_split`` and ``split_no_record`` (a fifth gap on
-one channel), gap_pool_deadline ``split_no_record`` with the pool empty, and
-gap_control_empty ``control_pool_empty``. ``make coverage`` has not been run
-again with them.
+* a row reaches less than 90% of its lines or less than 90% of its branches,
+* a cover point of the test plan (table below) is reached by no top-level test,
+* a SystemVerilog cover statement is never reached (the RTL and the
+  testbenches have none at present, so ``--coverage-user`` adds no points),
+* a data file is missing or older than its simulator, a top-level log has no
+  ``cover:`` line, a row has no data, or ``verilator_coverage`` fails,
+* an exclusion has no reason, does not parse or matches no line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``build/coverage``
+     - Contents
+   * - ``summary.txt``
+     - Per row, the lines reached and counted, the branches taken and counted,
+       and the lines and branches excluded
+   * - ``uncovered.txt``
+     - Every line not reached, with its text, and every branch not taken
+   * - ``cover_points.txt``
+     - Every cover point of the test plan with its count summed over the
+       top-level tests and the number of tests that reached it
+   * - ``merged.dat``, ``merged.info``
+     - The merged counts, and the same in lcov format for a viewer
+
+Exclusions
+^^^^^^^^^^
+
+An exclusion is allowed only for code that no correct block can reach or that
+is not design logic. Logic that the tests merely fail to reach is not
+excluded. It needs a test, or it stays below the target as a known issue.
+``dv/coverage/exclusions.txt`` holds the entries, each group under the comment
+that gives its reason. A ``line`` entry leaves out the lines of a file that
+match a regular expression, and a ``region`` entry the whole
+```ifdef``/```ifndef`` block that starts at a matching line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Reason
+   * - ```ifndef SYNTHESIS`` blocks in ``rtl/``
+     - They hold the assertions and the logic that only feeds them, which is
+       never synthesized. A fault there fails an assertion.
+   * - The ``default`` arms of the state machines in ``dfh_csr_engine``
+       (write and read), ``dfh_csr_global``, ``dfh_lkp_engine`` and
+       ``dfh_rcv_build``
+     - Every named state has its own arm and the state register is reset, so
+       an encoding that reaches the ``default`` arm cannot arise.
+
+Cover points
+^^^^^^^^^^^^
+
+The cover points of the test plan are counted by the reference model (M) and
+the testbench (T) and printed on the ``cover:`` line of each top-level log.
+``make coverage`` sums them over the tests. A name that the model or the
+testbench counts but that is missing here is noted in ``cover_points.txt``
+and does not fail the check.
+
+.. list-table::
+   :name: cover-points
+   :header-rows: 1
+
+   * - Cover point
+     - By
+     - Event
+   * - ``session``
+     - M
+     - A channel starts its first session
+   * - ``restart``
+     - M
+     - A session-ID change restarts a channel
+   * - ``stale``
+     - M
+     - A packet of the previous session is dropped as stale
+   * - ``halt``
+     - M
+     - A session change halts a channel
+   * - ``failover``
+     - M
+     - B is taken in A-primary mode because A is stale
+   * - ``line_policy``
+     - M
+     - The arbitration mode or the snapshot line policy refuses a packet
+   * - ``widened_above_2^32``
+     - M
+     - A 32-bit sequence is widened above 2\ :sup:`32`
+   * - ``wrap``
+     - M
+     - A 32-bit sequence lies in another 2\ :sup:`32` block than E
+   * - ``heartbeat``
+     - M
+     - A heartbeat is accepted
+   * - ``heartbeat_gap``
+     - M
+     - A heartbeat reveals a missing range
+   * - ``lost``
+     - M
+     - A packet reveals a missing range that is lost at once
+   * - ``duplicate``
+     - M
+     - A packet at or below E is dropped
+   * - ``trim``
+     - M
+     - A packet that straddles E is trimmed
+   * - ``recovered``
+     - M
+     - A retransmission reply delivers messages
+   * - ``walk_overrun``
+     - M
+     - The message walk runs past the payload
+   * - ``ring_full``
+     - M
+     - A full ring drops a record
+   * - ``timing_dependent``
+     - M
+     - A channel becomes timing dependent
+   * - ``gap_open``
+     - M
+     - A gap opens
+   * - ``gap_merge``
+     - M
+     - A missing range is merged into the last gap
+   * - ``gap_fill``
+     - M
+     - A packet fills a whole gap
+   * - ``gap_fill_direct``
+     - M
+     - A packet fills the start of a gap and leaves directly
+   * - ``gap_split``
+     - M
+     - A packet inside a gap splits it in two
+   * - ``split_no_record``
+     - M
+     - A split finds no free gap record or a fifth gap
+   * - ``gap_marker``
+     - M
+     - A gap expires into a lost range
+   * - ``lost_behind_gap``
+     - M
+     - A lost range is queued behind the last gap
+   * - ``control_pool_empty``
+     - M
+     - A lost range finds no free control element
+   * - ``held``
+     - M
+     - A packet is held in the reorder buffer
+   * - ``no_room``
+     - M
+     - A packet does not fit the quota or the watermark
+   * - ``discard``
+     - M
+     - Held data behind a new lost range is discarded
+   * - ``snapshot_early``
+     - M
+     - A snapshot begins before any gap of the channel is past its line wait
+   * - ``snapshot_stale``
+     - M
+     - A snapshot's last-applied sequence is below E
+   * - ``snapshot_above_h``
+     - M
+     - A snapshot's last-applied sequence is at or above H
+   * - ``snapshot_end_unchanged``
+     - M
+     - A snapshot ends with E already past the range it covers
+   * - ``snapshot_covered``
+     - M
+     - A snapshot ends with a snapshot-covered lost range
+   * - ``stream_stall``
+     - T
+     - A stream beat waits for ``i_out_tready``
+   * - ``burst_to_ring_end``
+     - T
+     - A write burst ends exactly at the end of a ring
+   * - ``burst_to_4k``
+     - T
+     - A write burst ends at a 4 KiB boundary
+   * - ``slverr``
+     - T
+     - A data burst is answered with SLVERR
+   * - ``overflow_marker``
+     - T
+     - A ring-overflow marker is read from a ring
+   * - ``overflow``
+     - T
+     - A port counts a frame in ``OVERFLOW``
+   * - ``copy_order``
+     - T
+     - A record carries the other copy than the model chose
+   * - ``counters_by_records``
+     - T
+     - A timing-dependent channel's counters are checked against its records
+   * - ``request``
+     - T
+     - A request frame leaves on ``o_req``
+   * - ``request_lost``
+     - T
+     - The retransmission server loses a request
+   * - ``reply``
+     - T
+     - The retransmission server sends a reply frame
+   * - ``reply_lost``
+     - T
+     - The retransmission server loses a reply
 
 Mutants
 -------
@@ -1592,8 +1746,11 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - 1 min
    * - ``test``
      - The eleven unit testbenches with seed 1, each built once, and the 102
-       top-level tests from one build
-     - 19 min
+       top-level tests from one build, all with coverage instrumentation
+     - 19 min without coverage
+   * - ``coverage``
+     - Lines, branches and cover points of the ``test`` runs
+     - 10 s
    * - ``elab``
      - Yosys elaboration checks of the whole design
      - 3 to 6 min
@@ -1629,10 +1786,6 @@ These checks run outside CI:
      - Each row builds its unit testbench in a copy of the repository, and the
        whole table takes about five times as long as the sample.
      - ``make mutants``
-   * - Line, branch and cover-point coverage
-     - The instrumented builds take about two hours on two cores, the
-       top-level build alone about 40 minutes.
-     - ``make coverage``
    * - Protocol models
      - They check the protocols, not the RTL, and change only when a
        protocol does.
