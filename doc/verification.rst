@@ -1496,6 +1496,129 @@ and does not fail the check.
      - T
      - The retransmission server loses a reply
 
+Results
+^^^^^^^
+
+The figures below were measured on the RTL of this branch by the steps of
+``make test`` (``make build/results/top.result`` with ``TOP_JOBS=2``, and the
+build and seed-1 result of each unit), with every file instrumented, and by
+``make coverage`` with the exclusions above on the same data. All 102
+top-level tests and the eleven unit testbenches passed, and the check passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Lines
+     - Branches
+     - Excluded lines and branches
+   * - ``dfh_rx``
+     - 464 of 466 (99.6%)
+     - 392 of 395 (99.2%)
+     - 64, 5
+   * - ``dfh_lkp``
+     - 452 of 456 (99.1%)
+     - 337 of 344 (98.0%)
+     - 25, 1
+   * - ``dfh_hdr``
+     - 230 of 230 (100%)
+     - 201 of 201 (100%)
+     - 15, 0
+   * - ``dfh_seq``
+     - 1,222 of 1,222 (100%)
+     - 939 of 940 (99.9%)
+     - 96, 28
+   * - ``dfh_gap``
+     - 582 of 587 (99.1%)
+     - 557 of 565 (98.6%)
+     - 198, 57
+   * - ``dfh_out``
+     - 639 of 639 (100%)
+     - 565 of 568 (99.5%)
+     - 108, 18
+   * - ``dfh_dma``
+     - 499 of 499 (100%)
+     - 488 of 489 (99.8%)
+     - 78, 8
+   * - ``dfh_csr``
+     - 497 of 500 (99.4%)
+     - 481 of 484 (99.4%)
+     - 46, 3
+   * - ``dfh_buf``
+     - 364 of 364 (100%)
+     - 335 of 336 (99.7%)
+     - 83, 0
+   * - ``dfh_rcv``
+     - 608 of 611 (99.5%)
+     - 562 of 572 (98.3%)
+     - 100, 18
+   * - ``dfh_pmu``
+     - 24 of 24 (100%)
+     - 22 of 22 (100%)
+     - 25, 0
+   * - ``common``
+     - 36 of 36 (100%)
+     - 37 of 37 (100%)
+     - 16, 0
+   * - ``top``
+     - 28 of 28 (100%)
+     - 4 of 4 (100%)
+     - 6, 0
+   * - All
+     - 5,645 of 5,662 (99.7%)
+     - 4,920 of 4,957 (99.3%)
+     - 860, 138
+
+Most of the excluded lines are assertion code. Of the 17 lines not reached,
+nine lie in ``default`` arms of case statements (in ``dfh_csr_bridge``,
+``dfh_csr_engine``, ``dfh_csr_rings``, ``dfh_gap_cmd``, ``dfh_lkp_engine`` and
+``dfh_rcv_wheel_walk``). The others are the segment write of one
+``dfh_gap_cmd`` path, a fallback state of ``dfh_lkp_engine``, the token refill
+of a rewritten session in ``dfh_rcv_build``, the lap count of ``dfh_rcv_time``
+and the ``else`` arm of the ``dfh_rx_parse`` index update. The full list is in
+``build/coverage/uncovered.txt``. Every cover point of the test plan was reached.
+``walk_overrun``, ``gap_merge``, ``control_pool_empty``, ``discard``,
+``snapshot_early`` and ``snapshot_stale`` were reached by one test each.
+
+Cost of the instrumentation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The instrumented and uninstrumented builds and runs were timed on a shared
+eight-core machine that other work kept loaded throughout, with load averages
+between 14 and 43, so the wall times below only indicate the cost. The
+top-level figures come from ``make -f dv/top/top.mk top-build`` and
+``test-top`` with ``TOP_JOBS=2``, the unit figures from
+``make build/UNIT/build.status`` and a run of seed 1. Every file was
+instrumented in these builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Without coverage
+     - With coverage
+   * - Top-level build
+     - 245 s
+     - 593 s
+   * - Top-level suite, 102 tests on two jobs
+     - 1,397 s
+     - 3,370 s
+   * - Eleven unit builds, one after another
+     - 2,354 s
+     - 2,586 s
+   * - Eleven unit runs
+     - 198 s
+     - 233 s
+
+CPU time is less sensitive to the load. Four top-level tests (ab_skew,
+pmu_random, gap_last_pop and gap_record_reuse), run alone with the simulator
+of each build, took 31.8 s of CPU time without coverage and 68.2 s with it.
+Most of that cost came from ``dfh_gap_pick``, whose counters fire about 13,000
+times a cycle. With that file built without coverage points, the same tests
+took 36.4 s, 14% more than without coverage, and the same top-level build
+command took 515 s at a load average of 37. The picker is therefore left out, as the exclusions
+state.
+
 Mutants
 -------
 
