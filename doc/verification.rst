@@ -1870,10 +1870,10 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
    * - ``test``
      - The eleven unit testbenches with seed 1, each built once, and the 102
        top-level tests from one build, all with coverage instrumentation
-     - 19 min without coverage
+     - 19 min without coverage, not yet timed with it
    * - ``coverage``
      - Lines, branches and cover points of the ``test`` runs
-     - 10 s
+     - 12 s
    * - ``elab``
      - Yosys elaboration checks of the whole design
      - 3 to 6 min
@@ -1891,6 +1891,15 @@ top-level tests the whole run took 26 min 11 s, and with 102 it took
 30 min 49 s. The times above are taken from these runs. A mutant row took between 6 s (``dfh_buf``,
 whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
 ``dfh_gap``).
+
+With coverage, one run of ``taskset -c 0,1 bash .ci/run`` in a fresh clone
+was started at a load average of about 35 and stopped after 36 minutes,
+before it finished. By then ``lint`` had passed, the instrumented top-level
+build had taken 13 minutes, 68 of the 102 top-level tests had run and passed,
+and four unit testbenches were built. The whole run with coverage has not been
+timed, so the 45-minute limit is not yet shown. The measured cost of the
+instrumentation (see Coverage) adds an estimated 10 minutes to the 30 min 49 s
+above, mostly in the top-level build, and no part of CI has been reduced for it.
 
 These checks run outside CI:
 
