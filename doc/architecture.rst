@@ -934,21 +934,22 @@ and capacitance. The reports are written into ``build/synth`` or
    * - ``tns.rpt``
      - Total and worst negative slack.
 
-The table gives the figures of this build, each from ``make synth-<unit>``:
-cells as Yosys counts them before buffering, the worst setup slack of any
-path, and the worst slack of the paths into the RAM macros and out of their
-read data. ``dfh_rcv`` (217,594 cells in ``make synth``) was timed by
-``make synth-rcv`` only before the macro views existed, with its RAMs as
-empty shells. Its worst setup slack was +255.4 ps, and its RAM paths are not
-timed. The whole block has no slack figure (see the README's known issues).
+The table gives the figures of this build, each from ``make synth-<unit>``
+with the 260 ps setup uncertainty: cells as Yosys counts them before
+buffering, the worst setup slack of any path (ports included), the worst
+clock-gate enable check, and the worst slack of the paths into the RAM macros
+and out of their read data. A gate check cannot exceed +981.5 ps, because the
+AND sees the latch open at the falling edge. ``dfh_rcv``
+has no figure on this build, because every ``make synth-rcv`` run was stopped
+in ABC on a loaded machine. Before its request builder changed it was 217,594
+cells. ``dfh_seq`` has not been synthesized since its decision was built in
+three copies. Before that it gave 111,923 cells and -244.8 ps, on paths from
+the same-channel select of stage 3 into the decision outputs. The whole block
+has no slack figure (see the README's known issues).
+
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
 through the decode of an append into the D pins of the release queues' wake
-flags, 26 logic levels. The enable latches of the channel-group clock gates
-are driven from flops and have +981.5 ps, so they borrow no time.
-
-``dfh_seq`` has not been synthesized since its decision was built in three
-copies. Before that, ``make synth-seq`` gave 111,923 cells and a worst setup
-slack of -244.8 ps, with +1,774.0 ps into its RAM and +620.2 ps out of it.
+flags, 26 logic levels.
 
 .. list-table::
    :header-rows: 1
@@ -956,62 +957,77 @@ slack of -244.8 ps, with +1,774.0 ps into its RAM and +620.2 ps out of it.
    * - Unit
      - Cells
      - Worst slack (ps)
+     - Gate enables (ps)
      - Into RAMs (ps)
      - Out of RAMs (ps)
    * - ``dfh_rx``
-     - 50,968
-     - +632.1
-     - +1,551.9
-     - +1,911.7
+     - 50,805
+     - +981.5
+     - +981.5
+     - +1,225.7
+     - +1,596.4
    * - ``dfh_lkp``
      - 41,581
-     - +1,020.2
-     - +1,599.4
-     - +1,620.7
+     - +760.2
+     - no gate
+     - +1,339.4
+     - +1,360.7
    * - ``dfh_hdr``
      - 18,254
-     - +1,414.2
-     - +1,477.5
-     - +1,929.6
+     - +1,154.2
+     - no gate
+     - +1,217.5
+     - +1,669.6
    * - ``dfh_seq``
      - not synthesized
      - not timed
+     - no gate
      - not timed
      - not timed
    * - ``dfh_gap``
      - 114,646
      - +138.6
+     - +981.5
      - +329.7
      - +491.2
    * - ``dfh_out``
      - 194,225
      - +169.2
+     - +981.5
      - +665.3
      - +812.6
    * - ``dfh_dma``
      - 118,309
      - +80.3
+     - no gate
      - +617.6
      - +563.5
    * - ``dfh_csr``
-     - 51,740
-     - +890.1
-     - +1,860.9
-     - +890.1
+     - 51,867
+     - +378.6
+     - +981.5
+     - +1,589.6
+     - +378.6
    * - ``dfh_buf``
      - 117,520
      - +235.2
+     - no gate
      - +1,250.9
      - +1,724.7
+   * - ``dfh_rcv``
+     - not synthesized
+     - not timed
+     - not timed
+     - not timed
+     - not timed
    * - ``dfh_pmu``
-     - 3,815
-     - +957.8
+     - 4,031
+     - +724.0
+     - +981.5
      - no RAM
      - no RAM
 
-The rows of ``dfh_dma``, ``dfh_buf`` and ``dfh_out`` were measured with the
-260 ps setup uncertainty of ``syn/dfh_top.sdc`` and the other rows without it. The enable latches of the
-channel-group clock gates in ``dfh_out`` have +981.5 ps, because their enables
+The enable latches of the
 come from flops. The split of ``dfh_out`` by sub-module below was counted by
 the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without
 its ``flatten`` step, which gives 199,295 cells in all instead of the 194,225 of

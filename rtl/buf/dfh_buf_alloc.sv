@@ -265,10 +265,12 @@ module dfh_buf_alloc
 
   // Busy is built from flops and a few gates because it drives the clock enable. An empty
   // offer or spare counts while any list has a head, even if its bank sleeps, because a wake
-  // follows.
+  // follows. A change of bank sleep while the unit is stopped is not busy, because the power
+  // manager cannot announce it a cycle ahead. The stale sleep state is safe: a bank that fell
+  // asleep is skipped by the final enables, one that woke is only picked a cycle later, and the
+  // first clocked cycle starts the wake check again.
   assign o_busy = !init_done_r || recheck_r || (wake_req_r != '0) || (list_busy != '0)
-      || ((!spare_valid_r || !offer_valid_r) && (list_head_valid != '0))
-      || (sleep_r != i_bank_sleep);
+      || ((!spare_valid_r || !offer_valid_r) && (list_head_valid != '0));
 
 `ifndef SYNTHESIS
   property p_list_room;
