@@ -35,6 +35,8 @@ module tb_dfh_seq;
   logic                              gap_rd_valid;
   logic           [   CHANNEL_W-1:0] gap_rd_channel;
   logic           [    APPEND_W-1:0] pop_data;
+  logic                              pop_valid;
+  logic           [   CHANNEL_W-1:0] pop_channel;
   logic           [CELL_COUNT_W-1:0] freed_data;
   logic           [CELL_COUNT_W-1:0] freed_total_data;
   logic                              gap_cmd_valid;
@@ -76,8 +78,8 @@ module tb_dfh_seq;
       .i_pop_count     (pop_data),
       .i_freed_cells   (freed_data),
       .i_freed_total   (freed_total_data),
-      .i_pop_valid     (1'b0),
-      .i_pop_channel   ('0),
+      .i_pop_valid     (pop_valid),
+      .i_pop_channel   (pop_channel),
       .o_gap_cmd_valid (gap_cmd_valid),
       .o_gap_cmd       (gap_cmd),
       .o_hold_valid    (hold_valid),
@@ -275,6 +277,8 @@ module tb_dfh_seq;
   logic [CELL_COUNT_W-1:0] freed_total;
   logic [CELL_COUNT_W-1:0] reserved_total;
   int pop_pct;
+  int pop_at[longint];
+  logic [APPEND_W-1:0] planned_pops[NUM_CHANNELS];
   int busy[$];
   bit busy_flag[NUM_CHANNELS];
   typedef struct {
@@ -551,7 +555,7 @@ module tb_dfh_seq;
     o = offer_at.exists(due - 2) ? offer_at[due-2] : '{default: 0};
     tk = '{default: 0};
     begin_slot(p);
-    queue_empty  = (st.appends == pops[p.channel]);
+    queue_empty  = (st.appends == seen_pops(p.channel, due - LATENCY));
     markers_made = 0;
 
     if (p.kind == EVENT_STATUS_READ) begin
@@ -1382,9 +1386,17 @@ module tb_dfh_seq;
     end
   end
 
-  // dfh_gap: counts read like a ram, pops and frees trail what the commands made visible
+  // dfh_gap: counts read like a ram, pops and frees trail what the commands made visible, and
+  // each pop is reported in the next cycle
   always @(posedge clk) begin
     pop_data <= pops[gap_rd_channel];
+    pop_valid <= 1'b0;
+    if (pop_at.exists(cycle)) begin
+      pops[pop_at[cycle]] <= pops[pop_at[cycle]] + 1'b1;
+      pop_valid <= 1'b1;
+      pop_channel <= CHANNEL_W'(pop_at[cycle]);
+      pop_at.delete(cycle);
+    end
     freed_data <= freed[gap_rd_channel];
     freed_total_data <= freed_total;
     while ((pending.size() != 0) && (pending[0].due <= cycle)) begin
@@ -1396,7 +1408,6 @@ module tb_dfh_seq;
       int channel;
       int cells;
       channel = busy[$urandom_range(0, busy.size()-1)];
-      if (pops[channel] != visible_appends[channel]) pops[channel] <= pops[channel] + 1'b1;
       cells = $urandom_range(1, 4);
       if (cells > int'(CELL_COUNT_W'(visible_reserved[channel] - freed[channel])))
         cells = int'(CELL_COUNT_W'(visible_reserved[channel] - freed[channel]));
@@ -1455,6 +1466,27 @@ module tb_dfh_seq;
     return p;
   endfunction
 
+  // Each pop is chosen three cycles before it is made, so that a packet's model step knows
+  // the pops that are reported to it in stages 1 to 3.
+  function automatic void plan_pop(longint at);
+    int channel;
+    if ((busy.size() == 0) || ($urandom_range(0, 99) >= pop_pct)) return;
+    channel = busy[$urandom_range(0, busy.size()-1)];
+    if (planned_pops[channel] == visible_appends[channel]) return;
+    planned_pops[channel] += 1'b1;
+    pop_at[at] = channel;
+  endfunction
+
+  // the count read in stage 0 plus the pops reported in the three cycles after it
+  function automatic logic [APPEND_W-1:0] seen_pops(int channel, longint read_cycle);
+    logic [APPEND_W-1:0] count;
+    count = pops[channel];
+    for (longint at = read_cycle; at < read_cycle + 3; at++) begin
+      if (pop_at.exists(at) && (pop_at[at] == channel)) count += 1'b1;
+    end
+    return count;
+  endfunction
+
   // one driver takes queued slots in order; packets skip the free eighth cycle
   seq_pkt_t stim_q[$];
 
@@ -1465,6 +1497,7 @@ module tb_dfh_seq;
     offer_t now_offer;
     if (rst_n && init_done && (ready_cycle < 0)) ready_cycle = cycle;
     offer_at[cycle+3] = make_offer();
+    plan_pop(cycle + 3);
     now_offer = offer_at.exists(cycle) ? offer_at[cycle] : '{default: 0};
     if (offer_at.exists(cycle)) offer_at.delete(cycle);
     cell_valid = now_offer.cell_valid;
@@ -1603,6 +1636,7 @@ module tb_dfh_seq;
     exp_upd.delete();
     take_at.delete();
     pending.delete();
+    pop_at.delete();
     busy.delete();
     free_recs.delete();
     for (int record = 0; record < NUM_GAP_RECORDS; record++) free_recs.push_back(record);
@@ -1611,6 +1645,7 @@ module tb_dfh_seq;
     for (int channel = 0; channel < NUM_CHANNELS; channel++) begin
       model[channel] = '{default: '0};
       pops[channel] = '0;
+      planned_pops[channel] = '0;
       visible_appends[channel] = '0;
       freed[channel] = '0;
       visible_reserved[channel] = '0;
