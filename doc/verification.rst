@@ -1727,15 +1727,19 @@ runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 177 rows, 166 of them live. The rows of every unit but
-``dfh_lkp`` and ``dfh_hdr``, whose RTL did not change, were run on this RTL.
-``prune`` dropped M036 and M038, whose lines are no longer in
-``dfh_rcv_wheel.sv``, and M045 and M080, whose lines the rewrite of the
-``dfh_pmu`` status register removed, and two rows (M176, M177) were drawn for
-``dfh_pmu`` in their place. ``make mutants-ci`` runs 24 of the live rows, at
-least one of each unit. Every fifth row would be 39 rows, about 22 minutes of
-mutant builds on two cores, which with the rest of CI passes the 45-minute
-limit.
+The table holds 183 rows, 166 of them live: 162 killed, two waived as
+equivalent and two survivors. On the RTL of this build only M087, M112, M128,
+M136, M163, M166, M167 and M178 to M183 were run in full, and the 24 rows of
+the CI sample run in every CI run. The other rows keep their results from
+the RTL of the previous build, although the RTL of most units changed. The
+run dropped the rows
+whose lines the rewritten request builder (M035, M165), the row select of the
+sequencing view (M094, M115, M116) and the move of the release queues into
+``dfh_gap_rel_queue`` (M146) removed. Six rows (M178 to M183) were drawn from
+``dfh_seq``, ``dfh_rcv`` and ``dfh_gap`` in their place, committed before they
+ran. ``make mutants-ci`` runs 24 rows, at least one of each unit. Every fifth
+row would be 39 rows, about 22 minutes of mutant builds on two cores, which
+with the rest of CI passes the 45-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -1765,21 +1769,21 @@ limit.
      - 0
      - 0
    * - ``dfh_seq``
-     - 43
-     - 36
-     - 3
+     - 46
+     - 37
+     - 2
      - 0
-     - 4
+     - 7
    * - ``dfh_gap``
-     - 15
-     - 10
+     - 16
+     - 12
+     - 0
      - 2
      - 2
-     - 1
    * - ``dfh_out``
      - 21
-     - 20
-     - 1
+     - 21
+     - 0
      - 0
      - 0
    * - ``dfh_dma``
@@ -1801,11 +1805,11 @@ limit.
      - 0
      - 0
    * - ``dfh_rcv``
-     - 18
-     - 12
-     - 3
-     - 1
-     - 2
+     - 20
+     - 16
+     - 0
+     - 0
+     - 4
    * - ``dfh_pmu``
      - 11
      - 8
@@ -1820,20 +1824,61 @@ range (M068). The write-back case keeps a data burst waiting on three rings
 while four other rings each hold one record, and every producer value must be
 written back within 384 cycles (M070).
 
-Two rows of ``dfh_buf`` and ``dfh_csr`` survived their first run on this RTL
-and are killed by checks added for them. The buffer testbench stops when a
-bank sleeps for more than eight cycles while fewer than two awake banks have
-free cells, because the allocator must then ask for a bank to wake (M161).
-The register testbench reads a channel status word and a counter word during
+Two rows of ``dfh_buf`` and ``dfh_csr`` survived their first run and are
+killed by checks added for them. The buffer testbench stops when a bank sleeps
+for more than eight cycles while fewer than two awake banks have free cells,
+because the allocator must then ask for a bank to wake (M161). The register
+testbench reads a channel status word and a counter word during
 initialization, and neither read may be answered before it completes (M154).
 
-M035 and M041 were checked again on this RTL. Their lines moved to
-``dfh_rcv_build.sv`` line 285 and ``dfh_gap_cmd.sv`` line 323, and both
-arguments still hold. M143 is waived for the same reason as M041. The three
-waived rows are within the eight that 5% of the live rows allow.
+The survivors of the previous build are killed by the checks below.
 
-The rows below survived and are neither killed nor waived, so ``make mutants``
-still fails on them.
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Check that kills it
+   * - M087, M112
+     - ``dfh_seq``
+     - The testbench drives the pop reports one cycle after each pop, as
+       ``dfh_gap`` does, and its queue-empty check counts the pops reported
+       while the packet is in stages 1 to 3.
+   * - M128
+     - ``dfh_out``
+     - The delivery stall is checked against the exact occupancy of the class
+       queues: it rises two cycles after an entry takes a queue above 32 and
+       falls two cycles after every queue is at 32 or fewer.
+   * - M136
+     - ``dfh_gap``
+     - ``a_class_once``: class and destination are written exactly in the
+       first cycle of each command.
+   * - M163
+     - ``dfh_rcv``
+     - A token word of one session is rewritten while another session holds
+       tokens.
+   * - M166
+     - ``dfh_rcv``
+     - The long stop is checked on a time base with a short lap (``LAP_BIT``
+       of ``dfh_rcv_time``), which the unit testbench sets, while the design
+       keeps 2\ :sup:`24` µs.
+   * - M167
+     - ``dfh_rcv``
+     - A gap opened after a long idle time must expire within its bound
+       (``a_bound_met``). With the wheel time left stale it lands in a slot
+       that the walker has passed.
+
+M041 and M143 stay waived as equivalent. Both change a cast of
+``listed_delta`` in ``dfh_gap_cmd.sv``, and since ``SEG_COUNT_W`` is
+``ELEM_W + 1`` both casts keep the one-bit value and zero-extend it into the
+same ``listed_delta``. An eqy proof of each did not get past eqy's partition
+step on ``dfh_gap_cmd`` within 15 minutes, and Yosys ``equiv_simple`` and
+``equiv_induct`` left thousands of unproven cells, so the waivers rest on the
+argument. Two waived rows are within the eight that 5% of the live rows
+allow.
+
+Two rows survive and are neither killed nor waived, so ``make mutants`` still
+fails on them.
 
 .. list-table::
    :header-rows: 1
@@ -1841,46 +1886,15 @@ still fails on them.
    * - Row
      - Unit
      - Reason it is not killed
-   * - M087
-     - ``dfh_seq``
-     - The testbench ties ``i_pop_valid`` low, so a pop reported after the
-       stage-0 read never reaches the preparation stage.
-   * - M112
-     - ``dfh_seq``
-     - ``queue_one`` is only used together with ``i_pop_valid``, which the
-       testbench ties low.
    * - M107
      - ``dfh_seq``
      - No case makes the packet one stage ahead resolve to the high word below
        its view while a packet of the same channel follows it.
-   * - M128
-     - ``dfh_out``
-     - The delivery stall rises one entry early, which only costs throughput,
-       and the testbench does not check the threshold.
-   * - M136
-     - ``dfh_gap``
-     - Later steps of a command rewrite the same class and destination, so
-       only the group clock enable opens more often, and the testbench does
-       not bound how often it opens.
-   * - M146
-     - ``dfh_gap``
-     - Not yet analysed.
-   * - M163
-     - ``dfh_rcv``
-     - No case rewrites a token-limited session while another session holds
-       tokens, so clearing the wrong bucket goes unseen.
-   * - M166
-     - ``dfh_rcv``
-     - A long stop takes two laps of 2\ :sup:`24` µs, more than 10\ :sup:`10`
-       cycles, which no unit run reaches.
-   * - M167
-     - ``dfh_rcv``
-     - Not yet analysed.
-
-Eight rows (M035, M162 to M165 and M169 to M171) sit in
-``dfh_rcv_build.sv``, which may still be replaced. If it is, ``prune`` drops
-the rows whose lines are gone and the unit's share is drawn again from the new
-file.
+   * - M180
+     - ``dfh_seq``
+     - Equivalent by argument: with ``i_watermark`` equal to
+       ``WATERMARK_CAP`` both comparisons select ``WATERMARK_CAP``. It is not
+       waived, because two rows already are, and it has no proof.
 
 Continuous integration
 ----------------------
@@ -1915,7 +1929,7 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - Yosys elaboration checks of the whole design
      - 3 to 6 min
    * - ``formal``
-     - The seven proofs
+     - The eight proofs
      - 30 s
    * - ``mutants-ci``
      - Every tenth row of each unit, 24 of the 177 rows

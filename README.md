@@ -50,9 +50,10 @@ host DMA rings. One 384 MHz clock drives the whole block.
   sleep.
 - A recovery engine with a three-level timer wheel (one entry per gap, record
   fields in RAM, links and slot heads in flops), the line wait, exponential
-  backoff, the retry limit and the gap bound; request frames built from 16
-  session templates with the IPv4 and UDP lengths and checksums filled in, a
-  token bucket per session, split by the maximum count. Microsecond time runs
+  backoff, the retry limit and the gap bound; request frames built one 16-byte
+  beat at a time from 16 session templates, with the IPv4 and UDP lengths and
+  checksums summed in a pass ahead of the first beat, a token bucket per
+  session, split by the maximum count. Microsecond time runs
   in a small always-clocked time base, so the engine's clock stops with no gap
   open and no deadline moves.
 - Snapshot recovery: after a gap's line wait the channel takes the next
@@ -69,9 +70,11 @@ host DMA rings. One 384 MHz clock drives the whole block.
 - A power manager that stops the clocks of idle ports and central units
   (the gap tracker, buffer, recovery engine and DMA unit included), gates the
   per-channel flops of `dfh_gap` and `dfh_out` by group of 64 channels, and
-  puts empty buffer banks to sleep, enabled by `PMU_CONTROL`. The register
-  file, channel counters and port counters of `dfh_csr` are clocked only in
-  cycles that can change them.
+  puts empty buffer banks to sleep, enabled by `PMU_CONTROL`. Every clock
+  enable is a flop, set a cycle ahead by the blocks that feed the gated one, so
+  no enable logic runs into a gate latch. The register file, channel counters
+  and port counters of `dfh_csr` are clocked only in cycles that can change
+  them, and a ring's interrupt timer runs only while its `IRQ_TIME` is set.
 - AXI4-Lite registers with 64-bit per-channel counters in SRAM, per-port
   counters, and a C register header in `sw/dfh_regs.h`. `VERSION` reads 1.0.
 
@@ -94,17 +97,18 @@ command:
 make ci
 ```
 
-`make ci` runs `lint`, `test` (every unit testbench on seed 1, each built
-once, and every top-level test), `elab`, `formal` and `mutants-ci` (every
-fifth row of each unit's mutant table). The targets below run outside CI,
-because each takes from half an hour to several hours or needs the OpenROAD
-flow.
+`make ci` runs `lint`, `test` (every unit testbench on seed 1 and every
+top-level test, each testbench built once with line and user coverage and
+assertions on), `coverage` (merges the counts of those same runs and fails a
+unit below 90% of lines or branches, an exclusion without a reason or a missed
+cover point of the test plan), `elab`, `formal` and `mutants-ci` (every tenth
+row of each unit's mutant table). The targets below run outside CI, because
+each takes from half an hour to several hours or needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
 | `make regress` | the unit testbenches on seeds 2 and 3 |
 | `make mutants` | every row of the mutant table |
-| `make coverage` | line, branch and cover-point coverage of all tests |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or one unit |
 | `make power` | dynamic power of the two workloads |
@@ -116,14 +120,18 @@ flow.
 `make synth-<unit>` synthesizes one unit with Yosys onto the ASAP7 RVT cells,
 every module with `syn/abc.script`, and times it in OpenSTA at the slow corner
 before placement with 520 ps on its data ports. `make synth` synthesizes every
-unit, stitches the netlists beneath the top and times the whole block from
-`syn/dfh_top.sdc`. Every RAM wrapper above 4,096 bits becomes a macro of its
-own shape. `syn/macros.py` writes LEF, Liberty and simulation views of each
+unit, two side by side while memory allows, keeps only each unit's netlist and
+reports, stitches the netlists beneath the top and times the whole block.
+Both time from `syn/dfh_top.sdc`, which adds 260 ps of setup uncertainty for
+wires and skew and holds the static `i_test_mode` at 0. A clock gate's enable
+is timed through its latch against the edge it gates, with no time borrowed.
+Every RAM wrapper above 4,096 bits becomes a macro of its own shape. `syn/macros.py` writes LEF, Liberty and simulation views of each
 shape at run time, scaled from the platform's fakeregfile views as
 `doc/architecture.rst` states, so RAM read and write paths are timed and the
 layout places the macros. `make pnr UNIT=<unit>` runs the stock flow from
 `syn/pnr/config.mk` and `syn/pnr/dfh.sdc` on one unit, or on a sub-module with
-`PNR_TOP=<module>`, and `syn/pnr/report.py` reads its reports into one line.
+`PNR_TOP=<module>`, and `syn/pnr/report.py` reads its reports into one line
+with the peak memory and summed step time of the run.
 The whole block is above the size that routes in 24 GB, so layouts are per
 unit.
 
@@ -135,7 +143,8 @@ at line rate as A and B copies on four port pairs with loss on both lines, so
 gaps open, packets are held and released and retransmission requests and
 replies flow, and every record goes to the stream and to a DMA ring. Session
 closed is one heartbeat every 100 us on two ports. The driver fails the run if
-a workload did not do what it claims. The memory macros have no power model.
+a workload did not do what it claims. The memory macros have no power model,
+and `make power` was not run on this build.
 
 ## Measured results
 
@@ -146,78 +155,103 @@ Figures from this build. Each names the make target that measured it.
 | Latency, last ingress beat of an uncontended in-order packet to its first `o_out` beat | at most 40 cycles | 28 to 29 cycles (tests `latency`, `latency_deep`) | `make test` |
 | Eight ports of back-to-back 60-byte frames at 37.2 Mpps each | no drop, no backpressure | no drop, output done 29 cycles after the last frame (test `line_rate`) | `make test` |
 | Eight ports at line rate with held packets, then release | no drop | no drop (test `gap_line_rate`) | `make test` |
-| Return to full throughput after an idle period with every port and unit gated | within 64 cycles, no frame lost | steady latency from the first resumed beat, no frame lost (test `pmu_resume`) | `make test` |
+| Return to full throughput after an idle period with every port and unit gated | within 64 cycles, no frame lost | steady latency from the first resumed beat (0 cycles), no frame lost (test `pmu_resume`) | `make test` |
 | Reorder buffer, eight ports of one-row packets held and released at once | one beat in and one out per cycle | 1,000 beats in and 1,000 rows out per 1,000 cycles (`dfh_buf` rate case) | `make test-buf` |
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
-| 256 gap records on one deadline | every expiry within the bound | every line wait and bound within -1 to +8 us (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
+| 256 gap records on one deadline | every expiry within the bound | every line wait and bound within the bound (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles | 771 to 801 cycles (test `dma`) | `make test` |
 | Top-level tests | every test passes | 102 of 102 pass | `make test` |
-| Unit testbenches | every case passes | 11 of 11 pass on seed 1, and on seeds 2 and 3 | `make test`, `make regress` |
-| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 177 drawn, 166 live: 154 killed (93%), 3 waived as equivalent, 9 survived and not yet killed (see known issues), 11 dropped because their lines are gone | `make mutants` |
-| Formal proofs | every proof passes | 7 of 7: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter and gap command queue without a depth bound, timer wheel bounded to depth 14 | `make formal` |
-| Line and branch coverage per unit | at least 90% of each | every unit at least 97.0% of lines and 95.4% of branches, 99.5% and 99.0% over the block, on the RTL this build started from (see known issues) | `make coverage` |
-| Cells, `dfh_gap` and `dfh_rcv` | at most 150,000 each | `dfh_gap` 115,195, `dfh_rcv` 217,594 (not met) | `make synth` |
-| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, unit alone with 520 ps on its ports, RAM paths timed | at least 0 ps | `dfh_dma` +186.6 ps, `dfh_buf` +73.4 ps, `dfh_seq` +58.5 ps, `dfh_out` +322.8 ps, `dfh_rx` +632.1 ps, `dfh_csr` +890.1 ps, `dfh_pmu` +957.8 ps, `dfh_lkp` +1,020.2 ps, `dfh_hdr` +1,414.2 ps; `dfh_gap` 0.0 ps and `dfh_rcv` +255.4 ps with their RAM paths not timed (see known issues) | `make synth-<unit>` |
-| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes and 20 GB | not measured: the run of this build stopped when the disk filled during the synthesis of `dfh_rcv` (see known issues) | `make synth` |
-| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes: setup +11.3 ps (WC), hold +10.1 ps (BC), no DRC violation, 6,788 cells, 805 um2, 42% utilization. `dfh_rx` and `dfh_hdr` stopped in detailed routing, `dfh_seq` and `dfh_out` not laid out | `make pnr UNIT=<unit>` |
-| Netlist of `dfh_seq` from X in Icarus, reset in mid-traffic | control outputs known after reset, outputs as in RTL | passes, 3,000 cycles compared | `make gls` |
-| Dynamic power, session closed over full load, ASAP7 slow corner, memory macros not modelled | at most 10% | 5.2% (1.653 mW over 31.78 mW), with the flop-table netlists of `dfh_gap` and `dfh_rcv` (see known issues) | `make power` |
+| Unit testbenches | every case passes | 11 of 11 pass on seed 1; `make regress` was not run on the merged RTL of this build | `make test`, `make regress` |
+| Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.2% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
+| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 183 drawn, 166 live: 162 killed (97.6%), 2 waived as equivalent (1.2%), 2 survived and not killed (M107, M180, see known issues), 17 dropped because their lines are gone. Rows of changed units that were not run again on this RTL keep their earlier results (`doc/verification.rst`) | `make mutants` |
+| Formal proofs | every proof passes | 8 of 8: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter and gap command queue without a depth bound, timer wheel bounded to depth 14, release queue bounded to depth 11 | `make formal` |
+| Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 194,225 (not met, was 222,181); `dfh_rcv` not measured on this build (217,594 before the request builder changed, see known issues) | `make synth-out`, `make synth-rcv` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, unit alone with 520 ps on its ports, RAM paths timed | at least 0 ps | `dfh_buf` +235.2 ps, `dfh_dma` +80.3 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_csr` +378.6 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_pmu` +724.0 ps, `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps); every clock-gate enable of `dfh_gap`, `dfh_out`, `dfh_csr` and `dfh_pmu` +981.5 ps; `dfh_seq` -244.8 ps before its decision was split into three copies and not measured since, `dfh_rcv` not measured (see known issues) | `make synth-<unit>` |
+| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not measured on this build (see known issues) | `make synth` |
+| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes on the RTL of the previous build: setup +11.3 ps (WC), hold +10.1 ps (BC), no DRC violation, 6,788 cells. `dfh_hdr` stopped in detailed routing on both attempts; on this build it had +1,004.2 ps of setup and +2.4 ps of hold slack after global routing and 3,912 router violations after the first pass, at 9.7 GB. No other unit was laid out on this build | `make pnr UNIT=<unit>` |
+| Netlist of `dfh_seq` from X in Icarus, reset in mid-traffic | control outputs known after reset, outputs as in RTL | passed on the `dfh_seq` of the previous build, 3,000 cycles compared; not run on this build | `make gls` |
+| Dynamic power, session closed over full load, ASAP7 slow corner, memory macros not modelled | at most 10% | 5.2% (1.653 mW over 31.78 mW) on the netlists of an earlier build with flop tables in `dfh_gap` and `dfh_rcv`; not run on this build | `make power` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | 30 min 49 s with 102 top-level tests and 18 mutant rows, on a loaded machine; a run of this build on eight cores, with other jobs beside it, took 25 min 23 s | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | {{CI}} | `.ci/run` |
 
 ## Known issues
 
-- `dfh_rcv` is 217,594 cells against at most 150,000. Moving its record
-  fields and update queue into RAM took it from 801,015 cells. A second
-  attempt that builds the request frame one 16-byte beat at a time came to
-  about 188,000 cells but had not passed its synthesis and whole top-level
-  suite in time, so it is not in this build. Most of what remains is the
-  logic around the timer wheel's link and slot-head flops, which stay in flops
-  because one list operation writes several of them in a cycle.
-- The power figure was measured with the earlier flop-table netlists of
-  `dfh_gap` and `dfh_rcv`. In it `dfh_rcv` takes 0.72 mW of the 1.653 mW with
-  the session closed, although its clock does not toggle in that window.
-  `dfh_dma` stays clocked in the closed session because a ring's interrupt
-  timer counts while `IRQ_COUNT` and `IRQ_TIME` are zero. The memory macros
-  have no power model, and 12,700 registers take OpenSTA's default activity.
-- Only `dfh_pmu` has a routed layout that passes (`make pnr UNIT=pmu`).
-  `dfh_rx` (68,851 cells) reached detailed routing twice: the first attempt
-  stopped in hold repair at clock-tree synthesis, which the port delays from
-  a unit flop fixed, and the router of the second was killed at 10.4 GB with
-  other jobs on the machine. After global routing it had +575.3 ps of setup
-  and +0.04 ps of hold slack. `dfh_hdr` was stopped in detailed routing for
-  time, with +1,004 ps of setup slack after global routing. `dfh_seq` and
-  `dfh_out` are above the 60,000 cells that route in 24 GB and none of their
-  sub-modules was laid out. No unit other than `dfh_seq` has a netlist test.
-- The whole block has no slack figure. `make synth` reuses the unit
-  netlists, and in this build it finished every unit up to `dfh_buf` and then
-  stopped, because the disk filled during the synthesis of `dfh_rcv`. An
-  earlier attempt did not finish the full ABC script on the flop-table
-  versions of `dfh_gap` and `dfh_rcv`. The per-unit figures of `dfh_gap` and
-  `dfh_rcv` were taken before the RAM macros had timing views, so their RAM
-  read and write paths are not timed.
-- Nine mutant rows survive and are neither killed nor waived (`make mutants`
-  fails on them): M087 and M112 (the `dfh_seq` testbench ties the pop reports
-  low), M107 (`dfh_seq`, no case reaches the high-word compare it changes),
-  M128 (`dfh_out`, a command-queue stall one entry early only costs
-  throughput), M136 and M146 (`dfh_gap`), M163, M166 and M167 (`dfh_rcv`,
-  M166 needs a stop of two 2^24 us laps). CI runs every tenth row of each
-  unit, which holds none of them.
-- Coverage was last measured on the RTL this build started from, before the
-  tables of `dfh_gap` and `dfh_rcv` moved into RAM and before the sequencing
-  split, and it is not measured again on this build. The three model cover
-  points that no test had reached are now required by the tests
-  `gap_split_packet`, `gap_pool_deadline` and `gap_control_empty`.
-- The release queue of `dfh_gap` has no formal proof, because its sizes are
-  not yet parameters of the unit. The timer-wheel proof is bounded to depth 14
-  at four records, which only just reaches the first expiry, and an unbounded
-  proof did not converge within five minutes.
+- `dfh_seq` had -244.8 ps of setup slack with the 260 ps uncertainty, on
+  paths from the same-channel select of stage 3 into the decision outputs
+  (`make synth-seq`). The decision is now built in three copies behind a row
+  select that ends the cycle before, but that RTL has not been synthesized, so
+  its slack is not known.
+- `dfh_rcv` has no cell count or slack on this build. Its request builder now
+  works one 16-byte beat at a time, and Yosys counts 212,117 gates before
+  technology mapping against 255,296 for the previous builder, but every
+  `make synth-rcv` run was stopped in ABC on a loaded machine. It is likely
+  still above the 150,000-cell target. Most of what remains is the timer
+  wheel's link and slot-head logic, and a rewrite of their writes as one
+  decoded write per port (about half the gates) is not in this build because
+  its simulation was too slow for the unit testbench.
+- `dfh_out` is 194,225 cells against at most 150,000 (`make synth-out`). The
+  per-channel counts of `dfh_out_track` step as linear feedback sequences and
+  are applied a cycle after their update, which gives the group gates flop
+  enables but is larger than the per-channel adders it replaced (60,673 cells
+  against 53,995 with the hierarchy kept). A version that reads the addressed
+  counts once per update port was larger still (59,374 against 55,293
+  synthesized alone), because the 512-to-1 reads cost more than the adders.
+  The counts stay in flops because three updates can meet in one cycle.
+- The whole block has no slack figure, and the 60-minute two-core target of
+  `make synth` is not measured. The per-unit syntheses of this build ran on a
+  machine with a load average of 20 to 40, where one unit took up to an hour.
+  `dfh_rcv` has no figure with the 260 ps uncertainty.
+- ABC maps every unit with `-D 2604`, the full period, while
+  `syn/dfh_top.sdc` times with 260 ps of uncertainty, so ABC can leave paths
+  that fail by the uncertainty.
+- Power was not measured on this build. The last figure (5.2%) used
+  netlists with flop tables in `dfh_gap` and `dfh_rcv`, in which `dfh_rcv`
+  took 0.72 mW of the closed-session 1.653 mW with its clock stopped, a source
+  not yet found. The memory macros have no power model, so bank sleep and RAM
+  accesses count as zero, and 12,700 registers took OpenSTA's default
+  activity. The group gates of `dfh_gap` now stay open while a command of
+  their group is in the step stage, and `dfh_buf` is clocked while `dfh_seq`
+  is active, because a hold takes its first cell in the decision cycle and no
+  registered output of `dfh_seq` announces it. Both raise full-load clock
+  activity. `pmu_resume` now checks `dfh_buf` no longer, as
+  `doc/interface.rst` states the new wake rule.
+- Only `dfh_pmu` has a routed layout that passes (`make pnr UNIT=pmu`), and
+  it is a layout of the previous build's `dfh_pmu`, whose enables have changed
+  since. `dfh_hdr` (26,104 cells placed) reached detailed routing a second
+  time: after global routing it had +1,004.2 ps of setup (WC) and +2.4 ps of
+  hold slack, and the router's first pass ran for over an hour at up to 9.7 GB
+  on a loaded machine and ended with 3,912 violations still to repair. It is
+  listed as failed after two attempts. `dfh_rx`, `dfh_lkp`, `dfh_csr` and the
+  critical sub-modules of the units above 60,000 cells were not laid out on
+  this build.
+- Netlist tests: only the `dfh_seq` netlist has one (`make gls`), and it was
+  not run on this build. No other unit's netlist is swapped into `dfh_top`,
+  and the whole-block netlist is not started from X in Icarus.
+- Two mutant rows stay waived as equivalent by argument, without an eqy
+  proof: M041 and M143 (casts of `listed_delta` in `dfh_gap_cmd`). eqy did not
+  get past its partition step on `dfh_gap_cmd` within 15 minutes. Two rows
+  survive, so `make mutants` fails: M107 (`dfh_seq`, the high-word candidate
+  one below the view), because no case makes the packet one stage ahead
+  resolve below its view while a packet of its channel follows, and M180
+  (`dfh_seq`, the watermark cap compared with `>=`), which is equivalent by
+  argument but has no proof and cannot be waived as a third row. Most rows of
+  the units changed in this build were not run again on this RTL.
+- The release-queue proof (`gap_rel_queue`) is bounded to depth 11 at three
+  queues and six nodes with single-element appends, and the timer-wheel
+  proof to depth 14 at four records. k-induction of the release queue came
+  back undecided for lack of invariants over its head, count and link tables.
+- `rtl/gap/dfh_gap_pick.sv` is built without coverage points, because its
+  counters doubled the run time of the instrumented top-level suite. Its lines
+  and branches are not measured.
 - A channel at line rate with minimum frames returns to direct delivery after
   a reorder with no cycle to spare (test `gap_return_direct`). Packets that
   bunch closer than 10 cycles apart cost one more held packet each time.
-- The per-channel counts of `dfh_out` (about 57,000 cells) stay in flops,
-  because three updates can meet in one cycle. The new RAMs of `dfh_gap` run
-  on the unit clock, not on the channel-group clocks.
+- The new RAMs of `dfh_gap` run on the unit clock, not on the channel-group
+  clocks.
+- An expiry event to `dfh_hdr` or a beat to `dfh_dma` waits one cycle when
+  that unit's clock was stopped, because every enable is set a cycle ahead.
+  The wake of `dfh_rcv` relies on `dfh_seq` sending a gap update at most two
+  cycles after it takes a gap record, which `a_unit_work_clocked` checks.
 - A priority-class change is tested under traffic only at unit level. An
   element staged by `dfh_out` under the old class could overtake one staged
   under the new class, so a class change must follow a quiesce, as
@@ -243,5 +277,4 @@ Figures from this build. Each names the make target that measured it.
   states within the five-minute limit (`model/README.rst`).
 - The RAM macro views are scaled from the platform's fakeregfile views, not
   taken from a real memory compiler.
-- CI on two cores is past its half-hour aim. The unit testbench builds and the
-  102 top-level tests take most of it.
+- {{CINOTE}}
