@@ -1927,7 +1927,8 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - 12 s
    * - ``elab``
      - Yosys elaboration checks of the whole design
-     - 3 to 6 min
+     - 13 min (772 s on one core in a run of this build, 612 s of it in
+       ``check``)
    * - ``formal``
      - The eight proofs
      - 30 s

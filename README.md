@@ -172,7 +172,7 @@ Figures from this build. Each names the make target that measured it.
 | Netlist of `dfh_seq` from X in Icarus, reset in mid-traffic | control outputs known after reset, outputs as in RTL | passed on the `dfh_seq` of the previous build, 3,000 cycles compared; not run on this build | `make gls` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, memory macros not modelled | at most 10% | 5.2% (1.653 mW over 31.78 mW) on the netlists of an earlier build with flop tables in `dfh_gap` and `dfh_rcv`; not run on this build | `make power` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | {{CI}} | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not measured on two cores for this build. `.ci/run` in a fresh clone passed in 31 min 49 s on eight cores with 6,357 s of user and system time, which on two cores is at least 53 minutes (see known issues) | `.ci/run` |
 
 ## Known issues
 
@@ -277,4 +277,9 @@ Figures from this build. Each names the make target that measured it.
   states within the five-minute limit (`model/README.rst`).
 - The RAM macro views are scaled from the platform's fakeregfile views, not
   taken from a real memory compiler.
-- {{CINOTE}}
+- CI on two cores is likely past its 45-minute limit. `.ci/run` of this build
+  took 6,357 s of processor time (31 min 49 s on eight cores), so on two
+  cores it needs at least 53 minutes. Coverage instrumentation roughly doubles
+  the top-level build and adds about 14% to the top-level runs, and the
+  elaboration check now takes 13 minutes on one core, 612 s of it in Yosys's
+  `check`.
