@@ -1536,11 +1536,9 @@ and does not fail the check.
 Results
 ^^^^^^^
 
-The figures below were measured on the RTL of this branch by the steps of
-``make test`` (``make build/results/top.result`` with ``TOP_JOBS=2``, and the
-build and seed-1 result of each unit), with every file instrumented, and by
-``make coverage`` with the exclusions above on the same data. All 102
-top-level tests and the eleven unit testbenches passed, and the check passed.
+The figures below are those of ``.ci/run`` in a fresh clone of this build
+(``make test`` and ``make coverage`` inside ``make ci``). All 102 top-level
+tests and the eleven unit testbenches passed, and the check passed.
 
 .. list-table::
    :header-rows: 1
@@ -1550,9 +1548,9 @@ top-level tests and the eleven unit testbenches passed, and the check passed.
      - Branches
      - Excluded lines and branches
    * - ``dfh_rx``
-     - 464 of 466 (99.6%)
-     - 392 of 395 (99.2%)
-     - 64, 5
+     - 462 of 466 (99.1%)
+     - 388 of 395 (98.2%)
+     - 68, 5
    * - ``dfh_lkp``
      - 452 of 456 (99.1%)
      - 337 of 344 (98.0%)
@@ -1562,51 +1560,53 @@ top-level tests and the eleven unit testbenches passed, and the check passed.
      - 201 of 201 (100%)
      - 15, 0
    * - ``dfh_seq``
-     - 1,222 of 1,222 (100%)
-     - 939 of 940 (99.9%)
-     - 96, 28
+     - 1,237 of 1,237 (100%)
+     - 949 of 950 (99.9%)
+     - 100, 28
    * - ``dfh_gap``
-     - 582 of 587 (99.1%)
-     - 557 of 565 (98.6%)
-     - 198, 57
+     - 598 of 603 (99.2%)
+     - 571 of 579 (98.6%)
+     - 215, 49
    * - ``dfh_out``
-     - 639 of 639 (100%)
-     - 565 of 568 (99.5%)
-     - 108, 18
+     - 676 of 676 (100%)
+     - 594 of 597 (99.5%)
+     - 114, 18
    * - ``dfh_dma``
-     - 499 of 499 (100%)
-     - 488 of 489 (99.8%)
-     - 78, 8
+     - 513 of 514 (99.8%)
+     - 495 of 497 (99.6%)
+     - 80, 8
    * - ``dfh_csr``
      - 497 of 500 (99.4%)
      - 481 of 484 (99.4%)
-     - 46, 3
+     - 51, 3
    * - ``dfh_buf``
-     - 364 of 364 (100%)
-     - 335 of 336 (99.7%)
+     - 374 of 374 (100%)
+     - 345 of 346 (99.7%)
      - 83, 0
    * - ``dfh_rcv``
-     - 608 of 611 (99.5%)
-     - 562 of 572 (98.3%)
-     - 100, 18
+     - 674 of 677 (99.6%)
+     - 596 of 605 (98.5%)
+     - 105, 18
    * - ``dfh_pmu``
-     - 24 of 24 (100%)
-     - 22 of 22 (100%)
-     - 25, 0
+     - 38 of 38 (100%)
+     - 35 of 35 (100%)
+     - 26, 0
    * - ``common``
      - 36 of 36 (100%)
      - 37 of 37 (100%)
      - 16, 0
    * - ``top``
-     - 28 of 28 (100%)
-     - 4 of 4 (100%)
-     - 6, 0
+     - 43 of 43 (100%)
+     - 6 of 6 (100%)
+     - 8, 0
    * - All
-     - 5,645 of 5,662 (99.7%)
-     - 4,920 of 4,957 (99.3%)
-     - 860, 138
+     - 5,830 of 5,850 (99.7%)
+     - 5,035 of 5,076 (99.2%)
+     - 906, 130
 
-Most of the excluded lines are assertion code. Of the 17 lines not reached,
+Most of the excluded lines are assertion code. The paragraph below describes
+the 17 lines not reached on an earlier state of this build, when the table
+had 5,645 lines. Of the 17 lines not reached,
 nine lie in ``default`` arms of case statements (in ``dfh_csr_bridge``,
 ``dfh_csr_engine``, ``dfh_csr_rings``, ``dfh_gap_cmd``, ``dfh_lkp_engine`` and
 ``dfh_rcv_wheel_walk``). The others are the segment write of one
