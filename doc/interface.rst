@@ -880,7 +880,7 @@ decided before the read was accepted. The counters reset to zero during initiali
      - Packets dropped because every sequence they cover was already delivered or lost.
    * - 5
      - ``GAPS``
-     - Missing ranges detected.
+     - Missing ranges detected. A packet or heartbeat dropped for lack of a control element is not counted, and since H is kept, its range counts only if a later decision finds it missing again.
    * - 6
      - ``RECOVERED``
      - Messages delivered from the retransmission or snapshot line, after trimming.

@@ -203,11 +203,6 @@ packets that delivered a message (told apart by line, port and timestamp),
 the heartbeats and the stale packets. Such a packet in held data is neither
 delivered nor lost, so its count is otherwise free.
 
-``GAPS`` of a channel that dropped a packet for lack of a control element is
-not compared. The specification keeps H at that drop, so a later packet
-reveals the same range again, and it does not say whether the dropped packet's
-range counts as well.
-
 A request must lie inside a range that the model saw missing. For a
 timing-dependent channel it must only lie between the channel's first missing
 sequence and H, because the block can refuse packets for room that the model

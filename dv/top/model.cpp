@@ -1014,9 +1014,6 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
       return true;
     }
     if (controls_used_ >= 64) {
-      // H is kept, so a later packet reveals the range again, and whether this one counted
-      // in GAPS is not fixed
-      counters_free.insert({channel, CH_GAPS});
       cover["control_pool_empty"]++;
       return false;
     }
@@ -1069,9 +1066,11 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
 
   if (heartbeat) {
     if (first > st.high_mark) {
-      counters[CH_GAPS]++;
       cover["heartbeat_gap"]++;
-      if (open_missing(packet, config, st.high_mark, first)) release(channel);
+      if (open_missing(packet, config, st.high_mark, first)) {
+        counters[CH_GAPS]++;
+        release(channel);
+      }
     }
     cover["heartbeat"]++;
     return CNT_DROPPED;
@@ -1091,8 +1090,9 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
       return CNT_DROPPED;
     }
     if (first > st.high_mark) {
-      counters[CH_GAPS]++;
+      // a packet dropped for lack of a control element leaves GAPS as it was
       if (!open_missing(packet, config, st.high_mark, first)) return CNT_DROPPED;
+      counters[CH_GAPS]++;
     }
     uint64_t start = std::max(first, st.high_mark);
     if (st.gaps.empty() && st.held.empty()) {
