@@ -947,6 +947,19 @@ void Model::discard_behind(int channel, uint64_t from) {
   }
 }
 
+// every sequence of the range above E lies in a queued lost range
+bool Model::inside_lost(int channel, uint64_t first, uint64_t end) const {
+  const ChannelState& st = state[channel];
+  uint64_t seq = std::max(first, st.frontier);
+  for (auto& [start, item] : st.held) {
+    if (seq >= end) break;
+    if (item.end <= seq) continue;
+    if (start > seq || !item.lost) return false;
+    seq = item.end;
+  }
+  return seq >= end;
+}
+
 void Model::release(int channel) {
   ChannelState& st = state[channel];
   ChannelConfig config = ChannelConfig::decode(channel_words[channel]);
@@ -1083,8 +1096,15 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
     index++;
   if (index == st.gaps.size()) {
     if (end <= st.high_mark) {
-      // held data is neither delivered nor lost, so whether this counts is not fixed
-      if (end > st.frontier) counters_free.insert({channel, CH_DUPLICATES});
+      // a copy of held data is neither delivered nor lost, so whether it counts is not fixed
+      if (end > st.frontier) {
+        if (inside_lost(channel, first, end)) {
+          cover["duplicate_queued_lost"]++;
+        } else {
+          counters_free.insert({channel, CH_DUPLICATES});
+          cover["duplicate_held"]++;
+        }
+      }
       cover["duplicate"]++;
       counters[CH_DUPLICATES]++;
       return CNT_DROPPED;

@@ -327,6 +327,7 @@ class Model {
   void close_gap(int channel, size_t index);
   void release(int channel);
   void discard_behind(int channel, uint64_t from);
+  bool inside_lost(int channel, uint64_t first, uint64_t end) const;
   void quiesce(int channel);
   void reset_channel(int channel);
   enum Effect { DUPLICATE_ONE = 1, GAP_ONE = 2, DUPLICATES_ANY = 4, GAPS_ANY = 8 };
