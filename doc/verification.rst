@@ -196,8 +196,9 @@ is compared per port. A test can list channels that must stay exact
        or ring-overflow flag.
 
 The records are the channel's stream records, or its ring records when it
-has no stream destination and the ring dropped nothing. ``DUPLICATES`` of every
-timing-dependent channel, and of a channel that dropped a copy of a held
+has no stream destination and the ring dropped nothing. ``GAPS`` is
+compared as the table gives on every channel, also on one without a complete
+record list. ``DUPLICATES`` of every timing-dependent channel, and of a channel that dropped a copy of a held
 packet above E, must also be at most the channel's packets less the packets
 that delivered a message (told apart by line, port and timestamp), the
 heartbeats and the stale packets. A held packet is neither delivered nor
@@ -1124,7 +1125,9 @@ Not yet tested
 * Which frames a full port FIFO drops depends on cycle timing that the model
   does not follow. The overflow test therefore checks the tiling, the bytes of
   every message against the one sent with its sequence, and ``FRAMES``, and
-  not the record list or the other counters.
+  not the record list or the other counters. ``GAPS`` is only bounded there:
+  at most the channel's packets, and at least one when a lost range without
+  the malformed flag left on the stream.
 * The order of records across channels and classes is not checked. Only
   per-channel order is compared. Class shares are checked loosely, each class
   getting at least half its share capped at a quarter of the beats, because a

@@ -541,6 +541,7 @@ class Bench {
                     bool overflow_allowed, const std::vector<Record>& expected);
   void check_counters();
   void check_counters_by_records(int channel, const uint64_t* values);
+  void check_gaps_bounds(int channel, const uint64_t* values);
   void csr_checks();
   void latency_check();
   void counters_live(int first, int second);
@@ -1704,13 +1705,16 @@ void Bench::check_counters() {
     error("DELIVERED and DROPPED over all ports differ by %" PRId64 " from the model",
           order_free_delivered_);
   for (auto& [index, words] : scenario_.channels) {
-    if (model_free_) continue;
     uint64_t values[NUM_CHANNEL_COUNTERS];
     for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
       uint32_t addr = 0x40000 + 0x40 * index + 8 * k;
       uint64_t low = csr_read(addr);
       uint64_t high = csr_read(addr + 4);
       values[k] = low | (high << 32);
+    }
+    if (model_free_) {
+      check_gaps_bounds(index, values);
+      continue;
     }
     static const char* names[] = {"PACKETS_A", "PACKETS_B", "PACKETS_RETRANS", "PACKETS_SNAPSHOT",
                                   "DUPLICATES", "GAPS", "RECOVERED", "LOST"};
@@ -1773,11 +1777,43 @@ void Bench::check_counters() {
     error("o_irq[16] is %d with IRQ_STATUS 0x%x", block_irq, irq_status);
 }
 
+// the model does not know which frames a port overflow dropped, so GAPS is only bounded: one
+// per packet at most, and at least one when a pipeline lost range left on the stream
+void Bench::check_gaps_bounds(int channel, const uint64_t* values) {
+  uint64_t sequenced = 0;
+  for (int k = CH_PACKETS_A; k <= CH_PACKETS_SNAPSHOT; k++) sequenced += values[k];
+  uint64_t ranges = 0;
+  for (auto& r : observed_[epoch_].stream[channel])
+    if (r.type == REC_LOST && !(r.flags & (FLAG_MALFORMED | FLAG_RING_OVERFLOW))) ranges++;
+  uint64_t gaps = values[CH_GAPS];
+  if (gaps > sequenced)
+    error("channel %d counter GAPS is %" PRIu64 " for %" PRIu64 " packets", channel, gaps,
+          sequenced);
+  if (ranges && !gaps)
+    error("channel %d counter GAPS is 0 with %" PRIu64 " lost ranges on the stream", channel,
+          ranges);
+  cover_["gaps_bounds"]++;
+}
+
 // counters of a timing-dependent channel from its own records
 void Bench::check_counters_by_records(int channel, const uint64_t* values) {
   bool exact_channel = exact(*model_, channel);
   bool free_duplicates = model_->counters_free.count({channel, CH_DUPLICATES}) > 0;
   if (exact_channel && !free_duplicates) return;
+  uint64_t sequenced = 0;
+  for (int k = CH_PACKETS_A; k <= CH_PACKETS_SNAPSHOT; k++) sequenced += values[k];
+
+  // GAPS needs no records
+  uint64_t gaps = values[CH_GAPS], want_gaps = model_->channel_counter[channel][CH_GAPS];
+  uint64_t slack = model_->gaps_slack.count(channel) ? model_->gaps_slack[channel] : 0;
+  if (!exact_channel && !model_->gaps_unbounded.count(channel) &&
+      (gaps + slack < want_gaps || gaps > want_gaps + slack))
+    error("channel %d counter GAPS is %" PRIu64 ", expected %" PRIu64 " within %" PRIu64, channel,
+          gaps, want_gaps, slack);
+  if (gaps > sequenced)
+    error("channel %d counter GAPS is %" PRIu64 " for %" PRIu64 " packets", channel, gaps,
+          sequenced);
+
   ChannelConfig config = ChannelConfig::decode(model_->channel_words[channel]);
   const std::vector<Record>* records = nullptr;
   if (config.dest_stream)
@@ -1798,8 +1834,6 @@ void Bench::check_counters_by_records(int channel, const uint64_t* values) {
       lost += r.count;
     }
   }
-  uint64_t sequenced = 0;
-  for (int k = CH_PACKETS_A; k <= CH_PACKETS_SNAPSHOT; k++) sequenced += values[k];
   uint64_t never = model_->never_duplicate.count(channel) ? model_->never_duplicate[channel] : 0;
   uint64_t ceiling = sequenced - std::min(sequenced, uint64_t(packets.size()) + never);
   uint64_t duplicates = values[CH_DUPLICATES];
@@ -1809,20 +1843,11 @@ void Bench::check_counters_by_records(int channel, const uint64_t* values) {
           " of its %" PRIu64 " packets delivered nothing", channel, duplicates, ceiling, sequenced);
   if (exact_channel) return;
 
-  uint64_t slack = model_->duplicates_slack.count(channel) ? model_->duplicates_slack[channel] : 0;
+  slack = model_->duplicates_slack.count(channel) ? model_->duplicates_slack[channel] : 0;
   if (!free_duplicates && !model_->duplicates_unbounded.count(channel) &&
       (duplicates + slack < want_duplicates || duplicates > want_duplicates + slack))
     error("channel %d counter DUPLICATES is %" PRIu64 ", expected %" PRIu64 " within %" PRIu64,
           channel, duplicates, want_duplicates, slack);
-  uint64_t gaps = values[CH_GAPS], want_gaps = model_->channel_counter[channel][CH_GAPS];
-  slack = model_->gaps_slack.count(channel) ? model_->gaps_slack[channel] : 0;
-  if (!model_->gaps_unbounded.count(channel) &&
-      (gaps + slack < want_gaps || gaps > want_gaps + slack))
-    error("channel %d counter GAPS is %" PRIu64 ", expected %" PRIu64 " within %" PRIu64, channel,
-          gaps, want_gaps, slack);
-  if (gaps > sequenced)
-    error("channel %d counter GAPS is %" PRIu64 " for %" PRIu64 " packets", channel, gaps,
-          sequenced);
   if (values[CH_RECOVERED] != recovered)
     error("channel %d counter RECOVERED is %" PRIu64 ", its records carry %" PRIu64
           " recovered and snapshot messages", channel, values[CH_RECOVERED], recovered);
