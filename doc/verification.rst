@@ -196,14 +196,15 @@ is compared per port. A test can list channels that must stay exact
        or ring-overflow flag.
 
 The records are the channel's stream records, or its ring records when it
-has no stream destination and the ring dropped nothing. ``GAPS`` is
-compared as the table gives on every channel, also on one without a complete
-record list. ``DUPLICATES`` of every timing-dependent channel, and of a channel that dropped a copy of a held
-packet above E, must also be at most the channel's packets less the packets
-that delivered a message (told apart by line, port and timestamp), the
-heartbeats and the stale packets. A held packet is neither delivered nor
-lost, so the count of such a copy is otherwise free. A copy that lies above E
-only in queued lost ranges is a duplicate and is compared exactly.
+has no stream destination and the ring dropped nothing. ``GAPS`` is compared
+as the table gives on every channel, also on one without a complete record
+list. ``DUPLICATES`` of every timing-dependent channel, and of a channel that
+dropped a copy of a held packet above E, must also be at most the channel's
+packets less the packets that delivered a message (told apart by line, port
+and timestamp), the heartbeats and the stale packets. A held packet is
+neither delivered nor lost, so the count of such a copy is otherwise free. A
+copy that lies above E only in queued lost ranges is a duplicate and is
+compared exactly.
 
 A request must lie inside a range that the model saw missing. For a
 timing-dependent channel it must only lie between the channel's first missing
@@ -842,6 +843,15 @@ Tests
        packet after B has filled the gap.
      - ``control_pool_empty``
      - control elements exhausted
+   * - gap_control_reveal
+     - As gap_control_empty, with ``max_gap`` 8 and a 60 us line wait. The
+       last six channels also drop a second packet and a heartbeat over the
+       same range, which live data then fills in order, and ``GAPS`` must not
+       count it. The first 64 drop two copies inside their queued lost range,
+       counted in ``DUPLICATES``, and a heartbeat for lack of a control
+       element.
+     - ``control_pool_empty``, ``duplicate_queued_lost``
+     - dropped range never counted in ``GAPS``
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.

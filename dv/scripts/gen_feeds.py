@@ -2714,6 +2714,41 @@ def t_gap_control_empty(case):
     case.param("cover", "control_pool_empty")
 
 
+def t_gap_control_reveal(case):
+    # as in gap_control_empty the last six channels find no control element, and they then
+    # drop a second packet and a heartbeat over the same range before live data fills it in
+    # order, so that range never counts in GAPS. The first 64 drop two copies inside their
+    # queued lost range as duplicates and a heartbeat for want of a control element.
+    case.descriptor(0, "pp32le")
+    for i in range(70):
+        ch, port = 370 + i, i % 8
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=60, gap_bound=100,
+                     quota=16, max_gap=8)
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port)
+        case.packet(port, 200 + 50 * i, ch, LINE_A, 1)
+        case.packet(port, 220 + 50 * i, ch, LINE_A, 3)
+        case.packet(port, 5000 + 50 * i, ch, LINE_A, 20)
+        case.packet(port, 9000 + 20 * i, ch, LINE_A, 21)
+        if i < 64:
+            case.packet(port, 10500 + 20 * i, ch, LINE_A, 5)
+            case.packet(port, 11500 + 20 * i, ch, LINE_A, 6)
+
+        # every heartbeat is decided before the first fill frees a control element
+        case.packet(port, 13000 + 20 * i, ch, LINE_A, 40, heartbeat=True)
+        case.packet(port, 15000 + 20 * i, ch, LINE_B, 2)
+
+        # E is 22, or 4 where the drops kept H
+        start = 20000 + 400 * (i // 8)
+        tail = list(range(22, 26)) + [40] if i < 64 else list(range(4, 22)) + [35]
+        for k, seq in enumerate(tail):
+            case.packet(port, start + 20 * k, ch, LINE_A, seq)
+        case.check("lost", ch, 30 if i < 64 else 13)
+        case.check("counter", ch, 4, *((2, 2) if i < 64 else (0, 0)))
+        case.check("counter", ch, 5, *((3, 3) if i < 64 else (2, 2)))
+    case.param("cover", "control_pool_empty duplicate_queued_lost")
+
+
 # power management
 
 PMU_CONTROL, PMU_STATUS, PMU_IDLE = 0x80, 0x84, 0x88
@@ -3150,6 +3185,7 @@ TESTS = {
     "gap_pool_deadline": t_gap_pool_deadline, "gap_pool_cascade": t_gap_pool_cascade,
     "gap_class_change": t_gap_class_change, "gap_direct_leave": t_gap_direct_leave,
     "gap_split_packet": t_gap_split_packet, "gap_control_empty": t_gap_control_empty,
+    "gap_control_reveal": t_gap_control_reveal,
     "gap_record_reuse": t_gap_record_reuse, "gap_split_expiry": t_gap_split_expiry,
     "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
