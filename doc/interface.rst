@@ -877,7 +877,7 @@ decided before the read was accepted. The counters reset to zero during initiali
      - Packets of the channel on each line that passed the lookup, enable and malformed checks, including heartbeats, duplicates, stale and line-policy drops and a packet that halts the channel.
    * - 4
      - ``DUPLICATES``
-     - Packets dropped because every sequence they cover was already delivered or lost.
+     - Packets dropped because every sequence they cover was already delivered, held or marked lost. A copy of a held packet counts.
    * - 5
      - ``GAPS``
      - Missing ranges detected. A packet or heartbeat dropped for lack of a control element is not counted, and since H is kept, its range counts only if a later decision finds it missing again.
@@ -962,8 +962,8 @@ arbitration mode accepts is:
 
    * - Case
      - Outcome
-   * - ``e <= E`` and no open gap covers any of it
-     - Dropped as duplicate.
+   * - ``e <= H`` and no open gap covers any of it
+     - Dropped as duplicate. Above E this is a copy of held data or of a queued lost range.
    * - ``s <= E < e``, no open gap
      - Delivered from E with its first ``E - s`` messages trimmed. E = H = e.
    * - ``s > H``, ``s - H <= max_gap`` and a gap record available
@@ -1013,8 +1013,6 @@ there.
   count and backoff. If the lower part's expiry is in flight, the upper part is
   due at once. A split with no record free drops the packet.
 * Adjacent gaps are not merged and keep their own timers.
-* A packet inside a range already marked lost but not yet released is a
-  duplicate.
 
 Trimming works at message granularity. A packet that straddles E is delivered
 from the first message at or above E, and the skipped messages are not walked

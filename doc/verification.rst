@@ -198,13 +198,11 @@ is compared per port. A test can list channels that must stay exact
 The records are the channel's stream records, or its ring records when it
 has no stream destination and the ring dropped nothing. ``GAPS`` is compared
 as the table gives on every channel, also on one without a complete record
-list. ``DUPLICATES`` of every timing-dependent channel, and of a channel that
-dropped a copy of a held packet above E, must also be at most the channel's
-packets less the packets that delivered a message (told apart by line, port
-and timestamp), the heartbeats and the stale packets. A held packet is
-neither delivered nor lost, so the count of such a copy is otherwise free. A
-copy that lies above E only in queued lost ranges is a duplicate and is
-compared exactly.
+list. ``DUPLICATES`` of every timing-dependent channel must also be at most
+the channel's packets less the packets that delivered a message (told apart by
+line, port and timestamp), the heartbeats and the stale packets. A copy of
+held data or of a queued lost range above E is a duplicate, and on an exact
+channel it is compared like any other.
 
 A request must lie inside a range that the model saw missing. For a
 timing-dependent channel it must only lie between the channel's first missing

@@ -1470,8 +1470,7 @@ void Bench::run_event(const std::vector<std::string>& args) {
       uint32_t addr = 0x40000 + 0x40 * channel + 8 * k;
       uint64_t value = csr_read(addr);
       value |= uint64_t(csr_read(addr + 4)) << 32;
-      bool unchecked = (!exact(*model_, channel) && k >= CH_DUPLICATES) ||
-                       model_->counters_free.count({channel, k});
+      bool unchecked = !exact(*model_, channel) && k >= CH_DUPLICATES;
       if (!unchecked && value != model_->channel_counter[channel][k])
         error("channel %d counter %d reads %" PRIu64 ", expected %" PRIu64, channel, k, value,
               model_->channel_counter[channel][k]);
@@ -1721,8 +1720,7 @@ void Bench::check_counters() {
     bool exact_channel = exact(*model_, index);
     for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
       uint64_t want = model_->channel_counter[index][k];
-      if ((!exact_channel && k >= CH_DUPLICATES) || model_->counters_free.count({index, k}))
-        continue;
+      if (!exact_channel && k >= CH_DUPLICATES) continue;
       if (values[k] != want)
         error("channel %d counter %s is %" PRIu64 ", expected %" PRIu64, index, names[k],
               values[k], want);
@@ -1797,16 +1795,14 @@ void Bench::check_gaps_bounds(int channel, const uint64_t* values) {
 
 // counters of a timing-dependent channel from its own records
 void Bench::check_counters_by_records(int channel, const uint64_t* values) {
-  bool exact_channel = exact(*model_, channel);
-  bool free_duplicates = model_->counters_free.count({channel, CH_DUPLICATES}) > 0;
-  if (exact_channel && !free_duplicates) return;
+  if (exact(*model_, channel)) return;
   uint64_t sequenced = 0;
   for (int k = CH_PACKETS_A; k <= CH_PACKETS_SNAPSHOT; k++) sequenced += values[k];
 
   // GAPS needs no records
   uint64_t gaps = values[CH_GAPS], want_gaps = model_->channel_counter[channel][CH_GAPS];
   uint64_t slack = model_->gaps_slack.count(channel) ? model_->gaps_slack[channel] : 0;
-  if (!exact_channel && !model_->gaps_unbounded.count(channel) &&
+  if (!model_->gaps_unbounded.count(channel) &&
       (gaps + slack < want_gaps || gaps > want_gaps + slack))
     error("channel %d counter GAPS is %" PRIu64 ", expected %" PRIu64 " within %" PRIu64, channel,
           gaps, want_gaps, slack);
@@ -1841,10 +1837,9 @@ void Bench::check_counters_by_records(int channel, const uint64_t* values) {
   if (duplicates > ceiling)
     error("channel %d counter DUPLICATES is %" PRIu64 ", but only %" PRIu64
           " of its %" PRIu64 " packets delivered nothing", channel, duplicates, ceiling, sequenced);
-  if (exact_channel) return;
 
   slack = model_->duplicates_slack.count(channel) ? model_->duplicates_slack[channel] : 0;
-  if (!free_duplicates && !model_->duplicates_unbounded.count(channel) &&
+  if (!model_->duplicates_unbounded.count(channel) &&
       (duplicates + slack < want_duplicates || duplicates > want_duplicates + slack))
     error("channel %d counter DUPLICATES is %" PRIu64 ", expected %" PRIu64 " within %" PRIu64,
           channel, duplicates, want_duplicates, slack);
@@ -1911,8 +1906,7 @@ void Bench::counters_live(int first, int second) {
       if (counter_seen_.count(key) && value < counter_seen_[key])
         error("channel %d counter %d went back from %" PRIu64 " to %" PRIu64, channel, k,
               counter_seen_[key], value);
-      bool unchecked =
-          (!exact(*model_, channel) && k >= CH_DUPLICATES) || model_->counters_free.count(key);
+      bool unchecked = !exact(*model_, channel) && k >= CH_DUPLICATES;
       if (!unchecked && (value > ceiling || value < floor))
         error("channel %d counter %d read %" PRIu64 " during traffic, model between %" PRIu64
               " and %" PRIu64, channel, k, value, floor, ceiling);

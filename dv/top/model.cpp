@@ -1096,15 +1096,8 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
     index++;
   if (index == st.gaps.size()) {
     if (end <= st.high_mark) {
-      // a copy of held data is neither delivered nor lost, so whether it counts is not fixed
-      if (end > st.frontier) {
-        if (inside_lost(channel, first, end)) {
-          cover["duplicate_queued_lost"]++;
-        } else {
-          counters_free.insert({channel, CH_DUPLICATES});
-          cover["duplicate_held"]++;
-        }
-      }
+      if (end > st.frontier)
+        cover[inside_lost(channel, first, end) ? "duplicate_queued_lost" : "duplicate_held"]++;
       cover["duplicate"]++;
       counters[CH_DUPLICATES]++;
       return CNT_DROPPED;

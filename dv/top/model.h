@@ -263,7 +263,6 @@ class Model {
   // channels whose records depend on timing that the model does not follow, with the reason
   std::map<int, std::string> inexact;
   bool port_counters_inexact = false;
-  std::set<std::pair<int, int>> counters_free;
 
   // how far DUPLICATES and GAPS of a timing-dependent channel may lie from the model, with
   // the channels where no bound is known, and the packets that can never be duplicates
