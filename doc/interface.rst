@@ -966,7 +966,7 @@ arbitration mode accepts is:
      - Dropped as duplicate. Above E this is a copy of held data or of a queued lost range.
    * - ``s <= E < e``, no open gap
      - Delivered from E with its first ``E - s`` messages trimmed. E = H = e.
-   * - ``s > H``, ``s - H <= max_gap`` and a gap record available
+   * - ``s > H``, ``s - H <= max_gap``, fewer than four gaps open and a gap record free
      - A gap ``[H, s)`` opens, the packet is held. H = e.
    * - ``s > H`` otherwise
      - The range ``[H, s)`` is marked lost at once and the packet is delivered (or queued) behind it. E = H = e when no gap is open.
@@ -976,9 +976,14 @@ arbitration mode accepts is:
      - Dropped, no effect but the line's arrival time.
 
 The gap records, the held segments, the release queue and the recovery engine
-follow the architecture's rules. The gap-record pool size is given by
-``CAPABILITY`` bits 8:0. With no record available, every missing range is
-marked lost at once, so E always equals H and every packet that is not a
+follow the architecture's rules. Every open gap takes one record from a pool
+that all channels share, of the size given by ``CAPABILITY`` bits 8:0 (256),
+and a channel has at most four gaps open. A missing range within ``max_gap``
+that finds four gaps of its channel open or no record free is therefore marked
+lost at once, as a range wider than ``max_gap`` is. No open gap is extended to
+take it, and the data held behind the open gaps is kept and released once the
+gaps below it close. A block whose pool has no records marks every missing
+range lost at once, so E always equals H and every packet that is not a
 duplicate is delivered directly.
 
 A lost range that cannot leave at once because the channel's release queue is
@@ -999,9 +1004,8 @@ there.
   through.
 * A queued lost range is never extended. A later lost range appends its own
   control element, and with none free the packet is dropped and H kept.
-* While a gap is open, a range marked lost for exceeding ``max_gap`` is
-  appended behind the last gap's held segment, so it leaves after the data
-  below it.
+* While a gap is open, a range marked lost at once is appended behind the
+  last gap's held segment, so it leaves after the data below it.
 * A snapshot's last-applied sequence L is compared with E at the begin flag and
   again at the end flag. When L + 1 is at or below E at the end flag, nothing
   changes and no snapshot-covered range is written.
@@ -1011,7 +1015,8 @@ there.
 * A gap's one timer entry is for the earlier of its next retry and its bound.
 * When a packet splits a gap, the upper part takes the lower part's age, retry
   count and backoff. If the lower part's expiry is in flight, the upper part is
-  due at once. A split with no record free drops the packet.
+  due at once. A split with no record free or with four gaps open drops the
+  packet.
 * Adjacent gaps are not merged and keep their own timers.
 
 Trimming works at message granularity. A packet that straddles E is delivered

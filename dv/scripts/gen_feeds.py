@@ -2635,6 +2635,40 @@ def t_gap_split_packet(case):
     case.param("cover", "gap_split split_no_record")
 
 
+def t_gap_fifth_range(case):
+    # four one-sequence gaps are open and a further missing range comes behind them, from a
+    # packet, from a packet with b sending every copy, and from a heartbeat
+    case.descriptor(0, "pp32le")
+    for ch, port in ((370, 0), (371, 1), (372, 3)):
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=10, gap_bound=60,
+                     quota=128, max_gap=4096)
+        case.key(ch, LINE_A, port)
+    case.key(371, LINE_B, 2)
+    seq = {370: 1, 371: 1, 372: 1}
+    for episode in range(3):
+        base = 200 + 40 * US * episode
+        for ch, port in ((370, 0), (371, 1)):
+            first = seq[ch]
+            for k, offset in enumerate((0, 2, 4, 6, 8, 10, 11)):
+                case.packet(port, base + 30 * k, ch, LINE_A, first + offset)
+            seq[ch] += 12
+        # b sends the held data and the fifth range before it fills the four gaps
+        for k, offset in enumerate((2, 4, 6, 8, 9, 1, 3, 5, 7, 0, 10, 11)):
+            case.packet(2, base + 2 * US + 30 * k, 371, LINE_B, seq[371] - 12 + offset)
+        first = seq[372]
+        for k, offset in enumerate((0, 2, 4, 6, 8)):
+            case.packet(3, base + 30 * k, 372, LINE_A, first + offset)
+        case.packet(3, base + 150, 372, LINE_A, first + 11, heartbeat=True)
+        case.packet(3, base + 180, 372, LINE_A, first + 11)
+        case.packet(3, base + 210, 372, LINE_A, first + 12)
+        seq[372] += 13
+    case.check("lost", 370, 3 * 5)
+    case.check("lost", 371, 3 * 1)
+    case.check("lost", 372, 3 * 6)
+    case.param("exact", "370 371 372")
+    case.param("cover", "lost_fifth_gap duplicate_queued_lost duplicate_held")
+
+
 def t_gap_split_expiry(case):
     # a packet splits a gap at a time swept in 50-cycle steps from 1 us before to 8 us after
     # the gap's line wait, so that some splits meet the expiry of the lower part in flight and
@@ -3187,6 +3221,7 @@ TESTS = {
     "gap_split_packet": t_gap_split_packet, "gap_control_empty": t_gap_control_empty,
     "gap_control_reveal": t_gap_control_reveal,
     "gap_record_reuse": t_gap_record_reuse, "gap_split_expiry": t_gap_split_expiry,
+    "gap_fifth_range": t_gap_fifth_range,
     "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
     "pmu_idle_ring": t_pmu_idle_ring,
