@@ -968,6 +968,8 @@ arbitration mode accepts is:
      - Delivered from E with its first ``E - s`` messages trimmed. E = H = e.
    * - ``s > H``, ``s - H <= max_gap``, fewer than four gaps open and a gap record free
      - A gap ``[H, s)`` opens, the packet is held. H = e.
+   * - ``s > H``, ``s - H <= max_gap``, a gap open, and four gaps open or no gap record free
+     - The channel's last gap is widened to end at ``s``, the held segment behind it is discarded, and the packet is held. H = e.
    * - ``s > H`` otherwise
      - The range ``[H, s)`` is marked lost at once and the packet is delivered (or queued) behind it. E = H = e when no gap is open.
    * - heartbeat with next expected N above H
@@ -976,15 +978,14 @@ arbitration mode accepts is:
      - Dropped, no effect but the line's arrival time.
 
 The gap records, the held segments, the release queue and the recovery engine
-follow the architecture's rules. Every open gap takes one record from a pool
-that all channels share, of the size given by ``CAPABILITY`` bits 8:0 (256),
-and a channel has at most four gaps open. A missing range within ``max_gap``
-that finds four gaps of its channel open or no record free is therefore marked
-lost at once, as a range wider than ``max_gap`` is. No open gap is extended to
-take it, and the data held behind the open gaps is kept and released once the
-gaps below it close. A block whose pool has no records marks every missing
-range lost at once, so E always equals H and every packet that is not a
-duplicate is delivered directly.
+follow the architecture's rules. A channel has at most four gaps open, and
+every open gap takes a record from a pool that all channels share, of the size
+given by ``CAPABILITY`` bits 8:0. When a fifth gap or a record from an empty
+pool would be needed, the missing range is merged into the channel's last gap
+and the packets held behind that gap are discarded, so the state of a channel
+stays bounded under heavy loss. A block built with no records marks every
+missing range lost at once, so E always equals H and every packet that is not
+a duplicate is delivered directly.
 
 A lost range that cannot leave at once because the channel's release queue is
 not empty or a gap is open is a control element behind the last open gap's
@@ -1004,8 +1005,9 @@ there.
   through.
 * A queued lost range is never extended. A later lost range appends its own
   control element, and with none free the packet is dropped and H kept.
-* While a gap is open, a range marked lost at once is appended behind the
-  last gap's held segment, so it leaves after the data below it.
+* While a gap is open, a range marked lost for exceeding ``max_gap`` is
+  appended behind the last gap's held segment, so it leaves after the data
+  below it.
 * A snapshot's last-applied sequence L is compared with E at the begin flag and
   again at the end flag. When L + 1 is at or below E at the end flag, nothing
   changes and no snapshot-covered range is written.

@@ -104,8 +104,8 @@ they completed. It covers:
 * channel counters, channel status E and H, skew and last arrivals,
 * open gaps (four per channel from the pool that ``CAPABILITY`` bits 8:0
   report), held packets and their release in sequence order, lost ranges
-  queued behind the last gap, control elements (64), ranges lost at once when
-  no record is free or four gaps are open, splits,
+  queued behind the last gap, control elements (64), merging into the last
+  gap when no record or a fifth gap is needed, splits,
 * the channel quota and the global watermark, in cells of
   ``ceil((32 + payload) / 256)``,
 * line-wait, bound and retry-limit expiry, session restart and quiesce with
@@ -599,7 +599,7 @@ Tests
      - DR-6
    * - gap_pool_empty
      - 70 channels with four gaps each empty the record pool while a channel drains a long release queue under stream backpressure.
-     - lost at once with no record free, control elements
+     - gap merge, lost at once, control elements
      - DR-7
    * - gap_anchor_reuse
      - 48 A/B channels in recovery with small quotas, freed cells reused across channels.
@@ -854,12 +854,12 @@ Tests
      - Three channels open four one-sequence gaps each, with records free,
        and then meet a fifth missing range from a packet, or from a
        heartbeat on the third channel, three episodes each, in mark-lost
-       mode with a 10 us line wait. On the second channel B sends, 2 us later,
-       copies of the held data and of the fifth range, which are duplicates,
-       and then fills the four gaps.
-     - ``lost_fifth_gap``, ``duplicate_held``, ``duplicate_queued_lost``,
-       held data kept behind the fifth range, all three compared exactly
-     - four gaps per channel
+       mode with a 10 us line wait. On the second channel B sends, 2 us
+       later, copies of the held data and of the fifth range, and then fills
+       the four gaps. Every counter of the three channels is compared with
+       the model.
+     - ``gap_merge``
+     - fifth gap merged into the last gap
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -1465,12 +1465,9 @@ and does not fail the check.
    * - ``gap_open``
      - M
      - A gap opens
-   * - ``lost_no_record``
+   * - ``gap_merge``
      - M
-     - A missing range within ``max_gap`` is lost at once because no gap record is free
-   * - ``lost_fifth_gap``
-     - M
-     - A missing range within ``max_gap`` is lost at once because four gaps are open
+     - A missing range is merged into the last gap
    * - ``gap_fill``
      - M
      - A packet fills a whole gap
@@ -1498,6 +1495,9 @@ and does not fail the check.
    * - ``no_room``
      - M
      - A packet does not fit the quota or the watermark
+   * - ``discard``
+     - M
+     - Held data behind a new lost range is discarded
    * - ``snapshot_early``
      - M
      - A snapshot begins before any gap of the channel is past its line wait

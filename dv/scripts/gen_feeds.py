@@ -2662,11 +2662,8 @@ def t_gap_fifth_range(case):
         case.packet(3, base + 180, 372, LINE_A, first + 11)
         case.packet(3, base + 210, 372, LINE_A, first + 12)
         seq[372] += 13
-    case.check("lost", 370, 3 * 5)
-    case.check("lost", 371, 3 * 1)
-    case.check("lost", 372, 3 * 6)
     case.param("exact", "370 371 372")
-    case.param("cover", "lost_fifth_gap duplicate_queued_lost duplicate_held")
+    case.param("cover", "gap_merge")
 
 
 def t_gap_split_expiry(case):

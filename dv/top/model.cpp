@@ -942,6 +942,7 @@ void Model::discard_behind(int channel, uint64_t from) {
       st.held_cells -= item.cells;
       cells_held_ -= item.cells;
     }
+    cover["discard"]++;
     it = st.held.erase(it);
   }
 }
@@ -1015,12 +1016,8 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
   uint64_t width = end - first;
   uint64_t* counters = channel_counter[channel];
 
-  // lost at once when too wide, with no record free or with four gaps open, and queued behind
-  // the last gap while one is open
-  bool no_record = records_used_ >= gap_records_ || st.gaps.size() >= 4;
-  if (width > config.max_gap || no_record) {
-    if (width <= config.max_gap)
-      cover[records_used_ >= gap_records_ ? "lost_no_record" : "lost_fifth_gap"]++;
+  // too wide, lost at once, behind the last gap while one is open
+  if (width > config.max_gap || (st.gaps.empty() && records_used_ >= gap_records_)) {
     if (st.gaps.empty() && st.held.empty()) {
       mark_lost(packet, config, first, end, 0);
       counters[CH_LOST] += width;
@@ -1040,26 +1037,37 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
     return true;
   }
 
-  Gap gap;
-  gap.start = first;
-  gap.end = end;
-  gap.opened_ns = now_ns_;
-  gap.due_ns = deadline(channel, config, gap);
-  gap.due_flags = config.recovery_mode == RECOVERY_MARK_LOST &&
-                          !(config.gap_bound_us && config.gap_bound_us < config.line_wait_us)
-                      ? 0
-                      : FLAG_GAP_BOUND;
-  auto session = retry.find(int(config.recovery_session));
-  if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end())
-    gap.margin_ns = session->second.slack_us * 1000;
-  st.gaps.push_back(gap);
-  records_used_++;
-  open_gaps_++;
+  if (records_used_ < gap_records_ && st.gaps.size() < 4) {
+    Gap gap;
+    gap.start = first;
+    gap.end = end;
+    gap.opened_ns = now_ns_;
+    gap.due_ns = deadline(channel, config, gap);
+    gap.due_flags = config.recovery_mode == RECOVERY_MARK_LOST &&
+                            !(config.gap_bound_us && config.gap_bound_us < config.line_wait_us)
+                        ? 0
+                        : FLAG_GAP_BOUND;
+    auto session = retry.find(int(config.recovery_session));
+    if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end())
+      gap.margin_ns = session->second.slack_us * 1000;
+    st.gaps.push_back(gap);
+    records_used_++;
+    open_gaps_++;
+    st.high_mark = end;
+    opened.push_back({channel, first, end, now_ns_,
+                      now_ns_ + uint64_t(config.gap_bound_us) * 1000});
+    missing_history[channel].push_back({first, end});
+    cover["gap_open"]++;
+    return true;
+  }
+
+  // no record or a fifth gap, merged into the last gap and its segment discarded
+  Gap& last = st.gaps.back();
+  discard_behind(channel, last.end);
+  last.end = end;
   st.high_mark = end;
-  opened.push_back({channel, first, end, now_ns_,
-                    now_ns_ + uint64_t(config.gap_bound_us) * 1000});
   missing_history[channel].push_back({first, end});
-  cover["gap_open"]++;
+  cover["gap_merge"]++;
   return true;
 }
 
