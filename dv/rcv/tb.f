@@ -18,3 +18,5 @@ dv/formal/dfh_fifo_props.sv
 dv/formal/fifo_bind.sv
 dv/formal/dfh_rcv_wheel_props.sv
 dv/formal/rcv_wheel_bind.sv
+dv/formal/dfh_rcv_wheel_lists_props.sv
+dv/formal/rcv_wheel_lists_bind.sv
