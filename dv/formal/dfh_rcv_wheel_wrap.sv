@@ -3,7 +3,7 @@ module dfh_rcv_wheel_wrap
   import dfh_rcv_pkg::*;
 #(
     parameter int RECORDS   = 4,
-    parameter int SLOT_BITS = 2
+    parameter int SLOT_BITS = 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -64,8 +64,8 @@ module dfh_rcv_wheel_wrap
 
   // updates as the channel pipeline makes them: an open or split takes a free record, a split's
   // parent and a changed or closed record are open, and the queue takes the deadlines from the
-  // time. Delays are kept below 96 us, which still reaches past the top level of 64 slots.
-  localparam logic [TICK_W-1:0] DELAY_LIMIT = 96;
+  // time. Delays are kept below twice the span of the top level, which still reaches past it.
+  localparam logic [TICK_W-1:0] DELAY_LIMIT = TICK_W'(2 << (3 * SLOT_BITS));
 
   always_comb begin
     if (first_r) assume (!i_rst_n);
@@ -80,6 +80,42 @@ module dfh_rcv_wheel_wrap
     if (i_read && ((i_next.op == GUPD_CLOSE) || (i_next.op == GUPD_CHANGE))) begin
       assume (open_r[REC_W'(i_next.record)]);
     end
+  end
+
+  // Open records as the updates in flight leave them. The entry read last cycle and the one in
+  // stage 2 of the wheel have not yet reached the record flags.
+  logic open_wrong;
+
+  function automatic logic open_before(input logic after, input gap_update_e op);
+    case (op)
+      GUPD_OPEN, GUPD_SPLIT: return 1'b0;
+      GUPD_CLOSE: return 1'b1;
+      default: return after;
+    endcase
+  endfunction
+
+  always_comb begin
+    open_wrong = 1'b0;
+    for (int record = 0; record < RECORDS; record++) begin
+      logic open;
+      open = open_r[record];
+      if (valid_r && (32'(entry_r.record) == record)) begin
+        if (((entry_r.op == GUPD_OPEN) || (entry_r.op == GUPD_SPLIT)) && !open) open_wrong = 1'b1;
+        if ((entry_r.op == GUPD_CLOSE) && open) open_wrong = 1'b1;
+        open = open_before(open, entry_r.op);
+      end
+      if (u_wheel.u_update.s2_valid_r && (32'(u_wheel.u_update.s2_record_r) == record)) begin
+        if (((u_wheel.u_update.s2_op_r == GUPD_OPEN) || (u_wheel.u_update.s2_op_r == GUPD_SPLIT))
+            && !open) begin
+          open_wrong = 1'b1;
+        end
+        if ((u_wheel.u_update.s2_op_r == GUPD_CLOSE) && open) open_wrong = 1'b1;
+        open = open_before(open, u_wheel.u_update.s2_op_r);
+      end
+      if (u_wheel.rec_valid_r[record] != open) open_wrong = 1'b1;
+    end
+    if (valid_r && (32'(entry_r.record) >= RECORDS)) open_wrong = 1'b1;
+    if (i_rst_n && !first_r) assert (!open_wrong);
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
