@@ -248,6 +248,159 @@ module dfh_gap_rel_queue_wrap
     end
   end
 
+  // Invariants of the queues as the command side builds them. From each queue's anchor the link
+  // RAM leads through exactly as many nodes as the queue holds elements, to its tail, and the
+  // elements met on the way carry the places still owed in order. The nodes of that chain are
+  // the nodes the queue owns, so no node is on two queues or on a queue and in the free pool.
+  localparam int CHAIN = NODES - QUEUES;
+
+  gap_link_t links[NODES];
+  logic [QUEUES-1:0] row_ready;
+  logic [NODE_W-1:0] anchor[QUEUES];
+  logic [APPEND_W-1:0] backlog[QUEUES];
+  gap_head_t head[QUEUES];
+  logic chain_wrong;
+  logic owners_wrong;
+  logic links_wrong;
+  logic shadow_wrong;
+
+  always_comb begin
+    for (int node = 0; node < NODES; node++) links[node] = u_link_ram.mem[node];
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      row_ready[queue] = init_done_r || (queue == QUEUES - 1) || (queue < 32'(init_index_r));
+      if (queue == QUEUES - 1) begin
+        anchor[queue]  = u_queue.discard_anchor_r;
+        backlog[queue] = appends_r[queue] - u_queue.discard_pops_r;
+        head[queue]    = u_queue.discard_head_r;
+      end else begin
+        anchor[queue] = row_ready[queue] ? u_queue.u_anchor_ram.mem[queue] :
+            NODE_W'(ANCHOR_FIRST + queue);
+        backlog[queue] = appends_r[queue] -
+            (row_ready[queue] ? u_queue.u_fetch_pops_ram.mem[queue] : '0);
+        head[queue] = u_queue.head_fetched_r[queue] ? u_queue.u_fetched_head_ram.mem[queue] :
+            u_queue.u_installed_head_ram.mem[queue];
+      end
+    end
+  end
+
+  always_comb begin
+    chain_wrong = 1'b0;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      logic [NODE_W-1:0] node;
+      logic [ NODES-1:0] seen;
+      node = anchor[queue];
+      seen = '0;
+      if ((32'(backlog[queue]) > CHAIN) ||
+          (TAG_INDEX_W'(backlog[queue]) != next_index_r[queue] - expect_index_r[queue])) begin
+        chain_wrong = 1'b1;
+      end
+      for (int step = 0; step <= CHAIN; step++) begin
+        if (step <= 32'(backlog[queue])) begin
+          if ((32'(node) >= NODES) || seen[NODE_BITS'(node)] ||
+              (owner_r[NODE_BITS'(node)] != (QUEUE_BITS + 1)'(queue))) begin
+            chain_wrong = 1'b1;
+          end
+          seen[NODE_BITS'(node)] = 1'b1;
+          if (step == 32'(backlog[queue])) begin
+            if (node != tail_r[queue]) chain_wrong = 1'b1;
+          end else begin
+            if (links[NODE_BITS'(node)].elem[TAG_W-1:0] !=
+                {QUEUE_BITS'(queue), expect_index_r[queue] + TAG_INDEX_W'(step)}) begin
+              chain_wrong = 1'b1;
+            end
+            node = links[NODE_BITS'(node)].node;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    int free_nodes;
+    owners_wrong = 1'b0;
+    free_nodes   = NODES;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      int owned;
+      owned = 0;
+      for (int node = 0; node < NODES; node++) begin
+        if (owner_r[node] == (QUEUE_BITS + 1)'(queue)) owned++;
+      end
+      if (owned != 32'(backlog[queue]) + 1) owners_wrong = 1'b1;
+      free_nodes -= owned;
+    end
+    for (int node = 0; node < NODES; node++) begin
+      if (32'(owner_r[node]) > QUEUES) owners_wrong = 1'b1;
+      if (owner_r[node] == (QUEUE_BITS + 1)'(QUEUES)) free_nodes--;
+    end
+    if (free_nodes != 0) owners_wrong = 1'b1;
+  end
+
+  // the heads and the link being read hold the link behind the anchor
+  always_comb begin
+    links_wrong = 1'b0;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      if (u_queue.head_valid_r[queue] &&
+          (head[queue].link != links[NODE_BITS'(anchor[queue])])) begin
+        links_wrong = 1'b1;
+      end
+    end
+    if (u_queue.f2_valid_r && (link_rd_data != links[NODE_BITS'(u_queue.f2_anchor_r)])) begin
+      links_wrong = 1'b1;
+    end
+    if (u_queue.cand_valid_r &&
+        (u_queue.cand_head.link != links[NODE_BITS'(anchor[cand_channel])])) begin
+      links_wrong = 1'b1;
+    end
+  end
+
+  // the copies that the property modules keep
+  always_comb begin
+    shadow_wrong = 1'b0;
+    for (int node = 0; node < NODES; node++) begin
+      logic owned;
+      logic [QUEUE_BITS-1:0] queue;
+      owned = (owner_r[node] != (QUEUE_BITS + 1)'(QUEUES));
+      queue = QUEUE_BITS'(owner_r[node]);
+      if (u_node_props.used_r[node] != owned) shadow_wrong = 1'b1;
+      if (owned && (u_node_props.linked_r[node] != (tail_r[queue] != NODE_W'(node)))) begin
+        shadow_wrong = 1'b1;
+      end
+      if (u_node_props.linked_r[node] && (u_node_props.link_r[node] != links[node])) begin
+        shadow_wrong = 1'b1;
+      end
+    end
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      if ((u_node_props.anchor_r[queue] != anchor[queue]) ||
+          (u_queue.u_rel_queue_props.appends_r[queue] != appends_r[queue])) begin
+        shadow_wrong = 1'b1;
+      end
+    end
+
+    // nothing moves during the walk
+    if (!init_done_r) begin
+      if ((32'(init_index_r) >= CHANNELS) || (u_queue.head_valid_r != '0) ||
+          (u_queue.wake_r != '0) || (u_queue.fetching_r != '0) || u_queue.cand_valid_r ||
+          u_queue.append_wr_r) begin
+        shadow_wrong = 1'b1;
+      end
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        if ((appends_r[queue] != '0) || (u_queue.u_rel_queue_props.pops_r[queue] != '0) ||
+            (u_queue.u_rel_queue_props.anchor_r[queue] != NODE_W'(ANCHOR_FIRST + queue))) begin
+          shadow_wrong = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assert (!chain_wrong);
+      assert (!shadow_wrong);
+      assert (!owners_wrong);
+      assert (!links_wrong);
+    end
+  end
+
   always_comb begin
     if (i_rst_n && pop) begin
       assert (pop_tag == {pop_queue, expect_index_r[pop_queue]});

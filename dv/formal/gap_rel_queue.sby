@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 11
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top dfh_gap_rel_queue_wrap dfh_pkg.sv dfh_ram_1r1w.sv gap_clk_gate.sv dfh_group_gate.sv dfh_gap_pkg.sv dfh_gap_pick.sv dfh_gap_rel_queue.sv dfh_gap_rel_queue_props.sv dfh_gap_node_props.sv gap_rel_queue_bind.sv dfh_gap_rel_queue_wrap.sv
