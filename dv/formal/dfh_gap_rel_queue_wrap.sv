@@ -398,6 +398,13 @@ module dfh_gap_rel_queue_wrap
       assert (!shadow_wrong);
       assert (!owners_wrong);
       assert (!links_wrong);
+
+      // The invariants of the unit are asserted here as well, because a clocked assertion is
+      // checked a cycle late in the proof and the induction would need another step.
+      assert (!u_queue.u_rel_queue_props.rows_wrong);
+      assert (!u_queue.u_rel_queue_props.flags_wrong);
+      assert (!u_queue.u_rel_queue_props.heads_wrong);
+      assert (!u_queue.u_rel_queue_props.stages_wrong);
     end
   end
 
