@@ -1215,13 +1215,33 @@ own assertions to Verilator.
        idle queue is linked at its anchor. The discard queue's anchor, pop
        count and head match the pops. A channel group's gate is open in every
        cycle in which one of its flags changes.
-     - bounded to depth 11, ``abc bmc3``
+     - unbounded, k-induction of depth 2, ``smtbmc bitwuzla``
    * - ``lkp_arb``
      - ``dfh_lkp`` port arbiter at full size, 8 ports
      - At most one grant, only to an offering port and never in the free slot.
        A grant is made in every cycle with an offer, no stall and no free
        slot. A waiting port is passed by at most 7 grants.
      - unbounded, ``abc pdr``
+   * - ``rcv_wheel_lists``
+     - ``dfh_rcv_wheel_lists``, 4 records, 2 slots per level
+     - A record on the wheel is linked from the head of its own list or from
+       the record one place ahead, and its next record links back to it.
+       Places rise by one along a list, so no list closes on itself and a
+       record is on exactly one list. Every head names an armed record of its
+       list, so a record off the wheel is on no list.
+     - unbounded, k-induction of depth 2, ``smtbmc bitwuzla``
+   * - ``rcv_wheel_once``
+     - ``dfh_rcv_wheel``, 4 records, 2 slots per level
+     - An expiry is of a record that waits for an armed deadline, so every
+       deadline expires at most once. A record waits exactly while it is on
+       the wheel, and only open records are on it. Every list operation
+       removes a record on the wheel or inserts one that is off it, and the
+       list properties of ``rcv_wheel_lists`` hold.
+     - unbounded, k-induction of depth 3, ``smtbmc bitwuzla``
+   * - ``rcv_wheel``
+     - as ``rcv_wheel_once``
+     - No expiry comes before its deadline.
+     - bounded to depth 14, ``abc bmc3``
 
 The users in the ``buf_cells`` proof take a cell only when it is offered, and
 free a cell only after the walk and only into a bank that has cells outside.
@@ -1247,27 +1267,100 @@ gate with a wire, so the gate property is stated on the gate's enable.
 written. It is bound to ``dfh_gap`` in simulation, where it also checks that
 a node leaves the free pool only while unused.
 
-The proof is bounded because an induction needs invariants over every head,
-count and link RAM row, and the bounded search slows by about 2.4 times per
-cycle. Depth 11 checks steps 0 to 10, where step 0 is the reset cycle and
-steps 1 and 2 are the walk. The cover statements of the wrapper, run once
-in cover mode with ``smtbmc yices`` to depth 14, show what the bound reaches:
-an append takes a freed anchor node at step 5, a queue pops its second
-element at step 7 and its third at step 9, and the discard queue pops its
-second element at step 7. Longer
-runs of these paths, a full free pool and appends of whole segments are
-left to simulation. ``make formal-gap_rel_queue`` took 113 s and 171 s in
-two runs on the shared eight-core machine.
+The induction closes on invariants over every head, count and link RAM row.
+Those of the unit are in ``dfh_gap_rel_queue_props`` and are checked in
+simulation too:
+
+* Every channel row that the walk has written holds its queue's anchor, pop
+  count and append count, in each copy.
+* A queue has a head, a fetch in flight, appends not yet fetched, or nothing
+  to release, and it holds at most as many elements as there are element
+  nodes.
+* A head, the candidate and a landing fetch name the queue's anchor and pop
+  count, and the fetch stages and the append register hold the counts of
+  their queue.
+
+Those of the command side, which only the wrapper has, are stated in the
+wrapper:
+
+* From each queue's anchor the link RAM leads through exactly as many nodes
+  as the queue holds elements, to its tail, and the elements met on the way
+  carry the places still owed, in order.
+* The nodes of that chain are the nodes that the queue owns, so no node is on
+  two queues or on a queue and in the free pool, and the free pool holds the
+  rest.
+* Every head and the link being read hold the link behind the anchor, and the
+  copies kept by ``dfh_gap_node_props`` and ``dfh_gap_rel_queue_props`` match.
+* Nothing moves during the walk.
+
+The wrapper asserts the invariants of the unit a second time as immediate
+assertions, because a clocked assertion is checked a cycle late in the proof
+and the induction would need a depth of 3, which takes more than twice as
+long. A full free pool, more queues and appends of whole segments are left to
+simulation.
+
+The ``rcv_wheel`` wrappers play the gap update queue. An open or split takes a
+record that is not open, a split's parent and a changed or closed record are
+open, and the deadlines lie less than 16 us ahead of the time, twice the span
+of the top level, so deadlines beyond the top level are included. Every
+session retries once after 1 us and asks for a snapshot. The time advances
+by at most 1 us a cycle. The wrapper also states which records are open,
+given the updates still in flight to the record flags, which the induction of
+``rcv_wheel_once`` needs and the unit testbench has no model of. In
+``rcv_wheel_lists`` the list operations are free inputs that follow the rule
+that ``a_wheel_list_op`` checks in the whole wheel.
+
+``a_wheel_not_early`` is proved only to depth 14, with the properties of
+``rcv_wheel_once`` taken as assumptions. An induction needs invariants that
+place every armed deadline against the wheel time at each level, for the
+records on the lists and for the rows held by the walker and the update
+stages, and those are not written. The cover statements of
+``dfh_rcv_wheel_props``, run once in cover mode with ``smtbmc yices`` through
+step 13, show what the bound reaches: an expiry from the due list at step 9,
+a retry that arms the deadline again at step 9, and an expiry from level 0 at
+step 10. No expiry after a cascade from level 1 or level 2, and none of a
+deadline beyond the top level, is reached by step 13, so these paths are left
+to simulation. The search slows by about 3 times per step beyond step 10.
 
 The bounds are tight. The arbiter proof fails with 6 grants and the
 ``gap_queue`` proof without bypass fails with 1 cycle. A read pointer that
 wraps at a power of two instead of the depth fails the depth-3 ``fifo``
 proof, and an offer that may pick the spare's bank fails ``buf_cells``.
 
-``make -j2 formal`` took between 37 s and 90 s on a shared eight-core
-machine, the longest proof (``buf_fifo``) up to 74 s. A proof that fails,
-times out after 300 s or cannot decide (an induction that does not close)
-fails the target.
+``make -j2 formal`` took 214 s on the shared eight-core machine at a load
+average of about 20. The time of each proof in that run, which ``make
+formal-NAME`` also reports for one proof alone, is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Proof
+     - Time
+   * - ``fifo``
+     - 8 s
+   * - ``buf_fifo``
+     - 47 s
+   * - ``gap_queue``
+     - 25 s
+   * - ``buf_alloc``
+     - 25 s
+   * - ``buf_cells``
+     - 14 s
+   * - ``gap_rel_queue``
+     - 156 s
+   * - ``lkp_arb``
+     - 12 s
+   * - ``rcv_wheel_lists``
+     - 16 s
+   * - ``rcv_wheel_once``
+     - 14 s
+   * - ``rcv_wheel``
+     - 23 s
+
+The ``gap_rel_queue`` induction takes most of the run, and its last
+induction step alone took 143 s. A proof that fails, times out after 300 s or
+cannot decide (an induction that does not close) fails the target.
 
 The same properties are bound into the top-level testbench and into the unit
 testbenches of ``dfh_rx``, ``dfh_lkp``, ``dfh_gap``, ``dfh_out``, ``dfh_dma``,
@@ -1277,10 +1370,9 @@ coverage run also check them in Verilator.
 These were not proved:
 
 * The command side of the release queues (``dfh_gap_cmd``), whose tails and
-  segments the ``gap_rel_queue`` wrapper replaces, and the single wheel entry
-  per record of ``dfh_rcv_wheel``, which takes its size from ``dfh_pkg`` (256
-  records). A proof of the wheel needs a parameter for the number of records
-  with the full size as its default.
+  segments the ``gap_rel_queue`` wrapper replaces.
+* That no wheel expiry comes before its deadline, beyond the depth of 14 that
+  ``rcv_wheel`` reaches, which leaves out every expiry after a cascade.
 * That a cell is never on a free list and held at once. The free lists of
   ``dfh_buf_alloc`` take 1,025 cycles to fill after reset, which is beyond a
   bounded proof, and an induction needs the contents of the lists. The proof
