@@ -148,9 +148,9 @@ module dfh_gap_rel_queue_wrap
     assume (!i_append || (init_done_r && (32'(i_append_queue) < QUEUES) &&
         (32'(i_append_node) < NODES) && (owner_r[NODE_BITS'(i_append_node)] ==
         (QUEUE_BITS + 1)'(QUEUES)) && (i_append_kind != 2'd3)));
-    assume (!i_head_rd || (head_valid[i_head_rd_channel] && !(cand_valid &&
-        (cand_channel == i_head_rd_channel)) && (!head_held[i_head_rd_channel] ||
-        head_written[i_head_rd_channel])));
+    assume (!i_head_rd || ((32'(i_head_rd_channel) < CHANNELS) &&
+        head_valid[i_head_rd_channel] && !(cand_valid && (cand_channel == i_head_rd_channel)) &&
+        (!head_held[i_head_rd_channel] || head_written[i_head_rd_channel])));
     assume (!i_pop_channel || (cand_valid && head_valid[cand_channel]));
     assume (!i_pop_discard || (head_valid[DISCARD] && (!head_held[DISCARD] ||
         head_written[DISCARD])));
