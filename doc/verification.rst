@@ -1296,8 +1296,10 @@ wrapper:
 The wrapper asserts the invariants of the unit a second time as immediate
 assertions, because a clocked assertion is checked a cycle late in the proof
 and the induction would need a depth of 3, which takes more than twice as
-long. A full free pool, more queues and appends of whole segments are left to
-simulation.
+long. The same induction also closes at 4 queues and 8 nodes (``read_slang
+-G QUEUES=4 -G NODES=8``, run by hand), but takes several times as long, so
+``make formal`` keeps the smaller size. A full free pool, more queues and
+appends of whole segments are left to simulation.
 
 The ``rcv_wheel`` wrappers play the gap update queue. An open or split takes a
 record that is not open, a split's parent and a changed or closed record are
