@@ -1329,8 +1329,8 @@ The bounds are tight. The arbiter proof fails with 6 grants and the
 wraps at a power of two instead of the depth fails the depth-3 ``fifo``
 proof, and an offer that may pick the spare's bank fails ``buf_cells``.
 
-``make -j2 formal`` took 214 s on the shared eight-core machine at a load
-average of about 20. The time of each proof in that run, which ``make
+``make -j2 formal`` took 196 s on the shared eight-core machine at a load
+average of about 15. The time of each proof in that run, which ``make
 formal-NAME`` also reports for one proof alone, is given below.
 
 .. list-table::
@@ -1340,28 +1340,28 @@ formal-NAME`` also reports for one proof alone, is given below.
    * - Proof
      - Time
    * - ``fifo``
-     - 8 s
+     - 5 s
    * - ``buf_fifo``
-     - 47 s
+     - 37 s
    * - ``gap_queue``
-     - 25 s
-   * - ``buf_alloc``
-     - 25 s
-   * - ``buf_cells``
-     - 14 s
-   * - ``gap_rel_queue``
-     - 156 s
-   * - ``lkp_arb``
-     - 12 s
-   * - ``rcv_wheel_lists``
-     - 16 s
-   * - ``rcv_wheel_once``
-     - 14 s
-   * - ``rcv_wheel``
      - 23 s
+   * - ``buf_alloc``
+     - 19 s
+   * - ``buf_cells``
+     - 11 s
+   * - ``gap_rel_queue``
+     - 148 s
+   * - ``lkp_arb``
+     - 11 s
+   * - ``rcv_wheel_lists``
+     - 14 s
+   * - ``rcv_wheel_once``
+     - 13 s
+   * - ``rcv_wheel``
+     - 19 s
 
 The ``gap_rel_queue`` induction takes most of the run, and its last
-induction step alone took 143 s. A proof that fails, times out after 300 s or
+induction step alone took 139 s. A proof that fails, times out after 300 s or
 cannot decide (an induction that does not close) fails the target.
 
 The same properties are bound into the top-level testbench and into the unit
