@@ -79,8 +79,8 @@ set count_file [open $out/gates.txt]
 regexp {(\d+) objects} [read $count_file] -> gates
 close $count_file
 yosys log "mapping $gates cells"
-# ABC maps against the period less the 260 ps setup uncertainty of syn/dfh_top.sdc
-yosys abc -D 2344 -script [file normalize [file dirname [info script]]/abc.script] {*}$liberty_args {*}$dont_use_args
+# abc.script sets no delay target, and -D would only fill the {D} of the built-in scripts
+yosys abc -script [file normalize [file dirname [info script]]/abc.script] {*}$liberty_args {*}$dont_use_args
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys opt_clean -purge
 foreach lib $libs {
