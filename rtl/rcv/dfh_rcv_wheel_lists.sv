@@ -26,6 +26,7 @@ module dfh_rcv_wheel_lists
 );
 
   localparam int SLOTS = 1 << SLOT_BITS;
+  localparam int LEVELS = 3;
   localparam int REF_W = (REC_W > PLACE_W) ? REC_W : PLACE_W;
 
   // a link has its msb set for none
@@ -38,25 +39,20 @@ module dfh_rcv_wheel_lists
     logic [REF_W-1:0] target;
   } back_t;
 
-  link_t [RECORDS-1:0] next_r;
-  back_t [RECORDS-1:0] prev_r;
-  link_t [2:0][SLOTS-1:0] head_r;
+  // Links and slot heads are flop arrays written through one port per link that an operation
+  // can change, so each entry decodes its own write address instead of taking a whole-array mux.
+  link_t next_r[RECORDS];
+  back_t prev_r[RECORDS];
   link_t due_head_r;
   logic [RECORDS-1:0] armed_r;
 
-  function automatic link_t head_at(input logic [PLACE_W-1:0] place, input link_t due_head,
-                                    input link_t [2:0][SLOTS-1:0] heads);
-    logic [1:0] level;
-    logic [SLOT_BITS-1:0] slot;
-    {level, slot} = place;
-    return (level == LIST_DUE) ? due_head : heads[level-1'b1][slot];
-  endfunction
-
   // operation
+  logic unlink;
+  logic link;
   link_t op_next;
   back_t op_prev;
   link_t insert_head;
-  logic [PLACE_W-1:0] prev_place;
+  link_t target_head;
   logic [1:0] prev_level;
   logic [SLOT_BITS-1:0] prev_slot;
   logic [1:0] target_level;
@@ -74,59 +70,101 @@ module dfh_rcv_wheel_lists
     record_back.target[REC_W-1:0] = i_op_record;
   end
 
+  assign unlink = i_op_valid && i_op_remove;
+  assign link = i_op_valid && i_op_insert;
   assign op_next = next_r[i_op_record];
   assign op_prev = prev_r[i_op_record];
-  assign prev_place = op_prev.target[PLACE_W-1:0];
-  assign {prev_level, prev_slot} = prev_place;
+  assign {prev_level, prev_slot} = op_prev.target[PLACE_W-1:0];
   assign {target_level, target_slot} = i_op_target;
 
+  // slot heads, one array per level with a flag for a list that is not empty
+  link_t [LEVELS-1:0] level_target_head;
+  link_t [LEVELS-1:0] level_read_head;
+  logic [1:0] read_level;
+  logic [SLOT_BITS-1:0] read_slot;
+
+  assign {read_level, read_slot} = i_read_place;
+
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    logic [REC_W-1:0] head_r[SLOTS];
+    logic [SLOTS-1:0] filled_r;
+    logic unlink_here;
+    logic link_here;
+
+    assign unlink_here = unlink && op_prev.head && (prev_level == 2'(level + 1));
+    assign link_here   = link && (target_level == 2'(level + 1));
+
+    // the insert is written last, as it wins on the same slot
+    always_ff @(posedge i_clk) begin
+      if (unlink_here) begin
+        head_r[prev_slot] <= op_next[REC_W-1:0];
+      end
+      if (link_here) begin
+        head_r[target_slot] <= i_op_record;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        filled_r <= '0;
+      end else begin
+        if (unlink_here) begin
+          filled_r[prev_slot] <= !op_next[REC_W];
+        end
+        if (link_here) begin
+          filled_r[target_slot] <= 1'b1;
+        end
+      end
+    end
+
+    assign level_target_head[level] = filled_r[target_slot] ?
+        {1'b0, head_r[target_slot]} : LINK_NONE;
+    assign level_read_head[level] = filled_r[read_slot] ? {1'b0, head_r[read_slot]} : LINK_NONE;
+  end
+
+  assign target_head = (target_level == LIST_DUE) ? due_head_r :
+      level_target_head[target_level-1'b1];
+  assign o_read_head = (read_level == LIST_DUE) ? due_head_r : level_read_head[read_level-1'b1];
+
   always_comb begin
-    insert_head = head_at(i_op_target, due_head_r, head_r);
+    insert_head = target_head;
     // the record was the head of its own target list
-    if (i_op_remove && (insert_head == {1'b0, i_op_record})) begin
+    if (i_op_remove && (target_head == {1'b0, i_op_record})) begin
       insert_head = op_next;
     end
   end
 
+  // links, the insert written last
   always_ff @(posedge i_clk) begin
-    if (i_op_valid) begin
-      if (i_op_remove) begin
-        if (!op_prev.head) begin
-          next_r[op_prev.target[REC_W-1:0]] <= op_next;
-        end
-        if (!op_next[REC_W]) begin
-          prev_r[op_next[REC_W-1:0]] <= op_prev;
-        end
-      end
-      if (i_op_insert) begin
-        next_r[i_op_record] <= insert_head;
-        prev_r[i_op_record] <= head_back;
-        if (!insert_head[REC_W]) begin
-          prev_r[insert_head[REC_W-1:0]] <= record_back;
-        end
-      end
+    if (unlink && !op_prev.head) begin
+      next_r[op_prev.target[REC_W-1:0]] <= op_next;
+    end
+    if (link) begin
+      next_r[i_op_record] <= insert_head;
     end
   end
 
-  // heads, the insert written last
+  always_ff @(posedge i_clk) begin
+    if (unlink && !op_next[REC_W]) begin
+      prev_r[op_next[REC_W-1:0]] <= op_prev;
+    end
+    if (link) begin
+      prev_r[i_op_record] <= head_back;
+    end
+    if (link && !insert_head[REC_W]) begin
+      prev_r[insert_head[REC_W-1:0]] <= record_back;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r <= {3 * SLOTS{LINK_NONE}};
       due_head_r <= LINK_NONE;
-    end else if (i_op_valid) begin
-      if (i_op_remove && op_prev.head) begin
-        if (prev_level == LIST_DUE) begin
-          due_head_r <= op_next;
-        end else begin
-          head_r[prev_level-1'b1][prev_slot] <= op_next;
-        end
+    end else begin
+      if (unlink && op_prev.head && (prev_level == LIST_DUE)) begin
+        due_head_r <= op_next;
       end
-      if (i_op_insert) begin
-        if (target_level == LIST_DUE) begin
-          due_head_r <= {1'b0, i_op_record};
-        end else begin
-          head_r[target_level-1'b1][target_slot] <= {1'b0, i_op_record};
-        end
+      if (link && (target_level == LIST_DUE)) begin
+        due_head_r <= {1'b0, i_op_record};
       end
     end
   end
@@ -139,7 +177,6 @@ module dfh_rcv_wheel_lists
     end
   end
 
-  assign o_read_head = head_at(i_read_place, due_head_r, head_r);
   assign o_due_head = due_head_r;
   assign o_armed = armed_r;
 
