@@ -441,9 +441,13 @@ level-1 slot 256 us and a level-2 slot 65,536 us. The lists are doubly linked
 through ``next_r`` and ``prev_r``, and one list operation (a remove followed by
 an insert) is made per cycle. The links, the 769 list heads and one armed bit
 per record are flops (about 12 kbit), because a remove and insert writes two
-next links, three previous links and two heads in one cycle. The previous link
-of a list head names its list, so a remove finds the head to rewrite from the
-links alone. The remaining record fields (tag, channel, mode, session, phase,
+next links, three previous links and two heads in one cycle. Each of these
+writes is a port of its own with an address, and every entry decodes the ports
+that can reach it, so no write passes a mux over the whole array. The slot
+heads of each level are an array of 256 record numbers with a filled flag per
+slot, and only the flags are reset. The previous link of a list head names
+its list, so a remove finds the head to rewrite from the links alone. The
+remaining record fields (tag, channel, mode, session, phase,
 retry count, bound and next deadline) are a RAM row per record, kept in two
 copies that share one write port. The update stages read the timer fields of
 one copy and the walker reads the whole row of the other. A record is armed
