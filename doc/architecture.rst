@@ -943,9 +943,9 @@ with the 260 ps setup uncertainty: cells as Yosys counts them before
 buffering, the worst setup slack of any path (ports included), the worst
 clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
-AND sees the latch open at the falling edge. ``dfh_rcv``
-has no figure on this build, because every ``make synth-rcv`` run was stopped
-in ABC on a loaded machine. Before its request builder changed it was 217,594
+AND sees the latch open at the falling edge. ``dfh_rcv`` gives 162,526
+cells and -3,127.0 ps. Before the wheel lists took one write port per changed
+link, ``make synth`` gave it 187,142
 cells. ``dfh_seq`` has not been synthesized since its decision was built in
 three copies. Before that it gave 111,923 cells and -244.8 ps, on paths from
 the same-channel select of stage 3 into the decision outputs. The whole block
@@ -954,6 +954,12 @@ has no slack figure (see the README's known issues).
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
 through the decode of an append into the D pins of the release queues' wake
 flags, 26 logic levels.
+
+The worst path of ``dfh_rcv`` runs from the session registers that the request
+builder captures (``cfg_r``) through the UDP checksum sum into ``udp_sum_r``,
+100 logic levels. The same registers start the worst path into the wheel
+(-392.4 ps), which ends in the target place of update stage 2
+(``s2_target_r``).
 
 .. list-table::
    :header-rows: 1
@@ -1019,11 +1025,11 @@ flags, 26 logic levels.
      - +1,250.9
      - +1,724.7
    * - ``dfh_rcv``
-     - not synthesized
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - 162,526
+     - -3,127.0
+     - no gate
+     - -1,123.5
+     - +399.4
    * - ``dfh_pmu``
      - 4,031
      - +724.0
