@@ -877,10 +877,10 @@ decided before the read was accepted. The counters reset to zero during initiali
      - Packets of the channel on each line that passed the lookup, enable and malformed checks, including heartbeats, duplicates, stale and line-policy drops and a packet that halts the channel.
    * - 4
      - ``DUPLICATES``
-     - Packets dropped because every sequence they cover was already delivered or lost.
+     - Packets dropped because every sequence they cover was already delivered, held or marked lost. A copy of a held packet counts.
    * - 5
      - ``GAPS``
-     - Missing ranges detected.
+     - Missing ranges detected. A packet or heartbeat dropped for lack of a control element is not counted, and since H is kept, its range counts only if a later decision finds it missing again.
    * - 6
      - ``RECOVERED``
      - Messages delivered from the retransmission or snapshot line, after trimming.
@@ -962,12 +962,14 @@ arbitration mode accepts is:
 
    * - Case
      - Outcome
-   * - ``e <= E`` and no open gap covers any of it
-     - Dropped as duplicate.
+   * - ``e <= H`` and no open gap covers any of it
+     - Dropped as duplicate. Above E this is a copy of held data or of a queued lost range.
    * - ``s <= E < e``, no open gap
      - Delivered from E with its first ``E - s`` messages trimmed. E = H = e.
-   * - ``s > H``, ``s - H <= max_gap`` and a gap record available
+   * - ``s > H``, ``s - H <= max_gap``, fewer than four gaps open and a gap record free
      - A gap ``[H, s)`` opens, the packet is held. H = e.
+   * - ``s > H``, ``s - H <= max_gap``, a gap open, and four gaps open or no gap record free
+     - The channel's last gap is widened to end at ``s``, the held segment behind it is discarded, and the packet is held. H = e.
    * - ``s > H`` otherwise
      - The range ``[H, s)`` is marked lost at once and the packet is delivered (or queued) behind it. E = H = e when no gap is open.
    * - heartbeat with next expected N above H
@@ -976,10 +978,14 @@ arbitration mode accepts is:
      - Dropped, no effect but the line's arrival time.
 
 The gap records, the held segments, the release queue and the recovery engine
-follow the architecture's rules. The gap-record pool size is given by
-``CAPABILITY`` bits 8:0. With no record available, every missing range is
-marked lost at once, so E always equals H and every packet that is not a
-duplicate is delivered directly.
+follow the architecture's rules. A channel has at most four gaps open, and
+every open gap takes a record from a pool that all channels share, of the size
+given by ``CAPABILITY`` bits 8:0. When a fifth gap or a record from an empty
+pool would be needed, the missing range is merged into the channel's last gap
+and the packets held behind that gap are discarded, so the state of a channel
+stays bounded under heavy loss. A block built with no records marks every
+missing range lost at once, so E always equals H and every packet that is not
+a duplicate is delivered directly.
 
 A lost range that cannot leave at once because the channel's release queue is
 not empty or a gap is open is a control element behind the last open gap's
@@ -1011,10 +1017,9 @@ there.
 * A gap's one timer entry is for the earlier of its next retry and its bound.
 * When a packet splits a gap, the upper part takes the lower part's age, retry
   count and backoff. If the lower part's expiry is in flight, the upper part is
-  due at once. A split with no record free drops the packet.
+  due at once. A split with no record free or with four gaps open drops the
+  packet.
 * Adjacent gaps are not merged and keep their own timers.
-* A packet inside a range already marked lost but not yet released is a
-  duplicate.
 
 Trimming works at message granularity. A packet that straddles E is delivered
 from the first message at or above E, and the skipped messages are not walked

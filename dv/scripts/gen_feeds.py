@@ -2635,6 +2635,37 @@ def t_gap_split_packet(case):
     case.param("cover", "gap_split split_no_record")
 
 
+def t_gap_fifth_range(case):
+    # four one-sequence gaps are open and a further missing range comes behind them, from a
+    # packet, from a packet with b sending every copy, and from a heartbeat
+    case.descriptor(0, "pp32le")
+    for ch, port in ((370, 0), (371, 1), (372, 3)):
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=10, gap_bound=60,
+                     quota=128, max_gap=4096)
+        case.key(ch, LINE_A, port)
+    case.key(371, LINE_B, 2)
+    seq = {370: 1, 371: 1, 372: 1}
+    for episode in range(3):
+        base = 200 + 40 * US * episode
+        for ch, port in ((370, 0), (371, 1)):
+            first = seq[ch]
+            for k, offset in enumerate((0, 2, 4, 6, 8, 10, 11)):
+                case.packet(port, base + 30 * k, ch, LINE_A, first + offset)
+            seq[ch] += 12
+        # b sends the held data and the fifth range before it fills the four gaps
+        for k, offset in enumerate((2, 4, 6, 8, 9, 1, 3, 5, 7, 0, 10, 11)):
+            case.packet(2, base + 2 * US + 30 * k, 371, LINE_B, seq[371] - 12 + offset)
+        first = seq[372]
+        for k, offset in enumerate((0, 2, 4, 6, 8)):
+            case.packet(3, base + 30 * k, 372, LINE_A, first + offset)
+        case.packet(3, base + 150, 372, LINE_A, first + 11, heartbeat=True)
+        case.packet(3, base + 180, 372, LINE_A, first + 11)
+        case.packet(3, base + 210, 372, LINE_A, first + 12)
+        seq[372] += 13
+    case.param("exact", "370 371 372")
+    case.param("cover", "gap_merge")
+
+
 def t_gap_split_expiry(case):
     # a packet splits a gap at a time swept in 50-cycle steps from 1 us before to 8 us after
     # the gap's line wait, so that some splits meet the expiry of the lower part in flight and
@@ -2712,6 +2743,41 @@ def t_gap_control_empty(case):
             case.packet(port, 20000 + 50 * i + 10 * k, ch, LINE_A, 5001 + k)
         case.check("lost", ch, 4996 if i < 64 else 4997)
     case.param("cover", "control_pool_empty")
+
+
+def t_gap_control_reveal(case):
+    # as in gap_control_empty the last six channels find no control element, and they then
+    # drop a second packet and a heartbeat over the same range before live data fills it in
+    # order, so that range never counts in GAPS. The first 64 drop two copies inside their
+    # queued lost range as duplicates and a heartbeat for want of a control element.
+    case.descriptor(0, "pp32le")
+    for i in range(70):
+        ch, port = 370 + i, i % 8
+        case.channel(ch, "pp32le", 0, recovery=RECOVERY_LOST, line_wait=60, gap_bound=100,
+                     quota=16, max_gap=8)
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port)
+        case.packet(port, 200 + 50 * i, ch, LINE_A, 1)
+        case.packet(port, 220 + 50 * i, ch, LINE_A, 3)
+        case.packet(port, 5000 + 50 * i, ch, LINE_A, 20)
+        case.packet(port, 9000 + 20 * i, ch, LINE_A, 21)
+        if i < 64:
+            case.packet(port, 10500 + 20 * i, ch, LINE_A, 5)
+            case.packet(port, 11500 + 20 * i, ch, LINE_A, 6)
+
+        # every heartbeat is decided before the first fill frees a control element
+        case.packet(port, 13000 + 20 * i, ch, LINE_A, 40, heartbeat=True)
+        case.packet(port, 15000 + 20 * i, ch, LINE_B, 2)
+
+        # E is 22, or 4 where the drops kept H
+        start = 20000 + 400 * (i // 8)
+        tail = list(range(22, 26)) + [40] if i < 64 else list(range(4, 22)) + [35]
+        for k, seq in enumerate(tail):
+            case.packet(port, start + 20 * k, ch, LINE_A, seq)
+        case.check("lost", ch, 30 if i < 64 else 13)
+        case.check("counter", ch, 4, *((2, 2) if i < 64 else (0, 0)))
+        case.check("counter", ch, 5, *((3, 3) if i < 64 else (2, 2)))
+    case.param("cover", "control_pool_empty duplicate_queued_lost")
 
 
 # power management
@@ -3150,7 +3216,9 @@ TESTS = {
     "gap_pool_deadline": t_gap_pool_deadline, "gap_pool_cascade": t_gap_pool_cascade,
     "gap_class_change": t_gap_class_change, "gap_direct_leave": t_gap_direct_leave,
     "gap_split_packet": t_gap_split_packet, "gap_control_empty": t_gap_control_empty,
+    "gap_control_reveal": t_gap_control_reveal,
     "gap_record_reuse": t_gap_record_reuse, "gap_split_expiry": t_gap_split_expiry,
+    "gap_fifth_range": t_gap_fifth_range,
     "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
     "pmu_idle_ring": t_pmu_idle_ring,

@@ -947,6 +947,19 @@ void Model::discard_behind(int channel, uint64_t from) {
   }
 }
 
+// every sequence of the range above E lies in a queued lost range
+bool Model::inside_lost(int channel, uint64_t first, uint64_t end) const {
+  const ChannelState& st = state[channel];
+  uint64_t seq = std::max(first, st.frontier);
+  for (auto& [start, item] : st.held) {
+    if (seq >= end) break;
+    if (item.end <= seq) continue;
+    if (start > seq || !item.lost) return false;
+    seq = item.end;
+  }
+  return seq >= end;
+}
+
 void Model::release(int channel) {
   ChannelState& st = state[channel];
   ChannelConfig config = ChannelConfig::decode(channel_words[channel]);
@@ -1014,9 +1027,6 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
       return true;
     }
     if (controls_used_ >= 64) {
-      // H is kept, so a later packet reveals the range again, and whether this one counted
-      // in GAPS is not fixed
-      counters_free.insert({channel, CH_GAPS});
       cover["control_pool_empty"]++;
       return false;
     }
@@ -1069,9 +1079,11 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
 
   if (heartbeat) {
     if (first > st.high_mark) {
-      counters[CH_GAPS]++;
       cover["heartbeat_gap"]++;
-      if (open_missing(packet, config, st.high_mark, first)) release(channel);
+      if (open_missing(packet, config, st.high_mark, first)) {
+        counters[CH_GAPS]++;
+        release(channel);
+      }
     }
     cover["heartbeat"]++;
     return CNT_DROPPED;
@@ -1084,15 +1096,16 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
     index++;
   if (index == st.gaps.size()) {
     if (end <= st.high_mark) {
-      // held data is neither delivered nor lost, so whether this counts is not fixed
-      if (end > st.frontier) counters_free.insert({channel, CH_DUPLICATES});
+      if (end > st.frontier)
+        cover[inside_lost(channel, first, end) ? "duplicate_queued_lost" : "duplicate_held"]++;
       cover["duplicate"]++;
       counters[CH_DUPLICATES]++;
       return CNT_DROPPED;
     }
     if (first > st.high_mark) {
-      counters[CH_GAPS]++;
+      // a packet dropped for lack of a control element leaves GAPS as it was
       if (!open_missing(packet, config, st.high_mark, first)) return CNT_DROPPED;
+      counters[CH_GAPS]++;
     }
     uint64_t start = std::max(first, st.high_mark);
     if (st.gaps.empty() && st.held.empty()) {

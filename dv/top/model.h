@@ -263,7 +263,6 @@ class Model {
   // channels whose records depend on timing that the model does not follow, with the reason
   std::map<int, std::string> inexact;
   bool port_counters_inexact = false;
-  std::set<std::pair<int, int>> counters_free;
 
   // how far DUPLICATES and GAPS of a timing-dependent channel may lie from the model, with
   // the channels where no bound is known, and the packets that can never be duplicates
@@ -327,6 +326,7 @@ class Model {
   void close_gap(int channel, size_t index);
   void release(int channel);
   void discard_behind(int channel, uint64_t from);
+  bool inside_lost(int channel, uint64_t first, uint64_t end) const;
   void quiesce(int channel);
   void reset_channel(int channel);
   enum Effect { DUPLICATE_ONE = 1, GAP_ONE = 2, DUPLICATES_ANY = 4, GAPS_ANY = 8 };
