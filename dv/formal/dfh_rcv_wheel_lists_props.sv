@@ -19,14 +19,33 @@ module dfh_rcv_wheel_lists_props
     input logic [PLACE_W-1:0] i_op_target,
 
     // links as the lists hold them, a back link with its head flag above the target
-    input logic [RECORDS-1:0][LINK_W-1:0]             i_next,
-    input logic [RECORDS-1:0][   REF_W:0]             i_prev,
-    input logic [        2:0][ SLOTS-1:0][LINK_W-1:0] i_heads,
-    input logic [ LINK_W-1:0]                         i_due_head,
-    input logic [RECORDS-1:0]                         i_armed
+    input logic [ LINK_W-1:0] i_next    [RECORDS],
+    input logic [    REF_W:0] i_prev    [RECORDS],
+    input logic [ LINK_W-1:0] i_due_head,
+    input logic [RECORDS-1:0] i_armed,
+
+    // slot heads of levels 1 to 3, each valid only with its filled flag
+    input logic [REC_W-1:0] i_level1_heads [SLOTS],
+    input logic [SLOTS-1:0] i_level1_filled,
+    input logic [REC_W-1:0] i_level2_heads [SLOTS],
+    input logic [SLOTS-1:0] i_level2_filled,
+    input logic [REC_W-1:0] i_level3_heads [SLOTS],
+    input logic [SLOTS-1:0] i_level3_filled
 );
 
   localparam int LISTS = 3 * SLOTS + 1;
+  localparam logic [LINK_W-1:0] LINK_NONE = {1'b1, REC_W'(0)};
+
+  // an empty slot reads as no link
+  logic [2:0][SLOTS-1:0][LINK_W-1:0] heads;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      heads[0][slot] = i_level1_filled[slot] ? {1'b0, i_level1_heads[slot]} : LINK_NONE;
+      heads[1][slot] = i_level2_filled[slot] ? {1'b0, i_level2_heads[slot]} : LINK_NONE;
+      heads[2][slot] = i_level3_filled[slot] ? {1'b0, i_level3_heads[slot]} : LINK_NONE;
+    end
+  end
 
   // the due list has one place, whatever slot it is given
   function automatic logic [PLACE_W-1:0] list_of(input logic [PLACE_W-1:0] place);
@@ -37,7 +56,7 @@ module dfh_rcv_wheel_lists_props
     logic [1:0] level;
     logic [SLOT_BITS-1:0] slot;
     {level, slot} = place;
-    return (level == LIST_DUE) ? i_due_head : i_heads[level-1'b1][slot];
+    return (level == LIST_DUE) ? i_due_head : heads[level-1'b1][slot];
   endfunction
 
   function automatic logic [REF_W:0] back_of(input logic head, input logic [REF_W-1:0] target);
