@@ -1327,7 +1327,9 @@ by at most 1 us a cycle. The wrapper also states which records are open,
 given the updates still in flight to the record flags, which the induction of
 ``rcv_wheel_once`` needs and the unit testbench has no model of. In
 ``rcv_wheel_lists`` the list operations are free inputs that follow the rule
-that ``a_wheel_list_op`` checks in the whole wheel.
+that ``a_wheel_list_op`` checks in the whole wheel. The slot heads of each
+level are read together with their filled flags, and a slot whose flag is
+clear is taken as an empty list, whatever its head holds.
 
 ``a_wheel_not_early`` is proved only to depth 14, with the properties of
 ``rcv_wheel_once`` taken as assumptions. An induction needs invariants that
@@ -1371,15 +1373,19 @@ formal-NAME`` also reports for one proof alone, is given below.
    * - ``lkp_arb``
      - 11 s
    * - ``rcv_wheel_lists``
-     - 14 s
+     - 8 s
    * - ``rcv_wheel_once``
-     - 13 s
+     - 10 s
    * - ``rcv_wheel``
-     - 19 s
+     - 13 s
 
 The ``gap_rel_queue`` induction takes most of the run, and its last
 induction step alone took 139 s. A proof that fails, times out after 300 s or
 cannot decide (an induction that does not close) fails the target.
+
+The three ``rcv_wheel`` proofs were run again alone with ``make
+formal-NAME`` after the slot heads were split by level, at a load average of
+about 14, and their times above are from those runs.
 
 The same properties are bound into the top-level testbench and into the unit
 testbenches of ``dfh_rx``, ``dfh_lkp``, ``dfh_gap``, ``dfh_out``, ``dfh_dma``,
