@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 import argparse
+import fcntl
 import hashlib
+import os
 import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -212,6 +214,17 @@ def draw(unit, count):
     write_table(rows)
 
 
+def record(row):
+    # merge one outcome into the table on disk, so that a stopped or parallel run loses no row
+    with open(TABLE, "a") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        rows = read_table()
+        for stored in rows:
+            if stored["id"] == row["id"]:
+                stored.update(status=row["status"], note=row["note"])
+        write_table(rows)
+
+
 def locate(lines, number, old):
     if 0 < number <= len(lines) and lines[number - 1].strip() == old:
         return number
@@ -253,8 +266,11 @@ def run_one(row):
     seed = seeds.split("=")[1]
     unit = target.removeprefix("test-")
     command = ["make", "--no-print-directory", "-C", str(copy), seeds, f"SIM_TIMEOUT={SIM_TIMEOUT}", target]
+
+    # share the compiler cache of the working tree, since the copy starts without a build
+    environment = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
     try:
-        subprocess.run(command, capture_output=True, timeout=RUN_TIMEOUT)
+        subprocess.run(command, capture_output=True, timeout=RUN_TIMEOUT, env=environment)
     except subprocess.TimeoutExpired:
         return "not-a-kill", f"time-out after {RUN_TIMEOUT} s"
     result = copy / "build/results" / f"{unit}.{seed}.result"
@@ -303,23 +319,26 @@ def run(ids, units, jobs, every):
             print(f"every {every}th row of each unit: {len(selected)} of {len(rows)} rows")
     selected = [row for row in selected if row["status"] != "dropped"]
 
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_one, selected))
-
     passed = failed = 0
     waived = [row for row in rows if row["note"].startswith("waived")]
-    print(f"{'id':6} {'file':34} {'line':>5} {'class':8} {'test':20} status")
-    for row, (status, note) in zip(selected, outcomes):
-        if not (status == "survived" and row["note"].startswith("waived")):
-            row["note"] = note
-        row["status"] = status
-        if status == "killed" or (status == "survived" and row in waived):
-            passed += 1
-        elif status != "dropped":
-            failed += 1
-        shown = f"{status} ({row['note']})" if row["note"] else status
-        print(f"{row['id']:6} {row['file']:34} {row['line']:>5} {row['class']:8} {row['test']:20} {shown}")
-    write_table(rows)
+    print(f"{'id':6} {'file':34} {'line':>5} {'class':8} {'test':20} status", flush=True)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_one, row): row for row in selected}
+        for future in as_completed(futures):
+            row = futures[future]
+            status, note = future.result()
+            if not (status == "survived" and row["note"].startswith("waived")):
+                row["note"] = note
+            row["status"] = status
+            record(row)
+            if status == "killed" or (status == "survived" and row in waived):
+                passed += 1
+            elif status != "dropped":
+                failed += 1
+            shown = f"{status} ({row['note']})" if row["note"] else status
+            print(f"{row['id']:6} {row['file']:34} {row['line']:>5} {row['class']:8} {row['test']:20} {shown}", flush=True)
+    rows = read_table()
+    waived = [row for row in rows if row["note"].startswith("waived")]
 
     live = sum(row["status"] != "dropped" for row in rows)
     if len(waived) > MAX_WAIVED_SHARE * live:
