@@ -2369,6 +2369,28 @@ module tb_dfh_seq;
     send(66, LINE_RETRANS, 64'h0000_0000_FFFF_FF21, 31);
     send(66, LINE_A, 32'hFFFF_FF44, 60);
     check_state(66, 64'hFFFF_FF80, 64'h1_0000_0101, 2);
+
+    // 4-byte packets that start one high word below E, each followed by a packet of the channel
+    set_gap_channel(70, 0, 32'hFFFF_FFF0, 5000);
+    send(70, LINE_A, 32'hFFFF_FFF0, 20);
+    check_state(70, 64'h1_0000_0004, 64'h1_0000_0004, 0);
+    align();
+    send(70, LINE_B, 32'hFFFF_FFFE, 8);
+    send(70, LINE_A, 32'h0000_0005, 3);
+    send(70, LINE_B, 32'hFFFF_FFFA, 4);
+    send(70, LINE_A, 32'h0000_0008, 2);
+    heartbeat(70, LINE_B, 32'hFFFF_FFFF);
+    send(70, LINE_A, 32'h0000_0009, 1);
+    check_state(70, 64'h1_0000_000A, 64'h1_0000_000A, 0);
+    align();
+    send(70, LINE_A, 32'h0000_0010, 2);
+    send(70, LINE_B, 32'hFFFF_FFFC, 16);
+    send(70, LINE_A, 32'h0000_000D, 1);
+    check_state(70, 64'h1_0000_000C, 64'h1_0000_0012, 2);
+    align();
+    send(70, LINE_B, 32'hFFFF_FFF8, 21);
+    send(70, LINE_A, 32'h0000_000E, 2);
+    check_state(70, 64'h1_0000_0012, 64'h1_0000_0012, 0);
     pop_pct = 50;
     drain();
   endtask
