@@ -7,12 +7,14 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
+EQUIV_SCRIPT = ROOT / "dv/mutants/equiv/equiv.tcl"
 COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "status", "note"]
 PREAMBLE = [
     "# Deliberate test bugs. Each row is one fault that is applied only to a",
@@ -22,7 +24,9 @@ PREAMBLE = [
 SEEDS = [1, 2, 3]
 SIM_TIMEOUT = 300
 RUN_TIMEOUT = 1200
+PROOF_TIMEOUT = 1800
 MAX_WAIVED_SHARE = 0.05
+PROVED = "proved equivalent by make mutants-equiv"
 
 # fault operators, in a fixed order
 OPERATORS = [
@@ -232,6 +236,17 @@ def locate(lines, number, old):
     return min(matches, key=lambda found: abs(found - number)) if matches else None
 
 
+def mutate(path, row):
+    # the row's line with its new text, or None when the line is gone
+    lines = path.read_text().split("\n")
+    number = locate(lines, int(row["line"]), row["old"])
+    if number is None:
+        return None
+    text = lines[number - 1]
+    lines[number - 1] = text[: len(text) - len(text.lstrip())] + row["new"]
+    return "\n".join(lines)
+
+
 def prune():
     rows = read_table()
     for row in rows:
@@ -254,13 +269,10 @@ def run_one(row):
     path = copy / row["file"]
     if not path.exists():
         return "dropped", "line gone, file removed"
-    lines = path.read_text().split("\n")
-    number = locate(lines, int(row["line"]), row["old"])
-    if number is None:
+    text = mutate(path, row)
+    if text is None:
         return "dropped", "line gone"
-    text = lines[number - 1]
-    lines[number - 1] = text[: len(text) - len(text.lstrip())] + row["new"]
-    path.write_text("\n".join(lines))
+    path.write_text(text)
 
     target, seeds = row["test"].split()
     seed = seeds.split("=")[1]
@@ -278,7 +290,9 @@ def run_one(row):
         return "not-a-kill", "no result written"
     status, kind, *_ = result.read_text().split() + ["", ""]
     if status == "PASS":
-        return "survived", ""
+        proved, detail = prove_one(row)
+        print(f"{row['id']} survived, equivalence proof: {detail}", flush=True)
+        return ("equivalent", PROVED) if proved else ("survived", "")
     if kind == "check":
         log = copy / "build/results" / f"{unit}.{seed}.log"
         reports = [text for text in log.read_text(errors="replace").splitlines() if "%Fatal" in text or "%Error" in text]
@@ -286,6 +300,82 @@ def run_one(row):
     if kind == "build":
         return "dropped", "does not build"
     return "not-a-kill", kind
+
+
+def prove_one(row):
+    # the module of the row's file, original against mutant, in Yosys
+    unit = row["file"].split("/")[1]
+    top = Path(row["file"]).stem
+    work = WORK / "equiv" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    (work / "gate").mkdir(parents=True)
+
+    listing = ROOT / "dv" / unit / "tb.f"
+    sources = [text.strip() for text in listing.read_text().splitlines()] if listing.exists() else []
+    sources = [text for text in sources if text.startswith("rtl/")]
+    if row["file"] not in sources:
+        return False, f"failed, {row['file']} is not in dv/{unit}/tb.f"
+    text = mutate(ROOT / row["file"], row)
+    if text is None:
+        return False, "failed, line gone"
+    mutant = work / "gate" / Path(row["file"]).name
+    mutant.write_text(text)
+    gold = [str(ROOT / source) for source in sources]
+    gate = [str(mutant) if source == row["file"] else str(ROOT / source) for source in sources]
+    (work / "gold.f").write_text("\n".join(gold) + "\n")
+    (work / "gate.f").write_text("\n".join(gate) + "\n")
+
+    log = work / "equiv.log"
+    environment = dict(
+        os.environ,
+        EQUIV_TOP=top,
+        EQUIV_GOLD=str(work / "gold.f"),
+        EQUIV_GATE=str(work / "gate.f"),
+        TMPDIR=os.environ.get("TMPDIR", "/tmp"),
+    )
+    command = ["yosys", "-q", "-l", str(log), "-c", str(EQUIV_SCRIPT)]
+    start = time.monotonic()
+    try:
+        result = subprocess.run(command, capture_output=True, timeout=PROOF_TIMEOUT, env=environment)
+    except subprocess.TimeoutExpired:
+        return False, f"undecided after {PROOF_TIMEOUT} s"
+    except FileNotFoundError:
+        return False, "failed, yosys not found"
+    seconds = round(time.monotonic() - start)
+    if result.returncode == 0 and "Equivalence successfully proven!" in log.read_text(errors="replace"):
+        return True, f"proved equivalent in {seconds} s"
+    return False, f"failed after {seconds} s, see {log.relative_to(ROOT)}"
+
+
+def prove(ids, jobs):
+    rows = read_table()
+    if ids:
+        selected = [row for row in rows if row["id"] in ids]
+        missing = set(ids) - {row["id"] for row in selected}
+        if missing:
+            sys.exit(f"error: no rows {' '.join(sorted(missing))}")
+    else:
+        selected = [row for row in rows if row["status"] == "equivalent"]
+        if not selected:
+            print("no row is marked equivalent")
+
+    failed = 0
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(prove_one, row): row for row in selected}
+        for future in as_completed(futures):
+            row = futures[future]
+            proved, detail = future.result()
+            print(f"{row['id']:6} {row['file']:34} {detail}", flush=True)
+            if proved:
+                row["status"], row["note"] = "equivalent", PROVED
+                record(row)
+                continue
+            failed += 1
+            if row["status"] == "equivalent":
+                row["status"], row["note"] = "survived", "equivalence proof failed"
+                record(row)
+    print(f"{len(selected) - failed} proved, {failed} not proved")
+    return 1 if failed else 0
 
 
 def sample(rows, every):
@@ -331,7 +421,7 @@ def run(ids, units, jobs, every):
                 row["note"] = note
             row["status"] = status
             record(row)
-            if status == "killed" or (status == "survived" and row in waived):
+            if status in ("killed", "equivalent") or (status == "survived" and row in waived):
                 passed += 1
             elif status != "dropped":
                 failed += 1
@@ -355,6 +445,9 @@ def main():
     draw_command.add_argument("unit")
     draw_command.add_argument("count", type=int)
     commands.add_parser("prune")
+    prove_command = commands.add_parser("prove")
+    prove_command.add_argument("ids", nargs="*")
+    prove_command.add_argument("--jobs", type=int, default=1)
     run_command = commands.add_parser("run")
     run_command.add_argument("ids", nargs="*")
     run_command.add_argument("--units", default="")
@@ -368,6 +461,8 @@ def main():
     if arguments.command == "prune":
         prune()
         return 0
+    if arguments.command == "prove":
+        return prove(arguments.ids, arguments.jobs)
     return run(arguments.ids, arguments.units.split(), arguments.jobs, arguments.every)
 
 
