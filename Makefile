@@ -47,7 +47,7 @@ export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-ci
+.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-ci mutants-equiv
 .PHONY: synth power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
 .PHONY: $(addprefix synth-,$(UNITS))
@@ -207,6 +207,12 @@ mutants:
 mutants-ci:
 	$(call need_tool,python3)
 	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --every $(MUTANT_EVERY) --jobs $(MUTANT_JOBS)
+
+# the rows marked equivalent, each proved again against its module
+mutants-equiv:
+	$(call need_tool,python3)
+	$(call need_tool,$(YOSYS))
+	@python3 scripts/mutants.py prove --jobs $(MUTANT_JOBS)
 
 # synthesis and timing, outside ci
 

@@ -1710,7 +1710,11 @@ never to the working tree, and its unit test runs there with the row's seed.
      - The testbench stopped on a failed check, an assertion or its cycle
        watchdog.
    * - survived
-     - The test passed. The run fails unless the row is waived.
+     - The test passed, and the row's module could not be proved equivalent.
+       The run fails unless the row is waived.
+   * - equivalent
+     - The test passed, and the row's module was proved equivalent to the
+       original (see below).
    * - dropped
      - The copy does not build, or the line is no longer in the file.
    * - not-a-kill
@@ -1718,9 +1722,31 @@ never to the working tree, and its unit test runs there with the row's seed.
        past 1,200 s, the simulation crashed, or it left no result. The run
        fails.
 
-A survivor is killed by a new or stronger test, or waived as equivalent with
-the argument in the row's note. At most 5% of the rows that are not dropped
-may be waived, and the run fails past that.
+A survivor is killed by a new or stronger test, proved equivalent, or waived
+as equivalent with the argument in the row's note. At most 5% of the rows that
+are not dropped may be waived, and the run fails past that.
+
+The equivalence proof runs in Yosys on the module that contains the row's line
+(its file name), read twice from the rows of the unit's ``tb.f``: once as it
+is, and once with the row applied to a copy under
+``build/mutants/equiv/ID``, made when the proof starts. The modules below it are flattened into it,
+except the ``dfh_ram_*`` and ``dfh_clk_gate`` wrappers, which are cut alike on
+both sides. Their inputs become outputs that must match, and their outputs become
+inputs that both copies share. Other memories are mapped to flops. Registers
+are matched by name, and ``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
+``equiv_status -assert`` (``dv/mutants/equiv/equiv.tcl``) must leave no
+unproven signal. The proof therefore holds for two copies that start in the
+same state. A proof that fails, or that is not decided within 1,800 s, leaves
+the row a survivor.
+
+``scripts/mutants.py run`` tries the proof on every row that survives its
+test, and ``make mutants-equiv`` proves every row marked equivalent again
+(``scripts/mutants.py prove`` with row numbers proves those rows). The proof
+also fails when the mutant differs only at the module's outputs and the rest
+of the unit hides the difference, so a proof needs the mutant to be equivalent
+at the module boundary. The same script run on M107, whose fault changes one
+candidate bound of ``dfh_seq_prep``, fails with 224 unproven bits of that
+bound, which shows that a difference inside the module is found.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
 runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
