@@ -393,7 +393,8 @@ def sample(rows, every):
 def run(ids, units, jobs, every):
     rows = read_table()
     if ids:
-        selected = [row for row in rows if row["id"] in ids]
+        # in the order given
+        selected = sorted((row for row in rows if row["id"] in ids), key=lambda row: ids.index(row["id"]))
         missing = set(ids) - {row["id"] for row in selected}
         if missing:
             sys.exit(f"error: no rows {' '.join(sorted(missing))}")
