@@ -1726,27 +1726,27 @@ A survivor is killed by a new or stronger test, proved equivalent, or waived
 as equivalent with the argument in the row's note. At most 5% of the rows that
 are not dropped may be waived, and the run fails past that.
 
-The equivalence proof runs in Yosys on the module that contains the row's line
-(its file name), read twice from the rows of the unit's ``tb.f``: once as it
-is, and once with the row applied to a copy under
-``build/mutants/equiv/ID``, made when the proof starts. The modules below it are flattened into it,
-except the ``dfh_ram_*`` and ``dfh_clk_gate`` wrappers, which are cut alike on
-both sides. Their inputs become outputs that must match, and their outputs become
-inputs that both copies share. Other memories are mapped to flops. Registers
-are matched by name, and ``equiv_make``, ``equiv_simple``, ``equiv_induct`` and
-``equiv_status -assert`` (``dv/mutants/equiv/equiv.tcl``) must leave no
-unproven signal. The proof therefore holds for two copies that start in the
-same state. A proof that fails, or that is not decided within 1,800 s, leaves
-the row a survivor.
+The equivalence proof runs in Yosys on the module that contains the row's
+line, named by its file, read twice from the RTL rows of the unit's ``tb.f``:
+once as it is, and once with the row applied to a copy of the file under
+``build/mutants/equiv/ID``, made when the proof starts. The modules below it
+are flattened into it, except the ``dfh_ram_*`` and ``dfh_clk_gate`` wrappers,
+which are cut alike on both sides. Their inputs become outputs that must
+match, and their outputs become inputs that both copies share. Other memories
+are mapped to flops. Registers are matched by name, and ``equiv_make``,
+``equiv_simple``, ``equiv_induct`` and ``equiv_status -assert``
+(``dv/mutants/equiv/equiv.tcl``) must leave no unproven bit. The proof
+therefore holds for two copies that start in the same state. A proof that
+fails, or that is not decided within 1,800 s, leaves the row a survivor.
 
 ``scripts/mutants.py run`` tries the proof on every row that survives its
-test, and ``make mutants-equiv`` proves every row marked equivalent again
-(``scripts/mutants.py prove`` with row numbers proves those rows). The proof
-also fails when the mutant differs only at the module's outputs and the rest
-of the unit hides the difference, so a proof needs the mutant to be equivalent
-at the module boundary. The same script run on M107, whose fault changes one
-candidate bound of ``dfh_seq_prep``, fails with 224 unproven bits of that
-bound, which shows that a difference inside the module is found.
+test. ``make mutants-equiv`` proves every row marked equivalent again and
+turns a row whose proof fails back into a survivor, and ``scripts/mutants.py
+prove`` followed by row numbers proves those rows. Because only the module is
+compared, a mutant whose difference reaches the module's outputs but is hidden
+by the rest of the unit cannot be proved this way. The same script fails on
+M107, which changes one candidate bound inside ``dfh_seq_prep``, with 224
+unproven bits of that bound.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
 runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
@@ -1894,33 +1894,54 @@ The survivors of the previous build are killed by the checks below.
        (``a_bound_met``). With the wheel time left stale it lands in a slot
        that the walker has passed.
 
-M041 and M143 stay waived as equivalent. Both change a cast of
-``listed_delta`` in ``dfh_gap_cmd.sv``, and since ``SEG_COUNT_W`` is
-``ELEM_W + 1`` both casts keep the one-bit value and zero-extend it into the
-same ``listed_delta``. An eqy proof of each did not get past eqy's partition
-step on ``dfh_gap_cmd`` within 15 minutes, and Yosys ``equiv_simple`` and
-``equiv_induct`` left thousands of unproven cells, so the waivers rest on the
-argument. Two waived rows are within the eight that 5% of the live rows
-allow.
-
-Two rows survive and are neither killed nor waived, so ``make mutants`` still
-fails on them.
+Three rows are proved equivalent by ``make mutants-equiv``. M041 and M143
+change a cast of ``listed_delta`` in ``dfh_gap_cmd``. Because ``SEG_COUNT_W``
+is ``ELEM_W + 1``, both casts keep the one-bit value and zero-extend it into
+the same ``listed_delta``. M180 caps the watermark in ``dfh_seq_prep`` with
+``>=`` instead of ``>``, and with ``i_watermark`` equal to ``WATERMARK_CAP``
+both forms select ``WATERMARK_CAP``.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Unit
-     - Reason it is not killed
-   * - M107
-     - ``dfh_seq``
-     - No case makes the packet one stage ahead resolve to the high word below
-       its view while a packet of the same channel follows it.
+     - Module
+     - Matched bits proved
+     - Proof time
+   * - M041
+     - ``dfh_gap_cmd``
+     - 21,767
+     - 1,568 s
+   * - M143
+     - ``dfh_gap_cmd``
+     - 21,767
+     - 1,564 s
    * - M180
-     - ``dfh_seq``
-     - Equivalent by argument: with ``i_watermark`` equal to
-       ``WATERMARK_CAP`` both comparisons select ``WATERMARK_CAP``. It is not
-       waived, because two rows already are, and it has no proof.
+     - ``dfh_seq_prep``
+     - 18,600
+     - 369 s
+
+The times were measured with ``scripts/mutants.py prove``, which ``make
+mutants-equiv`` runs, two proofs at a time on the shared eight-core machine at
+a load average of about 25. Nearly all of the time goes into ``equiv_simple``,
+which makes one SAT call for each matched bit.
+
+M107 is waived as equivalent, the only waived row. It changes
+``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the frontier
+that the packet one stage ahead met, and it survives the case added for it, in
+which 4-byte packets start one high word below the frontier and a packet of
+the same channel follows each of them on the next cycle. The candidate reaches
+the state of ``dfh_seq`` only through ``dfh_seq_view``, and only for a bound
+that the packet ahead took from its first or end sequence at ``HI_DEC``. A
+packet whose first sequence resolves to ``HI_DEC`` lies behind the frontier,
+so it is above no bound and opens, splits or extends nothing, and a packet
+whose end resolves to ``HI_DEC`` is a duplicate. The decision therefore never
+takes a bound from such a sequence. The module proof fails for M107, as it
+must, because the candidate differs at the outputs of ``dfh_seq_prep``. A
+proof over the whole of ``dfh_seq`` was not run. A Yosys SAT check that
+``dfh_seq_decide`` never returns such a bound, with all of its inputs free,
+grew to 15 million variables and was stopped by the machine after about
+20 minutes without a result.
 
 Continuous integration
 ----------------------
