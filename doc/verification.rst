@@ -1745,8 +1745,12 @@ turns a row whose proof fails back into a survivor, and ``scripts/mutants.py
 prove`` followed by row numbers proves those rows. Because only the module is
 compared, a mutant whose difference reaches the module's outputs but is hidden
 by the rest of the unit cannot be proved this way. The same script fails on
-M107, which changes one candidate bound inside ``dfh_seq_prep``, with 224
-unproven bits of that bound.
+two rows that are not equivalent: on M107, which changes one candidate bound
+inside ``dfh_seq_prep``, with 224 unproven bits of that bound, and on M144,
+which changes the append count that ``dfh_gap_cmd`` writes into its queue RAM,
+with 30 unproven bits of the RAM's write data and of ``o_wake_appends``. The
+second failure also shows that a difference at the inputs of a cut RAM is
+found.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
 runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
