@@ -1757,19 +1757,36 @@ runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 183 rows, 166 of them live: 162 killed, two waived as
-equivalent and two survivors. On the RTL of this build only M087, M112, M128,
-M136, M163, M166, M167 and M178 to M183 were run in full, and the 24 rows of
-the CI sample run in every CI run. The other rows keep their results from
-the RTL of the previous build, although the RTL of most units changed. The
-run dropped the rows
+The table holds 184 rows, 164 of them live: 160 killed, three proved
+equivalent, one waived and no survivor. ``make mutants`` was not run in full
+on this build. The rows of the units whose RTL changed in this build
+(``dfh_seq``, ``dfh_out``, ``dfh_rcv``, ``dfh_gap``, ``dfh_buf``, ``dfh_dma``
+and ``dfh_pmu``) were run again on its RTL with ``scripts/mutants.py run``, two
+rows at a time, which is what ``make mutants`` does for those units. The run
+took 2 h 22 min of wall time for 97 rows on the shared eight-core machine at a
+load average of 22 to 25. A ``dfh_seq`` row took about 10 minutes and a row of
+the other units 3 to 8 minutes. Of the 97 rows, 92 were killed, M041
+survived and was then proved equivalent, M107 survived and is waived, and
+three were dropped because their lines are gone (M140 and M141, removed by the
+move of the release queues into ``dfh_gap_rel_queue``, and M176, removed by the
+registered clock enables of ``dfh_pmu_idle``). M184 was drawn from ``dfh_pmu``
+in place of M176, committed before it ran, and is killed.
+
+Fifteen live rows were not run on the RTL of this build, because the run was
+stopped at the end of the time given to it: M103 to M106, M108 to M111, M113,
+M114, M117 and M118 of ``dfh_seq`` and M133 to M135 of ``dfh_out``. They keep
+their results from the previous build. M112, M128, M136, M163, M166, M167,
+M178, M179 and M181 to M183 were run on this RTL before the ``dfh_seq`` case
+for M107 was added, and M143 and M180 were proved on it. The RTL of
+``dfh_rx``, ``dfh_lkp``, ``dfh_hdr`` and ``dfh_csr`` did not change, and their
+rows keep their results from the previous build. Earlier runs dropped the rows
 whose lines the rewritten request builder (M035, M165), the row select of the
 sequencing view (M094, M115, M116) and the move of the release queues into
 ``dfh_gap_rel_queue`` (M146) removed. Six rows (M178 to M183) were drawn from
 ``dfh_seq``, ``dfh_rcv`` and ``dfh_gap`` in their place, committed before they
-ran. ``make mutants-ci`` runs 24 rows, at least one of each unit. Every fifth
-row would be 39 rows, about 22 minutes of mutant builds on two cores, which
-with the rest of CI passes the 45-minute limit.
+ran. ``make mutants-ci`` runs 24 rows, 22 of them live, at least one of each
+unit. Every fifth row would be 39 rows, about 22 minutes of mutant builds on
+two cores, which with the rest of CI passes the 45-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -1777,12 +1794,14 @@ with the rest of CI passes the 45-minute limit.
    * - Unit
      - Rows
      - Killed
-     - Survived
+     - Proved equivalent
      - Waived
+     - Survived
      - Dropped
    * - ``dfh_rx``
      - 13
      - 12
+     - 0
      - 0
      - 0
      - 1
@@ -1792,27 +1811,32 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_hdr``
      - 8
      - 8
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_seq``
      - 46
      - 37
-     - 2
+     - 1
+     - 1
      - 0
      - 7
    * - ``dfh_gap``
      - 16
-     - 12
+     - 10
+     - 2
      - 0
-     - 2
-     - 2
+     - 0
+     - 4
    * - ``dfh_out``
      - 21
      - 21
+     - 0
      - 0
      - 0
      - 0
@@ -1822,9 +1846,11 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_csr``
      - 12
      - 12
+     - 0
      - 0
      - 0
      - 0
@@ -1834,18 +1860,28 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_rcv``
      - 20
      - 16
      - 0
      - 0
+     - 0
      - 4
    * - ``dfh_pmu``
-     - 11
+     - 12
      - 8
      - 0
      - 0
+     - 0
+     - 4
+   * - All units
+     - 184
+     - 160
      - 3
+     - 1
+     - 0
+     - 20
 
 Two rows of ``dfh_dma`` survived their first run and are killed by cases
 added for them. In the flush-bound case the ring after the full ring is left
@@ -1930,7 +1966,8 @@ mutants-equiv`` runs, two proofs at a time on the shared eight-core machine at
 a load average of about 25. Nearly all of the time goes into ``equiv_simple``,
 which makes one SAT call for each matched bit.
 
-M107 is waived as equivalent, the only waived row. It changes
+M107 is waived as equivalent. It is the only waived row, within the eight
+that 5% of the live rows allow. It changes
 ``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the frontier
 that the packet one stage ahead met, and it survives the case added for it, in
 which 4-byte packets start one high word below the frontier and a packet of
