@@ -1827,7 +1827,11 @@ never to the working tree, and its unit test runs there with the row's seed.
      - The testbench stopped on a failed check, an assertion or its cycle
        watchdog.
    * - survived
-     - The test passed. The run fails unless the row is waived.
+     - The test passed, and the row's module could not be proved equivalent.
+       The run fails unless the row is waived.
+   * - equivalent
+     - The test passed, and the row's module was proved equivalent to the
+       original (see below).
    * - dropped
      - The copy does not build, or the line is no longer in the file.
    * - not-a-kill
@@ -1835,28 +1839,71 @@ never to the working tree, and its unit test runs there with the row's seed.
        past 1,200 s, the simulation crashed, or it left no result. The run
        fails.
 
-A survivor is killed by a new or stronger test, or waived as equivalent with
-the argument in the row's note. At most 5% of the rows that are not dropped
-may be waived, and the run fails past that.
+A survivor is killed by a new or stronger test, proved equivalent, or waived
+as equivalent with the argument in the row's note. At most 5% of the rows that
+are not dropped may be waived, and the run fails past that.
+
+The equivalence proof runs in Yosys on the module that contains the row's
+line, named by its file, read twice from the RTL rows of the unit's ``tb.f``:
+once as it is, and once with the row applied to a copy of the file under
+``build/mutants/equiv/ID``, made when the proof starts. The modules below it
+are flattened into it, except the ``dfh_ram_*`` and ``dfh_clk_gate`` wrappers,
+which are cut alike on both sides. Their inputs become outputs that must
+match, and their outputs become inputs that both copies share. Other memories
+are mapped to flops. Registers are matched by name, and ``equiv_make``,
+``equiv_simple``, ``equiv_induct`` and ``equiv_status -assert``
+(``dv/mutants/equiv/equiv.tcl``) must leave no unproven bit. The proof
+therefore holds for two copies that start in the same state. A proof that
+fails, or that is not decided within 1,800 s, leaves the row a survivor.
+
+``scripts/mutants.py run`` tries the proof on every row that survives its
+test. ``make mutants-equiv`` proves every row marked equivalent again and
+turns a row whose proof fails back into a survivor, and ``scripts/mutants.py
+prove`` followed by row numbers proves those rows. Because only the module is
+compared, a mutant whose difference reaches the module's outputs but is hidden
+by the rest of the unit cannot be proved this way. The same script fails on
+two rows that are not equivalent: on M107, which changes one candidate bound
+inside ``dfh_seq_prep``, with 224 unproven bits of that bound, and on M144,
+which changes the append count that ``dfh_gap_cmd`` writes into its queue RAM,
+with 30 unproven bits of the RAM's write data and of ``o_wake_appends``. The
+second failure also shows that a difference at the inputs of a cut RAM is
+found.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
 runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 183 rows, 166 of them live: 162 killed, two waived as
-equivalent and two survivors. On the RTL of this build only M087, M112, M128,
-M136, M163, M166, M167 and M178 to M183 were run in full, and the 24 rows of
-the CI sample run in every CI run. The other rows keep their results from
-the RTL of the previous build, although the RTL of most units changed. The
-run dropped the rows
+The table holds 184 rows, 164 of them live: 160 killed, three proved
+equivalent, one waived and no survivor. ``make mutants`` was not run in full
+on this build. The rows of the units whose RTL changed in this build
+(``dfh_seq``, ``dfh_out``, ``dfh_rcv``, ``dfh_gap``, ``dfh_buf``, ``dfh_dma``
+and ``dfh_pmu``) were run again on its RTL with ``scripts/mutants.py run``, two
+rows at a time, which is what ``make mutants`` does for those units. The run
+took 2 h 22 min of wall time for 97 rows on the shared eight-core machine at a
+load average of 22 to 25. A ``dfh_seq`` row took about 10 minutes and a row of
+the other units 3 to 8 minutes. Of the 97 rows, 92 were killed, M041
+survived and was then proved equivalent, M107 survived and is waived, and
+three were dropped because their lines are gone (M140 and M141, removed by the
+move of the release queues into ``dfh_gap_rel_queue``, and M176, removed by the
+registered clock enables of ``dfh_pmu_idle``). M184 was drawn from ``dfh_pmu``
+in place of M176, committed before it ran, and is killed.
+
+Fifteen live rows were not run on the RTL of this build, because the run was
+stopped at the end of the time given to it: M103 to M106, M108 to M111, M113,
+M114, M117 and M118 of ``dfh_seq`` and M133 to M135 of ``dfh_out``. They keep
+their results from the previous build. M112, M128, M136, M163, M166, M167,
+M178, M179 and M181 to M183 were run on this RTL before the ``dfh_seq`` case
+for M107 was added, and M143 and M180 were proved on it. The RTL of
+``dfh_rx``, ``dfh_lkp``, ``dfh_hdr`` and ``dfh_csr`` did not change, and their
+rows keep their results from the previous build. Earlier runs dropped the rows
 whose lines the rewritten request builder (M035, M165), the row select of the
 sequencing view (M094, M115, M116) and the move of the release queues into
 ``dfh_gap_rel_queue`` (M146) removed. Six rows (M178 to M183) were drawn from
 ``dfh_seq``, ``dfh_rcv`` and ``dfh_gap`` in their place, committed before they
-ran. ``make mutants-ci`` runs 24 rows, at least one of each unit. Every fifth
-row would be 39 rows, about 22 minutes of mutant builds on two cores, which
-with the rest of CI passes the 45-minute limit.
+ran. ``make mutants-ci`` runs 24 rows, 22 of them live, at least one of each
+unit. Every fifth row would be 39 rows, about 22 minutes of mutant builds on
+two cores, which with the rest of CI passes the 45-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -1864,12 +1911,14 @@ with the rest of CI passes the 45-minute limit.
    * - Unit
      - Rows
      - Killed
-     - Survived
+     - Proved equivalent
      - Waived
+     - Survived
      - Dropped
    * - ``dfh_rx``
      - 13
      - 12
+     - 0
      - 0
      - 0
      - 1
@@ -1879,27 +1928,32 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_hdr``
      - 8
      - 8
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_seq``
      - 46
      - 37
-     - 2
+     - 1
+     - 1
      - 0
      - 7
    * - ``dfh_gap``
      - 16
-     - 12
+     - 10
+     - 2
      - 0
-     - 2
-     - 2
+     - 0
+     - 4
    * - ``dfh_out``
      - 21
      - 21
+     - 0
      - 0
      - 0
      - 0
@@ -1909,9 +1963,11 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_csr``
      - 12
      - 12
+     - 0
      - 0
      - 0
      - 0
@@ -1921,18 +1977,28 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_rcv``
      - 20
      - 16
      - 0
      - 0
+     - 0
      - 4
    * - ``dfh_pmu``
-     - 11
+     - 12
      - 8
      - 0
      - 0
+     - 0
+     - 4
+   * - All units
+     - 184
+     - 160
      - 3
+     - 1
+     - 0
+     - 20
 
 Two rows of ``dfh_dma`` survived their first run and are killed by cases
 added for them. In the flush-bound case the ring after the full ring is left
@@ -1985,33 +2051,55 @@ The survivors of the previous build are killed by the checks below.
        (``a_bound_met``). With the wheel time left stale it lands in a slot
        that the walker has passed.
 
-M041 and M143 stay waived as equivalent. Both change a cast of
-``listed_delta`` in ``dfh_gap_cmd.sv``, and since ``SEG_COUNT_W`` is
-``ELEM_W + 1`` both casts keep the one-bit value and zero-extend it into the
-same ``listed_delta``. An eqy proof of each did not get past eqy's partition
-step on ``dfh_gap_cmd`` within 15 minutes, and Yosys ``equiv_simple`` and
-``equiv_induct`` left thousands of unproven cells, so the waivers rest on the
-argument. Two waived rows are within the eight that 5% of the live rows
-allow.
-
-Two rows survive and are neither killed nor waived, so ``make mutants`` still
-fails on them.
+Three rows are proved equivalent by ``make mutants-equiv``. M041 and M143
+change a cast of ``listed_delta`` in ``dfh_gap_cmd``. Because ``SEG_COUNT_W``
+is ``ELEM_W + 1``, both casts keep the one-bit value and zero-extend it into
+the same ``listed_delta``. M180 caps the watermark in ``dfh_seq_prep`` with
+``>=`` instead of ``>``, and with ``i_watermark`` equal to ``WATERMARK_CAP``
+both forms select ``WATERMARK_CAP``.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Unit
-     - Reason it is not killed
-   * - M107
-     - ``dfh_seq``
-     - No case makes the packet one stage ahead resolve to the high word below
-       its view while a packet of the same channel follows it.
+     - Module
+     - Matched bits proved
+     - Proof time
+   * - M041
+     - ``dfh_gap_cmd``
+     - 21,767
+     - 1,568 s
+   * - M143
+     - ``dfh_gap_cmd``
+     - 21,767
+     - 1,564 s
    * - M180
-     - ``dfh_seq``
-     - Equivalent by argument: with ``i_watermark`` equal to
-       ``WATERMARK_CAP`` both comparisons select ``WATERMARK_CAP``. It is not
-       waived, because two rows already are, and it has no proof.
+     - ``dfh_seq_prep``
+     - 18,600
+     - 369 s
+
+The times were measured with ``scripts/mutants.py prove``, which ``make
+mutants-equiv`` runs, two proofs at a time on the shared eight-core machine at
+a load average of about 25. Nearly all of the time goes into ``equiv_simple``,
+which makes one SAT call for each matched bit.
+
+M107 is waived as equivalent. It is the only waived row, within the eight
+that 5% of the live rows allow. It changes
+``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the frontier
+that the packet one stage ahead met, and it survives the case added for it, in
+which 4-byte packets start one high word below the frontier and a packet of
+the same channel follows each of them on the next cycle. The candidate reaches
+the state of ``dfh_seq`` only through ``dfh_seq_view``, and only for a bound
+that the packet ahead took from its first or end sequence at ``HI_DEC``. A
+packet whose first sequence resolves to ``HI_DEC`` lies behind the frontier,
+so it is above no bound and opens, splits or extends nothing, and a packet
+whose end resolves to ``HI_DEC`` is a duplicate. The decision therefore never
+takes a bound from such a sequence. The module proof fails for M107, as it
+must, because the candidate differs at the outputs of ``dfh_seq_prep``. A
+proof over the whole of ``dfh_seq`` was not run. A Yosys SAT check that
+``dfh_seq_decide`` never returns such a bound, with all of its inputs free,
+grew to 15 million variables and was stopped by the machine after about
+20 minutes without a result.
 
 Continuous integration
 ----------------------
