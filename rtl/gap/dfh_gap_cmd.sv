@@ -108,6 +108,8 @@ module dfh_gap_cmd
   logic [GAP_REC_W-1:0] list_record;
   gap_seg_t own_seg;
   gap_seg_t list_seg;
+  logic move;
+  gap_seg_t move_run;
   gap_link_t new_link;
   logic marker_close;
 
@@ -272,6 +274,8 @@ module dfh_gap_cmd
     listed_delta = '0;
     pend_fill = 1'b0;
     pend_fill_data = own_seg;
+    move = 1'b0;
+    move_run = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
 
     if (advance && (cmd.uop_count != '0)) begin
       case (uop.op)
@@ -279,24 +283,7 @@ module dfh_gap_cmd
           if (has_elem) begin
             o_linked = 1'b1;
             listed_delta = (SEG_COUNT_W + 1)'(1);
-            if (uop.to_release) begin
-              o_link_wr = 1'b1;
-              queue_wr = 1'b1;
-              queue_wr_tail = i_node;
-              queue_wr_appends = appends + 1'b1;
-            end else if (list_seg.count == '0) begin
-              seg_wr = 1'b1;
-              seg_wr_index = list_record;
-              seg_wr_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
-            end else begin
-              o_link_wr = 1'b1;
-              o_link_wr_node = list_seg.tail;
-              seg_wr = 1'b1;
-              seg_wr_index = list_record;
-              seg_wr_data = list_seg;
-              seg_wr_data.tail = i_node;
-              seg_wr_data.count = list_seg.count + 1'b1;
-            end
+            move = 1'b1;
           end
         end
 
@@ -341,48 +328,14 @@ module dfh_gap_cmd
           if (has_elem && !phase_r) begin
             o_linked = 1'b1;
             listed_delta = (SEG_COUNT_W + 1)'(1);
-            if (uop.to_release) begin
-              o_link_wr = 1'b1;
-              queue_wr = 1'b1;
-              queue_wr_tail = i_node;
-              queue_wr_appends = appends + 1'b1;
-            end else if (list_seg.count == '0) begin
-              seg_wr = 1'b1;
-              seg_wr_index = list_record;
-              seg_wr_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(1)};
-            end else begin
-              o_link_wr = 1'b1;
-              o_link_wr_node = list_seg.tail;
-              seg_wr = 1'b1;
-              seg_wr_index = list_record;
-              seg_wr_data = list_seg;
-              seg_wr_data.tail = i_node;
-              seg_wr_data.count = list_seg.count + 1'b1;
-            end
+            move = 1'b1;
             if (own_seg.count != '0) begin
               step_done = 1'b0;
               phase_nxt = 1'b1;
             end
           end else if (own_seg.count != '0) begin
-            o_link_wr_data = own_seg.head;
-            if (uop.to_release) begin
-              o_link_wr = 1'b1;
-              queue_wr = 1'b1;
-              queue_wr_tail = own_seg.tail;
-              queue_wr_appends = appends + APPEND_W'(own_seg.count);
-            end else if (list_seg.count == '0) begin
-              seg_wr = 1'b1;
-              seg_wr_index = list_record;
-              seg_wr_data = own_seg;
-            end else begin
-              o_link_wr = 1'b1;
-              o_link_wr_node = list_seg.tail;
-              seg_wr = 1'b1;
-              seg_wr_index = list_record;
-              seg_wr_data = list_seg;
-              seg_wr_data.tail = own_seg.tail;
-              seg_wr_data.count = list_seg.count + own_seg.count;
-            end
+            move = 1'b1;
+            move_run = own_seg;
           end
           if (step_done) begin
             o_rec_free = !marker_close;
@@ -404,6 +357,29 @@ module dfh_gap_cmd
 
         default: ;
       endcase
+    end
+
+    // a run joins the release queue or the tail segment of its list
+    if (move) begin
+      o_link_wr_data = move_run.head;
+      if (uop.to_release) begin
+        o_link_wr = 1'b1;
+        queue_wr = 1'b1;
+        queue_wr_tail = move_run.tail;
+        queue_wr_appends = appends + APPEND_W'(move_run.count);
+      end else if (list_seg.count == '0) begin
+        seg_wr = 1'b1;
+        seg_wr_index = list_record;
+        seg_wr_data = move_run;
+      end else begin
+        o_link_wr = 1'b1;
+        o_link_wr_node = list_seg.tail;
+        seg_wr = 1'b1;
+        seg_wr_index = list_record;
+        seg_wr_data = list_seg;
+        seg_wr_data.tail = move_run.tail;
+        seg_wr_data.count = list_seg.count + move_run.count;
+      end
     end
   end
 
