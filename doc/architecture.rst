@@ -835,6 +835,41 @@ and the fast corner. The simulation view behaves as the wrapper's model.
    * - Input capacitance
      - 5 fF, and 25 fF on the clock pin scaled by the width over 64 bits
 
+These views carry no power data, because ``make synth`` keys its netlist
+reuse on ``syn/macros.py``. ``make power`` reads copies of them that
+``syn/macro_power.py`` writes with access energy and leakage added, scaled
+from the platform views as follows. The platform views charge 1.345 pJ on each
+clock edge of the 64 x 64 fakeregfile and give every view 128.9 uW of leakage
+whatever its size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Rule
+   * - Read energy
+     - 2.69 pJ for a read of 64 rows of 64 bits, the two clock edges of the
+       64 x 64 platform view. It grows in proportion to the width and, per
+       bit, by the factor of the clock-to-read-data rule (10% per doubling of
+       the depth and 5% per doubling of the width above 64)
+   * - Write energy
+     - the read energy of the same shape, shared equally among the write lanes
+       and charged for each lane written
+   * - When charged
+     - on the rising clock edge, weighted by the time the read or write enable
+       (and lane) is high. A clock edge with no access costs nothing
+   * - Leakage
+     - 1.614 nW per bit, the 128.9 uW of the largest platform view
+       (``fakeram7_2048x39``) over its 79,872 bits
+   * - Sleeping buffer bank
+     - no leakage, because a bank sleeps only while it holds no cell, so its
+       contents need not be kept
+
+A bank of 4,096 x 512 bits thus costs 37.7 pJ per read, 18.8 pJ for each of its two lanes in
+a write and 3.38 mW of leakage while awake. The sleep state does not reach
+the macro pins, so ``make power`` takes it from the time each ``bank_sleep``
+bit was high in the workload and removes that share of the bank's leakage.
+
 Synthesis and layout
 --------------------
 

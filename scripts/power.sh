@@ -6,45 +6,117 @@ list=rtl/dfh_top.f
 out=${1:-build/power}
 shift || true
 units=("$@")
+unit_root=${SYNTH_UNITS:?SYNTH_UNITS must name the unit netlists of make synth}
 full_cycles=${POWER_FULL_CYCLES:-16000}
 closed_cycles=${POWER_CLOSED_CYCLES:-76800}
+platform=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7
 mkdir -p "$out"
 
-# netlist of the synthesis flow without its timing run, units kept while their rtl is unchanged
-echo "synthesizing into $out/synth"
-SYNTH_TIMING=0 scripts/synth.sh "$top" "$list" "$out/synth" "${units[@]}" | tee "$out/synth_run.log"
-
-# workload driver around the rtl, tracing the wide vectors and flop tables that the netlist keeps
-echo "building the workload driver"
-verilator --cc --exe --build --trace --trace-max-array 1024 --trace-max-width 16384 -j 2 \
-  -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17" --top-module "$top" -Mdir "$out/obj" -o workload \
-  dv/power/trace.vlt -f "$list" "$PWD/dv/power/workload.cpp" > "$out/build.log" 2>&1 \
-  || { tail -n 20 "$out/build.log"; exit 1; }
-
-# each workload is simulated, reduced to activity per bit and put through report_power
-measure() {
-  local workload=$1 cycles=$2
-  "$out/obj/workload" "+workload=$workload" "+window=$cycles" "+vcd=$out/$workload.vcd" \
-    > "$out/$workload.run.log" 2>&1 || return 1
-  grep -qx "PASS $workload" "$out/$workload.run.log" || return 1
-  python3 dv/power/activity.py "$out/$workload.vcd" "$out/$workload.activity" "$top" \
-    >> "$out/$workload.run.log" 2>&1 || return 1
-  NETLIST_DIR="$out/synth" ACTIVITY="$out/$workload.activity" POWER_OUT="$out/$workload" \
-    sta -no_init -no_splash -exit syn/power.tcl > "$out/$workload.power.log" 2>&1 || return 1
-  test -s "$out/$workload.instances.json"
-}
-
-# one workload after the other, because sta holds 8 to 12 GB for the whole netlist
-status=0
-measure full "$full_cycles" || status=1
-measure closed "$closed_cycles" || status=1
-for workload in full closed; do
-  cat "$out/$workload.run.log"
-  grep -E '^(cycles|annotated|estimated|not modelled)' "$out/$workload.power.log" || true
+# The unit netlists come from make synth and are only read here, because a unit can take an
+# hour to synthesize. A unit without one stops the run.
+if [ ${#units[@]} -eq 0 ]; then
+  echo "error: no units given"
+  exit 1
+fi
+missing=""
+for unit in "${units[@]}"; do
+  dir=$unit_root/$unit
+  if [ "$(cat "$dir/status" 2> /dev/null)" != 0 ] || [ ! -s "$dir/$unit.v" ] || [ ! -e "$dir/macros.txt" ]; then
+    missing="$missing $unit"
+  fi
 done
-if [ $status -ne 0 ]; then
-  echo "error: a workload did not complete, see $out/*.run.log and $out/*.power.log"
+if [ -n "$missing" ]; then
+  echo "error: no finished netlist in $unit_root for$missing, run make synth or make synth-<unit> first"
   exit 1
 fi
 
+# slow corner, rvt
+rm -rf "$out/lib" "$out/macros" "$out/glue"
+mkdir -p "$out/lib" "$out/glue/views"
+libs=""
+for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
+           SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
+  source_lib=$(ls "$platform"/lib/NLDM/asap7sc7p5t_${lib}.lib* | head -n 1)
+  target=$out/lib/asap7sc7p5t_${lib}.lib
+  case $source_lib in
+    *.gz) gunzip -c "$source_lib" > "$target" ;;
+    *) cp "$source_lib" "$target" ;;
+  esac
+  libs="$libs $target"
+done
+
+# glue between the units, with the units as black boxes, stitched to the unit netlists
+blackboxes=""
+for unit in "${units[@]}"; do
+  blackboxes="$blackboxes --blackboxed-module $unit"
+done
+echo "synthesizing the glue of $top"
+mkdir -p "$out/glue/tmp"
+TMPDIR="$out/glue/tmp" SYNTH_TOP="$top" SYNTH_LIST="$list" SYNTH_OUT="$out/glue" SYNTH_LIBS="$libs" \
+  SYNTH_READ_ARGS="$blackboxes" SYNTH_REUSE="" PLATFORM="$platform" \
+  yosys -q -l "$out/glue/synth.log" -c syn/synth.tcl > /dev/null || { echo "error: synthesis of the glue failed"; exit 1; }
+rm -rf "$out/glue/tmp"
+perl -0pe 's/\n(  \S+) #\(\n.*?\n  \) (\S+ \()/\n$1 $2/gs' "$out/glue/$top.v" > "$out/$top.v"
+cp "$out/glue"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
+for unit in "${units[@]}"; do
+  cat "$unit_root/$unit/$unit.v" >> "$out/$top.v"
+  cp "$unit_root/$unit"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
+done
+
+# macro views with access energy and leakage
+python3 syn/macro_power.py "$out/glue/views" "$out/macros" | tee "$out/macro_power.txt"
+macro_libs=$(ls "$out"/macros/*.lib | tr '\n' ' ')
+
+# workload driver around the rtl, tracing every signal, flop tables and small ram wrappers included
+echo "building the workload driver"
+verilator --cc --exe --build --trace --trace-max-array 1024 --trace-max-width 16384 -j 2 \
+  -Wno-fatal -Wno-lint -Wno-style -CFLAGS "-O1 -std=c++17" --top-module "$top" -Mdir "$out/obj" -o workload \
+  -f "$list" "$PWD/dv/power/workload.cpp" > "$out/build.log" 2>&1 \
+  || { tail -n 20 "$out/build.log"; exit 1; }
+
+# Each workload is simulated and reduced to activity per bit. The activity is kept while the
+# driver binary and the window are unchanged, because the full load runs for many minutes.
+simulate() {
+  local workload=$1 cycles=$2
+  if [ "$out/$workload.activity" -nt "$out/obj/workload" ] && [ "$out/$workload.activity" -nt dv/power/activity.py ] \
+    && [ "$(cat "$out/$workload.window" 2> /dev/null)" = "$cycles" ]; then
+    echo "$workload: activity kept from the last run of the same driver"
+    return 0
+  fi
+  rm -f "$out/$workload.activity" "$out/$workload.window" "$out/$workload.vcd"
+  "$out/obj/workload" "+workload=$workload" "+window=$cycles" "+vcd=$out/$workload.vcd" \
+    > "$out/$workload.run.log" 2>&1 || { cat "$out/$workload.run.log"; return 1; }
+  grep -qx "PASS $workload" "$out/$workload.run.log" || { cat "$out/$workload.run.log"; return 1; }
+  if [ ! -s "$out/$workload.vcd" ]; then
+    echo "error: the $workload workload left no VCD"
+    return 1
+  fi
+  python3 dv/power/activity.py "$out/$workload.vcd" "$out/$workload.activity" "$top" \
+    >> "$out/$workload.run.log" 2>&1 || { cat "$out/$workload.run.log"; return 1; }
+  rm -f "$out/$workload.vcd"
+  echo "$cycles" > "$out/$workload.window"
+  cat "$out/$workload.run.log"
+}
+
+# one workload after the other, because sta holds several gigabytes for the whole netlist
+measure() {
+  local workload=$1
+  rm -f "$out/$workload.instances.json"
+  POWER_TOP="$top" POWER_SCOPE="" POWER_NETLIST="$out/$top.v" POWER_CELL_LIBS="$libs" POWER_MACRO_LIBS="$macro_libs" \
+    ACTIVITY="$out/$workload.activity" POWER_OUT="$out/$workload" \
+    /usr/bin/time -v -o "$out/$workload.time" sta -no_init -no_splash -exit syn/power.tcl \
+    2>&1 | grep -v STA-1212 > "$out/$workload.power.log" || true
+  grep -E '^(annotation|unit |traced|error)' "$out/$workload.power.log" || true
+  echo "$workload: sta $(awk -F': ' '/Elapsed/ {print $2}' "$out/$workload.time"),\
+ $(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$out/$workload.time") GB peak"
+  if [ ! -s "$out/$workload.instances.json" ]; then
+    echo "error: report_power of the $workload workload did not complete, see $out/$workload.power.log"
+    return 1
+  fi
+}
+
+simulate full "$full_cycles"
+simulate closed "$closed_cycles"
+measure full
+measure closed
 python3 dv/power/summary.py "$out"

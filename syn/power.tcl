@@ -1,11 +1,13 @@
-set netlist $::env(NETLIST_DIR)
+set top $::env(POWER_TOP)
+set scope $::env(POWER_SCOPE)
 set out $::env(POWER_OUT)
-foreach lib [glob $netlist/lib/*.lib] {
+
+# the first library sets the units of the constraints, so the cells (ps) go before the macros (ns)
+foreach lib [concat $::env(POWER_CELL_LIBS) $::env(POWER_MACRO_LIBS)] {
   read_liberty $lib
 }
-read_verilog $netlist/macros.v
-read_verilog $netlist/dfh_top.v
-link_design dfh_top
+read_verilog $::env(POWER_NETLIST)
+link_design $top
 read_sdc syn/dfh_top.sdc
 
 # activity per bit from the workload, as toggles per clock cycle and time high
@@ -13,9 +15,18 @@ set activity [dict create]
 set vectors [dict create]
 set source [open $::env(ACTIVITY)]
 gets $source header
+set prefix_length [string length $scope]
 while {[gets $source line] >= 0} {
   lassign $line kind name toggles duty
-  dict set activity $kind:$name [list $toggles $duty]
+  if {$kind eq "port" && $scope eq ""} {
+    dict set activity port:$name [list $toggles $duty]
+    continue
+  }
+  if {$kind ne "net" || [string compare -length $prefix_length $scope $name] != 0} {
+    continue
+  }
+  set name [string range $name $prefix_length end]
+  dict set activity net:$name [list $toggles $duty]
   # busiest bit of each vector, for register bits that synthesis renumbered
   if {[regexp {^(.*)\[\d+\]$} $name -> base]} {
     if {![dict exists $vectors $base] || [lindex [dict get $vectors $base] 0] < $toggles} {
@@ -27,103 +38,199 @@ close $source
 puts "$header, [dict size $activity] traced bits"
 
 # a net is looked up under its rtl name, with the unit instance path joined by a dot
-proc rtl_name {net} {
-  return [string map {/ . \\ {}} [get_full_name $net]]
+proc rtl_name {object} {
+  return [string map {/ . \\ {}} [get_full_name $object]]
 }
 
-# inputs other than the clock, whose activity comes from its definition
-set ports 0
+# the unit of a pin, or top for the glue between the units
+proc unit_of {pin} {
+  global top
+  set name [string map {\\ {}} [get_full_name $pin]]
+  set path [split $name /]
+  if {[llength $path] < 3} {
+    return $top
+  }
+  return [regsub {^g_port\[(\d+)\]\.(\w+)$} [lindex $path 0] {\2[\1]}]
+}
+
+set failures 0
+set missing [open $out.unannotated w]
+proc fail {kind pin} {
+  global failures missing
+  puts $missing "$kind [get_full_name $pin] [rtl_name [get_nets -quiet -of_objects $pin]]"
+  incr failures
+}
+
+# Data inputs by their port name, or by their name in the unit scope for a unit alone. OpenSTA
+# keeps the clock activity on the pins of the clock port, so a unit alone runs its clock freely.
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {$name ne "i_clk" && [dict exists $activity port:$name]} {
-    lassign [dict get $activity port:$name] toggles duty
-    set_power_activity -input_ports $port -activity $toggles -duty $duty
-    incr ports
+  if {$name eq "i_clk"} {
+    continue
+  }
+  set key [expr {$scope eq "" ? "port:$name" : "net:$name"}]
+  if {![dict exists $activity $key]} {
+    puts $missing "port $name"
+    incr failures
+    continue
+  }
+  lassign [dict get $activity $key] toggles duty
+  set_power_activity -input_ports $port -activity $toggles -duty $duty
+}
+
+# Every driver pin whose net carries a traced name takes its activity. This covers register,
+# latch and macro outputs, the gated clocks and the named nets between gates, and the rest of
+# the logic is propagated from them.
+set annotated [dict create]
+foreach net [get_nets -hierarchical *] {
+  set name [rtl_name $net]
+  if {![dict exists $activity net:$name]} {
+    continue
+  }
+  lassign [dict get $activity net:$name] toggles duty
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    if {[get_property $pin is_hierarchical] || [dict exists $annotated $pin]} {
+      continue
+    }
+    set_power_activity -pins $pin -activity $toggles -duty $duty
+    dict set annotated $pin traced
   }
 }
 
-# Register and latch outputs, by their rtl name. A bit with no traced twin (a recoded state
-# register) takes the busiest bit of its vector, and a register whose clock never ticked in the
-# window (a flop array inside a small memory wrapper, whose contents are not traced) is held still.
-# Only what remains takes the default activity of OpenSTA.
-set registers 0
-set annotated 0
-set estimated 0
-set stopped 0
-set missing [open $out.unannotated w]
-foreach cell [all_registers -cells] {
+# OpenSTA gives tie cells the default activity of an input, so they are held at their level
+foreach cell [get_cells -hierarchical -filter "ref_name =~ TIE*"] {
+  set duty [string match TIEHI* [get_property $cell ref_name]]
   foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
-    incr registers
-    set net [get_nets -quiet -of_objects $pin]
-    if {$net eq ""} {
-      continue
-    }
-    set name [rtl_name $net]
-    if {[dict exists $activity net:$name]} {
-      lassign [dict get $activity net:$name] toggles duty
-      set_power_activity -pins $pin -activity $toggles -duty $duty
-      incr annotated
-      continue
-    }
-    if {[regexp {^(.*)\[\d+\]$} $name -> base] && [dict exists $vectors $base]} {
+    set_power_activity -pins $pin -activity 0 -duty $duty
+    dict set annotated $pin tied
+  }
+}
+
+# the clock net of a register, by its rtl name
+proc clock_of {cell} {
+  foreach clock_pin [get_pins -quiet -of_objects $cell -filter "is_clock == 1"] {
+    return [rtl_name [get_nets -quiet -of_objects $clock_pin]]
+  }
+  return ""
+}
+
+# The macro views of the power flow hold their read data in a flop, so they are registers here.
+# A register output without a traced name takes the busiest traced bit of its vector (a recoded
+# state register), or is held still when its traced clock never ticked in the window.
+set registers [dict create]
+set unmatched [list]
+set clock_sums [dict create]
+foreach cell [all_registers -cells] {
+  set kind [expr {[string match fake* [get_property $cell ref_name]] ? "macro" : "register"}]
+  set clock [clock_of $cell]
+  foreach pin [get_pins -of_objects $cell -filter "direction == output"] {
+    dict set registers $pin $kind
+    set name [rtl_name [get_nets -quiet -of_objects $pin]]
+    if {[dict exists $annotated $pin]} {
+      if {[dict exists $activity net:$name]} {
+        dict lappend clock_sums $clock [dict get $activity net:$name]
+      }
+    } elseif {[regexp {^(.*)\[\d+\]$} $name -> base] && [dict exists $vectors $base]} {
       lassign [dict get $vectors $base] toggles duty
       set_power_activity -pins $pin -activity $toggles -duty $duty
-      incr estimated
-      continue
+      dict set annotated $pin vector
+    } elseif {[dict exists $activity net:$clock] && [lindex [dict get $activity net:$clock] 0] == 0} {
+      set_power_activity -pins $pin -activity 0 -duty 0
+      dict set annotated $pin stopped
+    } else {
+      lappend unmatched $pin $kind $clock
     }
-    set clock_toggles ""
-    foreach clock_pin [get_pins -quiet -of_objects $cell -filter "is_clock == 1"] {
-      set clock_net [get_nets -quiet -of_objects $clock_pin]
-      if {$clock_net ne "" && [dict exists $activity net:[rtl_name $clock_net]]} {
-        set clock_toggles [lindex [dict get $activity net:[rtl_name $clock_net]] 0]
+  }
+}
+
+# Synthesis leaves a few registers with no rtl name at all (address copies of small memories
+# that are read at several places). Each takes the mean traced activity of the registers on its
+# clock net, and any other would be propagated from its data input as if its clock ran, so it
+# fails the run.
+foreach {pin kind clock} $unmatched {
+  if {![dict exists $clock_sums $clock]} {
+    fail $kind $pin
+    continue
+  }
+  set toggles 0.0
+  set duty 0.0
+  set samples [dict get $clock_sums $clock]
+  foreach sample $samples {
+    set toggles [expr {$toggles + [lindex $sample 0]}]
+    set duty [expr {$duty + [lindex $sample 1]}]
+  }
+  set_power_activity -pins $pin -activity [expr {$toggles / [llength $samples]}] \
+    -duty [expr {$duty / [llength $samples]}]
+  dict set annotated $pin mean
+}
+
+set macro_list [open $out.macros w]
+foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*"] {
+  puts $macro_list "[get_full_name $cell] [get_property $cell ref_name]"
+}
+close $macro_list
+
+# every gated clock must be traced, because propagation through a gate gives the full clock
+foreach latch [all_registers -level_sensitive -cells] {
+  foreach latch_pin [get_pins -of_objects $latch -filter "direction == output"] {
+    foreach load [get_pins -quiet -of_objects [get_nets -of_objects $latch_pin] -filter "direction == input"] {
+      foreach pin [get_pins -of_objects [get_cells -of_objects $load] -filter "direction == output"] {
+        if {[get_property $pin clocks] ne "" && ![dict exists $annotated $pin]} {
+          fail clock $pin
+        }
       }
     }
-    if {$clock_toggles ne "" && $clock_toggles == 0} {
-      set_power_activity -pins $pin -activity 0 -duty 0
-      incr stopped
-      continue
-    }
-    puts $missing "[get_full_name $cell] $name"
   }
 }
 close $missing
 
-# gated clocks, from the traced output of each clock gate rather than the product of the clock
-# and the latched enable that propagation would give
-set clocks 0
-set clock_report [open $out.clocks w]
-foreach latch [all_registers -level_sensitive -cells] {
-  foreach latch_pin [get_pins -of_objects $latch -filter "direction == output"] {
-    foreach load [get_pins -quiet -of_objects [get_nets -of_objects $latch_pin] -filter "direction == input"] {
-      set gate [get_cells -of_objects $load]
-      foreach pin [get_pins -of_objects $gate -filter "direction == output"] {
-        if {[get_property $pin clocks] eq ""} {
-          continue
-        }
-        set name [rtl_name [get_nets -of_objects $pin]]
-        if {[dict exists $activity net:$name]} {
-          lassign [dict get $activity net:$name] toggles duty
-          set_power_activity -pins $pin -activity $toggles -duty $duty
-          puts $clock_report [format "%-50s %8.4f %6.3f" $name $toggles $duty]
-          incr clocks
-        } else {
-          puts $clock_report [format "%-50s not traced" $name]
-        }
-      }
+# Census of every cell output by the origin of its activity: traced, taken from the vector,
+# held still, propagated by OpenSTA, a clock, or none. Registers and macro outputs are counted
+# apart and must all be traced or estimated from the trace.
+set census [dict create]
+set units [list]
+foreach pin [get_pins -hierarchical * -filter "direction == output"] {
+  if {[get_property $pin is_hierarchical]} {
+    continue
+  }
+  set unit [unit_of $pin]
+  if {[dict exists $annotated $pin]} {
+    set origin [dict get $annotated $pin]
+  } else {
+    set origin [lindex [get_property $pin activity] 2]
+    if {$origin eq "user"} {
+      set origin traced
     }
   }
+  set group [expr {[dict exists $registers $pin] ? [dict get $registers $pin] : "logic"}]
+  dict incr census $unit,$group,$origin
+  lappend units $unit
 }
-close $clock_report
+set origins {traced vector stopped mean tied propagated clock constant unknown}
+puts [format "%-10s %-8s %8s %8s %8s %8s %8s %10s %8s %8s %8s %8s" unit pins {*}$origins other]
+foreach unit [lsort -unique $units] {
+  foreach group {register macro logic} {
+    set row [list]
+    set other 0
+    foreach key [dict keys $census $unit,$group,*] {
+      set origin [lindex [split $key ,] 2]
+      if {[lsearch -exact $origins $origin] < 0} {
+        incr other [dict get $census $key]
+        puts "other origin $key [dict get $census $key]"
+      }
+    }
+    foreach origin $origins {
+      lappend row [expr {[dict exists $census $unit,$group,$origin] ? [dict get $census $unit,$group,$origin] : 0}]
+    }
+    puts [format "annotation %-10s %-8s %8d %8d %8d %8d %8d %8d %10d %8d %8d %8d" $unit $group {*}$row $other]
+  }
+}
 
-# memory macros are empty shells with no liberty model, so they add nothing
-set shells [open $netlist/macros.txt]
-set macros [llength [split [string trim [read $shells]] "\n"]]
-close $shells
-puts "annotated: $ports of [expr {[llength [all_inputs]] - 1}] data inputs,\
-  $annotated of $registers register and latch outputs, $clocks gated clocks"
-puts "estimated: $estimated register outputs from the busiest bit of their vector,\
-  $stopped held still because their clock never ticked"
-puts "not modelled: $macros memory macro modules, no power model"
+if {$failures > 0} {
+  puts "error: $failures inputs, register, macro or gated clock outputs have no traced activity,\
+    see $out.unannotated"
+  exit 1
+}
 
 # one pass over every cell, the totals are summed from it
 report_power -instances [get_cells -hierarchical *] -format json > $out.instances.json

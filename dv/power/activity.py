@@ -1,9 +1,13 @@
+import re
 import sys
 
 # toggles per clock cycle and time high of every traced bit, named as the netlist names it
 
 vcd_file, activity_file, top = sys.argv[1:4]
-signals = {}
+MACRO_BITS = 4096
+ARRAY_ROW = re.compile(r"^mem\[\d+\]$")
+
+definitions = []
 scope = []
 source = open(vcd_file)
 for line in source:
@@ -15,25 +19,38 @@ for line in source:
     elif words[0] == "$upscope":
         scope.pop()
     elif words[0] == "$var":
-        width, code, name = int(words[2]), words[3], words[4]
-        low = 0
-        if len(words) > 6 and words[5].startswith("["):
-            bounds = words[5].strip("[]").split(":")
-            low = min(int(bounds[0]), int(bounds[-1]))
-        # ports from the harness scope, everything else from inside the design
-        if len(scope) == 1:
-            kind, path = "port", name
-        elif scope[:2] == [scope[0], top]:
-            kind, path = "net", ".".join(scope[2:] + [name])
-        else:
-            continue
-        if width == 1 and len(words) <= 6:
-            bits = [path]
-        else:
-            bits = ["%s[%d]" % (path, low + index) for index in range(width)]
-        signals.setdefault(code, {"width": width, "names": []})["names"].append((kind, bits))
+        definitions.append((tuple(scope), words))
     elif words[0] == "$enddefinitions":
         break
+
+# the rows of a ram wrapper above 4096 bits sit inside a macro, which the netlist does not open
+array_bits = {}
+for path, words in definitions:
+    if ARRAY_ROW.match(words[4]):
+        array_bits[path] = array_bits.get(path, 0) + int(words[2])
+macro_scopes = {path for path, bits in array_bits.items() if bits > MACRO_BITS}
+
+signals = {}
+for path, words in definitions:
+    width, code, name = int(words[2]), words[3], words[4]
+    if path in macro_scopes and ARRAY_ROW.match(name):
+        continue
+    low = 0
+    if len(words) > 6 and words[5].startswith("["):
+        bounds = words[5].strip("[]").split(":")
+        low = min(int(bounds[0]), int(bounds[-1]))
+    # ports from the harness scope, everything else from inside the design
+    if len(path) == 1:
+        kind, net = "port", name
+    elif path[:2] == (path[0], top):
+        kind, net = "net", ".".join(path[2:] + (name,))
+    else:
+        continue
+    if width == 1 and len(words) <= 6:
+        bits = [net]
+    else:
+        bits = ["%s[%d]" % (net, low + index) for index in range(width)]
+    signals.setdefault(code, {"width": width, "names": []})["names"].append((kind, bits))
 
 
 # counts are kept bit-sliced, one integer per bit of the count, so that a change of a wide

@@ -2,84 +2,144 @@ import json
 import re
 import sys
 
-# dynamic power is internal plus switching, leakage is left out
+# dynamic power is internal plus switching, leakage is given apart
 
 out = sys.argv[1]
 LIMIT = 0.10
 WORKLOADS = ("full", "closed")
+BANK = re.compile(r"^u_buf/g_bank\[(\d+)\]\.")
+ORIGINS = ("traced", "vector", "stopped", "mean", "tied", "propagated", "clock", "constant", "unknown")
+NUMBER = r"[-+]?\d+(?:\.\d*)?(?:[eE][-+]?\d+)?"
+
+
+def fail(message):
+    sys.exit("error: %s" % message)
 
 
 # sta escapes the brackets of instance names, which json does not allow
 def load(path):
-    with open(path) as source:
-        text = source.read()
-    return json.loads(re.sub(r'\\(?=[^"\\/bfnrtu])', "", text))
+    try:
+        with open(path) as source:
+            text = source.read()
+        entries = json.loads(re.sub(r'\\(?=[^"\\/bfnrtu])', "", text))
+    except (OSError, ValueError) as error:
+        fail("%s: %s" % (path, error))
+    for entry in entries:
+        if not isinstance(entry.get("name"), str) or not all(
+            isinstance(entry.get(kind), (int, float)) for kind in ("internal", "switching", "leakage")
+        ):
+            fail("%s: unparsed entry %s" % (path, entry))
+    return entries
 
 
 def unit_name(instance):
     return re.sub(r"^g_port\[(\d+)\]\.(\w+)$", r"\2[\1]", instance)
 
 
-# the report lists every unit instance and also every leaf cell inside it, so only the
-# top-level entries (unit instances and the glue between them) add up to the total
-def split(entries):
+# time asleep of each buffer bank, from the workload's activity
+def sleep_duty(path):
+    duty = {}
+    with open(path) as source:
+        for line in source:
+            match = re.match(r"^net bank_sleep\[(\d+)\] (%s) (%s)$" % (NUMBER, NUMBER), line)
+            if match:
+                duty[int(match.group(1))] = float(match.group(3))
+    if len(duty) != 8:
+        fail("%s traces %d of the 8 bank_sleep bits" % (path, len(duty)))
+    return duty
+
+
+# The report lists every unit instance and also every cell inside it. Units add up from the
+# top-level entries (unit instances and the glue between them), and the macros inside each unit
+# are summed apart. A sleeping bank holds no cell, so it leaks nothing while asleep.
+def split(entries, macros, duty):
     parents = {entry["name"].split("/")[0] for entry in entries if "/" in entry["name"]}
     units = {}
-    leaves = []
     for entry in entries:
-        power = [entry["internal"], entry["switching"], entry["leakage"]]
         name = entry["name"]
-        if "/" in name:
-            leaves.append((entry["internal"] + entry["switching"], name))
-        elif name in parents:
-            units[unit_name(name)] = power
-        else:
-            glue = units.setdefault("top", [0.0, 0.0, 0.0])
-            for kind in range(3):
-                glue[kind] += power[kind]
-            leaves.append((entry["internal"] + entry["switching"], name))
-    return units, leaves
+        owner = unit_name(name.split("/")[0]) if "/" in name else "top"
+        unit = units.setdefault(owner, {"dynamic": 0.0, "leakage": 0.0, "ram": 0.0, "ram_leakage": 0.0})
+        dynamic = entry["internal"] + entry["switching"]
+        if name in macros:
+            unit["ram"] += dynamic
+            bank = BANK.match(name)
+            asleep = duty[int(bank.group(1))] if bank else 0.0
+            saved = entry["leakage"] * asleep
+            unit["ram_leakage"] += entry["leakage"] - saved
+            unit["leakage"] -= saved
+        elif "/" in name:
+            continue
+        if name in parents or "/" not in name:
+            unit["dynamic"] += dynamic
+            unit["leakage"] += entry["leakage"]
+    return units
+
+
+# the annotation lines of syn/power.tcl, every one of which must parse
+def annotation(path):
+    rows = {}
+    traced = None
+    with open(path) as source:
+        for line in source:
+            if line.startswith("annotation "):
+                fields = line.split()
+                if len(fields) != 3 + len(ORIGINS) + 1 or not all(field.isdigit() for field in fields[3:]):
+                    fail("%s: unparsed line: %s" % (path, line.strip()))
+                rows[(fields[1], fields[2])] = dict(zip(ORIGINS + ("other",), map(int, fields[3:])))
+    if not rows:
+        fail("%s holds no annotation report" % path)
+    return rows
 
 
 units = {}
-leaves = {}
-total = {}
 for workload in WORKLOADS:
-    units[workload], leaves[workload] = split(load("%s/%s.instances.json" % (out, workload)))
-    total[workload] = [sum(power[kind] for power in units[workload].values()) for kind in range(3)]
+    macros = set()
+    with open("%s/%s.macros" % (out, workload)) as listing:
+        for line in listing:
+            fields = line.split()
+            if len(fields) != 2:
+                fail("%s/%s.macros: unparsed line: %s" % (out, workload, line.strip()))
+            macros.add(fields[0].replace("\\", ""))
+    duty = sleep_duty("%s/%s.activity" % (out, workload))
+    units[workload] = split(load("%s/%s.instances.json" % (out, workload)), macros, duty)
 
-print("%-8s %12s %12s %12s %12s" % ("workload", "internal W", "switching W", "dynamic W", "leakage W"))
+# Pins per unit by the origin of their activity. Register and macro outputs must come from the
+# trace, and no pin may be left to a default.
 for workload in WORKLOADS:
-    internal, switching, leakage = total[workload]
-    print("%-8s %12.4g %12.4g %12.4g %12.4g" % (workload, internal, switching, internal + switching, leakage))
+    rows = annotation("%s/%s.power.log" % (out, workload))
+    print("%s, cell outputs by the origin of their activity" % workload)
+    print("  %-10s %-8s" % ("unit", "pins") + "".join("%11s" % origin for origin in ORIGINS + ("other",)))
+    for (unit, group), row in sorted(rows.items()):
+        print("  %-10s %-8s" % (unit, group) + "".join("%11d" % row[origin] for origin in ORIGINS + ("other",)))
+        untraced = row["propagated"] + row["clock"] + row["constant"] + row["unknown"] + row["other"]
+        if group != "logic" and untraced:
+            fail("%s: %d %s outputs of %s are not annotated from the trace" % (workload, untraced, group, unit))
+        if row["unknown"] + row["other"]:
+            fail("%s: %d outputs of %s have no activity from the trace or from propagation" %
+                 (workload, row["unknown"] + row["other"], unit))
 
-print("\ndynamic power per unit")
-print("%-10s %12s %12s" % ("unit", "full W", "closed W"))
-names = sorted(units["full"], key=lambda name: -sum(units["closed"].get(name, [0.0, 0.0])[:2]))
+print("\n%-10s %12s %12s %12s %12s %12s" % ("unit", "full mW", "closed mW", "leak full mW", "leak closed mW",
+                                            "ram of full"))
+total = {workload: {"dynamic": 0.0, "leakage": 0.0, "ram": 0.0} for workload in WORKLOADS}
+names = sorted(units["full"], key=lambda name: -units["full"][name]["dynamic"])
 for name in names:
-    full = sum(units["full"][name][:2])
-    closed = sum(units["closed"].get(name, [0.0, 0.0])[:2])
-    print("%-10s %12.4g %12.4g" % (name, full, closed))
+    full = units["full"][name]
+    closed = units["closed"].get(name)
+    if closed is None:
+        fail("%s is missing from the closed-session report" % name)
+    for workload in WORKLOADS:
+        for kind in ("dynamic", "leakage", "ram"):
+            total[workload][kind] += units[workload][name][kind]
+    share = full["ram"] / full["dynamic"] if full["dynamic"] else 0.0
+    print("%-10s %12.3f %12.4f %12.3f %12.3f %11.1f%%" % (name, 1e3 * full["dynamic"], 1e3 * closed["dynamic"],
+                                                          1e3 * full["leakage"], 1e3 * closed["leakage"],
+                                                          100 * share))
+full, closed = total["full"], total["closed"]
+print("%-10s %12.3f %12.4f %12.3f %12.3f %11.1f%%" % ("block", 1e3 * full["dynamic"], 1e3 * closed["dynamic"],
+                                                      1e3 * full["leakage"], 1e3 * closed["leakage"],
+                                                      100 * full["ram"] / full["dynamic"]))
 
-print("\nhighest dynamic power with the session closed")
-for power, name in sorted(leaves["closed"], reverse=True)[:10]:
-    print("%12.4g  %s" % (power, name))
-
-# registers whose output net carries no traced name, grouped by unit and by name with indices removed
-missing = {}
-patterns = {}
-for line in open("%s/full.unannotated" % out):
-    cell, name = line.split()
-    owner = unit_name(cell.replace("\\", "").split("/")[0]) if "/" in cell else "top"
-    missing[owner] = missing.get(owner, 0) + 1
-    pattern = re.sub(r"\[\d+\]", "[]", name)
-    patterns[pattern] = patterns.get(pattern, 0) + 1
-print("\nregister outputs not annotated, per unit: %s" %
-      ", ".join("%s %d" % item for item in sorted(missing.items(), key=lambda item: -item[1])))
-for pattern, count in sorted(patterns.items(), key=lambda item: -item[1])[:8]:
-    print("%8d  %s" % (count, pattern))
-
-ratio = sum(total["closed"][:2]) / sum(total["full"][:2])
-print("\nsession closed over full load: %.1f%% (requirement: at most %d%%) %s" %
+ratio = closed["dynamic"] / full["dynamic"]
+print("\nsession closed over full load, dynamic: %.2f%% (requirement: at most %d%%) %s" %
       (100 * ratio, 100 * LIMIT, "met" if ratio <= LIMIT else "not met"))
 sys.exit(0 if ratio <= LIMIT else 1)
