@@ -7,13 +7,21 @@ out=${1:-build/power}
 shift || true
 units=("$@")
 unit_root=${SYNTH_UNITS:?SYNTH_UNITS must name the unit netlists of make synth}
+alone=${POWER_ALONE:-}
 full_cycles=${POWER_FULL_CYCLES:-16000}
 closed_cycles=${POWER_CLOSED_CYCLES:-76800}
 platform=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7
 mkdir -p "$out"
 
 # The unit netlists come from make synth and are only read here, because a unit can take an
-# hour to synthesize. A unit without one stops the run.
+# hour to synthesize. A unit without one stops the run. POWER_ALONE names the units that are
+# measured alone, and only those need a netlist.
+if [ -n "$alone" ]; then
+  units=()
+  for unit in $alone; do
+    units+=("dfh_$unit")
+  done
+fi
 if [ ${#units[@]} -eq 0 ]; then
   echo "error: no units given"
   exit 1
@@ -31,7 +39,7 @@ if [ -n "$missing" ]; then
 fi
 
 # slow corner, rvt
-rm -rf "$out/lib" "$out/macros" "$out/glue"
+rm -rf "$out/lib" "$out/macros" "$out/glue" "$out/alone"
 mkdir -p "$out/lib" "$out/glue/views"
 libs=""
 for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
@@ -46,20 +54,22 @@ for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
 done
 
 # glue between the units, with the units as black boxes, stitched to the unit netlists
-blackboxes=""
+if [ -z "$alone" ]; then
+  blackboxes=""
+  for unit in "${units[@]}"; do
+    blackboxes="$blackboxes --blackboxed-module $unit"
+  done
+  echo "synthesizing the glue of $top"
+  mkdir -p "$out/glue/tmp"
+  TMPDIR="$out/glue/tmp" SYNTH_TOP="$top" SYNTH_LIST="$list" SYNTH_OUT="$out/glue" SYNTH_LIBS="$libs" \
+    SYNTH_READ_ARGS="$blackboxes" SYNTH_REUSE="" PLATFORM="$platform" \
+    yosys -q -l "$out/glue/synth.log" -c syn/synth.tcl > /dev/null || { echo "error: synthesis of the glue failed"; exit 1; }
+  rm -rf "$out/glue/tmp"
+  perl -0pe 's/\n(  \S+) #\(\n.*?\n  \) (\S+ \()/\n$1 $2/gs' "$out/glue/$top.v" > "$out/$top.v"
+  cp "$out/glue"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
+fi
 for unit in "${units[@]}"; do
-  blackboxes="$blackboxes --blackboxed-module $unit"
-done
-echo "synthesizing the glue of $top"
-mkdir -p "$out/glue/tmp"
-TMPDIR="$out/glue/tmp" SYNTH_TOP="$top" SYNTH_LIST="$list" SYNTH_OUT="$out/glue" SYNTH_LIBS="$libs" \
-  SYNTH_READ_ARGS="$blackboxes" SYNTH_REUSE="" PLATFORM="$platform" \
-  yosys -q -l "$out/glue/synth.log" -c syn/synth.tcl > /dev/null || { echo "error: synthesis of the glue failed"; exit 1; }
-rm -rf "$out/glue/tmp"
-perl -0pe 's/\n(  \S+) #\(\n.*?\n  \) (\S+ \()/\n$1 $2/gs' "$out/glue/$top.v" > "$out/$top.v"
-cp "$out/glue"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
-for unit in "${units[@]}"; do
-  cat "$unit_root/$unit/$unit.v" >> "$out/$top.v"
+  [ -n "$alone" ] || cat "$unit_root/$unit/$unit.v" >> "$out/$top.v"
   cp "$unit_root/$unit"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
 done
 
@@ -98,25 +108,48 @@ simulate() {
   cat "$out/$workload.run.log"
 }
 
-# one workload after the other, because sta holds several gigabytes for the whole netlist
+# one report_power run, whose json report is the sign that it completed
 measure() {
-  local workload=$1
-  rm -f "$out/$workload.instances.json"
-  POWER_TOP="$top" POWER_SCOPE="" POWER_NETLIST="$out/$top.v" POWER_CELL_LIBS="$libs" POWER_MACRO_LIBS="$macro_libs" \
-    ACTIVITY="$out/$workload.activity" POWER_OUT="$out/$workload" \
-    /usr/bin/time -v -o "$out/$workload.time" sta -no_init -no_splash -exit syn/power.tcl \
-    2>&1 | grep -v STA-1212 > "$out/$workload.power.log" || true
-  grep -E '^(annotation|unit |traced|error)' "$out/$workload.power.log" || true
-  echo "$workload: sta $(awk -F': ' '/Elapsed/ {print $2}' "$out/$workload.time"),\
- $(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$out/$workload.time") GB peak"
-  if [ ! -s "$out/$workload.instances.json" ]; then
-    echo "error: report_power of the $workload workload did not complete, see $out/$workload.power.log"
+  local workload=$1 module=$2 scope=$3 netlist=$4 result=$5
+  rm -f "$result.instances.json"
+  POWER_TOP="$module" POWER_SCOPE="$scope" POWER_NETLIST="$netlist" POWER_CELL_LIBS="$libs" \
+    POWER_MACRO_LIBS="$macro_libs" ACTIVITY="$out/$workload.activity" POWER_OUT="$result" \
+    /usr/bin/time -v -o "$result.time" sta -no_init -no_splash -exit syn/power.tcl 2>&1 \
+    | grep -v STA-1212 > "$result.power.log" || true
+  grep -E '^(annotation|unit |error)' "$result.power.log" || true
+  echo "$workload ${scope:-$top}: sta $(awk -F': ' '/Elapsed/ {print $2}' "$result.time"),\
+ $(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$result.time") GB peak"
+  if [ ! -s "$result.instances.json" ]; then
+    echo "error: report_power of the $workload workload did not complete, see $result.power.log"
     return 1
   fi
 }
 
 simulate full "$full_cycles"
 simulate closed "$closed_cycles"
-measure full
-measure closed
-python3 dv/power/summary.py "$out"
+
+# The whole block, one workload after the other, because sta holds several gigabytes for it. A
+# unit alone is measured in each of its instances, with its inputs and clock from the trace.
+if [ -z "$alone" ]; then
+  for workload in full closed; do
+    measure "$workload" "$top" "" "$out/$top.v" "$out/$workload"
+  done
+  python3 dv/power/summary.py "$out"
+else
+  mkdir -p "$out/alone"
+  for unit in "${units[@]}"; do
+    scopes=("u_${unit#dfh_}.")
+    if [ "$unit" = dfh_rx ]; then
+      scopes=()
+      for port in 0 1 2 3 4 5 6 7; do
+        scopes+=("g_port[$port].u_rx.")
+      done
+    fi
+    for scope in "${scopes[@]}"; do
+      for workload in full closed; do
+        measure "$workload" "$unit" "$scope" "$unit_root/$unit/$unit.v" "$out/alone/${scope%.}.$workload"
+      done
+    done
+  done
+  python3 dv/power/summary.py "$out" alone
+fi

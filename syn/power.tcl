@@ -8,7 +8,14 @@ foreach lib [concat $::env(POWER_CELL_LIBS) $::env(POWER_MACRO_LIBS)] {
 }
 read_verilog $::env(POWER_NETLIST)
 link_design $top
-read_sdc syn/dfh_top.sdc
+
+# A unit alone is clocked by a gated clock of the block, whose traced activity OpenSTA would not
+# take on a clock port, so its clock is virtual and the port is annotated as an input.
+if {$scope eq ""} {
+  read_sdc syn/dfh_top.sdc
+} else {
+  create_clock -name core_clock -period 2604
+}
 
 # activity per bit from the workload, as toggles per clock cycle and time high
 set activity [dict create]
@@ -42,15 +49,18 @@ proc rtl_name {object} {
   return [string map {/ . \\ {}} [get_full_name $object]]
 }
 
-# the unit of a pin, or top for the glue between the units
+# the unit instance of a pin, or glue for the logic between the units
 proc unit_of {pin} {
-  global top
-  set name [string map {\\ {}} [get_full_name $pin]]
-  set path [split $name /]
-  if {[llength $path] < 3} {
-    return $top
+  global scope
+  set path [split [string map {\\ {}} [get_full_name $pin]] /]
+  if {$scope ne ""} {
+    set instance [string trimright $scope .]
+  } elseif {[llength $path] < 3} {
+    return glue
+  } else {
+    set instance [lindex $path 0]
   }
-  return [regsub {^g_port\[(\d+)\]\.(\w+)$} [lindex $path 0] {\2[\1]}]
+  return [regsub {^g_port\[(\d+)\]\.(\w+)$} $instance {\2[\1]}]
 }
 
 set failures 0
@@ -61,11 +71,10 @@ proc fail {kind pin} {
   incr failures
 }
 
-# Data inputs by their port name, or by their name in the unit scope for a unit alone. OpenSTA
-# keeps the clock activity on the pins of the clock port, so a unit alone runs its clock freely.
+# data inputs by their port name, or by their name in the unit scope for a unit alone
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {$name eq "i_clk"} {
+  if {$name eq "i_clk" && $scope eq ""} {
     continue
   }
   set key [expr {$scope eq "" ? "port:$name" : "net:$name"}]

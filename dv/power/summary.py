@@ -1,10 +1,12 @@
 import json
+import os
 import re
 import sys
 
 # dynamic power is internal plus switching, leakage is given apart
 
 out = sys.argv[1]
+alone = len(sys.argv) > 2 and sys.argv[2] == "alone"
 LIMIT = 0.10
 WORKLOADS = ("full", "closed")
 BANK = re.compile(r"^u_buf/g_bank\[(\d+)\]\.")
@@ -57,7 +59,7 @@ def split(entries, macros, duty):
     units = {}
     for entry in entries:
         name = entry["name"]
-        owner = unit_name(name.split("/")[0]) if "/" in name else "top"
+        owner = unit_name(name.split("/")[0]) if "/" in name or name in parents else "glue"
         unit = units.setdefault(owner, {"dynamic": 0.0, "leakage": 0.0, "ram": 0.0, "ram_leakage": 0.0})
         dynamic = entry["internal"] + entry["switching"]
         if name in macros:
@@ -91,22 +93,50 @@ def annotation(path):
     return rows
 
 
-units = {}
+# A unit measured alone has no instance of its own in the report, so one is made from the sum of
+# its cells, and its cells are put beneath it as in the block.
+def nest(label, entries):
+    parent = {"name": label}
+    for kind in ("internal", "switching", "leakage"):
+        parent[kind] = sum(entry[kind] for entry in entries)
+    return [parent] + [dict(entry, name="%s/%s" % (label, entry["name"])) for entry in entries]
+
+
+def results():
+    if not alone:
+        return [("", "%s/%%s" % out)]
+    labels = sorted({name[:-len(".full.instances.json")] for name in os.listdir("%s/alone" % out)
+                     if name.endswith(".full.instances.json")})
+    if not labels:
+        fail("no unit was measured alone in %s/alone" % out)
+    return [(label, "%s/alone/%s.%%s" % (out, label)) for label in labels]
+
+
+units = {workload: {} for workload in WORKLOADS}
+logs = {workload: [] for workload in WORKLOADS}
 for workload in WORKLOADS:
-    macros = set()
-    with open("%s/%s.macros" % (out, workload)) as listing:
-        for line in listing:
-            fields = line.split()
-            if len(fields) != 2:
-                fail("%s/%s.macros: unparsed line: %s" % (out, workload, line.strip()))
-            macros.add(fields[0].replace("\\", ""))
     duty = sleep_duty("%s/%s.activity" % (out, workload))
-    units[workload] = split(load("%s/%s.instances.json" % (out, workload)), macros, duty)
+    for label, pattern in results():
+        macros = set()
+        with open(pattern % (workload + ".macros")) as listing:
+            for line in listing:
+                fields = line.split()
+                if len(fields) != 2:
+                    fail("%s: unparsed line: %s" % (pattern % (workload + ".macros"), line.strip()))
+                name = fields[0].replace("\\", "")
+                macros.add("%s/%s" % (label, name) if label else name)
+        entries = load(pattern % (workload + ".instances.json"))
+        if label:
+            entries = nest(label, entries)
+        units[workload].update(split(entries, macros, duty))
+        logs[workload].append(pattern % (workload + ".power.log"))
 
 # Pins per unit by the origin of their activity. Register and macro outputs must come from the
 # trace, and no pin may be left to a default.
 for workload in WORKLOADS:
-    rows = annotation("%s/%s.power.log" % (out, workload))
+    rows = {}
+    for log in logs[workload]:
+        rows.update(annotation(log))
     print("%s, cell outputs by the origin of their activity" % workload)
     print("  %-10s %-8s" % ("unit", "pins") + "".join("%11s" % origin for origin in ORIGINS + ("other",)))
     for (unit, group), row in sorted(rows.items()):
@@ -135,11 +165,15 @@ for name in names:
                                                           1e3 * full["leakage"], 1e3 * closed["leakage"],
                                                           100 * share))
 full, closed = total["full"], total["closed"]
-print("%-10s %12.3f %12.4f %12.3f %12.3f %11.1f%%" % ("block", 1e3 * full["dynamic"], 1e3 * closed["dynamic"],
+print("%-10s %12.3f %12.4f %12.3f %12.3f %11.1f%%" % ("sum" if alone else "block", 1e3 * full["dynamic"], 1e3 * closed["dynamic"],
                                                       1e3 * full["leakage"], 1e3 * closed["leakage"],
                                                       100 * full["ram"] / full["dynamic"]))
 
 ratio = closed["dynamic"] / full["dynamic"]
+if alone:
+    print("\nsession closed over full load, dynamic, units alone without the glue and the nets between "
+          "them: %.2f%%" % (100 * ratio))
+    sys.exit(0)
 print("\nsession closed over full load, dynamic: %.2f%% (requirement: at most %d%%) %s" %
       (100 * ratio, 100 * LIMIT, "met" if ratio <= LIMIT else "not met"))
 sys.exit(0 if ratio <= LIMIT else 1)
