@@ -39,7 +39,7 @@ if [ -n "$missing" ]; then
 fi
 
 # slow corner, rvt
-rm -rf "$out/lib" "$out/macros" "$out/glue" "$out/alone"
+rm -rf "$out/lib" "$out/macros" "$out/glue"
 mkdir -p "$out/lib" "$out/glue/views"
 libs=""
 for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
@@ -108,10 +108,16 @@ simulate() {
   cat "$out/$workload.run.log"
 }
 
-# one report_power run, whose json report is the sign that it completed
+# One report_power run, whose json report is the sign that it completed. A unit alone keeps its
+# report while its netlist, the activity and the power scripts are unchanged.
 measure() {
-  local workload=$1 module=$2 scope=$3 netlist=$4 result=$5
-  rm -f "$result.instances.json"
+  local workload=$1 module=$2 scope=$3 netlist=$4 result=$5 key
+  key=$(stat -c '%n %Y' "$netlist" "$out/$workload.activity" syn/power.tcl syn/macro_power.py | md5sum)
+  if [ -n "$scope" ] && [ -s "$result.instances.json" ] && [ "$(cat "$result.key" 2> /dev/null)" = "$key" ]; then
+    echo "$workload $scope: report kept from the last run"
+    return 0
+  fi
+  rm -f "$result.instances.json" "$result.key"
   POWER_TOP="$module" POWER_SCOPE="$scope" POWER_NETLIST="$netlist" POWER_CELL_LIBS="$libs" \
     POWER_MACRO_LIBS="$macro_libs" ACTIVITY="$out/$workload.activity" POWER_OUT="$result" \
     /usr/bin/time -v -o "$result.time" sta -no_init -no_splash -exit syn/power.tcl 2>&1 \
@@ -123,6 +129,7 @@ measure() {
     echo "error: report_power of the $workload workload did not complete, see $result.power.log"
     return 1
   fi
+  echo "$key" > "$result.key"
 }
 
 simulate full "$full_cycles"
@@ -137,6 +144,7 @@ if [ -z "$alone" ]; then
   python3 dv/power/summary.py "$out"
 else
   mkdir -p "$out/alone"
+  labels=()
   for unit in "${units[@]}"; do
     scopes=("u_${unit#dfh_}.")
     if [ "$unit" = dfh_rx ]; then
@@ -146,10 +154,11 @@ else
       done
     fi
     for scope in "${scopes[@]}"; do
+      labels+=("${scope%.}")
       for workload in full closed; do
         measure "$workload" "$unit" "$scope" "$unit_root/$unit/$unit.v" "$out/alone/${scope%.}.$workload"
       done
     done
   done
-  python3 dv/power/summary.py "$out" alone
+  python3 dv/power/summary.py "$out" "${labels[@]}"
 fi

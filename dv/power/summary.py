@@ -1,12 +1,11 @@
 import json
-import os
 import re
 import sys
 
 # dynamic power is internal plus switching, leakage is given apart
 
 out = sys.argv[1]
-alone = len(sys.argv) > 2 and sys.argv[2] == "alone"
+alone = sys.argv[2:]
 LIMIT = 0.10
 WORKLOADS = ("full", "closed")
 BANK = re.compile(r"^u_buf/g_bank\[(\d+)\]\.")
@@ -105,11 +104,7 @@ def nest(label, entries):
 def results():
     if not alone:
         return [("", "%s/%%s" % out)]
-    labels = sorted({name[:-len(".full.instances.json")] for name in os.listdir("%s/alone" % out)
-                     if name.endswith(".full.instances.json")})
-    if not labels:
-        fail("no unit was measured alone in %s/alone" % out)
-    return [(label, "%s/alone/%s.%%s" % (out, label)) for label in labels]
+    return [(label, "%s/alone/%s.%%s" % (out, label)) for label in alone]
 
 
 units = {workload: {} for workload in WORKLOADS}
