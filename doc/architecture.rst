@@ -865,7 +865,9 @@ whatever its size.
      - no leakage, because a bank sleeps only while it holds no cell, so its
        contents need not be kept
 
-A bank of 4,096 x 512 bits thus costs 37.7 pJ per read, 18.8 pJ for each of its two lanes in
+The power views also give the read data the state of a flop clocked by
+``i_clk``, because OpenSTA takes no activity annotation on an output that has
+no function. A bank of 4,096 x 512 bits thus costs 37.7 pJ per read, 18.8 pJ for each of its two lanes in
 a write and 3.38 mW of leakage while awake. The sleep state does not reach
 the macro pins, so ``make power`` takes it from the time each ``bank_sleep``
 bit was high in the workload and removes that share of the bank's leakage.

@@ -1089,13 +1089,74 @@ A workload counts only when the driver finds that it did what it claims, and
   per message, and the traced window holds records, write beats, requests and
   replies.
 
-``make power`` on this build measured 31.78 mW at full load and 1.653 mW with
-the session closed, 5.2% against the specification's limit of 10% (ASAP7 slow
-corner, memory macros not modelled). The netlists of ``dfh_gap`` and
-``dfh_rcv`` in that run were those of their flop-table versions (948,163 and
-780,435 cells). With the session closed, ``dfh_rcv`` (0.72 mW), ``dfh_dma``
-(0.31 mW, its ring interrupt timer) and ``dfh_seq`` (0.20 mW) take most of the
-power.
+Power measurement
+~~~~~~~~~~~~~~~~~
+
+``make power`` reads the unit netlists that ``make synth`` or
+``make synth-<unit>`` left in ``build/synth/units`` and synthesizes only the
+glue between them, with the units as black boxes, before it stitches the
+netlists as ``make synth`` does. A unit without a finished netlist stops the
+run. OpenSTA reads the ASAP7 RVT cells of the slow corner and the power views
+of the RAM macros (``doc/architecture.rst``). Dynamic power is internal plus
+switching power. Leakage is given apart, less the share of each buffer bank
+for the time its ``bank_sleep`` bit was high.
+
+The driver traces every signal of the RTL, the rows of RAM wrappers of up to
+4,096 bits included, because those wrappers stay flops.
+``dv/power/activity.py`` reduces each VCD to toggles per cycle and time high
+per bit and drops the rows of the larger wrappers, which sit inside macros.
+The activity of a workload is kept while the driver binary and the window are
+unchanged. ``syn/power.tcl`` annotates the netlist as follows, and OpenSTA
+propagates the rest of the logic from it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell output
+     - Activity
+   * - Data input of the block
+     - its port in the trace
+   * - Any cell output whose net carries a traced name (register, latch and
+       macro outputs, gated clocks, named nets between gates)
+     - that name in the trace
+   * - Register bit that synthesis renumbered
+     - the busiest traced bit of its vector
+   * - Register on a traced clock that never ticked in the window
+     - none
+   * - Register with no RTL name (the address copies that Yosys makes of a
+       small memory read at several places)
+     - the mean traced activity of the registers on its clock net
+   * - Tie cell
+     - none, at its level
+
+OpenSTA would give a tie cell the default activity of an input, propagate a
+register that has no annotation from its data input as if its clock ran, and
+leave a clock behind a gate at the full clock rate. The run therefore fails
+when a data input, a register, latch or macro output or a gated clock has no
+activity from the trace, when any cell output is left without activity, when
+a workload leaves no VCD and when a report line does not parse. Before the
+table it prints, per unit, the cell outputs of registers, macros and logic by
+the origin of their activity.
+
+With ``POWER_ALONE`` set to a list of units, for example
+``make power POWER_ALONE="out buf"``, each instance of those units is
+measured alone inside the traces of the block, and only their netlists are
+needed. The clock of a unit alone is a virtual clock, and its clock port is
+annotated as an input from the traced gated clock. OpenSTA counts no switching
+power on a net driven by a port, so these figures leave out the unit's input
+nets (its clock net included) and the glue, and they give no verdict on the
+requirement. A unit alone keeps its report while its netlist, the activity and
+the power scripts are unchanged.
+
+Runs before this build read the macros as empty modules and annotated only
+registers, latches and gated clocks. The read data of every macro then took
+OpenSTA's default input activity (0.1 toggles per cycle, duty 0.5) whatever
+the unit's clock did, and so did the net of every tie cell. This is where the
+power of ``dfh_rcv`` with its clock stopped came from. On the ``dfh_rcv``
+netlist of this build and the closed-session trace, with every register
+traced or held still in both, the earlier annotation gives 0.113 mW and the
+present one 0.0002 mW. The flop-table netlist behind the earlier 0.72 mW is
+no longer available, so its share could not be split further.
 
 Running
 -------
