@@ -1148,6 +1148,119 @@ nets (its clock net included) and the glue, and they give no verdict on the
 requirement. A unit alone keeps its report while its netlist, the activity and
 the power scripts are unchanged.
 
+Power results
+~~~~~~~~~~~~~
+
+``make power`` on the whole block was not run on this build, because the last
+unit netlists arrived too late for its two OpenSTA runs of about half an hour
+each. Every unit was measured alone with
+``make power POWER_ALONE="rx lkp hdr seq gap out dma csr buf rcv pmu"`` on the
+netlists of this build (``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``, ``dfh_csr``,
+``dfh_pmu`` and ``dfh_dma`` from ``make synth-<unit>``, the others from
+``make synth``). Every register and macro output was annotated
+from the trace. In the full load 5,451 register outputs with no RTL name took
+the mean of their clock net (533 in each ``dfh_rx``, 1,166 in ``dfh_rcv``),
+and with the session closed all but those of ports 0 and 1 of ``dfh_rx``,
+``dfh_gap`` and ``dfh_out`` were held still. Figures are in mW
+at the ASAP7 slow corner, the RAM share is that of the macros in the unit's
+full-load dynamic power, and leakage is less the sleeping banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full load
+     - Session closed
+     - Leakage, full load
+     - Leakage, session closed
+     - RAM share
+   * - ``dfh_dma``
+     - 29.99
+     - 0.0000
+     - 0.52
+     - 0.56
+     - 61.5%
+   * - ``dfh_seq``
+     - 28.94
+     - 0.0538
+     - 1.48
+     - 1.49
+     - 70.8%
+   * - ``dfh_out``
+     - 14.47
+     - 0.0154
+     - 0.67
+     - 0.71
+     - 1.5%
+   * - ``dfh_buf``
+     - 7.36
+     - 0.0124
+     - 7.69
+     - 7.73
+     - 2.2%
+   * - ``dfh_lkp``
+     - 7.01
+     - 0.0161
+     - 0.41
+     - 0.43
+     - 35.4%
+   * - ``dfh_gap``
+     - 6.73
+     - 0.0482
+     - 1.34
+     - 1.35
+     - 45.6%
+   * - ``dfh_hdr``
+     - 4.84
+     - 0.0097
+     - 0.29
+     - 0.29
+     - 62.7%
+   * - ``dfh_csr``
+     - 4.79
+     - 0.0088
+     - 0.58
+     - 0.58
+     - 42.2%
+   * - ``dfh_rx``, ports 0 and 1, each
+     - 4.59 to 4.63
+     - 0.417 to 0.419
+     - 0.41
+     - 0.43
+     - 2.6% to 2.7%
+   * - ``dfh_rx``, ports 2 to 7, each
+     - 4.59 to 4.65
+     - 0.0015
+     - 0.41
+     - 0.43
+     - 2.5% to 2.7%
+   * - ``dfh_rcv``
+     - 4.01
+     - 0.0002
+     - 0.75
+     - 0.76
+     - 1.1%
+   * - ``dfh_pmu``
+     - 0.18
+     - 0.0371
+     - 0.01
+     - 0.01
+     - 0
+   * - Sum of the units
+     - 145.24
+     - 1.046
+     - 17.03
+     - 17.35
+     - 35.1%
+
+The units alone give 0.72% with the session closed over full load, without
+the glue, the gated clock nets and the other nets between the units, so this
+is no verdict on the specification's limit of 10%. Buffer banks 2 to 7 were
+asleep in both windows, which removes 20.3 mW of leakage. With the session
+closed, ports 0 and 1 of ``dfh_rx`` take most of the power (0.42 mW each),
+while their 533 registers with no RTL name take the mean activity of their
+clock net. How much of it is real was not analysed.
+
 Runs before this build read the macros as empty modules and annotated only
 registers, latches and gated clocks. The read data of every macro then took
 OpenSTA's default input activity (0.1 toggles per cycle, duty 0.5) whatever
