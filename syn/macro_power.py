@@ -3,9 +3,7 @@ import os
 import re
 import sys
 
-# Copies of the macro Liberty views of syn/macros.py with access energy and leakage added, scaled
-# from the ASAP7 platform views as doc/architecture.rst states. The views that synthesis keys its
-# netlist reuse on stay as they are.
+# make synth keys its netlist reuse on syn/macros.py, so the power data goes into copies of its views
 ACCESS_ENERGY = 2 * 1.345
 ACCESS_BITS = 64
 LEAKAGE_PER_BIT = 128.9 / (2048 * 39)
