@@ -1123,8 +1123,7 @@ propagates the rest of the logic from it:
      - the busiest traced bit of its vector
    * - Register on a traced clock that never ticked in the window
      - none
-   * - Register with no RTL name (the address copies that Yosys makes of a
-       small memory read at several places)
+   * - Register to which synthesis left no RTL name
      - the mean traced activity of the registers on its clock net
    * - Tie cell
      - none, at its level

@@ -152,10 +152,9 @@ foreach cell [all_registers -cells] {
   }
 }
 
-# Synthesis leaves a few registers with no rtl name at all (address copies of small memories
-# that are read at several places). Each takes the mean traced activity of the registers on its
-# clock net, and any other would be propagated from its data input as if its clock ran, so it
-# fails the run.
+# Synthesis leaves some registers with no rtl name at all. Each takes the mean traced activity of
+# the registers on its clock net, and any other would be propagated from its data input as if its
+# clock ran, so it fails the run.
 foreach {pin kind clock} $unmatched {
   if {![dict exists $clock_sums $clock]} {
     fail $kind $pin
