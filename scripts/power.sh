@@ -73,9 +73,12 @@ for unit in "${units[@]}"; do
   cp "$unit_root/$unit"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
 done
 
-# macro views with access energy and leakage
-python3 syn/macro_power.py "$out/glue/views" "$out/macros" | tee "$out/macro_power.txt"
-macro_libs=$(ls "$out"/macros/*.lib | tr '\n' ' ')
+# macro views with access energy and leakage, which a unit alone may lack
+macro_libs=""
+if [ -z "$alone" ] || ls "$out"/glue/views/*.lib > /dev/null 2>&1; then
+  python3 syn/macro_power.py "$out/glue/views" "$out/macros" | tee "$out/macro_power.txt"
+  macro_libs=$(ls "$out"/macros/*.lib | tr '\n' ' ')
+fi
 
 # workload driver around the rtl, tracing every signal, flop tables and small ram wrappers included
 echo "building the workload driver"
