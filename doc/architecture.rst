@@ -568,12 +568,15 @@ builder read.
        registers are captured.
    * - ``BUILD_PREP``, ``BUILD_SPAN``
      - 2
-     - The start sequence and the remaining span. The template row is read
-       from ``BUILD_SPAN`` on.
+     - The start sequence, the remaining span and the cursor after a full
+       request. The frame length, the beat count and the pseudo-header range
+       are taken from the session registers. The template row is read from
+       ``BUILD_SPAN`` on.
    * - ``BUILD_DECIDE``
      - 1
-     - Token, count, acknowledgement and requeue. The IHL is taken from the
-       row, giving the UDP offset.
+     - Token, count, acknowledgement, requeue and cursor write. The IHL is
+       taken from the row, giving the IPv4 header end, the UDP offset and the
+       UDP length.
    * - ``BUILD_SCAN``
      - 1 to 4
      - One beat a cycle with its fields inserted and both checksum fields zero.
@@ -600,11 +603,19 @@ lanes that lie in the field's range. The IPv4 total length and header checksum
 are placed as one 16-byte field at ``ip_offset``, and the UDP source port,
 length and checksum as one at the UDP offset.
 
-The IPv4 header sum and the UDP sum are plain 24-bit sums over the beats. The
-UDP sum starts with the protocol and UDP length and takes the pseudo-header
-addresses byte by byte. At an odd ``ip_offset`` those words straddle the even
-word grid of the frame, so each of their bytes is weighted by the parity of
-its position against that of ``ip_offset``.
+The IPv4 header sum and the UDP sum are one's-complement sums held in
+carry-save form, as a pair of 16-bit words whose carry out of bit 15 is
+rotated into bit 0. Each scanned beat is registered with its word and byte
+selects, and in the next cycle its eight words and eight pseudo-header terms
+are merged into the pairs by a tree of carry-save adders, so no carry ripples
+through a sum before ``BUILD_FOLD``. There the pair is added with its
+end-around carry and complemented. The pair is zero only when every term was
+zero, so the result matches that of a plain sum folded to 16 bits.
+
+The UDP pair starts with the protocol and UDP length and takes the
+pseudo-header addresses byte by byte. At an odd ``ip_offset`` those words
+straddle the even word grid of the frame, so the two bytes of each frame word
+in the pseudo-header swap places before they are summed.
 
 Recovery engine clock
 ---------------------

@@ -45,7 +45,6 @@ module dfh_rcv_build
 
   localparam int BEAT_BYTES = REQ_DATA_W / 8;
   localparam int BEAT_WORDS = BEAT_BYTES / 2;
-  localparam int SUM_W = 24;
   localparam int POS_W = FRAME_LEN_W;
   localparam logic [15:0] PROTOCOL_UDP = 16'd17;
 
@@ -82,7 +81,9 @@ module dfh_rcv_build
   logic [SEQ_W-1:0] cursor_r;
   logic [SEQ_W-1:0] seq_r;
   logic [SEQ_W-1:0] remaining_r;
+  logic [SEQ_W-1:0] limit_r;
   logic more_r;
+  logic [31:0] max_count_r;
   logic [31:0] count_r;
 
   // job intake
@@ -170,10 +171,12 @@ module dfh_rcv_build
   logic defer;
   logic [31:0] max_count;
   logic [31:0] count;
+  logic short_span;
 
   always_comb begin
     max_count = (cfg_r.max_count == '0) ? 32'd1 : cfg_r.max_count;
-    count = (remaining_r < SEQ_W'(max_count)) ? 32'(remaining_r) : max_count;
+    short_span = (remaining_r < SEQ_W'(max_count_r));
+    count = short_span ? 32'(remaining_r) : max_count_r;
     drop = !i_rec_valid[record_r] || !i_rec_want[record_r];
     finish = !drop && (!cfg_r.enable || !more_r);
     defer = !drop && !finish && !token_ok;
@@ -191,7 +194,7 @@ module dfh_rcv_build
     o_requeue_valid = 1'b0;
     o_requeue = record_r;
     cursor_wr_en = 1'b0;
-    cursor_wr_data = seq_r + SEQ_W'(count);
+    cursor_wr_data = short_span ? bounds_r.end_seq : limit_r;
     if (take && !take_live) begin
       o_job_ack = '{
           valid: 1'b1,
@@ -228,21 +231,43 @@ module dfh_rcv_build
     end
   end
 
-  // frame geometry
-  logic [FRAME_LEN_W-1:0] len;
+  // frame geometry, taken from the session registers ahead of the beats
+  logic [FRAME_LEN_W-1:0] template_len;
   logic [POS_W-1:0] ip_offset;
-  logic [5:0] ip_len_r;
+  logic [POS_W:0] pseudo_start;
+  logic [POS_W:0] pseudo_end;
+  logic [FRAME_LEN_W-1:0] len_r;
+  logic [15:0] total_len_r;
+  logic [BEATS_W-1:0] last_beat_r;
+  logic [POS_W:0] pseudo_start_r;
+  logic [POS_W:0] pseudo_end_r;
+  logic [POS_W:0] ip_end_r;
   logic [POS_W-1:0] udp_offset_r;
-  logic [15:0] total_len;
-  logic [15:0] udp_len;
-  logic [BEATS_W-1:0] last_beat;
+  logic [15:0] udp_len_r;
 
-  assign len = (cfg_r.template_len > FRAME_LEN_W'(TEMPLATE_BYTES)) ? FRAME_LEN_W'(TEMPLATE_BYTES) :
-      ((cfg_r.template_len == '0) ? FRAME_LEN_W'(1) : cfg_r.template_len);
+  assign template_len = (cfg_r.template_len > FRAME_LEN_W'(TEMPLATE_BYTES)) ?
+      FRAME_LEN_W'(TEMPLATE_BYTES) : ((cfg_r.template_len == '0) ? FRAME_LEN_W'(1) :
+      cfg_r.template_len);
   assign ip_offset = POS_W'(cfg_r.ip_offset);
-  assign total_len = 16'(len) - 16'(ip_offset);
-  assign udp_len = 16'(len) - 16'(udp_offset_r);
-  assign last_beat = BEATS_W'((len - 1'b1) >> 4);
+
+  // a pseudo-header word from byte 63 reads as zero
+  always_comb begin
+    pseudo_start = (POS_W + 1)'(ip_offset) + (POS_W + 1)'(12);
+    pseudo_end   = pseudo_start + (POS_W + 1)'(8);
+    if (ip_offset[0] && (pseudo_end > (POS_W + 1)'(TEMPLATE_BYTES - 1))) begin
+      pseudo_end = (POS_W + 1)'(TEMPLATE_BYTES - 1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == BUILD_PREP) begin
+      len_r <= template_len;
+      total_len_r <= 16'(template_len) - 16'(ip_offset);
+      last_beat_r <= BEATS_W'((template_len - 1'b1) >> 4);
+      pseudo_start_r <= pseudo_start;
+      pseudo_end_r <= pseudo_end;
+    end
+  end
 
   // The template row is read again in every cycle in which its data is needed, because a register
   // access may read another row in a cycle without a builder read.
@@ -252,7 +277,7 @@ module dfh_rcv_build
   logic [BEATS_W-1:0] data_beat_r;
 
   assign scan_read = (state_r == BUILD_SPAN) || (state_r == BUILD_DECIDE) ||
-      ((state_r == BUILD_SCAN) && (data_beat_r != last_beat));
+      ((state_r == BUILD_SCAN) && (data_beat_r != last_beat_r));
   assign o_tpl_rd_en = scan_read || send_read;
   assign o_tpl_rd_session = info_r.session;
 
@@ -260,9 +285,12 @@ module dfh_rcv_build
   always_ff @(posedge i_clk) begin
     if (state_r == BUILD_DECIDE) begin
       logic [3:0] ihl;
+      logic [POS_W-1:0] udp_offset;
       ihl = i_tpl_data[8*cfg_r.ip_offset+:4];
-      ip_len_r <= {ihl, 2'b00};
-      udp_offset_r <= ip_offset + POS_W'({ihl, 2'b00});
+      udp_offset = ip_offset + POS_W'({ihl, 2'b00});
+      ip_end_r <= (POS_W + 1)'(ip_offset) + (POS_W + 1)'({ihl, 2'b00});
+      udp_offset_r <= udp_offset;
+      udp_len_r <= 16'(len_r) - 16'(udp_offset);
     end
   end
 
@@ -366,12 +394,12 @@ module dfh_rcv_build
       end
     end
     ip_bytes = '0;
-    {ip_bytes[2], ip_bytes[3]} = total_len;
+    {ip_bytes[2], ip_bytes[3]} = total_len_r;
     {ip_bytes[10], ip_bytes[11]} = ip_checksum_r;
     ip_mask = 16'h0C0C;
     udp_bytes = '0;
     {udp_bytes[0], udp_bytes[1]} = info_r.reply_port;
-    {udp_bytes[4], udp_bytes[5]} = udp_len;
+    {udp_bytes[4], udp_bytes[5]} = udp_len_r;
     {udp_bytes[6], udp_bytes[7]} = udp_checksum_r;
     udp_mask = 16'h00F3;
 
@@ -398,24 +426,49 @@ module dfh_rcv_build
       if (count_hit[index]) beat[index] = count_bytes[index];
       if (ip_hit[index]) beat[index] = ip_bytes[index];
       if (udp_hit[index]) beat[index] = udp_bytes[index];
-      beat_keep[index] = (POS_W'({data_beat_r, 4'(index)}) < len);
+      beat_keep[index] = (POS_W'({data_beat_r, 4'(index)}) < len_r);
       if (!beat_keep[index]) beat[index] = '0;
     end
   end
 
-  // checksum sums over the beats, one beat behind the scan
-  logic sum_valid_r;
-  logic [BEATS_W-1:0] sum_beat_r;
-  beat_t sum_data_r;
-  logic [SUM_W-1:0] ip_sum_r;
-  logic [SUM_W-1:0] udp_sum_r;
+  // Both sums are kept as a pair of 16-bit words in carry-save form, with the carry out of bit 15
+  // rotated into bit 0. That keeps the one's-complement sum without a carry chain, and the pair
+  // is zero only when every term was zero, as a plain sum would be.
+  typedef struct packed {
+    logic [15:0] sum;
+    logic [15:0] carry;
+  } pair_t;
 
-  // two end-around carries are enough for a sum below 2^24
-  function automatic logic [15:0] fold(input logic [SUM_W-1:0] sum);
-    logic [16:0] once;
-    once = 17'(sum[15:0]) + 17'(sum[SUM_W-1:16]);
-    return once[15:0] + 16'(once[16]);
+  function automatic pair_t compress(input logic [15:0] first, input logic [15:0] second,
+                                     input logic [15:0] third);
+    logic [15:0] majority;
+    majority = (first & second) | (first & third) | (second & third);
+    return '{sum: first ^ second ^ third, carry: {majority[14:0], majority[15]}};
   endfunction
+
+  function automatic pair_t merge(input pair_t left, input pair_t right);
+    pair_t partial;
+    partial = compress(left.sum, left.carry, right.sum);
+    return compress(partial.sum, partial.carry, right.carry);
+  endfunction
+
+  // end-around carry taken from the plain sum, so both adders run side by side
+  function automatic logic [15:0] fold(input pair_t pair);
+    logic [16:0] plain;
+    logic [15:0] raised;
+    plain  = 17'(pair.sum) + 17'(pair.carry);
+    raised = pair.sum + pair.carry + 16'd1;
+    return plain[16] ? raised : plain[15:0];
+  endfunction
+
+  // word and byte selects of each beat, registered with it
+  logic sum_valid_r;
+  beat_t sum_data_r;
+  logic [BEAT_WORDS-1:0] ip_word_r;
+  logic [BEAT_WORDS-1:0] udp_word_r;
+  logic [BEAT_BYTES-1:0] pseudo_byte_r;
+  pair_t ip_pair_r;
+  pair_t udp_pair_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -427,57 +480,68 @@ module dfh_rcv_build
 
   always_ff @(posedge i_clk) begin
     if (state_r == BUILD_SCAN) begin
-      sum_beat_r <= data_beat_r;
       sum_data_r <= beat;
+      for (int word = 0; word < BEAT_WORDS; word++) begin
+        logic [POS_W:0] at;
+        at = (POS_W + 1)'({data_beat_r, 4'(2 * word)});
+        ip_word_r[word]  <= (at >= (POS_W + 1)'(ip_offset)) && (at < ip_end_r);
+        udp_word_r[word] <= (at >= (POS_W + 1)'(udp_offset_r)) && (at < (POS_W + 1)'(len_r));
+      end
+      for (int index = 0; index < BEAT_BYTES; index++) begin
+        logic [POS_W:0] byte_at;
+        byte_at = (POS_W + 1)'({data_beat_r, 4'(index)});
+        pseudo_byte_r[index] <= (byte_at >= pseudo_start_r) && (byte_at < pseudo_end_r);
+      end
     end
   end
 
   // The pseudo-header words start at ip_offset + 12, so at an odd offset they straddle the even
-  // grid of the frame words. Each of their bytes is therefore weighted by its own parity against
-  // that of ip_offset, which keeps the plain sum of the pseudo-header words.
+  // grid of the frame words. Their bytes then swap places within each frame word, which keeps the
+  // plain sum of the pseudo-header words.
   always_ff @(posedge i_clk) begin
-    if (state_r == BUILD_DECIDE) begin
-      ip_sum_r  <= '0;
-      udp_sum_r <= '0;
+    if ((state_r == BUILD_SCAN) && (data_beat_r == '0)) begin
+      ip_pair_r  <= '0;
+      udp_pair_r <= '{sum: PROTOCOL_UDP, carry: udp_len_r};
     end else if (sum_valid_r) begin
-      logic [SUM_W-1:0] ip_terms;
-      logic [SUM_W-1:0] udp_terms;
-      logic [  POS_W:0] pseudo_start;
-      logic [  POS_W:0] pseudo_end;
-      pseudo_start = (POS_W + 1)'(ip_offset) + (POS_W + 1)'(12);
-      pseudo_end   = pseudo_start + (POS_W + 1)'(8);
-      // a pseudo-header word from byte 63 reads as zero
-      if (ip_offset[0] && (pseudo_end > (POS_W + 1)'(TEMPLATE_BYTES - 1))) begin
-        pseudo_end = (POS_W + 1)'(TEMPLATE_BYTES - 1);
-      end
-      ip_terms  = '0;
-      udp_terms = (sum_beat_r == '0) ? (SUM_W'(PROTOCOL_UDP) + SUM_W'(udp_len)) : '0;
+      pair_t [BEAT_WORDS/2-1:0] ip_level;
+      pair_t [  BEAT_WORDS-1:0] udp_level;
+
+      // terms of the beat
       for (int word = 0; word < BEAT_WORDS; word++) begin
-        logic [POS_W:0] at;
+        logic [ 7:0] high;
+        logic [ 7:0] low;
         logic [15:0] value;
-        at = (POS_W + 1)'({sum_beat_r, 4'(2 * word)});
-        value = {sum_data_r[2*word], sum_data_r[2*word+1]};
-        if ((at >= (POS_W + 1)'(ip_offset)) &&
-            (at < (POS_W + 1)'(ip_offset) + (POS_W + 1)'(ip_len_r))) begin
-          ip_terms = ip_terms + SUM_W'(value);
-        end
-        if ((at >= (POS_W + 1)'(udp_offset_r)) && (at < (POS_W + 1)'(len))) begin
-          udp_terms = udp_terms + SUM_W'(value);
-        end
-        for (int half = 0; half < 2; half++) begin
-          logic [POS_W:0] byte_at;
-          byte_at = at + (POS_W + 1)'(half);
-          if ((byte_at >= pseudo_start) && (byte_at < pseudo_end)) begin
-            if ((half == 0) != ip_offset[0]) begin
-              udp_terms = udp_terms + SUM_W'({sum_data_r[2*word+half], 8'h00});
-            end else begin
-              udp_terms = udp_terms + SUM_W'(sum_data_r[2*word+half]);
-            end
-          end
+        logic [15:0] pseudo;
+        high = sum_data_r[2*word];
+        low = sum_data_r[2*word+1];
+        value = {high, low};
+        high = pseudo_byte_r[2*word] ? high : '0;
+        low = pseudo_byte_r[2*word+1] ? low : '0;
+        pseudo = ip_offset[0] ? {low, high} : {high, low};
+        udp_level[word] = '{sum: udp_word_r[word] ? value : '0, carry: pseudo};
+        if (word % 2 == 0) begin
+          ip_level[word/2].sum = ip_word_r[word] ? value : '0;
+        end else begin
+          ip_level[word/2].carry = ip_word_r[word] ? value : '0;
         end
       end
-      ip_sum_r  <= ip_sum_r + ip_terms;
-      udp_sum_r <= udp_sum_r + udp_terms;
+
+      // pair tree
+      for (int round = 0; round < 2; round++) begin
+        for (int index = 0; index < (BEAT_WORDS / 4) >> round; index++) begin
+          ip_level[index<<(round+1)] =
+              merge(ip_level[index<<(round+1)], ip_level[(index<<(round+1))+(1<<round)]);
+        end
+      end
+      for (int round = 0; round < 3; round++) begin
+        for (int index = 0; index < (BEAT_WORDS / 2) >> round; index++) begin
+          udp_level[index<<(round+1)] =
+              merge(udp_level[index<<(round+1)], udp_level[(index<<(round+1))+(1<<round)]);
+        end
+      end
+
+      ip_pair_r  <= merge(ip_pair_r, ip_level[0]);
+      udp_pair_r <= merge(udp_pair_r, udp_level[0]);
     end
   end
 
@@ -486,9 +550,9 @@ module dfh_rcv_build
       ip_checksum_r  <= '0;
       udp_checksum_r <= '0;
     end else if (state_r == BUILD_FOLD) begin
-      ip_checksum_r  <= ~fold(ip_sum_r);
+      ip_checksum_r  <= ~fold(ip_pair_r);
       // a computed zero is sent as all ones, since zero means no checksum
-      udp_checksum_r <= (fold(udp_sum_r) == '1) ? '1 : ~fold(udp_sum_r);
+      udp_checksum_r <= (fold(udp_pair_r) == '1) ? '1 : ~fold(udp_pair_r);
     end
   end
 
@@ -507,7 +571,7 @@ module dfh_rcv_build
   assign req_push = '{
           data: beat,
           keep: beat_keep,
-          last: (data_beat_r == last_beat),
+          last: (data_beat_r == last_beat_r),
           dest: cfg_r.egress_port
       };
 
@@ -545,10 +609,12 @@ module dfh_rcv_build
       end
       BUILD_PREP: begin
         seq_r <= (restart_r || (cursor_r < bounds_r.start)) ? bounds_r.start : cursor_r;
+        max_count_r <= max_count;
       end
       BUILD_SPAN: begin
         more_r <= (bounds_r.end_seq > seq_r);
         remaining_r <= bounds_r.end_seq - seq_r;
+        limit_r <= seq_r + SEQ_W'(max_count_r);
       end
       BUILD_DECIDE: begin
         count_r <= count;
@@ -582,7 +648,7 @@ module dfh_rcv_build
           data_beat_r <= '0;
         end
         BUILD_SCAN: begin
-          if (data_beat_r == last_beat) begin
+          if (data_beat_r == last_beat_r) begin
             state_r <= BUILD_SUM;
           end else begin
             data_beat_r <= data_beat_r + 1'b1;
@@ -594,7 +660,7 @@ module dfh_rcv_build
         end
         BUILD_FOLD, BUILD_SEND: begin
           // the last beat is placed from the ram in the first idle cycle
-          if (send_read && (read_beat_r == last_beat)) begin
+          if (send_read && (read_beat_r == last_beat_r)) begin
             state_r <= BUILD_IDLE;
           end else begin
             state_r <= BUILD_SEND;
