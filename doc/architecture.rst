@@ -617,6 +617,12 @@ pseudo-header addresses byte by byte. At an odd ``ip_offset`` those words
 straddle the even word grid of the frame, so the two bytes of each frame word
 in the pseudo-header swap places before they are summed.
 
+Synthesized alone by ``scripts/synth.sh dfh_rcv_build`` with the list of
+``dv/rcv/tb.f`` and 520 ps on its ports, the builder has 25,311 cells and a
+worst setup slack of +269.0 ps, on the 64-bit add of the cursor after a full
+request in ``BUILD_SPAN`` (32 logic levels). Its paths into the cursor RAM
+have +1,085.9 ps. The whole receive unit was not synthesized again with it.
+
 Recovery engine clock
 ---------------------
 
