@@ -1,4 +1,4 @@
-# layout with the stock openroad flow, and the netlist test, outside ci
+# layout with the stock openroad flow, and the netlist tests, outside ci
 
 UNIT ?= rx
 PNR_TOP ?= dfh_$(UNIT)
@@ -6,7 +6,7 @@ PNR_DIR = $(BUILD)/pnr/$(patsubst dfh_%,%,$(PNR_TOP))
 FLOW_HOME ?= /opt/orfs/flow
 GLS_TIMEOUT ?= 7200
 
-.PHONY: pnr pnr-report gls
+.PHONY: pnr pnr-report
 
 # make pnr UNIT=<unit> lays out dfh_<unit>, or PNR_TOP=<module> one of its sub-modules
 pnr:
@@ -45,37 +45,155 @@ pnr-report:
 	fi
 	@python3 syn/pnr/report.py $(PNR_DIR) $(PNR_TOP) | tee $(PNR_DIR)/summary.txt
 
-# netlist test: the seq unit testbench records its ports around its reset in mid-traffic, and the
-# synthesized netlist replays that recording in icarus from unknown flops
+# netlist tests
+
 IVERILOG ?= iverilog
 VVP ?= vvp
-GLS_DIR = $(BUILD)/gls/seq
 GLS_CELLS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_, \
   AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
+# verilator takes the gate models unchanged and the sequential cells from dv/gls/asap7_seq.v
+GLS_GATES = $(filter-out %SEQ_RVT_TT_220101.v,$(GLS_CELLS))
+GLS_NETLIST_DIR ?= $(BUILD)/synth/units
+GLS_BLOCK_DIR ?= $(BUILD)/synth
+GLS_BUILD = $(BUILD)/gls
+GLS_UNITS = pmu hdr lkp rx csr seq dma buf gap rcv out
+
+# the top-level test that each unit's netlist runs, with traffic through that unit
+GLS_TEST_rx = inorder
+GLS_TEST_lkp = inorder
+GLS_TEST_hdr = inorder
+GLS_TEST_seq = inorder
+GLS_TEST_out = inorder
+GLS_TEST_gap = gap_lossy_fixed
+GLS_TEST_buf = gap_lossy_fixed
+GLS_TEST_rcv = gap_lossy_fixed
+GLS_TEST_dma = dma
+GLS_TEST_csr = csr
+GLS_TEST_pmu = pmu_resume
+
+.PHONY: gls gls-summary gls-reset gls-replay $(addprefix gls-,$(GLS_UNITS))
+
+# every unit netlist in turn, one build at a time, then the block from unknown state
+gls:
+	@failed=""; \
+	for target in $(addprefix gls-,$(GLS_UNITS)) gls-reset; do \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
+	$(MAKE) --no-print-directory gls-summary; \
+	if [ -n "$$failed" ]; then echo "gls failed:$$failed"; exit 1; fi
+
+gls-summary:
+	@failed=0; \
+	for name in $(GLS_UNITS) block; do \
+	  if [ -s $(GLS_BUILD)/$$name/result.txt ]; then line=$$(cat $(GLS_BUILD)/$$name/result.txt); \
+	  else line="FAIL $$name not run"; fi; \
+	  echo "$$line"; \
+	  [ "$${line%% *}" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	echo "$$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# One unit's netlist replaces its rtl under dfh_top, with the other units in rtl, and runs one
+# top-level test in the harness of dv/top. The unit's other rtl files stay in the list, unused,
+# so that the properties bound into its sub-modules still find their targets.
+$(addprefix gls-,$(GLS_UNITS)): gls-%:
+	@dir=$(GLS_BUILD)/$*; source=$(GLS_NETLIST_DIR)/dfh_$*; test=$(GLS_TEST_$*); \
+	mkdir -p $$dir; rm -f $$dir/result.txt; \
+	fail() { echo "FAIL $* $$test $$1" | tee $$dir/result.txt; exit 1; }; \
+	command -v $(VERILATOR) > /dev/null || fail "$(VERILATOR) not found on PATH"; \
+	command -v python3 > /dev/null || fail "python3 not found on PATH"; \
+	for model in $(GLS_CELLS); do test -f $$model || fail "cell model $$model is missing"; done; \
+	test -s $$source/dfh_$*.v || fail "no netlist $$source/dfh_$*.v"; \
+	[ "$$(cat $$source/status 2> /dev/null)" = 0 ] || fail "synthesis of $$source not finished"; \
+	grep -qx "rtl/$*/dfh_$*.sv" $(TOP_LIST) || fail "rtl/$*/dfh_$*.sv is not in $(TOP_LIST)"; \
+	rm -rf $$dir/netlist; mkdir -p $$dir/netlist; \
+	cp -p $$source/dfh_$*.v $$source/area.rpt $$dir/netlist/; \
+	cp -p $$source/macros/*.v $$dir/netlist/ 2> /dev/null || true; \
+	cells=$$(awk '/ cells$$/ {print $$1; exit}' $$dir/netlist/area.rpt); \
+	{ grep -vx "rtl/$*/dfh_$*.sv" $(TOP_LIST); echo dv/gls/cells.vlt; printf '%s\n' $(GLS_GATES); \
+	  echo dv/gls/asap7_seq.v; ls $$dir/netlist/*.v; } > $$dir/top.f.new; \
+	cmp -s $$dir/top.f.new $$dir/top.f && rm $$dir/top.f.new || mv $$dir/top.f.new $$dir/top.f; \
+	options="TOP_LIST=$$dir/top.f TOP_BUILD=$$dir/top TOP_TESTS=$$test COVERAGE=0 TOP_JOBS=2"; \
+	echo "dfh_$*: $$cells cells, building with test $$test in $$dir/top"; \
+	start=$$(date +%s); \
+	/usr/bin/time -f '%M' -o $$dir/build.memory \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk top-build $$options > $$dir/build.out 2>&1 \
+	  || fail "build failed, see $$dir/top/build.log"; \
+	build=$$(( $$(date +%s) - start )); \
+	memory=$$(awk '{printf "%.1f", $$1 / 1048576}' $$dir/build.memory); \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -f dv/top/top.mk test-top $$options > $$dir/run.out 2>&1 || true; \
+	run=$$(( $$(date +%s) - start )); \
+	figures="$$cells cells, build $$build s at $$memory GB, run $$run s"; \
+	if grep -qx "PASS $$test" $$dir/top/results.txt 2> /dev/null; then \
+	  echo "PASS $* $$test $$figures" | tee $$dir/result.txt; \
+	else \
+	  fail "$$figures, $$(grep -m1 "$$test" $$dir/top/results.txt 2> /dev/null || echo no result), see $$dir/top/logs"; \
+	fi
+
+# The whole-block netlist of make synth from unknown state in icarus, through reset and the
+# initialization walk. The stitched netlist is complete once the port shells of its macros are
+# written after it.
+gls-reset:
+	@dir=$(GLS_BUILD)/block; source=$(GLS_BLOCK_DIR); \
+	mkdir -p $$dir; rm -f $$dir/result.txt; \
+	fail() { echo "FAIL block reset $$1" | tee $$dir/result.txt; exit 1; }; \
+	command -v $(IVERILOG) > /dev/null || fail "$(IVERILOG) not found on PATH"; \
+	command -v $(VVP) > /dev/null || fail "$(VVP) not found on PATH"; \
+	for model in $(GLS_CELLS); do test -f $$model || fail "cell model $$model is missing"; done; \
+	test -s $$source/dfh_top.v || fail "no netlist $$source/dfh_top.v"; \
+	{ test -f $$source/macros.v && ! [ $$source/dfh_top.v -nt $$source/macros.v ]; } \
+	  || fail "synthesis of $$source not finished"; \
+	rm -rf $$dir/netlist; mkdir -p $$dir/netlist; \
+	cp $$source/dfh_top.v $$dir/netlist/; \
+	cp $$source/macros/*.v $$dir/netlist/ 2> /dev/null || true; \
+	cells=$$(awk -f dv/gls/cells.awk $$dir/netlist/dfh_top.v); \
+	echo "dfh_top: $$cells cells, building in $$dir"; \
+	start=$$(date +%s); \
+	/usr/bin/time -f '%M' -o $$dir/build.memory \
+	  $(IVERILOG) -g2005 -o $$dir/gls.vvp -s tb_gls_reset dv/gls/tb_gls_reset.v $$dir/netlist/*.v $(GLS_CELLS) \
+	  > $$dir/build.log 2>&1 || fail "build failed, see $$dir/build.log"; \
+	build=$$(( $$(date +%s) - start )); \
+	start=$$(date +%s); rc=0; \
+	/usr/bin/time -f '%M' -o $$dir/run.memory \
+	  timeout $(GLS_TIMEOUT) $(VVP) $$dir/gls.vvp > $$dir/gls.log 2>&1 || rc=$$?; \
+	run=$$(( $$(date +%s) - start )); \
+	memory=$$(awk '{printf "%.1f", $$1 / 1048576}' $$dir/run.memory 2> /dev/null); \
+	figures="$$cells cells, build $$build s, run $$run s at $$memory GB"; \
+	grep -v '^cycle' $$dir/gls.log | tail -n 4; \
+	if [ $$rc -eq 124 ]; then fail "$$figures, timed out after $(GLS_TIMEOUT) s, see $$dir/gls.log"; \
+	elif [ $$rc -ne 0 ] || ! grep -qx 'PASS tb_gls_reset' $$dir/gls.log; then \
+	  fail "$$figures, $$(grep -m1 '^error' $$dir/gls.log || echo no PASS line), see $$dir/gls.log"; \
+	else echo "PASS block reset $$figures" | tee $$dir/result.txt; fi
+
+# The seq unit testbench records the ports of dfh_seq around its reset in mid-traffic, and the
+# netlist of dfh_seq replays that recording in icarus from unknown state.
 SEQ_RTL = $(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/seq/tb.f)
 
-$(BUILD)/synth-seq/dfh_seq.v: $(SEQ_RTL) syn/synth.tcl syn/ram_macros.tcl syn/macros.py syn/abc.script
-	@SYNTH_TIMING=0 $(MAKE) --no-print-directory synth-seq
-
-gls: $(BUILD)/synth-seq/dfh_seq.v
+gls-replay: $(SEQ_RTL)
 	$(call need_tool,$(VERILATOR))
 	$(call need_tool,$(IVERILOG))
 	$(call need_tool,$(VVP))
 	@for model in $(GLS_CELLS); do test -f $$model || { echo "error: cell model $$model is missing"; exit 1; }; done
-	@mkdir -p $(GLS_DIR)
+	@test -s $(GLS_NETLIST_DIR)/dfh_seq/dfh_seq.v || { echo "error: no netlist $(GLS_NETLIST_DIR)/dfh_seq/dfh_seq.v"; exit 1; }
+	@[ "$$(cat $(GLS_NETLIST_DIR)/dfh_seq/status 2> /dev/null)" = 0 ] \
+	  || { echo "error: synthesis of $(GLS_NETLIST_DIR)/dfh_seq not finished"; exit 1; }
+	@mkdir -p $(GLS_BUILD)/replay
 	$(VERILATOR) $(SIM_FLAGS) --top-module tb_dfh_seq -f dv/seq/tb.f dv/gls/dfh_gls_probe.sv \
-	  dv/gls/seq_bind.sv -Mdir $(GLS_DIR)/rtl -o sim > $(GLS_DIR)/rtl-build.log 2>&1 \
-	  || { echo "error: rtl recording build failed, see $(GLS_DIR)/rtl-build.log"; exit 1; }
-	@rm -f $(GLS_DIR)/record.txt $(GLS_DIR)/record.txt.defines
-	timeout $(SIM_TIMEOUT) $(GLS_DIR)/rtl/sim +seed=1 +verilator+rand+reset+2 \
-	  +gls_record=$(GLS_DIR)/record.txt > $(GLS_DIR)/rtl.log 2>&1 \
-	  || { echo "error: rtl testbench failed, see $(GLS_DIR)/rtl.log"; exit 1; }
-	@grep -q '^PASS' $(GLS_DIR)/rtl.log || { echo "error: no PASS line in $(GLS_DIR)/rtl.log"; exit 1; }
-	@test -s $(GLS_DIR)/record.txt || { echo "error: nothing recorded in $(GLS_DIR)/record.txt"; exit 1; }
-	$(IVERILOG) -g2005 -o $(GLS_DIR)/gls.vvp -c $(GLS_DIR)/record.txt.defines -s tb_gls_seq \
-	  dv/gls/tb_gls_seq.v $(BUILD)/synth-seq/dfh_seq.v $(BUILD)/synth-seq/macros/*.v $(GLS_CELLS) \
-	  > $(GLS_DIR)/gls-build.log 2>&1 || { echo "error: netlist build failed, see $(GLS_DIR)/gls-build.log"; exit 1; }
-	timeout $(GLS_TIMEOUT) $(VVP) $(GLS_DIR)/gls.vvp +record=$(GLS_DIR)/record.txt > $(GLS_DIR)/gls.log 2>&1 \
-	  || { echo "error: netlist run failed or timed out, see $(GLS_DIR)/gls.log"; exit 1; }
-	@tail -n 4 $(GLS_DIR)/gls.log
-	@grep -q '^PASS' $(GLS_DIR)/gls.log || { echo "error: netlist test failed, see $(GLS_DIR)/gls.log"; exit 1; }
+	  dv/gls/seq_bind.sv -Mdir $(GLS_BUILD)/replay/rtl -o sim > $(GLS_BUILD)/replay/rtl-build.log 2>&1 \
+	  || { echo "error: rtl recording build failed, see $(GLS_BUILD)/replay/rtl-build.log"; exit 1; }
+	@rm -f $(GLS_BUILD)/replay/record.txt $(GLS_BUILD)/replay/record.txt.defines
+	timeout $(SIM_TIMEOUT) $(GLS_BUILD)/replay/rtl/sim +seed=1 +verilator+rand+reset+2 \
+	  +gls_record=$(GLS_BUILD)/replay/record.txt > $(GLS_BUILD)/replay/rtl.log 2>&1 \
+	  || { echo "error: rtl testbench failed, see $(GLS_BUILD)/replay/rtl.log"; exit 1; }
+	@grep -q '^PASS' $(GLS_BUILD)/replay/rtl.log || { echo "error: no PASS line in $(GLS_BUILD)/replay/rtl.log"; exit 1; }
+	@test -s $(GLS_BUILD)/replay/record.txt || { echo "error: nothing recorded in $(GLS_BUILD)/replay/record.txt"; exit 1; }
+	$(IVERILOG) -g2005 -o $(GLS_BUILD)/replay/gls.vvp -c $(GLS_BUILD)/replay/record.txt.defines -s tb_gls_seq \
+	  dv/gls/tb_gls_seq.v $(GLS_NETLIST_DIR)/dfh_seq/dfh_seq.v $(wildcard $(GLS_NETLIST_DIR)/dfh_seq/macros/*.v) \
+	  $(GLS_CELLS) > $(GLS_BUILD)/replay/gls-build.log 2>&1 \
+	  || { echo "error: netlist build failed, see $(GLS_BUILD)/replay/gls-build.log"; exit 1; }
+	timeout $(GLS_TIMEOUT) $(VVP) $(GLS_BUILD)/replay/gls.vvp +record=$(GLS_BUILD)/replay/record.txt \
+	  > $(GLS_BUILD)/replay/gls.log 2>&1 \
+	  || { echo "error: netlist run failed or timed out, see $(GLS_BUILD)/replay/gls.log"; exit 1; }
+	@tail -n 4 $(GLS_BUILD)/replay/gls.log
+	@grep -q '^PASS' $(GLS_BUILD)/replay/gls.log || { echo "error: netlist test failed, see $(GLS_BUILD)/replay/gls.log"; exit 1; }
