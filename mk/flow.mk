@@ -95,7 +95,8 @@ gls-summary:
 
 # One unit's netlist replaces its rtl under dfh_top, with the other units in rtl, and runs one
 # top-level test in the harness of dv/top. The unit's other rtl files stay in the list, unused,
-# so that the properties bound into its sub-modules still find their targets.
+# so that the properties bound into its sub-modules still find their targets. Properties bound
+# into the unit's own module are left out, because the netlist lacks their internal signals.
 $(addprefix gls-,$(GLS_UNITS)): gls-%:
 	@dir=$(GLS_BUILD)/$*; source=$(GLS_NETLIST_DIR)/dfh_$*; test=$(GLS_TEST_$*); \
 	mkdir -p $$dir; rm -f $$dir/result.txt; \
@@ -113,16 +114,19 @@ $(addprefix gls-,$(GLS_UNITS)): gls-%:
 	{ grep -vx "rtl/$*/dfh_$*.sv" $(TOP_LIST); echo dv/gls/cells.vlt; printf '%s\n' $(GLS_GATES); \
 	  echo dv/gls/asap7_seq.v; ls $$dir/netlist/*.v; } > $$dir/top.f.new; \
 	cmp -s $$dir/top.f.new $$dir/top.f && rm $$dir/top.f.new || mv $$dir/top.f.new $$dir/top.f; \
+	properties="$$({ ls dv/formal/dfh_*_props.sv; grep -L '^bind dfh_$* ' dv/formal/*_bind.sv; } | tr '\n' ' ')"; \
 	options="TOP_LIST=$$dir/top.f TOP_BUILD=$$dir/top TOP_TESTS=$$test COVERAGE=0 TOP_JOBS=2"; \
 	echo "dfh_$*: $$cells cells, building with test $$test in $$dir/top"; \
 	start=$$(date +%s); \
 	/usr/bin/time -f '%M' -o $$dir/build.memory \
-	  $(MAKE) --no-print-directory -f dv/top/top.mk top-build $$options > $$dir/build.out 2>&1 \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk top-build $$options PROPERTY_SOURCES="$$properties" \
+	  > $$dir/build.out 2>&1 \
 	  || fail "build failed, see $$dir/top/build.log"; \
 	build=$$(( $$(date +%s) - start )); \
 	memory=$$(awk '{printf "%.1f", $$1 / 1048576}' $$dir/build.memory); \
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f dv/top/top.mk test-top $$options > $$dir/run.out 2>&1 || true; \
+	$(MAKE) --no-print-directory -f dv/top/top.mk test-top $$options PROPERTY_SOURCES="$$properties" \
+	  > $$dir/run.out 2>&1 || true; \
 	run=$$(( $$(date +%s) - start )); \
 	figures="$$cells cells, build $$build s at $$memory GB, run $$run s"; \
 	if grep -qx "PASS $$test" $$dir/top/results.txt 2> /dev/null; then \

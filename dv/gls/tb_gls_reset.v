@@ -150,7 +150,7 @@ module tb_gls_reset;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  always @(posedge clk) ptp_time <= ptp_time + 64'd3;
+  always @(negedge clk) ptp_time <= ptp_time + 64'd3;
 
   integer cycle;
   integer checked;
@@ -213,22 +213,18 @@ module tb_gls_reset;
 
   function [8*16-1:0] control_name;
     input integer bit_index;
-    begin
-      if (bit_index < NUM_IRQ) control_name = "o_irq";
-      else
-        case (bit_index - NUM_IRQ)
-          0: control_name = "o_csr_rvalid";
-          1: control_name = "o_csr_arready";
-          2: control_name = "o_csr_bvalid";
-          3: control_name = "o_csr_wready";
-          4: control_name = "o_csr_awready";
-          5: control_name = "o_axi_bready";
-          6: control_name = "o_axi_wvalid";
-          7: control_name = "o_axi_awvalid";
-          8: control_name = "o_req_tvalid";
-          default: control_name = "o_out_tvalid";
-        endcase
-    end
+    case (bit_index - NUM_IRQ)
+      0: control_name = "o_csr_rvalid";
+      1: control_name = "o_csr_arready";
+      2: control_name = "o_csr_bvalid";
+      3: control_name = "o_csr_wready";
+      4: control_name = "o_csr_awready";
+      5: control_name = "o_axi_bready";
+      6: control_name = "o_axi_wvalid";
+      7: control_name = "o_axi_awvalid";
+      8: control_name = "o_req_tvalid";
+      default: control_name = "o_out_tvalid";
+    endcase
   endfunction
 
   // a register read presented from the next falling edge, which can also end the reset
