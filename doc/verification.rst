@@ -1978,14 +1978,199 @@ These checks run outside CI:
      - Each takes from several minutes to hours and needs the OpenROAD flow.
      - ``make synth``, ``make power``
 
-Netlist test
-------------
+Netlist tests
+-------------
 
-``make gls`` runs the netlist of ``dfh_seq`` from ``make synth-seq`` in Icarus
-Verilog, with the ASAP7 cell models of the platform and the simulation views of
-its RAM macros. Every flop and RAM row starts unknown. The unit testbench uses
+The synthesized netlists are simulated in three ways, all outside CI. Each unit
+netlist runs one top-level test under ``dfh_top`` in Verilator, the netlist of
+the whole block starts from unknown state in Icarus Verilog, and the netlist of
+``dfh_seq`` replays a recording of its unit testbench in Icarus Verilog.
+
+Unit netlists under the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-<unit>`` takes the netlist of one unit from
+``build/synth/units/dfh_<unit>/``, where ``make synth`` and
+``make synth-<unit>`` leave it (``GLS_NETLIST_DIR`` names another folder),
+and builds ``dfh_top`` with that netlist in place of the unit's RTL and every
+other unit in RTL. The build is the one of the top-level suite
+(``dv/top/top.mk``, with the same harness, model and bound properties) with
+coverage off, and the unit's RAM macros run on the simulation views that
+``syn/macros.py`` writes. The test passes when the harness prints its PASS
+line, so the checks are those of the RTL suite. A netlist that is missing, a
+synthesis whose ``status`` file does not read 0, a build that fails and a test
+that fails all fail the target. The properties bound into the unit's own module
+are left out, because the netlist lacks their internal signals. This drops
+those of ``dfh_lkp`` and ``dfh_gap`` from their own runs.
+
+The combinational cell models of the platform (AO, OA, INVBUF and SIMPLE)
+are used unchanged. The sequential cells come from ``dv/gls/asap7_seq.v``
+instead, which gives the flops and latches of the platform file the same
+pins and functions as plain always blocks. Verilator accepts the platform's
+edge tables but evaluates them as ordered logic, so a flop on a gated clock
+can take the data of the edge that clocks it. With the platform file, the
+``dfh_pmu`` netlist departed from its RTL within 43 cycles of random
+stimulus and failed ``pmu_resume``, and the ``dfh_hdr`` netlist failed
+``inorder`` on an assertion of ``dfh_gap``, while Icarus ran the ``dfh_pmu``
+netlist on the same stimulus in step with the RTL. With the stand-ins the netlist matched its RTL
+over 200,000 cycles on three seeds. ``dv/gls/cells.vlt`` waives two warnings:
+SPECIFYIGN on the cell models, whose timing checks and path delays a
+zero-delay run does not use, and TIMESCALEMOD, because the cell models set a
+timescale and the RTL does not.
+
+Verilator has two states, so these runs start every flop and RAM row at a
+random value (``+verilator+rand+reset+2``) and cannot see unknowns. Unknowns
+are the subject of the Icarus run below.
+
+Each unit runs the test below, chosen so that its traffic passes through the
+unit. ``make gls`` runs the units one after another in this order and then
+the whole-block run, and ``make gls-summary`` prints the result line of each.
+A unit without a result line counts as failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Test
+     - Cells
+     - Build
+     - Peak memory
+     - Run
+     - Result
+   * - ``dfh_pmu``
+     - ``pmu_resume``
+     - 4,031
+     - 328 s
+     - 0.8 GB
+     - 5 s
+     - passed
+   * - ``dfh_hdr``
+     - ``inorder``
+     - 18,254
+     - 446 s
+     - 0.8 GB
+     - 7 s
+     - passed
+   * - ``dfh_lkp``
+     - ``inorder``
+     - 41,581
+     - 935 s
+     - 1.1 GB
+     - 21 s
+     - passed
+   * - ``dfh_rx``
+     - ``inorder``
+     - 50,805 per port
+     - 2,012 s
+     - 4.7 GB
+     - 24 s
+     - passed
+   * - ``dfh_csr``
+     - ``csr``
+     - 51,867
+     - 511 s
+     - 1.3 GB
+     - 4 s
+     - passed
+   * - ``dfh_seq``
+     - ``inorder``
+     - 118,632
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_dma``
+     - ``dma``
+     - 118,309
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_buf``
+     - ``gap_lossy_fixed``
+     - 117,626
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_gap``
+     - ``gap_lossy_fixed``
+     - 114,646
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_rcv``
+     - ``gap_lossy_fixed``
+     - 187,142
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_out``
+     - ``inorder``
+     - 194,225
+     - not built
+     -
+     -
+     - not run
+
+Build is the wall time of the Verilator build and Peak memory the largest
+resident size of one process in it, both on a machine with a load average of
+about 20 on eight cores. The build of ``dfh_lkp`` shared the machine with a
+second build of the same netlist. Run includes generating the test's case.
+The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
+eight times, once per port.
+
+Every unit that was run passed. ``dfh_seq``, ``dfh_dma``, ``dfh_buf`` and
+``dfh_gap`` were not run on this build, because the builds ahead of them used the time
+available. ``dfh_rcv`` and ``dfh_out`` are above 150,000 cells, and their
+builds were not attempted.
+
+Whole block from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-reset`` takes the stitched netlist of ``make synth``
+(``build/synth/dfh_top.v`` with the views in ``build/synth/macros/``,
+``GLS_BLOCK_DIR`` names another folder) and runs it in Icarus Verilog with the
+platform's cell models unchanged. Every flop, latch and RAM row starts
+unknown. The netlist counts as complete when ``build/synth/macros.v``, which
+``scripts/synth.sh`` writes after stitching, is not older than it.
+
+The testbench (``dv/gls/tb_gls_reset.v``) holds every MAC input low, keeps
+every ready of the stream, request and AXI4 ports high and drives a running
+PTP time. It does the following:
+
+1. It holds ``i_rst_n`` low for four cycles.
+2. In the first cycle after reset it presents a read of ``ID``, which must
+   return 0x4446_4831.
+3. Every 64 cycles it reads ``STATUS`` until bit 0 rises, which must happen
+   within the specification's 8,200 cycles, and then runs 200 more cycles.
+4. From the first cycle after reset to the end, in every cycle, every
+   control output must be known, and the stream, request and AXI4 valids,
+   ``o_csr_bvalid`` and ``o_irq`` must be low, since no frame arrives and no
+   register is written. While a valid is high, its ``tlast`` or response
+   must be known.
+
+The control outputs are ``o_out_tvalid``, ``o_req_tvalid``,
+``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``, ``o_csr_awready``,
+``o_csr_wready``, ``o_csr_bvalid``, ``o_csr_arready``, ``o_csr_rvalid`` and
+the 17 bits of ``o_irq``.
+
+``make gls-reset`` was not run on this build, because the whole-block netlist
+of ``make synth`` was not finished when the netlist tests ended. The
+testbench itself was run against the RTL of ``dfh_top`` in Verilator, where it
+passed, and against a stand-in of the ports that drives an unknown interrupt,
+which it reported.
+
+Replay of ``dfh_seq``
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-replay`` runs the netlist of ``dfh_seq`` from ``GLS_NETLIST_DIR``
+in Icarus Verilog, with the platform's cell models and the views of its RAM
+macros. Every flop and RAM row starts unknown. The unit testbench uses
 SystemVerilog that Icarus cannot compile, so the test replays a recording of
-it instead of running it.
+it instead.
 
 The recording is made by the unit testbench itself, built in Verilator with a
 probe (``dv/gls/dfh_gls_probe.sv``, bound into ``dfh_seq`` by
@@ -2020,9 +2205,9 @@ The traffic ahead of the reset in mid-traffic is not compared either, because
 the netlist starts it from a freshly initialized state table and the recording
 from the state that the earlier cases of the testbench left.
 
-On this build ``make gls`` passed. The netlist of ``make synth-seq`` (107,687
-cells) left both resets with every control output known, finished its
-initialization walk 512 cycles after the first reset as the RTL does, and
-matched the recording in all 3,000 cycles compared after the reset in
-mid-traffic. The gate-level run takes about 40 minutes of wall time on a loaded
-machine.
+On an earlier build the replay (then ``make gls``) passed on the ``dfh_seq``
+netlist of ``make synth-seq`` (107,687 cells). Both resets left every control
+output known, the initialization walk ended 512 cycles after the first reset
+as it does in the RTL, and all 3,000 cycles after the reset in mid-traffic
+matched the recording. That run took about 40 minutes of wall time. The replay
+was not run on this build.
