@@ -2075,10 +2075,10 @@ A unit without a result line counts as failed.
    * - ``dfh_seq``
      - ``inorder``
      - 118,632
-     - not built
-     -
-     -
-     - not run
+     - 1,004 s
+     - 2.7 GB
+     - 12 s
+     - passed
    * - ``dfh_dma``
      - ``dma``
      - 118,309
@@ -2122,9 +2122,11 @@ second build of the same netlist. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-Every unit that was run passed. ``dfh_seq``, ``dfh_dma``, ``dfh_buf`` and
-``dfh_gap`` were not run on this build, because the builds ahead of them used the time
-available. ``dfh_rcv`` and ``dfh_out`` are above 150,000 cells, and their
+The netlists of ``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx`` and
+``dfh_csr`` came from ``make synth-<unit>``, and that of ``dfh_seq`` from the
+units folder of a ``make synth`` run of the same RTL. Every unit that was run
+passed. ``dfh_dma``, ``dfh_buf`` and ``dfh_gap`` were not run on this build,
+because the builds ahead of them used the time available. ``dfh_rcv`` and ``dfh_out`` are above 150,000 cells, and their
 builds were not attempted.
 
 Whole block from unknown state
@@ -2157,8 +2159,9 @@ The control outputs are ``o_out_tvalid``, ``o_req_tvalid``,
 ``o_csr_wready``, ``o_csr_bvalid``, ``o_csr_arready``, ``o_csr_rvalid`` and
 the 17 bits of ``o_irq``.
 
-``make gls-reset`` was not run on this build, because the whole-block netlist
-of ``make synth`` was not finished when the netlist tests ended. The
+``make gls-reset`` was not run on this build. The whole-block netlist of
+``make synth`` was complete only near the end of the netlist tests, too late
+for an Icarus compile and run of its size. The
 testbench itself was run against the RTL of ``dfh_top`` in Verilator, where it
 passed, and against a stand-in of the ports that drives an unknown interrupt,
 which it reported.
