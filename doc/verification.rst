@@ -2126,8 +2126,8 @@ The netlists of ``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx`` and
 ``dfh_csr`` came from ``make synth-<unit>``, and that of ``dfh_seq`` from the
 units folder of a ``make synth`` run of the same RTL. Every unit that was run
 passed. ``dfh_dma``, ``dfh_buf`` and ``dfh_gap`` were not run on this build,
-because the builds ahead of them used the time available. ``dfh_rcv`` and ``dfh_out`` are above 150,000 cells, and their
-builds were not attempted.
+because the builds ahead of them used the time available. ``dfh_rcv`` and
+``dfh_out`` are above 150,000 cells, and their builds were not attempted.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
