@@ -997,23 +997,28 @@ with the 260 ps setup uncertainty: cells as Yosys counts them before
 buffering, the worst setup slack of any path (ports included), the worst
 clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
-AND sees the latch open at the falling edge. ``dfh_rcv`` gives 162,526
-cells and -3,127.0 ps. Before the wheel lists took one write port per changed
-link, ``make synth`` gave it 187,142
-cells. ``dfh_seq`` has not been synthesized since its decision was built in
-three copies. Before that it gave 111,923 cells and -244.8 ps, on paths from
-the same-channel select of stage 3 into the decision outputs. The whole block
-has no slack figure (see the README's known issues).
+AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
+from the RTL before its busy line left out a change of bank sleep (117,626
+cells now in ``make synth``). Those of ``dfh_gap`` come from the RTL before
+the command step moved a run onto a queue or segment in one place, which a
+Yosys equivalence check of ``dfh_gap_cmd`` proved equivalent.
+
+Two units fail. In ``dfh_seq`` the worst paths run from the registered
+decision outcome (``out_outcome_r``) through the write stage into its gap and
+delivery state (``u_write.gap_r``, ``u_write.dlv``), up to 45 levels, and from
+the stage-3 outcome into the output view (-214.5 ps). In ``dfh_rcv`` the
+worst paths run from the update port (``i_upd``) into the write data of the
+intake RAMs, 35 levels behind the 520 ps input delay, while every flop path
+has at least +217.4 ps.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
 through the decode of an append into the D pins of the release queues' wake
 flags, 26 logic levels.
 
-The worst path of ``dfh_rcv`` runs from the session registers that the request
-builder captures (``cfg_r``) through the UDP checksum sum into ``udp_sum_r``,
-100 logic levels. The same registers start the worst path into the wheel
-(-392.4 ps), which ends in the target place of update stage 2
-(``s2_target_r``).
+The request builder of ``dfh_rcv`` keeps its checksums as carry-save pairs,
+so its worst path is now the 64-bit add of the request span
+(``max_count_r`` to ``limit_r``, +217.4 ps), and the wheel's worst path ends
+in a back link of its lists (+229.9 ps).
 
 .. list-table::
    :header-rows: 1
@@ -1043,11 +1048,11 @@ builder captures (``cfg_r``) through the UDP checksum sum into ``udp_sum_r``,
      - +1,217.5
      - +1,669.6
    * - ``dfh_seq``
-     - not synthesized
-     - not timed
+     - 118,632
+     - -316.1
      - no gate
-     - not timed
-     - not timed
+     - +1,774.0
+     - +612.5
    * - ``dfh_gap``
      - 114,646
      - +138.6
@@ -1079,11 +1084,11 @@ builder captures (``cfg_r``) through the UDP checksum sum into ``udp_sum_r``,
      - +1,250.9
      - +1,724.7
    * - ``dfh_rcv``
-     - 162,526
-     - -3,127.0
+     - 152,181
+     - -203.2
      - no gate
-     - -1,123.5
-     - +399.4
+     - -203.2
+     - +711.3
    * - ``dfh_pmu``
      - 4,031
      - +724.0
@@ -1091,8 +1096,91 @@ builder captures (``cfg_r``) through the UDP checksum sum into ``udp_sum_r``,
      - no RAM
      - no RAM
 
-The enable latches of the
-come from flops. The split of ``dfh_out`` by sub-module below was counted by
+``make synth`` on the RTL at the start of this build, in the same flow, gave
+the figures below for the whole block timed as one netlist: 1,373,176 cells
+before buffering, 184,786 buffers added by ``repair_design``, -3,124.8 ps of
+worst and -519.5 ns of total negative slack. Each unit's row is taken in place,
+with its neighbours instead of port delays, so a path between units counts
+for the unit that holds its endpoint. Since that run the request builder of
+``dfh_rcv`` and its wheel lists have changed, and ``dfh_gap_cmd`` has been
+rewritten to an equivalent form. The failing path into ``dfh_gap`` starts in
+the per-channel counts of ``dfh_out`` and is not seen in ``dfh_gap`` alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flops (ps)
+     - Into RAMs (ps)
+     - Out of RAMs (ps)
+     - Worst flop path
+   * - ``u_rx`` (eight ports)
+     - +1,019.9
+     - +1,222.8
+     - +1,596.4
+     - ``u_check.ip_acc_r`` to ``u_store.o_wr_addr``
+   * - ``u_lkp``
+     - +1,138.3
+     - +1,338.4
+     - +1,360.7
+     - ``u_engine.head_r`` to ``u_engine.vertex_r``
+   * - ``u_hdr``
+     - +1,608.7
+     - +1,541.6
+     - +1,669.6
+     - ``u_csr`` table bridge to ``s1_r``
+   * - ``u_seq``
+     - -316.1
+     - +1,892.1
+     - +612.5
+     - ``out_outcome_r`` to ``u_write.gap_r``
+   * - ``u_gap``
+     - -52.6
+     - +67.7
+     - +491.2
+     - ``u_out`` ``u_track.leave_channel_r`` to ``u_rel.u_queue.fetching_r``
+   * - ``u_buf``
+     - +39.4
+     - +1,094.1
+     - +1,724.7
+     - ``u_seq`` ``take_outcome_r`` to ``u_alloc`` list count
+   * - ``u_rcv``
+     - -3,124.8
+     - -1,006.6
+     - +617.5
+     - ``u_build.cfg_r`` to ``u_build.udp_sum_r``
+   * - ``u_out``
+     - +146.1
+     - +665.3
+     - +812.6
+     - ``u_buf`` ``u_deq.rel_rd_r`` to ``u_relrow.slot_r``
+   * - ``u_dma``
+     - +437.9
+     - +617.6
+     - +563.5
+     - ``u_admit.d_ring_r`` to ``u_admit.reserved_r``
+   * - ``u_csr``
+     - +378.6
+     - +1,820.0
+     - +378.6
+     - channel-counter row read to ``p2_row``
+   * - ``u_pmu``
+     - +426.2
+     - no RAM
+     - no RAM
+     - ``u_seq`` ``take_outcome_r`` to a unit enable
+   * - top glue
+     - +698.7
+     - no RAM
+     - no RAM
+     - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
+
+Every clock-gate enable of the block has +981.5 ps, and the worst output port
++1,503.5 ps. The ten worst paths all start at ``u_build.cfg_r`` of ``dfh_rcv``
+and end in ``u_build.udp_sum_r``, from -3,124.8 ps down to -2,808.7 ps with 93
+to 99 levels. That checksum sum now takes carry-save pairs.
+
+The split of ``dfh_out`` by sub-module below was counted by
 the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without
 its ``flatten`` step, which gives 199,295 cells in all instead of the 194,225 of
 the flattened netlist.
@@ -1131,6 +1219,43 @@ the flattened netlist.
    * - Total
      - 199,295
 
+The split of ``dfh_rcv`` was counted the same way on its RTL before the
+request builder took carry-save sums. It gives 159,973 cells in all, where
+that RTL gave 162,526 flattened. The builder alone has 25,311 cells on this
+build. No other unit has been split by sub-module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Cells
+   * - ``dfh_rcv_wheel_lists`` (12,297 flops)
+     - 79,653
+   * - ``dfh_rcv_build``
+     - 25,259
+   * - ``dfh_rcv_intake``
+     - 19,106
+   * - Job FIFO, 256 entries
+     - 10,356
+   * - ``dfh_rcv_regs``
+     - 10,339
+   * - ``dfh_rcv_wheel`` own logic
+     - 5,985
+   * - ``dfh_rcv_wheel_walk``
+     - 2,885
+   * - ``dfh_rcv_wheel_update``
+     - 2,430
+   * - Event FIFO
+     - 2,037
+   * - Request FIFO
+     - 1,309
+   * - ``dfh_rcv_wheel_place``, x2
+     - 586
+   * - ``dfh_rcv`` own logic
+     - 28
+   * - Total
+     - 159,973
+
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range
 RAM (``u_admit.u_range_ram``) in the decision cycle, and the upper half is
@@ -1163,20 +1288,27 @@ corner and hold slack at the fast corner after routing (from
 the router's DRC count, area, utilization and cell count. A layout passes with
 every slack at or above zero and no DRC violation.
 
-``dfh_pmu`` was laid out to the end and passes: every net routed, no DRC
+Every layout below was run with ``make pnr``, one at a time, with three
+router threads (``NUM_CORES=3``). A unit above about 60,000 cells is laid out
+as the sub-module that holds its worst setup path. ``dfh_pmu`` and the free
+lists of ``dfh_buf`` (``dfh_buf_alloc``, which drives the bank cell counts
+at the end of the unit's worst path) pass: every net routed, no DRC
 violation, and positive setup slack at the slow corner and hold slack at the
-fast corner with the extracted parasitics. ``dfh_rx`` and ``dfh_hdr`` reached
-detailed routing and were stopped there, ``dfh_rx`` when its router was
-killed at 10.4 GB with other jobs on the machine and ``dfh_hdr`` for time, so
-they have no sign-off result. Their figures are the flow's own after global
-routing, with parasitics estimated from the global routes. ``dfh_seq``
-(109,191 cells) and ``dfh_out`` (194,225 cells in ``make synth-out``) are
-above the size for a whole-unit layout, and none of their sub-modules was laid out.
+fast corner with the extracted parasitics. ``dfh_hdr`` reached detailed
+routing on two attempts and was stopped there, once for time and once after
+the router's first pass had left 3,912 violations at 9.7 GB, so its figures
+are the flow's own after global routing. ``dfh_rx`` reached detailed routing
+once, on an earlier build, and was stopped when its router was killed at
+10.4 GB beside other jobs. The admission stage of ``dfh_dma``
+(``dfh_dma_admit``) were started but did not finish. ``dfh_lkp``,
+``dfh_csr`` and the critical sub-modules of ``dfh_seq``, ``dfh_gap``,
+``dfh_out`` and ``dfh_rcv`` were not laid out, because each layout takes from
+two hours up and only one runs at a time.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Unit or sub-module
      - Stage reached
      - Setup slack (ps)
      - Hold slack (ps)
@@ -1184,7 +1316,9 @@ above the size for a whole-unit layout, and none of their sub-modules was laid o
      - Cells
      - Area (um\ :sup:`2`)
      - Utilization
-   * - ``dfh_pmu``
+     - Peak memory, wall time
+     - Target
+   * - ``dfh_pmu``, RTL of the previous build
      - routed, passes
      - +11.3 (WC)
      - +10.1 (BC)
@@ -1192,22 +1326,38 @@ above the size for a whole-unit layout, and none of their sub-modules was laid o
      - 6,788
      - 805
      - 42%
-   * - ``dfh_rx``
-     - global routing
+     - not recorded
+     - ``make pnr UNIT=pmu``
+   * - ``dfh_buf_alloc``
+     - routed, passes
+     - +681.1 (WC)
+     - +0.8 (BC)
+     - 0
+     - 8,311 and 8 macros
+     - 3,819
+     - 41%
+     - 4.0 GB, 150 min
+     - ``make pnr UNIT=buf PNR_TOP=dfh_buf_alloc``
+   * - ``dfh_hdr``
+     - global routing, failed twice
+     - +1,004.2
+     - +2.4
+     - 3,912 after the first pass
+     - 26,104 placed
+     - not reported
+     - not reported
+     - 9.7 GB
+     - ``make pnr UNIT=hdr``
+   * - ``dfh_rx``, earlier build
+     - global routing, one attempt
      - +575.3
      - +0.04
      - not routed
      - 68,851
      - 14,957
      - 43%
-   * - ``dfh_hdr``
-     - global routing
-     - +1,004.2
-     - not reported
-     - not routed
-     - not reported
-     - not reported
-     - not reported
+     - 10.4 GB
+     - ``make pnr UNIT=rx``
 
 Reset
 -----

@@ -1826,9 +1826,10 @@ and does not fail the check.
 Results
 ^^^^^^^
 
-The figures below are those of ``.ci/run`` in a fresh clone of this build
-(``make test`` and ``make coverage`` inside ``make ci``). All 102 top-level
-tests and the eleven unit testbenches passed, and the check passed.
+The figures below are those of ``.ci/run`` in a fresh clone of this build,
+run on two cores (``make test`` and ``make coverage`` inside ``make ci``). All
+104 top-level tests and the eleven unit testbenches passed, and the check
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1854,8 +1855,8 @@ tests and the eleven unit testbenches passed, and the check passed.
      - 949 of 950 (99.9%)
      - 100, 28
    * - ``dfh_gap``
-     - 598 of 603 (99.2%)
-     - 571 of 579 (98.6%)
+     - 574 of 576 (99.7%)
+     - 545 of 549 (99.3%)
      - 215, 49
    * - ``dfh_out``
      - 676 of 676 (100%)
@@ -1874,8 +1875,8 @@ tests and the eleven unit testbenches passed, and the check passed.
      - 345 of 346 (99.7%)
      - 83, 0
    * - ``dfh_rcv``
-     - 674 of 677 (99.6%)
-     - 596 of 605 (98.5%)
+     - 717 of 719 (99.7%)
+     - 623 of 630 (98.9%)
      - 105, 18
    * - ``dfh_pmu``
      - 38 of 38 (100%)
@@ -1890,22 +1891,17 @@ tests and the eleven unit testbenches passed, and the check passed.
      - 6 of 6 (100%)
      - 8, 0
    * - All
-     - 5,830 of 5,850 (99.7%)
-     - 5,035 of 5,076 (99.2%)
+     - 5,849 of 5,865 (99.7%)
+     - 5,036 of 5,071 (99.3%)
      - 906, 130
 
-Most of the excluded lines are assertion code. The paragraph below describes
-the 17 lines not reached on an earlier state of this build, when the table
-had 5,645 lines. Of the 17 lines not reached,
-nine lie in ``default`` arms of case statements (in ``dfh_csr_bridge``,
-``dfh_csr_engine``, ``dfh_csr_rings``, ``dfh_gap_cmd``, ``dfh_lkp_engine`` and
-``dfh_rcv_wheel_walk``). The others are the segment write of one
-``dfh_gap_cmd`` path, a fallback state of ``dfh_lkp_engine``, the token refill
-of a rewritten session in ``dfh_rcv_build``, the lap count of ``dfh_rcv_time``
-and the ``else`` arm of the ``dfh_rx_parse`` index update. The full list is in
-``build/coverage/uncovered.txt``. Every cover point of the test plan was reached.
-``walk_overrun``, ``gap_merge``, ``control_pool_empty``, ``discard``,
-``snapshot_early`` and ``snapshot_stale`` were reached by one test each.
+Most of the excluded lines are assertion code, and the 16 lines not reached
+are listed in ``build/coverage/uncovered.txt``. Every one of the 46 cover
+points of the test plan was reached. ``walk_overrun``, ``snapshot_early`` and
+``snapshot_stale`` were reached by one test each, and ``gap_merge``,
+``discard`` and ``control_pool_empty`` by two. The model also counts
+``duplicate_held``, ``duplicate_queued_lost`` and ``gaps_bounds``, which are
+not in the test plan.
 
 Cost of the instrumentation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -109,11 +109,12 @@ each takes from half an hour to several hours or needs the OpenROAD flow.
 |---|---|
 | `make regress` | the unit testbenches on seeds 2 and 3 |
 | `make mutants` | every row of the mutant table |
+| `make mutants-equiv` | the equivalence proofs of the mutant rows marked equivalent |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or one unit |
-| `make power` | dynamic power of the two workloads |
-| `make pnr UNIT=<unit>` | layout of one unit with the stock OpenROAD flow |
-| `make gls` | the netlist test of `dfh_seq` in Icarus |
+| `make power`, `make power POWER_ALONE="<units>"` | dynamic power of the two workloads, of the block or of single units |
+| `make pnr UNIT=<unit>` | layout of one unit, or of one sub-module with `PNR_TOP=<module>`, with the stock OpenROAD flow |
+| `make gls`, `make gls-<unit>` | every unit's netlist under `dfh_top` with one top-level test in Verilator, and the whole-block netlist from X in Icarus (`make gls-reset`) |
 
 ## Synthesis, layout and power
 
@@ -136,15 +137,20 @@ The whole block is above the size that routes in 24 GB, so layouts are per
 unit.
 
 `make power` plays the two workloads of `doc/verification.rst` into the RTL
-with `dv/power/workload.cpp`, reduces each VCD to toggle rates, annotates the
-register, latch and clock-gate outputs of the synthesized netlist with them in
-`syn/power.tcl` and reports OpenSTA's dynamic power. Full load is eight ports
-at line rate as A and B copies on four port pairs with loss on both lines, so
-gaps open, packets are held and released and retransmission requests and
-replies flow, and every record goes to the stream and to a DMA ring. Session
-closed is one heartbeat every 100 us on two ports. The driver fails the run if
-a workload did not do what it claims. The memory macros have no power model,
-and `make power` was not run on this build.
+with `dv/power/workload.cpp`, reduces each VCD to toggle rates, annotates every
+register, latch, macro output, tie cell and gated clock of the synthesized
+netlist with them in `syn/power.tcl` and reports OpenSTA's dynamic power. The
+run fails on a missing netlist or trace, an unparsed report line or a
+register left to OpenSTA's default activity. `syn/macro_power.py` gives the
+RAM macros read and write energy and leakage, scaled from the platform's
+fakeregfile and fakeram views as `doc/architecture.rst` states. Full load is
+eight ports at line rate as A and B copies on four port pairs with loss on
+both lines, so gaps open, packets are held and released and retransmission
+requests and replies flow, and every record goes to the stream and to a DMA
+ring. Session closed is one heartbeat every 100 us on two ports. The driver
+fails the run if a workload did not do what it claims.
+`make power POWER_ALONE="<units>"` measures single units inside the block's
+traces, without the glue and the nets between units.
 
 ## Measured results
 
@@ -160,86 +166,109 @@ Figures from this build. Each names the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within the bound | every line wait and bound within the bound (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | 102 of 102 pass | `make test` |
-| Unit testbenches | every case passes | 11 of 11 pass on seed 1; `make regress` was not run on the merged RTL of this build | `make test`, `make regress` |
-| Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.2% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
-| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 183 drawn, 166 live: 162 killed (97.6%), 2 waived as equivalent (1.2%), 2 survived and not killed (M107, M180, see known issues), 17 dropped because their lines are gone. Rows of changed units that were not run again on this RTL keep their earlier results (`doc/verification.rst`) | `make mutants` |
-| Formal proofs | every proof passes | 8 of 8: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter and gap command queue without a depth bound, timer wheel bounded to depth 14, release queue bounded to depth 11 | `make formal` |
-| Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 194,225 (not met, was 222,181); `dfh_rcv` not measured on this build (217,594 before the request builder changed, see known issues) | `make synth-out`, `make synth-rcv` |
-| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, unit alone with 520 ps on its ports, RAM paths timed | at least 0 ps | `dfh_buf` +235.2 ps, `dfh_dma` +80.3 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_csr` +378.6 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_pmu` +724.0 ps, `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps); every clock-gate enable of `dfh_gap`, `dfh_out`, `dfh_csr` and `dfh_pmu` +981.5 ps; `dfh_seq` -244.8 ps before its decision was split into three copies and not measured since, `dfh_rcv` not measured (see known issues) | `make synth-<unit>` |
-| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not measured on this build (see known issues) | `make synth` |
-| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes on the RTL of the previous build: setup +11.3 ps (WC), hold +10.1 ps (BC), no DRC violation, 6,788 cells. `dfh_hdr` stopped in detailed routing on both attempts; on this build it had +1,004.2 ps of setup and +2.4 ps of hold slack after global routing and 3,912 router violations after the first pass, at 9.7 GB. No other unit was laid out on this build | `make pnr UNIT=<unit>` |
-| Netlist of `dfh_seq` from X in Icarus, reset in mid-traffic | control outputs known after reset, outputs as in RTL | passed on the `dfh_seq` of the previous build, 3,000 cycles compared; not run on this build | `make gls` |
-| Dynamic power, session closed over full load, ASAP7 slow corner, memory macros not modelled | at most 10% | 5.2% (1.653 mW over 31.78 mW) on the netlists of an earlier build with flop tables in `dfh_gap` and `dfh_rcv`; not run on this build | `make power` |
+| Top-level tests | every test passes | 104 of 104 pass | `make test` |
+| Unit testbenches | every case passes | 11 of 11 pass on seed 1; `make regress` was not run on this build | `make test`, `make regress` |
+| Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.3% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
+| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 164 live: 160 killed (97.6%), 3 proved equivalent (M041, M143, M180), 1 waived as equivalent by argument (M107, 0.6%), none survived, 20 dropped because their lines are gone. 15 live rows of `dfh_seq` and `dfh_out` were not run again on this RTL and keep their earlier results (`doc/verification.rst`) | `make mutants`, `make mutants-equiv` |
+| Formal proofs | every proof passes | 10 of 10: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists and single expiry without a depth bound, timer-wheel not-early check bounded to depth 14 | `make formal` |
+| Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 194,225, not met; `dfh_rcv` 152,181, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link) | `make synth-out`, `make synth-rcv` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -316.1 ps and `dfh_rcv` -203.2 ps (see known issues) | `make synth`, `make synth-<unit>` |
+| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL at the start of this build: -3,124.8 ps worst and -519.5 ns total, in the request builder of `dfh_rcv`, which has been rebuilt since; also `dfh_seq` -316.1 ps and `dfh_gap` -52.6 ps on a path from `dfh_out`. 1,373,176 cells before buffering, 184,786 buffers added, 7.3 GB peak, 322 MB of disk, 3 h 3 min on eight cores at a load average of 15 to 25. The two-core time was not measured | `make synth` |
+| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
+| Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 6 of 11 pass: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq`. `dfh_dma`, `dfh_buf` and `dfh_gap` were not run, `dfh_rcv` and `dfh_out` not built | `make gls-<unit>` |
+| Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
+| Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not measured on two cores for this build. `.ci/run` in a fresh clone passed in 31 min 49 s on eight cores with 6,357 s of user and system time, which on two cores is at least 53 minutes (see known issues) | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | @CI@ | `.ci/run` |
 
 ## Known issues
 
-- `dfh_seq` had -244.8 ps of setup slack with the 260 ps uncertainty, on
-  paths from the same-channel select of stage 3 into the decision outputs
-  (`make synth-seq`). The decision is now built in three copies behind a row
-  select that ends the cycle before, but that RTL has not been synthesized, so
-  its slack is not known.
-- `dfh_rcv` has no cell count or slack on this build. Its request builder now
-  works one 16-byte beat at a time, and Yosys counts 212,117 gates before
-  technology mapping against 255,296 for the previous builder, but every
-  `make synth-rcv` run was stopped in ABC on a loaded machine. It is likely
-  still above the 150,000-cell target. Most of what remains is the timer
-  wheel's link and slot-head logic, and a rewrite of their writes as one
-  decoded write per port (about half the gates) is not in this build because
-  its simulation was too slow for the unit testbench.
-- `dfh_out` is 194,225 cells against at most 150,000 (`make synth-out`). The
-  per-channel counts of `dfh_out_track` step as linear feedback sequences and
-  are applied a cycle after their update, which gives the group gates flop
-  enables but is larger than the per-channel adders it replaced (60,673 cells
-  against 53,995 with the hierarchy kept). A version that reads the addressed
-  counts once per update port was larger still (59,374 against 55,293
-  synthesized alone), because the 512-to-1 reads cost more than the adders.
-  The counts stay in flops because three updates can meet in one cycle.
-- The whole block has no slack figure, and the 60-minute two-core target of
-  `make synth` is not measured. The per-unit syntheses of this build ran on a
-  machine with a load average of 20 to 40, where one unit took up to an hour.
-  `dfh_rcv` has no figure with the 260 ps uncertainty.
-- ABC maps every unit with `-D 2604`, the full period, while
-  `syn/dfh_top.sdc` times with 260 ps of uncertainty, so ABC can leave paths
-  that fail by the uncertainty.
-- Power was not measured on this build. The last figure (5.2%) used
-  netlists with flop tables in `dfh_gap` and `dfh_rcv`, in which `dfh_rcv`
-  took 0.72 mW of the closed-session 1.653 mW with its clock stopped, a source
-  not yet found. The memory macros have no power model, so bank sleep and RAM
-  accesses count as zero, and 12,700 registers took OpenSTA's default
-  activity. The group gates of `dfh_gap` now stay open while a command of
-  their group is in the step stage, and `dfh_buf` is clocked while `dfh_seq`
-  is active, because a hold takes its first cell in the decision cycle and no
-  registered output of `dfh_seq` announces it. Both raise full-load clock
-  activity. `pmu_resume` now checks `dfh_buf` no longer, as
-  `doc/interface.rst` states the new wake rule.
-- Only `dfh_pmu` has a routed layout that passes (`make pnr UNIT=pmu`), and
-  it is a layout of the previous build's `dfh_pmu`, whose enables have changed
-  since. `dfh_hdr` (26,104 cells placed) reached detailed routing a second
-  time: after global routing it had +1,004.2 ps of setup (WC) and +2.4 ps of
-  hold slack, and the router's first pass ran for over an hour at up to 9.7 GB
-  on a loaded machine and ended with 3,912 violations still to repair. It is
-  listed as failed after two attempts. `dfh_rx`, `dfh_lkp`, `dfh_csr` and the
-  critical sub-modules of the units above 60,000 cells were not laid out on
-  this build.
-- Netlist tests: only the `dfh_seq` netlist has one (`make gls`), and it was
-  not run on this build. No other unit's netlist is swapped into `dfh_top`,
-  and the whole-block netlist is not started from X in Icarus.
-- Two mutant rows stay waived as equivalent by argument, without an eqy
-  proof: M041 and M143 (casts of `listed_delta` in `dfh_gap_cmd`). eqy did not
-  get past its partition step on `dfh_gap_cmd` within 15 minutes. Two rows
-  survive, so `make mutants` fails: M107 (`dfh_seq`, the high-word candidate
-  one below the view), because no case makes the packet one stage ahead
-  resolve below its view while a packet of its channel follows, and M180
-  (`dfh_seq`, the watermark cap compared with `>=`), which is equivalent by
-  argument but has no proof and cannot be waived as a third row. Most rows of
-  the units changed in this build were not run again on this RTL.
-- The release-queue proof (`gap_rel_queue`) is bounded to depth 11 at three
-  queues and six nodes with single-element appends, and the timer-wheel
-  proof to depth 14 at four records. k-induction of the release queue came
-  back undecided for lack of invariants over its head, count and link tables.
+- `dfh_seq` fails timing: -316.1 ps of setup slack with the 260 ps
+  uncertainty and -312 ns in total (`make synth-seq`, 118,632 cells), on
+  paths from the registered decision outcome through the write stage into
+  the gap and delivery state (`u_write.gap_r`, `u_write.dlv`, up to 45
+  levels) and from the stage-3 outcome into the output view. Building the
+  decision in three copies behind a row select that ends the cycle before
+  made it worse than the -244.8 ps of the single decision, and a version that
+  runs the output copy a stage later was not synthesized and is not in this
+  build.
+- `dfh_rcv` is 152,181 cells against at most 150,000 and fails timing by
+  -203.2 ps (`make synth-rcv`), after two attempts at its area (the request
+  builder one beat at a time, the timer-wheel lists with one write port per
+  changed link). The failing paths run from the update port (`i_upd`) into
+  the write data of the intake RAMs, 35 levels behind the 520 ps input delay.
+  Every flop path has at least +217.4 ps, and the request builder, whose
+  checksum sum failed by -3,127.0 ps before it took carry-save sums, has
+  +217.4 ps.
+- `dfh_out` is 194,225 cells against at most 150,000 (`make synth-out`),
+  after two attempts. The per-channel counts of `dfh_out_track` step as
+  linear feedback sequences and are applied a cycle after their update, which
+  gives the group gates flop enables but is larger than the per-channel adders
+  it replaced, and a version that reads the addressed counts once per update
+  port was larger still, because the 512-to-1 reads cost more than the
+  adders. The counts stay in flops because three updates can meet in one
+  cycle.
+- The whole block fails timing (`make synth`): -3,124.8 ps worst and
+  -519.5 ns total on the RTL at the start of this build, all of the ten worst
+  paths in the request builder of `dfh_rcv` since rebuilt. In the same run
+  `dfh_seq` has -316.1 ps, and `dfh_gap` -52.6 ps on a path from the channel
+  counts of `dfh_out` (`leave_channel_r`) into the release queue's fetch
+  state, which the unit alone does not show. The run took 3 h 3 min on eight
+  cores shared with other jobs, so the 60-minute two-core target was not
+  measured, and it was not run again on the final RTL.
+- ABC maps without a delay target, because `syn/abc.script` sets none and
+  Yosys passes its `-D` only to its built-in scripts. A target for `&nf` and
+  the sizing commands was not tried.
+- `make power` was not run on the whole block of this build. The per-unit
+  figures of `make power POWER_ALONE=...` leave out the glue, the gated clock
+  nets and the nets between units, because OpenSTA counts no switching on a
+  net driven by a port, so they give no verdict on the 10% limit. 5,451
+  register outputs with no RTL name (533 in each `dfh_rx`, 1,166 in
+  `dfh_rcv`) take the mean traced activity of their clock net. Ports 0 and 1
+  of `dfh_rx` take 0.42 mW each with the session closed, which was not
+  analysed. The RAM energies are scaled from the placeholder figures of the
+  platform's fakeram and fakeregfile views. The 0.72 mW that `dfh_rcv` showed
+  with its clock stopped in the previous flow came from the read data of its
+  RAM macros, which that flow read as empty modules and so left to OpenSTA's
+  default activity.
+- Layouts: `dfh_buf_alloc` and `dfh_pmu` (on the RTL of the previous build)
+  pass. `dfh_hdr` is listed as failed after two attempts: after global
+  routing it had +1,004.2 ps of setup (WC) and +2.4 ps of hold slack, and the
+  router's first pass ended with 3,912 violations at 9.7 GB. `dfh_rx` reached
+  detailed routing once, on an earlier build. `dfh_dma_admit` was started but
+  did not finish. `dfh_lkp`, `dfh_csr` and the critical sub-modules of
+  `dfh_seq`, `dfh_gap`, `dfh_out` and `dfh_rcv` were not laid out. A layout
+  takes from two hours up at three router threads and only one runs at a
+  time.
+- Netlist tests: the netlists of `dfh_dma`, `dfh_buf` and `dfh_gap` were not
+  run under `dfh_top`, and those of `dfh_rcv` and `dfh_out` (above 150,000
+  cells) were not built. The whole-block netlist was not started from X in
+  Icarus (`make gls-reset`), for which about 14 GB and an hour were
+  estimated. Verilator gets the platform's sequential cells wrong on gated
+  clocks, so its netlist runs take the stand-ins of `dv/gls/asap7_seq.v`.
+  The properties bound into `dfh_lkp` and `dfh_gap` themselves are left out
+  of those units' netlist runs. The `dfh_seq` replay in Icarus
+  (`make gls-replay`) was not run on this build. The netlists under test are
+  those of the RTL before the last changes to `dfh_rcv` and `dfh_gap_cmd`.
+- M107 (`dfh_seq_prep`, the high-word candidate one below the view) is
+  waived as equivalent by argument: the candidate is only read for a boundary
+  of a packet that starts or ends below the frontier, which the decision never
+  makes. Its module-level proof fails, and a proof over the decision did not
+  finish. 15 live rows of `dfh_seq` and `dfh_out` were not run again on this
+  RTL, so `make mutants` was not run in full. The equivalence proofs of
+  `dfh_gap_cmd` rows take about 8 to 26 minutes each and are outside CI.
+- The timer-wheel check that no deadline expires early is bounded to depth
+  14 at two slots per level, which reaches no expiry after a cascade from
+  level 1 or 2. The release-queue proof runs at three queues and six nodes
+  with single-element appends.
+- A fifth gap, or a gap that finds the record pool empty, is merged into the
+  channel's last gap and the packets held behind that gap are discarded, as
+  `doc/interface.rst` states (test `gap_fifth_range`). Marking the range lost
+  behind the last held segment, as a range wider than `max_gap` is, would keep
+  that data at the cost of a control element.
+- `GAPS` is only bounded in the `overflow` and `class_share` tests, where the
+  model cannot know which frames a full port FIFO dropped, and on a channel
+  whose snapshot began near a line wait.
 - `rtl/gap/dfh_gap_pick.sv` is built without coverage points, because its
   counters doubled the run time of the instrumented top-level suite. Its lines
   and branches are not measured.
@@ -256,9 +285,6 @@ Figures from this build. Each names the make target that measured it.
   element staged by `dfh_out` under the old class could overtake one staged
   under the new class, so a class change must follow a quiesce, as
   `doc/interface.rst` states.
-- The specification does not say whether `GAPS` counts the range of a packet
-  dropped for lack of a control element. The model counts it and the block
-  does not, so that counter is not checked on such channels.
 - A 4-byte last-applied sequence of a snapshot is widened against E as it
   stood two pipeline slots earlier, and an end-only snapshot packet directly
   behind a refused begin packet of its channel is dropped for room. Both are
@@ -277,9 +303,4 @@ Figures from this build. Each names the make target that measured it.
   states within the five-minute limit (`model/README.rst`).
 - The RAM macro views are scaled from the platform's fakeregfile views, not
   taken from a real memory compiler.
-- CI on two cores is likely past its 45-minute limit. `.ci/run` of this build
-  took 6,357 s of processor time (31 min 49 s on eight cores), so on two
-  cores it needs at least 53 minutes. Coverage instrumentation roughly doubles
-  the top-level build and adds about 14% to the top-level runs, and the
-  elaboration check now takes 13 minutes on one core, 612 s of it in Yosys's
-  `check`.
+@CIKNOWN@
