@@ -179,7 +179,7 @@ Figures from this build. Each names the make target that measured it.
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | @CI@ | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met, not measured in full: a run of this build pinned to two cores, beside other jobs on the other six, had passed lint, test, coverage and elab after 56 minutes when it was cut off | `.ci/run` |
 
 ## Known issues
 
@@ -303,4 +303,6 @@ Figures from this build. Each names the make target that measured it.
   states within the five-minute limit (`model/README.rst`).
 - The RAM macro views are scaled from the platform's fakeregfile views, not
   taken from a real memory compiler.
-@CIKNOWN@
+- `.ci/run` on two cores takes more than 45 minutes on this build (see the
+  results table). The instrumented top-level suite takes most of it, and the
+  `check` pass of `make elab` alone takes about ten minutes of one core.
