@@ -71,9 +71,7 @@ package dfh_pkg;
   // initialization walk covers the largest table
   localparam int INIT_CYCLES = NUM_CELLS;
 
-  // ---------------------------------------------------------------------------
   // enumerations
-  // ---------------------------------------------------------------------------
 
   typedef enum logic [LINE_W-1:0] {
     LINE_A = 2'd0,
@@ -208,9 +206,7 @@ package dfh_pkg;
     LKP_STATUS_NOT_FOUND = 2'd3
   } lkp_status_e;
 
-  // ---------------------------------------------------------------------------
   // configuration tables, laid out exactly as their 32-bit registers
-  // ---------------------------------------------------------------------------
 
   // channel table entry, eight words, word 0 in the low bits
   typedef struct packed {
@@ -297,9 +293,7 @@ package dfh_pkg;
     logic [7:0] len_adder;
   } framing_t;
 
-  // ---------------------------------------------------------------------------
   // ingress path
-  // ---------------------------------------------------------------------------
 
   // dfh_rx to the port arbiter, one per accepted frame
   typedef struct packed {
@@ -380,9 +374,7 @@ package dfh_pkg;
     chan_cfg_t cfg;
   } seq_pkt_t;
 
-  // ---------------------------------------------------------------------------
   // channel pipeline outputs
-  // ---------------------------------------------------------------------------
 
   // decision returned to the packet's port, in pipeline order
   typedef struct packed {
@@ -455,9 +447,7 @@ package dfh_pkg;
     logic a_stale;
   } chan_status_t;
 
-  // ---------------------------------------------------------------------------
   // gap tracker, reorder buffer and recovery engine
-  // ---------------------------------------------------------------------------
 
   localparam int CELL_ROWS = 4;
   localparam int CELL_BYTES = CELL_ROWS * ROW_BYTES;
@@ -592,9 +582,7 @@ package dfh_pkg;
     EXPIRE_SNAPSHOT_WAIT = 2'd3
   } expire_reason_e;
 
-  // ---------------------------------------------------------------------------
   // output and dma
-  // ---------------------------------------------------------------------------
 
   // 32-byte output record, byte 0 in the low bits
   typedef struct packed {
@@ -636,9 +624,7 @@ package dfh_pkg;
     logic irq;
   } ring_status_t;
 
-  // ---------------------------------------------------------------------------
   // register map, byte addresses
-  // ---------------------------------------------------------------------------
 
   localparam logic [CSR_ADDR_W-1:0] REG_ID = 20'h0_0000;
   localparam logic [CSR_ADDR_W-1:0] REG_VERSION = 20'h0_0004;
