@@ -25,7 +25,11 @@ module dfh_fifo_wrap #(
     if (first_r) assume (!i_rst_n);
   end
 
+`ifdef BUF_FIFO
+  dfh_buf_fifo #(
+`else
   dfh_fifo #(
+`endif
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_fifo (
