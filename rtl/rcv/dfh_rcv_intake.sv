@@ -43,6 +43,10 @@ module dfh_rcv_intake
   logic [FILL_W-1:0] count_r;
   logic [IN_COUNT_W-1:0] in_count;
   logic [GAP_UPDATES-1:0][BANK_BITS-1:0] rank;
+  logic [IN_COUNT_W-1:0] arrived;
+  logic [GAP_UPDATES-1:0] arrived_valid_r;
+  gap_update_t [GAP_UPDATES-1:0] arrived_r;
+  logic [TICK_W-1:0] arrived_now_r;
   logic read;
   logic [BANK_BITS-1:0] read_bank_r;
   logic valid_r;
@@ -73,12 +77,34 @@ module dfh_rcv_intake
     return entry;
   endfunction
 
+  // Updates are registered at the port and queued in the next cycle, so that the deadline adds
+  // and the lane packing start from flops rather than from the channel pipeline.
+  always_comb begin
+    arrived = '0;
+    for (int lane = 0; lane < GAP_UPDATES; lane++) begin
+      arrived = arrived + IN_COUNT_W'(i_upd_valid[lane]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrived_valid_r <= '0;
+    end else begin
+      arrived_valid_r <= i_upd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    arrived_r     <= i_upd;
+    arrived_now_r <= i_now_us;
+  end
+
   // valid lanes are packed in lane order behind the write pointer, one per bank
   always_comb begin
     in_count = '0;
     for (int lane = 0; lane < GAP_UPDATES; lane++) begin
       rank[lane] = BANK_BITS'(in_count);
-      in_count   = in_count + IN_COUNT_W'(i_upd_valid[lane]);
+      in_count   = in_count + IN_COUNT_W'(arrived_valid_r[lane]);
     end
   end
 
@@ -94,11 +120,11 @@ module dfh_rcv_intake
       offset = BANK_BITS'(bank) - wr_ptr_r[BANK_BITS-1:0];
       bank_wr_en[bank] = 1'b0;
       bank_wr_row[bank] = ROW_BITS'((wr_ptr_r + PTR_W'(offset)) >> BANK_BITS);
-      bank_wr_data[bank] = compact(i_upd[0], i_now_us);
+      bank_wr_data[bank] = compact(arrived_r[0], arrived_now_r);
       for (int lane = 0; lane < GAP_UPDATES; lane++) begin
-        if (i_upd_valid[lane] && (rank[lane] == offset)) begin
+        if (arrived_valid_r[lane] && (rank[lane] == offset)) begin
           bank_wr_en[bank]   = 1'b1;
-          bank_wr_data[bank] = compact(i_upd[lane], i_now_us);
+          bank_wr_data[bank] = compact(arrived_r[lane], arrived_now_r);
         end
       end
       bank_rd_en[bank] = read && (rd_ptr_r[BANK_BITS-1:0] == BANK_BITS'(bank));
@@ -142,6 +168,16 @@ module dfh_rcv_intake
   assign o_read_split = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].split;
   assign o_read_parent = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].parent;
 
+  // The stall counts the updates in the input register and those arriving as used. Its
+  // threshold is compared for every arriving count ahead, so the port only selects.
+  logic [GAP_UPDATES:0] stall_at;
+
+  always_comb begin
+    for (int count = 0; count <= GAP_UPDATES; count++) begin
+      stall_at[count] = (32'(count_r) + 32'(in_count) + count >= UPDATE_DEPTH - UPDATE_STALL_FREE);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_ptr_r <= '0;
@@ -154,7 +190,7 @@ module dfh_rcv_intake
       rd_ptr_r <= rd_ptr_r + PTR_W'(read);
       count_r  <= count_r + FILL_W'(in_count) - FILL_W'(read);
       valid_r  <= read;
-      stall_r  <= (32'(count_r) + 32'(in_count) >= UPDATE_DEPTH - UPDATE_STALL_FREE);
+      stall_r  <= stall_at[arrived];
     end
   end
 
@@ -167,7 +203,7 @@ module dfh_rcv_intake
   assign o_valid = valid_r;
   assign o_entry = bank_rd_data[read_bank_r];
   assign o_stall = stall_r;
-  assign o_busy  = (count_r != '0) || valid_r;
+  assign o_busy  = (arrived_valid_r != '0) || (count_r != '0) || valid_r;
 
 `ifndef SYNTHESIS
   // the stall leaves room for every decision already past the issue point
