@@ -82,7 +82,8 @@ entries, and it falls two cycles after a cycle in which every class queue holds
 32 or fewer. It is therefore never raised while every class queue has at least
 32 free entries. ``dfh_rcv`` raises its stall when its update
 queue has fewer than 96 free entries, room for 24 more decisions of four
-updates each. The arbiter then stops issuing, summaries wait
+updates each. Updates in its input register and those arriving in the cycle
+count as used. The arbiter then stops issuing, summaries wait
 in the port packet queues, and a port whose FIFO fills drops whole frames as
 ``OVERFLOW``. Decisions return to the ports without flow control, because every
 decision frees or consumes an entry of the port's own queue.
@@ -537,14 +538,16 @@ The assertion ``a_wheel_lag`` checks that the wheel time trails the tick count
 by at most ``LAG_LIMIT`` microseconds while a record is armed, except after an
 expiry has waited for the event queue.
 
-The intake queue holds 128 updates in four RAM banks of 32. The valid lanes of
-one decision are packed in lane order behind the write pointer, so the entry at
-position p goes to bank p mod 4 and each bank takes at most one write per
-cycle. An entry is read in the cycle after it is written and reaches stage 1 in
-the cycle after that, so stage 2 applies an update three cycles after its
-arrival when the queue is empty, or four when the walker holds back the read.
-The deadlines of an update are taken when it
-is queued. The queue drains one update per cycle, and a decision can send up to
+The intake queue holds 128 updates in four RAM banks of 32. The updates of a
+decision are registered at the port, together with the microsecond time of
+their arrival, and written in the next cycle, so the deadline adds and the
+packing of lanes start from flops. The valid lanes of one decision are packed
+in lane order behind the write pointer, so the entry at position p goes to
+bank p mod 4 and each bank takes at most one write per cycle. An entry is read
+in the cycle after it is written and reaches stage 1 in the cycle after that,
+so stage 2 applies an update four cycles after its arrival when the queue is
+empty, or five when the walker holds back the read. The deadlines of an update
+are taken from the time of its arrival. The queue drains one update per cycle, and a decision can send up to
 four. A reorder pattern of splits (each with a change of its parent) sends 11
 updates per 8 packets, more than one per cycle at line rate, so the queue
 raises the issue stall (see Flow control) instead of relying on the average
@@ -638,7 +641,7 @@ stages, any gap record is valid, the walker holds a record or steps the wheel,
 an expiry waits in the event queue, a job is queued or the builder is not idle.
 With no gap record valid nothing is armed, so no deadline can fall while the
 clock is stopped, and the wheel time follows the time base in the first cycles
-after a restart. An update that restarts the clock reaches stage 1 two cycles
+after a restart. An update that restarts the clock reaches stage 1 three cycles
 later.
 
 Each token bucket keeps its token count and the time of its last token instead
