@@ -1006,22 +1006,25 @@ cells now in ``make synth``). Those of ``dfh_gap`` come from the RTL before
 the command step moved a run onto a queue or segment in one place, which a
 Yosys equivalence check of ``dfh_gap_cmd`` proved equivalent.
 
-Two units fail. In ``dfh_seq`` the worst paths run from the registered
+One unit fails. In ``dfh_seq`` the worst paths run from the registered
 decision outcome (``out_outcome_r``) through the write stage into its gap and
 delivery state (``u_write.gap_r``, ``u_write.dlv``), up to 45 levels, and from
-the stage-3 outcome into the output view (-214.5 ps). In ``dfh_rcv`` the
-worst paths run from the update port (``i_upd``) into the write data of the
-intake RAMs, 35 levels behind the 520 ps input delay, while every flop path
-has at least +217.4 ps.
+the stage-3 outcome into the output view (-214.5 ps).
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
 through the decode of an append into the D pins of the release queues' wake
 flags, 26 logic levels.
 
-The request builder of ``dfh_rcv`` keeps its checksums as carry-save pairs,
-so its worst path is now the 64-bit add of the request span
-(``max_count_r`` to ``limit_r``, +217.4 ps), and the wheel's worst path ends
-in a back link of its lists (+229.9 ps).
+``dfh_rcv`` registers its gap updates at the port, so the deadline adds and
+the lane packing of the intake start from flops, and its paths into the intake
+RAMs have +255.2 ps (``make synth-rcv``). The register added 1,772 cells. The
+worst path of the unit runs from the record of the wheel's update stage
+(``u_wheel.u_update.o_record``) into a back link of the wheel lists
+(``u_wheel.u_lists.prev_r``), 30 logic levels. The request builder keeps its
+checksums as carry-save pairs, and its worst path runs from the time port
+(``i_now_us``) into the token counts (``tokens_r``, +155.9 ps). Neither the
+wheel nor the builder changed with the register, and their worst paths had
++229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
 
 .. list-table::
    :header-rows: 1
@@ -1087,11 +1090,11 @@ in a back link of its lists (+229.9 ps).
      - +1,250.9
      - +1,724.7
    * - ``dfh_rcv``
-     - 152,181
-     - -203.2
+     - 153,953
+     - +104.5
      - no gate
-     - -203.2
-     - +711.3
+     - +255.2
+     - +714.2
    * - ``dfh_pmu``
      - 4,031
      - +724.0
