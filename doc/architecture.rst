@@ -82,7 +82,8 @@ entries, and it falls two cycles after a cycle in which every class queue holds
 32 or fewer. It is therefore never raised while every class queue has at least
 32 free entries. ``dfh_rcv`` raises its stall when its update
 queue has fewer than 96 free entries, room for 24 more decisions of four
-updates each. The arbiter then stops issuing, summaries wait
+updates each. Updates in its input register and those arriving in the cycle
+count as used. The arbiter then stops issuing, summaries wait
 in the port packet queues, and a port whose FIFO fills drops whole frames as
 ``OVERFLOW``. Decisions return to the ports without flow control, because every
 decision frees or consumes an entry of the port's own queue.
@@ -537,14 +538,16 @@ The assertion ``a_wheel_lag`` checks that the wheel time trails the tick count
 by at most ``LAG_LIMIT`` microseconds while a record is armed, except after an
 expiry has waited for the event queue.
 
-The intake queue holds 128 updates in four RAM banks of 32. The valid lanes of
-one decision are packed in lane order behind the write pointer, so the entry at
-position p goes to bank p mod 4 and each bank takes at most one write per
-cycle. An entry is read in the cycle after it is written and reaches stage 1 in
-the cycle after that, so stage 2 applies an update three cycles after its
-arrival when the queue is empty, or four when the walker holds back the read.
-The deadlines of an update are taken when it
-is queued. The queue drains one update per cycle, and a decision can send up to
+The intake queue holds 128 updates in four RAM banks of 32. The updates of a
+decision are registered at the port, together with the microsecond time of
+their arrival, and written in the next cycle, so the deadline adds and the
+packing of lanes start from flops. The valid lanes of one decision are packed
+in lane order behind the write pointer, so the entry at position p goes to
+bank p mod 4 and each bank takes at most one write per cycle. An entry is read
+in the cycle after it is written and reaches stage 1 in the cycle after that,
+so stage 2 applies an update four cycles after its arrival when the queue is
+empty, or five when the walker holds back the read. The deadlines of an update
+are taken from the time of its arrival. The queue drains one update per cycle, and a decision can send up to
 four. A reorder pattern of splits (each with a change of its parent) sends 11
 updates per 8 packets, more than one per cycle at line rate, so the queue
 raises the issue stall (see Flow control) instead of relying on the average
@@ -638,7 +641,7 @@ stages, any gap record is valid, the walker holds a record or steps the wheel,
 an expiry waits in the event queue, a job is queued or the builder is not idle.
 With no gap record valid nothing is armed, so no deadline can fall while the
 clock is stopped, and the wheel time follows the time base in the first cycles
-after a restart. An update that restarts the clock reaches stage 1 two cycles
+after a restart. An update that restarts the clock reaches stage 1 three cycles
 later.
 
 Each token bucket keeps its token count and the time of its last token instead
@@ -1003,22 +1006,25 @@ cells now in ``make synth``). Those of ``dfh_gap`` come from the RTL before
 the command step moved a run onto a queue or segment in one place, which a
 Yosys equivalence check of ``dfh_gap_cmd`` proved equivalent.
 
-Two units fail. In ``dfh_seq`` the worst paths run from the registered
+One unit fails. In ``dfh_seq`` the worst paths run from the registered
 decision outcome (``out_outcome_r``) through the write stage into its gap and
 delivery state (``u_write.gap_r``, ``u_write.dlv``), up to 45 levels, and from
-the stage-3 outcome into the output view (-214.5 ps). In ``dfh_rcv`` the
-worst paths run from the update port (``i_upd``) into the write data of the
-intake RAMs, 35 levels behind the 520 ps input delay, while every flop path
-has at least +217.4 ps.
+the stage-3 outcome into the output view (-214.5 ps).
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
 through the decode of an append into the D pins of the release queues' wake
 flags, 26 logic levels.
 
-The request builder of ``dfh_rcv`` keeps its checksums as carry-save pairs,
-so its worst path is now the 64-bit add of the request span
-(``max_count_r`` to ``limit_r``, +217.4 ps), and the wheel's worst path ends
-in a back link of its lists (+229.9 ps).
+``dfh_rcv`` registers its gap updates at the port, so the deadline adds and
+the lane packing of the intake start from flops, and its paths into the intake
+RAMs have +255.2 ps (``make synth-rcv``). The register added 1,772 cells. The
+worst path of the unit runs from the record of the wheel's update stage
+(``u_wheel.u_update.o_record``) into a back link of the wheel lists
+(``u_wheel.u_lists.prev_r``), 30 logic levels. The request builder keeps its
+checksums as carry-save pairs, and its worst path runs from the time port
+(``i_now_us``) into the token counts (``tokens_r``, +155.9 ps). Neither the
+wheel nor the builder changed with the register, and their worst paths had
++229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
 
 .. list-table::
    :header-rows: 1
@@ -1084,11 +1090,11 @@ in a back link of its lists (+229.9 ps).
      - +1,250.9
      - +1,724.7
    * - ``dfh_rcv``
-     - 152,181
-     - -203.2
+     - 153,953
+     - +104.5
      - no gate
-     - -203.2
-     - +711.3
+     - +255.2
+     - +714.2
    * - ``dfh_pmu``
      - 4,031
      - +724.0
