@@ -2,7 +2,9 @@ module tb_dfh_seq;
 
   import dfh_pkg::*;
 
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 6;
+  localparam int DECISION = 3;
+  localparam int DECISION_LAG = LATENCY - DECISION;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam longint unsigned TWO_32 = 64'h1_0000_0000;
 
@@ -552,7 +554,7 @@ module tb_dfh_seq;
     hist_begin[0] = (p.kind == EVENT_NONE) && p.hit && !p.malformed && p.cfg.enable &&
         (p.line == LINE_SNAPSHOT) && p.snap_begin && (p.cfg.recovery_mode == RECOVERY_SNAPSHOT);
     hist_cover_set[0] = 0;
-    o = offer_at.exists(due - 2) ? offer_at[due-2] : '{default: 0};
+    o = offer_at.exists(due - DECISION_LAG) ? offer_at[due-DECISION_LAG] : '{default: 0};
     tk = '{default: 0};
     begin_slot(p);
     queue_empty  = (st.appends == seen_pops(p.channel, due - LATENCY));
@@ -650,7 +652,7 @@ module tb_dfh_seq;
     end
     if (p.kind != EVENT_NONE) begin
       if (tk.ctrl) next_ctrl++;
-      take_at[due-2] = tk;
+      take_at[due-DECISION_LAG] = tk;
       finish_slot(p, due, st.current_id, 0, '0);
       make_visible(p.channel, due, appends_before, st.appends, 0);
       model[p.channel] = st;
@@ -669,7 +671,7 @@ module tb_dfh_seq;
       d.value.reason = !p.hit ? DROP_LOOKUP_MISS : ((!p.cfg.enable || st.halted) ? DROP_DISABLED :
           DROP_MALFORMED);
       exp_dec.push_back(d);
-      take_at[due-2] = tk;
+      take_at[due-DECISION_LAG] = tk;
       return;
     end
 
@@ -1200,7 +1202,7 @@ module tb_dfh_seq;
       st.last_b_seq = first;
     end
 
-    take_at[due-2] = tk;
+    take_at[due-DECISION_LAG] = tk;
     finish_slot(p, due, st.current_id, hold, hold_entry);
     make_visible(p.channel, due, appends_before, st.appends, hold ? need : 0);
     exp_dec.push_back(d);
@@ -1367,7 +1369,7 @@ module tb_dfh_seq;
         if ((cell_take !== expected.first_cell) || (rec_take !== expected.rec) ||
             (ctrl_take !== expected.ctrl)) begin
           foreach (exp_dec[index])
-          if (exp_dec[index].due == cycle + 2)
+          if (exp_dec[index].due == cycle + DECISION_LAG)
             $display(
                 "decided channel %0d line %0d seq %h count %0d as %s %s, frontier %h",
                 exp_dec[index].pkt.channel,

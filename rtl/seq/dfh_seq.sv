@@ -89,6 +89,8 @@ module dfh_seq
   seq_core_t                      s3_view_r;
   seq_outcome_t                   s3_outcome_r;
   logic                           s3_held_r;
+  seq_prep_t                      s3_prep;
+  seq_look_t                      s3_look;
   seq_core_t                      s3_core;
   seq_outcome_t                   s3_outcome;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -116,6 +118,8 @@ module dfh_seq
   seq_core_t                      take_view_r;
   seq_outcome_t                   take_outcome_r;
   logic                           take_held_r;
+  seq_prep_t                      take_prep;
+  seq_look_t                      take_look;
   seq_outcome_t                   take_outcome;
   /* verilator lint_off UNUSEDSIGNAL */
   seq_core_t                      take_core;
@@ -138,18 +142,33 @@ module dfh_seq
   seq_core_t                      out_view_r;
   seq_outcome_t                   out_outcome_r;
   logic                           out_held_r;
-  logic           [    SEQ_W-1:0] s3_first_seq;
-  logic                           s3_line_update;
-  logic                           s3_status;
-  logic                           s3_dec_valid;
-  port_decision_t                 s3_dec;
-  logic                           s3_dlv_valid;
-  dlv_entry_t                     s3_dlv;
-  logic                           s3_cnt_valid;
-  cnt_event_t                     s3_cnt;
-  logic                           s3_halt;
-  seq_gap_out_t                   s3_gap;
+  seq_prep_t                      out_prep;
+  seq_look_t                      out_look;
+
+  // stage 4, the output copy of the decision from its own start state
+  logic                           late_valid_r;
+  seq_pkt_t                       late_pkt_r;
+  seq_prep_t                      late_prep_r;
+  seq_look_t                      late_look_r;
+  logic                           late_cell_valid_r;
+  logic           [   CELL_W-1:0] late_cell_r;
+  logic                           late_rec_valid_r;
+  logic           [GAP_REC_W-1:0] late_rec_r;
+  logic           [    TAG_W-1:0] late_rec_tag_r;
+  logic                           late_ctrl_valid_r;
+  logic           [   CTRL_W-1:0] late_ctrl_r;
+  logic                           late_status;
+  logic                           late_dec_valid;
+  port_decision_t                 late_dec;
+  logic                           late_dlv_valid;
+  dlv_entry_t                     late_dlv;
+  logic                           late_cnt_valid;
+  cnt_event_t                     late_cnt;
+  logic                           late_halt;
+  seq_gap_out_t                   late_gap;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic           [    SEQ_W-1:0] late_first_seq;
+  logic                           late_line_update;
   logic                           out_cell_take;
   logic                           out_rec_take;
   logic                           out_ctrl_take;
@@ -255,38 +274,46 @@ module dfh_seq
   end
 
   // stage 3, the decision selects among compare results
-  dfh_seq_decide u_decide (
-      .i_valid       (s3_valid_r),
-      .i_pkt         (s3_pkt_r),
+  dfh_seq_view u_view (
+      .i_channel     (s3_pkt_r.channel),
       .i_prep        (s3_prep_r),
       .i_view        (s3_view_r),
       .i_view_outcome(s3_outcome_r),
       .i_ahead_held  (s3_held_r),
       .i_pop_valid   (i_pop_valid),
       .i_pop_channel (i_pop_channel),
-      .i_cell_valid  (i_cell_valid),
-      .i_cell        (i_cell),
-      .i_rec_valid   (i_rec_valid),
-      .i_rec         (i_rec),
-      .i_rec_tag     (i_rec_tag),
-      .i_ctrl_valid  (i_ctrl_valid),
-      .i_ctrl        (i_ctrl),
-      .o_cell_take   (cell_take),
-      .o_rec_take    (rec_take),
-      .o_ctrl_take   (ctrl_take),
-      .o_core        (s3_core),
-      .o_outcome     (s3_outcome),
-      .o_first_seq   (core_first_seq),
-      .o_line_update (core_line_update),
-      .o_status      (core_status),
-      .o_dec_valid   (core_dec_valid),
-      .o_dec         (core_dec),
-      .o_dlv_valid   (core_dlv_valid),
-      .o_dlv         (core_dlv),
-      .o_cnt_valid   (core_cnt_valid),
-      .o_cnt         (core_cnt),
-      .o_halt        (core_halt),
-      .o_gap         (core_gap)
+      .o_prep        (s3_prep),
+      .o_look        (s3_look)
+  );
+
+  dfh_seq_decide u_decide (
+      .i_valid      (s3_valid_r),
+      .i_pkt        (s3_pkt_r),
+      .i_prep       (s3_prep),
+      .i_look       (s3_look),
+      .i_cell_valid (i_cell_valid),
+      .i_cell       (i_cell),
+      .i_rec_valid  (i_rec_valid),
+      .i_rec        (i_rec),
+      .i_rec_tag    (i_rec_tag),
+      .i_ctrl_valid (i_ctrl_valid),
+      .i_ctrl       (i_ctrl),
+      .o_cell_take  (cell_take),
+      .o_rec_take   (rec_take),
+      .o_ctrl_take  (ctrl_take),
+      .o_core       (s3_core),
+      .o_outcome    (s3_outcome),
+      .o_first_seq  (core_first_seq),
+      .o_line_update(core_line_update),
+      .o_status     (core_status),
+      .o_dec_valid  (core_dec_valid),
+      .o_dec        (core_dec),
+      .o_dlv_valid  (core_dlv_valid),
+      .o_dlv        (core_dlv),
+      .o_cnt_valid  (core_cnt_valid),
+      .o_cnt        (core_cnt),
+      .o_halt       (core_halt),
+      .o_gap        (core_gap)
   );
 
   // The decision signals that select the next row and the outputs have thousands of loads
@@ -310,38 +337,46 @@ module dfh_seq
     end
   end
 
-  dfh_seq_decide u_decide_take (
-      .i_valid       (s3_valid_r),
-      .i_pkt         (take_pkt_r),
+  dfh_seq_view u_view_take (
+      .i_channel     (take_pkt_r.channel),
       .i_prep        (take_prep_r),
       .i_view        (take_view_r),
       .i_view_outcome(take_outcome_r),
       .i_ahead_held  (take_held_r),
       .i_pop_valid   (i_pop_valid),
       .i_pop_channel (i_pop_channel),
-      .i_cell_valid  (i_cell_valid),
-      .i_cell        (i_cell),
-      .i_rec_valid   (i_rec_valid),
-      .i_rec         (i_rec),
-      .i_rec_tag     (i_rec_tag),
-      .i_ctrl_valid  (i_ctrl_valid),
-      .i_ctrl        (i_ctrl),
-      .o_cell_take   (o_cell_take),
-      .o_rec_take    (o_rec_take),
-      .o_ctrl_take   (o_ctrl_take),
-      .o_core        (take_core),
-      .o_outcome     (take_outcome),
-      .o_first_seq   (take_first_seq),
-      .o_line_update (take_line_update),
-      .o_status      (take_status),
-      .o_dec_valid   (take_dec_valid),
-      .o_dec         (take_dec),
-      .o_dlv_valid   (take_dlv_valid),
-      .o_dlv         (take_dlv),
-      .o_cnt_valid   (take_cnt_valid),
-      .o_cnt         (take_cnt),
-      .o_halt        (take_halt),
-      .o_gap         (take_gap)
+      .o_prep        (take_prep),
+      .o_look        (take_look)
+  );
+
+  dfh_seq_decide u_decide_take (
+      .i_valid      (s3_valid_r),
+      .i_pkt        (take_pkt_r),
+      .i_prep       (take_prep),
+      .i_look       (take_look),
+      .i_cell_valid (i_cell_valid),
+      .i_cell       (i_cell),
+      .i_rec_valid  (i_rec_valid),
+      .i_rec        (i_rec),
+      .i_rec_tag    (i_rec_tag),
+      .i_ctrl_valid (i_ctrl_valid),
+      .i_ctrl       (i_ctrl),
+      .o_cell_take  (o_cell_take),
+      .o_rec_take   (o_rec_take),
+      .o_ctrl_take  (o_ctrl_take),
+      .o_core       (take_core),
+      .o_outcome    (take_outcome),
+      .o_first_seq  (take_first_seq),
+      .o_line_update(take_line_update),
+      .o_status     (take_status),
+      .o_dec_valid  (take_dec_valid),
+      .o_dec        (take_dec),
+      .o_dlv_valid  (take_dlv_valid),
+      .o_dlv        (take_dlv),
+      .o_cnt_valid  (take_cnt_valid),
+      .o_cnt        (take_cnt),
+      .o_halt       (take_halt),
+      .o_gap        (take_gap)
   );
 
   always_ff @(posedge i_clk) begin
@@ -360,38 +395,70 @@ module dfh_seq
     end
   end
 
-  dfh_seq_decide u_decide_out (
-      .i_valid       (s3_valid_r),
-      .i_pkt         (out_pkt_r),
+  dfh_seq_view u_view_out (
+      .i_channel     (out_pkt_r.channel),
       .i_prep        (out_prep_r),
       .i_view        (out_view_r),
       .i_view_outcome(out_outcome_r),
       .i_ahead_held  (out_held_r),
       .i_pop_valid   (i_pop_valid),
       .i_pop_channel (i_pop_channel),
-      .i_cell_valid  (i_cell_valid),
-      .i_cell        (i_cell),
-      .i_rec_valid   (i_rec_valid),
-      .i_rec         (i_rec),
-      .i_rec_tag     (i_rec_tag),
-      .i_ctrl_valid  (i_ctrl_valid),
-      .i_ctrl        (i_ctrl),
-      .o_cell_take   (out_cell_take),
-      .o_rec_take    (out_rec_take),
-      .o_ctrl_take   (out_ctrl_take),
-      .o_core        (out_core),
-      .o_outcome     (out_outcome),
-      .o_first_seq   (s3_first_seq),
-      .o_line_update (s3_line_update),
-      .o_status      (s3_status),
-      .o_dec_valid   (s3_dec_valid),
-      .o_dec         (s3_dec),
-      .o_dlv_valid   (s3_dlv_valid),
-      .o_dlv         (s3_dlv),
-      .o_cnt_valid   (s3_cnt_valid),
-      .o_cnt         (s3_cnt),
-      .o_halt        (s3_halt),
-      .o_gap         (s3_gap)
+      .o_prep        (out_prep),
+      .o_look        (out_look)
+  );
+
+  // The outputs are not read by the next decision, so their copy of the decision runs a
+  // stage later from the start state and offers sampled here. This keeps the list steps
+  // and range ends off the stage-3 paths, at one more cycle of output latency.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+    end else begin
+      late_valid_r <= s3_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    late_pkt_r        <= out_pkt_r;
+    late_prep_r       <= out_prep;
+    late_look_r       <= out_look;
+    late_cell_valid_r <= i_cell_valid;
+    late_cell_r       <= i_cell;
+    late_rec_valid_r  <= i_rec_valid;
+    late_rec_r        <= i_rec;
+    late_rec_tag_r    <= i_rec_tag;
+    late_ctrl_valid_r <= i_ctrl_valid;
+    late_ctrl_r       <= i_ctrl;
+  end
+
+  dfh_seq_decide u_decide_out (
+      .i_valid      (late_valid_r),
+      .i_pkt        (late_pkt_r),
+      .i_prep       (late_prep_r),
+      .i_look       (late_look_r),
+      .i_cell_valid (late_cell_valid_r),
+      .i_cell       (late_cell_r),
+      .i_rec_valid  (late_rec_valid_r),
+      .i_rec        (late_rec_r),
+      .i_rec_tag    (late_rec_tag_r),
+      .i_ctrl_valid (late_ctrl_valid_r),
+      .i_ctrl       (late_ctrl_r),
+      .o_cell_take  (out_cell_take),
+      .o_rec_take   (out_rec_take),
+      .o_ctrl_take  (out_ctrl_take),
+      .o_core       (out_core),
+      .o_outcome    (out_outcome),
+      .o_first_seq  (late_first_seq),
+      .o_line_update(late_line_update),
+      .o_status     (late_status),
+      .o_dec_valid  (late_dec_valid),
+      .o_dec        (late_dec),
+      .o_dlv_valid  (late_dlv_valid),
+      .o_dlv        (late_dlv),
+      .o_cnt_valid  (late_cnt_valid),
+      .o_cnt        (late_cnt),
+      .o_halt       (late_halt),
+      .o_gap        (late_gap)
   );
 
   always_ff @(posedge i_clk) begin
@@ -416,19 +483,20 @@ module dfh_seq
       .i_channel        (s3_pkt_r.channel),
       .i_kind           (s3_pkt_r.kind),
       .i_line           (s3_pkt_r.line),
-      .i_enable         (s3_pkt_r.cfg.enable),
       .i_row_line       (s3_line_r),
-      .i_first_seq      (s3_first_seq),
-      .i_line_update    (s3_line_update),
-      .i_status         (s3_status),
-      .i_dec_valid      (s3_dec_valid),
-      .i_dec            (s3_dec),
-      .i_dlv_valid      (s3_dlv_valid),
-      .i_dlv            (s3_dlv),
-      .i_cnt_valid      (s3_cnt_valid),
-      .i_cnt            (s3_cnt),
-      .i_halt           (s3_halt),
-      .i_gap            (s3_gap),
+      .i_first_seq      (core_first_seq),
+      .i_line_update    (core_line_update),
+      .i_out_line       (late_pkt_r.line),
+      .i_enable         (late_pkt_r.cfg.enable),
+      .i_status         (late_status),
+      .i_dec_valid      (late_dec_valid),
+      .i_dec            (late_dec),
+      .i_dlv_valid      (late_dlv_valid),
+      .i_dlv            (late_dlv),
+      .i_cnt_valid      (late_cnt_valid),
+      .i_cnt            (late_cnt),
+      .i_halt           (late_halt),
+      .i_gap            (late_gap),
       .i_decided_valid  (d_valid_r),
       .i_decided_hit    (d_hit_r),
       .i_decided_channel(d_channel_r),
@@ -456,7 +524,7 @@ module dfh_seq
   );
 
 `ifndef SYNTHESIS
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 6;
 
   logic [31:0] in_order_r;
   logic [ 3:0] since_reset_r;
@@ -575,11 +643,19 @@ module dfh_seq
   assert property (p_take_copy);
 
   property p_output_copy;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    s3_valid_r |-> (out_core == s3_core) && (out_outcome == s3_outcome) &&
-        ({out_cell_take, out_rec_take, out_ctrl_take} == {cell_take, rec_take, ctrl_take}) &&
-        ({s3_dec_valid, s3_dlv_valid, s3_cnt_valid} == {core_dec_valid, core_dlv_valid, core_cnt_valid}) &&
-        (s3_gap == core_gap) && (s3_dlv == core_dlv);
+    @(posedge i_clk) disable iff (!i_rst_n) late_valid_r |-> (out_core == $past(
+        s3_core
+    )) && (out_outcome == $past(
+        s3_outcome
+    )) && ({out_cell_take, out_rec_take, out_ctrl_take} == $past(
+        {cell_take, rec_take, ctrl_take}
+    )) && ({late_dec_valid, late_dlv_valid, late_cnt_valid} == $past(
+        {core_dec_valid, core_dlv_valid, core_cnt_valid}
+    )) && (late_gap == $past(
+        core_gap
+    )) && (late_dlv == $past(
+        core_dlv
+    ));
   endproperty
   a_output_copy :
   assert property (p_output_copy);

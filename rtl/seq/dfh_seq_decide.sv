@@ -2,19 +2,13 @@ module dfh_seq_decide
   import dfh_pkg::*;
   import dfh_seq_pkg::*;
 (
-    input logic         i_valid,
+    input logic      i_valid,
     // the packet is passed whole, and its last-applied field is used a stage earlier
     /* verilator lint_off UNUSEDSIGNAL */
-    input seq_pkt_t     i_pkt,
+    input seq_pkt_t  i_pkt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_prep_t    i_prep,
-    input seq_core_t    i_view,
-    input seq_outcome_t i_view_outcome,
-    input logic         i_ahead_held,
-
-    // pops reported in the decision cycle
-    input logic                 i_pop_valid,
-    input logic [CHANNEL_W-1:0] i_pop_channel,
+    input seq_prep_t i_prep,
+    input seq_look_t i_look,
 
     // offers
     input  logic                 i_cell_valid,
@@ -118,15 +112,10 @@ module dfh_seq_decide
   logic         [           SEQ_W-1:0] s_point;
   logic         [           SEQ_W-1:0] e_point;
 
-  // a pop reported in the decision cycle empties a queue of one
-  always_comb begin
-    prep = i_prep;
-    prep.queue_empty = i_prep.queue_empty ||
-        (i_prep.queue_one && i_pop_valid && (i_pop_channel == i_pkt.channel));
-  end
+  assign prep = i_prep;
 
   assign is_packet = i_valid && (i_pkt.kind == EVENT_NONE);
-  assign is_reset  = i_valid && (i_pkt.kind == EVENT_CHANNEL_RESET);
+  assign is_reset = i_valid && (i_pkt.kind == EVENT_CHANNEL_RESET);
 
   // events with list steps of their own, reset-state included
   always_comb begin
@@ -162,30 +151,26 @@ module dfh_seq_decide
       .o_cover_set     (event_cover_set)
   );
 
-  dfh_seq_view u_view (
-      .i_prep          (prep),
-      .i_view          (i_view),
-      .i_view_outcome  (i_view_outcome),
-      .i_ahead_held    (i_ahead_held),
-      .o_view          (view),
-      .o_e_cmp         (view_e_cmp),
-      .o_h_cmp         (view_h_cmp),
-      .o_id_current    (id_current),
-      .o_id_previous   (id_previous),
-      .o_fresh         (fresh),
-      .o_queue_empty   (queue_empty),
-      .o_quota_ok      (quota_ok),
-      .o_room_ok       (room_ok),
-      .o_relevant      (view_relevant),
-      .o_above_high    (view_above_high),
-      .o_end_above_high(view_end_above_high),
-      .o_overlap       (overlap),
-      .o_target        (target),
-      .o_fill          (fill),
-      .o_cover_le      (cover_le),
-      .o_cover_lt      (cover_lt),
-      .o_cover_stale   (cover_stale)
-  );
+  always_comb begin
+    view                = i_look.view;
+    view_e_cmp          = i_look.e_cmp;
+    view_h_cmp          = i_look.h_cmp;
+    id_current          = i_look.id_current;
+    id_previous         = i_look.id_previous;
+    fresh               = i_look.fresh;
+    queue_empty         = i_look.queue_empty;
+    quota_ok            = i_look.quota_ok;
+    room_ok             = i_look.room_ok;
+    view_relevant       = i_look.relevant;
+    view_above_high     = i_look.above_high;
+    view_end_above_high = i_look.end_above_high;
+    overlap             = i_look.overlap;
+    target              = i_look.target;
+    fill                = i_look.fill;
+    cover_le            = i_look.cover_le;
+    cover_lt            = i_look.cover_lt;
+    cover_stale         = i_look.cover_stale;
+  end
 
   assign in_gap   = (overlap != '0) && !i_pkt.heartbeat;
   assign can_hold = i_cell_valid && quota_ok && room_ok;

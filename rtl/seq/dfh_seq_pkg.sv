@@ -162,6 +162,28 @@ package dfh_seq_pkg;
     FILL_SPLIT = 2'd3
   } seq_fill_e;
 
+  // the state and compares a decision starts from, after the packet one stage ahead
+  typedef struct packed {
+    seq_core_t                   view;
+    seq_cmp_t                    e_cmp;
+    seq_cmp_t                    h_cmp;
+    logic                        id_current;
+    logic                        id_previous;
+    logic                        fresh;
+    logic                        queue_empty;
+    logic                        quota_ok;
+    logic                        room_ok;
+    logic                        relevant;
+    logic                        above_high;
+    logic                        end_above_high;
+    logic [GAPS_PER_CHANNEL-1:0] overlap;
+    logic [1:0]                  target;
+    seq_fill_e                   fill;
+    logic [NUM_BOUNDS-1:0]       cover_le;
+    logic [NUM_BOUNDS-1:0]       cover_lt;
+    logic                        cover_stale;
+  } seq_look_t;
+
   localparam int UPD_COUNT_W = $clog2(GAP_UPDATES + 1);
 
   // row bounds and list steps as a decision builds them up

@@ -2,34 +2,32 @@ module dfh_seq_view
   import dfh_pkg::*;
   import dfh_seq_pkg::*;
 (
+    input logic         [CHANNEL_W-1:0] i_channel,
     // the packet's own range and cell need are used by the decision, not here
     /* verilator lint_off UNUSEDSIGNAL */
-    input seq_prep_t    i_prep,
+    input seq_prep_t                    i_prep,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_core_t    i_view,
-    input seq_outcome_t i_view_outcome,
-    input logic         i_ahead_held,
+    input seq_core_t                    i_view,
+    input seq_outcome_t                 i_view_outcome,
+    input logic                         i_ahead_held,
 
-    output seq_core_t                        o_view,
-    output seq_cmp_t                         o_e_cmp,
-    output seq_cmp_t                         o_h_cmp,
-    output logic                             o_id_current,
-    output logic                             o_id_previous,
-    output logic                             o_fresh,
-    output logic                             o_queue_empty,
-    output logic                             o_quota_ok,
-    output logic                             o_room_ok,
-    output logic                             o_relevant,
-    output logic                             o_above_high,
-    output logic                             o_end_above_high,
-    output logic      [GAPS_PER_CHANNEL-1:0] o_overlap,
-    output logic      [                 1:0] o_target,
-    output seq_fill_e                        o_fill,
-    output logic      [      NUM_BOUNDS-1:0] o_cover_le,
-    output logic      [      NUM_BOUNDS-1:0] o_cover_lt,
-    output logic                             o_cover_stale
+    // pops reported in the decision cycle
+    input logic                 i_pop_valid,
+    input logic [CHANNEL_W-1:0] i_pop_channel,
+
+    output seq_prep_t o_prep,
+    output seq_look_t o_look
 );
 
+  seq_prep_t                                    prep;
+  logic      [      NUM_BOUNDS-1:0]             cover_le;
+  logic      [      NUM_BOUNDS-1:0]             cover_lt;
+  logic                                         id_current;
+  logic                                         id_previous;
+  logic                                         fresh;
+  logic                                         queue_empty;
+  logic                                         quota_ok;
+  logic                                         room_ok;
   seq_core_t                                    view;
   logic      [      NUM_BOUNDS-1:0][CAND_W-1:0] source;
   seq_cmp_t  [      NUM_BOUNDS-1:0]             bound_cmp;
@@ -61,28 +59,35 @@ module dfh_seq_view
   logic                                         end_cover_le;
   logic                                         end_cover_lt;
 
+  // a pop reported in the decision cycle empties a queue of one
+  always_comb begin
+    prep = i_prep;
+    prep.queue_empty = i_prep.queue_empty ||
+        (i_prep.queue_one && i_pop_valid && (i_pop_channel == i_channel));
+  end
+
   // state after the packet one stage ahead, and the compare set of each of its bounds
   always_comb begin
     view = i_view;
 
     // the range of the packet ahead, at the high words its own decision picked
-    s_cmp = i_prep.cmp[CAND_S];
-    end_cmp = i_prep.cmp[CAND_END];
+    s_cmp = prep.cmp[CAND_S];
+    end_cmp = prep.cmp[CAND_END];
     if (i_view_outcome.narrow) begin
-      s_cmp   = i_prep.cmp[CAND_S_HI+int'(i_view_outcome.first_hi)];
-      end_cmp = i_prep.cmp[CAND_END_HI+int'(i_view_outcome.end_hi)];
+      s_cmp   = prep.cmp[CAND_S_HI+int'(i_view_outcome.first_hi)];
+      end_cmp = prep.cmp[CAND_END_HI+int'(i_view_outcome.end_hi)];
     end
 
     // the cover is compared at full width, so a 4-byte range ahead always needs its high word
-    s_cover_le   = i_prep.cover_le[CAND_S];
-    s_cover_lt   = i_prep.cover_lt[CAND_S];
-    end_cover_le = i_prep.cover_le[CAND_END];
-    end_cover_lt = i_prep.cover_lt[CAND_END];
+    s_cover_le   = prep.cover_le[CAND_S];
+    s_cover_lt   = prep.cover_lt[CAND_S];
+    end_cover_le = prep.cover_le[CAND_END];
+    end_cover_lt = prep.cover_lt[CAND_END];
     if (i_view_outcome.narrow) begin
-      s_cover_le   = i_prep.cover_le[CAND_S_HI+int'(i_view_outcome.first_hi)];
-      s_cover_lt   = i_prep.cover_lt[CAND_S_HI+int'(i_view_outcome.first_hi)];
-      end_cover_le = i_prep.cover_le[CAND_END_HI+int'(i_view_outcome.end_hi)];
-      end_cover_lt = i_prep.cover_lt[CAND_END_HI+int'(i_view_outcome.end_hi)];
+      s_cover_le   = prep.cover_le[CAND_S_HI+int'(i_view_outcome.first_hi)];
+      s_cover_lt   = prep.cover_lt[CAND_S_HI+int'(i_view_outcome.first_hi)];
+      end_cover_le = prep.cover_le[CAND_END_HI+int'(i_view_outcome.end_hi)];
+      end_cover_lt = prep.cover_lt[CAND_END_HI+int'(i_view_outcome.end_hi)];
     end
 
     for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
@@ -92,39 +97,39 @@ module dfh_seq_view
       end else if (source[bound] == CAND_W'(CAND_END)) begin
         bound_cmp[bound] = end_cmp;
       end else begin
-        bound_cmp[bound] = i_prep.cmp[source[bound]];
+        bound_cmp[bound] = prep.cmp[source[bound]];
       end
 
       if (source[bound] == CAND_W'(CAND_S)) begin
-        o_cover_le[bound] = s_cover_le;
-        o_cover_lt[bound] = s_cover_lt;
+        cover_le[bound] = s_cover_le;
+        cover_lt[bound] = s_cover_lt;
       end else if (source[bound] == CAND_W'(CAND_END)) begin
-        o_cover_le[bound] = end_cover_le;
-        o_cover_lt[bound] = end_cover_lt;
+        cover_le[bound] = end_cover_le;
+        cover_lt[bound] = end_cover_lt;
       end else begin
-        o_cover_le[bound] = i_prep.cover_le[source[bound]];
-        o_cover_lt[bound] = i_prep.cover_lt[source[bound]];
+        cover_le[bound] = prep.cover_le[source[bound]];
+        cover_lt[bound] = prep.cover_lt[source[bound]];
       end
     end
 
-    o_id_current  = i_prep.id_current;
-    o_id_previous = i_prep.id_previous;
+    id_current  = prep.id_current;
+    id_previous = prep.id_previous;
     if (i_view_outcome.session_change) begin
-      o_id_current = i_prep.id_ahead;
+      id_current = prep.id_ahead;
       if (i_view_outcome.restart) begin
-        o_id_previous = i_prep.id_current;
+        id_previous = prep.id_current;
       end
     end
 
     if (i_view_outcome.line_a_update) begin
-      o_fresh = view.a_seen && i_prep.fresh_ahead;
+      fresh = view.a_seen && prep.fresh_ahead;
     end else begin
-      o_fresh = view.a_seen && i_prep.fresh_base;
+      fresh = view.a_seen && prep.fresh_base;
     end
 
-    o_queue_empty = i_prep.queue_empty && !i_view_outcome.appended;
-    o_quota_ok = i_view_outcome.held ? i_prep.quota_ahead : i_prep.quota_base;
-    o_room_ok = i_ahead_held ? i_prep.room_ahead : i_prep.room_base;
+    queue_empty = prep.queue_empty && !i_view_outcome.appended;
+    quota_ok = i_view_outcome.held ? prep.quota_ahead : prep.quota_base;
+    room_ok = i_ahead_held ? prep.room_ahead : prep.room_base;
   end
 
   // first open gap that the packet overlaps, before any session start
@@ -140,9 +145,9 @@ module dfh_seq_view
     // and every bound lies at or above the frontier. The bounds' high words are matched
     // against the frontier's ahead of the carry, from flops for the row that the
     // packet ahead wrote and one stage earlier for the row as read.
-    bound_hi_same = i_prep.hi_same;
-    bound_hi_next = i_prep.hi_next;
-    if (i_prep.same_ahead) begin
+    bound_hi_same = prep.hi_same;
+    bound_hi_next = prep.hi_next;
+    if (prep.same_ahead) begin
       for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
         bound_hi_same[bound] = ahead_value[bound][SEQ_W-1:HALF_W] ==
             i_view.frontier[SEQ_W-1:HALF_W];
@@ -155,8 +160,8 @@ module dfh_seq_view
         (bound_cmp[BOUND_E].clamp && bound_cmp[BOUND_E].bound_hi_zero);
     view_carry_up = bound_cmp[BOUND_E].forward && bound_cmp[BOUND_E].wrap_up;
     view_carry_down = !view_forward && bound_cmp[BOUND_E].wrap_down;
-    view_end_up = view_carry_up || (!view_carry_down && i_prep.end_wrap);
-    view_end_down = view_carry_down && !i_prep.end_wrap;
+    view_end_up = view_carry_up || (!view_carry_down && prep.end_wrap);
+    view_end_down = view_carry_down && !prep.end_wrap;
 
     for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
       bound_hi_lt_first[bound] = bound_hi_same[bound] && view_carry_up;
@@ -165,7 +170,7 @@ module dfh_seq_view
       bound_hi_lt_end[bound] = bound_hi_same[bound] && view_end_up;
       bound_hi_eq_end[bound] = (bound_hi_same[bound] && !view_end_up && !view_end_down) ||
           (bound_hi_next[bound] && view_end_up);
-      if (i_prep.narrow) begin
+      if (prep.narrow) begin
         s_above[bound] = bound_hi_lt_first[bound] ||
             (bound_hi_eq_first[bound] && bound_cmp[bound].wrap_down);
         s_at[bound] = bound_hi_eq_first[bound] && bound_cmp[bound].at;
@@ -207,15 +212,24 @@ module dfh_seq_view
   end
 
 
-  assign o_view = view;
-  assign o_e_cmp = bound_cmp[BOUND_E];
-  assign o_h_cmp = bound_cmp[BOUND_H];
-  assign o_relevant = e_above[BOUND_E];
-  assign o_above_high = s_above[BOUND_H];
-  assign o_end_above_high = e_above[BOUND_H];
-  assign o_overlap = overlap;
-  assign o_target = target;
-  assign o_fill = fill;
-  assign o_cover_stale = i_prep.cover_ahead && !i_view_outcome.cover_set;
+  assign o_look.view = view;
+  assign o_look.id_current = id_current;
+  assign o_look.id_previous = id_previous;
+  assign o_look.fresh = fresh;
+  assign o_look.queue_empty = queue_empty;
+  assign o_look.quota_ok = quota_ok;
+  assign o_look.room_ok = room_ok;
+  assign o_look.cover_le = cover_le;
+  assign o_look.cover_lt = cover_lt;
+  assign o_look.e_cmp = bound_cmp[BOUND_E];
+  assign o_look.h_cmp = bound_cmp[BOUND_H];
+  assign o_look.relevant = e_above[BOUND_E];
+  assign o_look.above_high = s_above[BOUND_H];
+  assign o_look.end_above_high = e_above[BOUND_H];
+  assign o_look.overlap = overlap;
+  assign o_look.target = target;
+  assign o_look.fill = fill;
+  assign o_look.cover_stale = prep.cover_ahead && !i_view_outcome.cover_set;
+  assign o_prep = prep;
 
 endmodule

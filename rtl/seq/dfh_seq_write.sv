@@ -6,22 +6,25 @@ module dfh_seq_write
     input logic i_rst_n,
 
     // decision, stage 3
-    input logic           [CHANNEL_W-1:0] i_channel,
-    input event_kind_e                    i_kind,
-    input line_e                          i_line,
-    input logic                           i_enable,
-    input seq_line_t                      i_row_line,
-    input logic           [    SEQ_W-1:0] i_first_seq,
-    input logic                           i_line_update,
-    input logic                           i_status,
-    input logic                           i_dec_valid,
-    input port_decision_t                 i_dec,
-    input logic                           i_dlv_valid,
-    input dlv_entry_t                     i_dlv,
-    input logic                           i_cnt_valid,
-    input cnt_event_t                     i_cnt,
-    input logic                           i_halt,
-    input seq_gap_out_t                   i_gap,
+    input logic        [CHANNEL_W-1:0] i_channel,
+    input event_kind_e                 i_kind,
+    input line_e                       i_line,
+    input seq_line_t                   i_row_line,
+    input logic        [    SEQ_W-1:0] i_first_seq,
+    input logic                        i_line_update,
+
+    // output copy of the decision, stage 4
+    input line_e          i_out_line,
+    input logic           i_enable,
+    input logic           i_status,
+    input logic           i_dec_valid,
+    input port_decision_t i_dec,
+    input logic           i_dlv_valid,
+    input dlv_entry_t     i_dlv,
+    input logic           i_cnt_valid,
+    input cnt_event_t     i_cnt,
+    input logic           i_halt,
+    input seq_gap_out_t   i_gap,
 
     // the decided row, stage 4
     input logic                      i_decided_valid,
@@ -59,14 +62,22 @@ module dfh_seq_write
   // stage 4, skew sample and row assembly
   event_kind_e                    kind_r;
   line_e                          pkt_line_r;
-  logic                           enable_r;
   seq_line_t                      line_r;
   logic                           match_t_r;
   logic                           match_h1_r;
   logic                           match_h2_r;
   logic           [    SEQ_W-1:0] first_seq_r;
   logic                           line_update_r;
-  logic                           status_r;
+  seq_line_t                      line;
+  seq_line_t                      line_nxt;
+  seq_row_t                       row;
+  chan_status_t                   status;
+
+  // stage 5, outputs from the output copy of the decision
+  line_e                          out_line_r;
+  logic                           status_valid_r;
+  chan_status_t                   status_r;
+  logic           [CHANNEL_W-1:0] halt_channel_r;
   logic                           dec_valid_r;
   port_decision_t                 dec_r;
   logic                           dlv_valid_r;
@@ -80,14 +91,11 @@ module dfh_seq_write
   dlv_entry_t                     dlv;
   cnt_event_t                     cnt;
   logic           [  COUNT_W-1:0] kept_count;
-  seq_line_t                      line;
-  seq_line_t                      line_nxt;
-  seq_row_t                       row;
 
   // lost count in carry-save form
   logic                           lost_entry;
-  logic           [    SEQ_W-1:0] lost_term     [NUM_TERMS];
-  logic           [    SEQ_W-1:0] lost_tree     [NUM_NODES];
+  logic           [    SEQ_W-1:0] lost_term      [NUM_TERMS];
+  logic           [    SEQ_W-1:0] lost_tree      [NUM_NODES];
 
   // rows on their way into the ram
   logic                           h1_valid_r;
@@ -96,21 +104,21 @@ module dfh_seq_write
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      line_update_r <= 1'b0;
-      status_r      <= 1'b0;
-      dec_valid_r   <= 1'b0;
-      dlv_valid_r   <= 1'b0;
-      cnt_valid_r   <= 1'b0;
-      halt_r        <= 1'b0;
-      gap_r         <= '0;
+      line_update_r  <= 1'b0;
+      status_valid_r <= 1'b0;
+      dec_valid_r    <= 1'b0;
+      dlv_valid_r    <= 1'b0;
+      cnt_valid_r    <= 1'b0;
+      halt_r         <= 1'b0;
+      gap_r          <= '0;
     end else begin
-      line_update_r <= i_line_update;
-      status_r      <= i_status;
-      dec_valid_r   <= i_dec_valid;
-      dlv_valid_r   <= i_dlv_valid;
-      cnt_valid_r   <= i_cnt_valid;
-      halt_r        <= i_halt;
-      gap_r         <= i_gap;
+      line_update_r  <= i_line_update;
+      status_valid_r <= i_status;
+      dec_valid_r    <= i_dec_valid;
+      dlv_valid_r    <= i_dlv_valid;
+      cnt_valid_r    <= i_cnt_valid;
+      halt_r         <= i_halt;
+      gap_r          <= i_gap;
     end
   end
 
@@ -120,12 +128,17 @@ module dfh_seq_write
     match_h2_r  <= h1_valid_r && (h1_channel_r == i_channel);
     kind_r      <= i_kind;
     pkt_line_r  <= i_line;
-    enable_r    <= i_enable;
     line_r      <= i_row_line;
     first_seq_r <= i_first_seq;
-    dec_r       <= i_dec;
-    dlv_r       <= i_dlv;
-    cnt_r       <= i_cnt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_line_r     <= i_out_line;
+    dec_r          <= i_dec;
+    dlv_r          <= i_dlv;
+    cnt_r          <= i_cnt;
+    status_r       <= status;
+    halt_channel_r <= i_decided_channel;
   end
 
   // stage 4, line fields from the three newest rows, then the skew sample
@@ -167,6 +180,22 @@ module dfh_seq_write
 
     row.core = i_decided_core;
     row.line = line_nxt;
+  end
+
+  // status of the decided row, sent with the output copy a stage later
+  always_comb begin
+    status               = '0;
+    status.channel       = i_decided_channel;
+    status.frontier      = row.core.frontier;
+    status.high_mark     = row.core.high_mark;
+    status.skew_ns       = row.line.skew_ns;
+    status.last_a_ns     = row.core.last_a_ns[31:0];
+    status.last_b_ns     = row.core.last_b_ns[31:0];
+    status.open_gaps     = row.core.open_gaps;
+    status.session_valid = row.core.session_valid;
+    status.quiesced      = !i_enable;
+    status.halted        = row.core.halted;
+    status.a_stale       = row.core.a_stale;
   end
 
   // range ends become counts, off the decision loop
@@ -237,7 +266,7 @@ module dfh_seq_write
 
     cnt = cnt_r;
     cnt.lost = wide_add(lost_tree[NUM_NODES-2], lost_tree[NUM_NODES-1]);
-    if (gap_r.kept_valid && (pkt_line_r inside {LINE_RETRANS, LINE_SNAPSHOT})) begin
+    if (gap_r.kept_valid && (out_line_r inside {LINE_RETRANS, LINE_SNAPSHOT})) begin
       cnt.recovered = kept_count;
     end
   end
@@ -275,7 +304,7 @@ module dfh_seq_write
       o_dec_valid     <= dec_valid_r;
       o_dlv_valid     <= dlv_valid_r;
       o_cnt_valid     <= cnt_valid_r;
-      o_status_valid  <= status_r;
+      o_status_valid  <= status_valid_r;
       o_halt_valid    <= halt_r;
       o_gap_cmd_valid <= gap_r.cmd_valid;
       o_hold_valid    <= gap_r.hold_valid;
@@ -284,24 +313,14 @@ module dfh_seq_write
   end
 
   always_ff @(posedge i_clk) begin
-    o_dec                  <= dec_r;
-    o_dlv                  <= dlv;
-    o_cnt                  <= cnt;
-    o_gap_cmd              <= cmd;
-    o_hold                 <= hold;
-    o_gap_upd              <= gap_r.upd;
-    o_halt_channel         <= i_decided_channel;
-    o_status.channel       <= i_decided_channel;
-    o_status.frontier      <= row.core.frontier;
-    o_status.high_mark     <= row.core.high_mark;
-    o_status.skew_ns       <= row.line.skew_ns;
-    o_status.last_a_ns     <= row.core.last_a_ns[31:0];
-    o_status.last_b_ns     <= row.core.last_b_ns[31:0];
-    o_status.open_gaps     <= row.core.open_gaps;
-    o_status.session_valid <= row.core.session_valid;
-    o_status.quiesced      <= !enable_r;
-    o_status.halted        <= row.core.halted;
-    o_status.a_stale       <= row.core.a_stale;
+    o_dec          <= dec_r;
+    o_dlv          <= dlv;
+    o_cnt          <= cnt;
+    o_gap_cmd      <= cmd;
+    o_hold         <= hold;
+    o_gap_upd      <= gap_r.upd;
+    o_halt_channel <= halt_channel_r;
+    o_status       <= status_r;
   end
 
 endmodule
