@@ -147,7 +147,7 @@ treats the queue as empty when the counts are equal. The pop count can only be
 late, which makes the queue look non-empty and costs an extra append, never an
 order error. With the reports counted, a channel that receives one packet every
 10 cycles or more returns to direct delivery after a reorder, because a lone
-held element is popped 12 cycles after the stage-0 read of its packet, once its
+held element is popped 13 cycles after the stage-0 read of its packet, once its
 last row has set the written bit. The release engine follows its own copy of the
 append count, which counts the steps it has applied.
 
@@ -394,14 +394,16 @@ of every bound is also matched with the high word of E. For the row that the
 packet ahead has just written, that match is taken from its flops at the start
 of stage 3. Stage 3 then only selects among these results by the bound sources
 that the decision ahead reports. The widened sequence and the counts of the new
-row are still added in stage 3, but no decision waits for them. Stage 4 turns
-range ends into counts.
+row are still added in stage 3, but no decision waits for them. The output copy
+of the decision finishes in stage 4, and stage 5 turns range ends into counts.
 
 The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
 walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and
-``dfh_seq_write`` holds stage 4 and the output registers. Stage 3 stays in
-``dfh_seq``. Each ``dfh_seq_decide`` takes the row as the decision ahead leaves
-it from ``dfh_seq_view``, the session checks and the widened range from
+``dfh_seq_write`` holds the row assembly of stage 4, stage 5 and the output
+registers. Stages 3 and 4 stay in ``dfh_seq``. Each copy of the decision has a
+``dfh_seq_view`` of its own, which gives the row as the decision ahead leaves it
+and the compares of its bounds in one ``seq_look_t``. ``dfh_seq_decide`` takes
+that, the session checks and the widened range from
 ``dfh_seq_admit``, and the list steps of events and snapshot packets from
 ``dfh_seq_event``, and builds its outputs in ``dfh_seq_result``. A decision
 collects its list steps, updates and new bounds in one ``seq_steps_t``. The
@@ -415,21 +417,25 @@ and outcome of that decision when the packet behind it is of the same channel,
 and otherwise the row from stage 2 with an outcome that names every bound as
 read. From these flops one cycle holds the selects among the stage-2 compares,
 the admission checks, the choice of gap, the list steps and the new row, and no
-select by channel. The unit has five stages (0 to 4), and a decision leaves it
-five cycles after its packet enters.
+select by channel. The unit has six stages (0 to 5), and a decision leaves it
+six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
 is built three times, each copy from its own copies of the stage-3 flops. The
 first copy makes the new row. The second makes the offer takes, which leave the
 unit in the decision cycle, and the outcome that the next decision reads. The
-third makes the decision, entry, command and updates that stage 4 registers.
-The take copies are reset to zeros and the output copies to ones, which keeps
-synthesis from merging the three sets.
+third makes the decision, entry, command and updates for the outputs. No
+decision reads them, so only its ``dfh_seq_view`` runs in stage 3. Its result
+is registered with the offers of the decision cycle, and the rest of that copy
+runs in stage 4 and ends in the stage-4 registers of ``dfh_seq_write``. The
+status of a decided row is registered once more to leave with it. The take
+copies are reset to zeros and the output copies to ones, which keeps synthesis
+from merging the three sets.
 
 The 64-bit sums and compares are split into two words, with the high word
 selected by the low word's carry. This holds for the end sequence and L + 1 in
 stage 0, the widening of L in stage 1, the compares of stage 2 and the range
-lengths of stage 4. The lost count of a decision adds up to seven
+lengths of stage 5. The lost count of a decision adds up to seven
 ranges in carry-save form before its one carry chain.
 
 Timer wheel
@@ -715,13 +721,13 @@ on ``o_out``.
    * - ``dfh_hdr``
      - 4
    * - Channel pipeline
-     - 8
+     - 9
    * - Decision to first payload row at ``dfh_out``
      - 3
    * - ``dfh_out`` to the ``o_out`` register
      - 6
    * - Margin
-     - 6
+     - 5
    * - Total
      - 40
 
