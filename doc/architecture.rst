@@ -422,7 +422,8 @@ six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
 is built three times, each copy from its own copies of the stage-3 flops. The
-first copy makes the new row. The second makes the offer takes, which leave the
+output copy reads the row from the flops of the first copy, which takes a set
+of flops off every bit of the new row. The first copy makes the new row. The second makes the offer takes, which leave the
 unit in the decision cycle, and the outcome that the next decision reads. The
 third makes the decision, entry, command and updates for the outputs. No
 decision reads them, so only its ``dfh_seq_view`` runs in stage 3. Its result

@@ -139,7 +139,6 @@ module dfh_seq
   // stage 3 a third time, for the outputs
   seq_pkt_t                       out_pkt_r;
   seq_prep_t                      out_prep_r;
-  seq_core_t                      out_view_r;
   seq_outcome_t                   out_outcome_r;
   logic                           out_held_r;
   seq_prep_t                      out_prep;
@@ -321,6 +320,8 @@ module dfh_seq
   // them out: the first drives the row, the second the takes, which leave the unit in the
   // decision cycle, and the outcome, and the third the outputs. The take copies are reset
   // to zeros and the output copies to ones, which keeps synthesis from merging the sets.
+  // The output copy reads the row from the first copy's flops, because every bit of the new
+  // row already loads the select that ends the decision loop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       take_pkt_r     <= '0;
@@ -383,13 +384,11 @@ module dfh_seq
     if (!i_rst_n) begin
       out_pkt_r     <= '1;
       out_prep_r    <= '1;
-      out_view_r    <= '1;
       out_outcome_r <= '1;
       out_held_r    <= 1'b1;
     end else begin
       out_pkt_r     <= s2_pkt;
       out_prep_r    <= s2_prep;
-      out_view_r    <= next_view;
       out_outcome_r <= next_outcome;
       out_held_r    <= take_outcome.held;
     end
@@ -398,7 +397,7 @@ module dfh_seq
   dfh_seq_view u_view_out (
       .i_channel     (out_pkt_r.channel),
       .i_prep        (out_prep_r),
-      .i_view        (out_view_r),
+      .i_view        (s3_view_r),
       .i_view_outcome(out_outcome_r),
       .i_ahead_held  (out_held_r),
       .i_pop_valid   (i_pop_valid),
