@@ -949,9 +949,12 @@ and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. ``dfh_rcv``
 has no figure on this build, because every ``make synth-rcv`` run was stopped
 in ABC on a loaded machine. Before its request builder changed it was 217,594
-cells. ``dfh_seq`` has not been synthesized since its decision was built in
-three copies. Before that it gave 111,923 cells and -244.8 ps, on paths from
-the same-channel select of stage 3 into the decision outputs. The whole block
+cells. With its decision built in three copies, all in stage 3, ``dfh_seq``
+gave 118,632 cells, -316.1 ps and a total negative slack of -312 ns. Its worst
+paths ran from the output copy's stage-3 flops through the list steps into the
+stage-4 registers, 39 to 45 logic levels, and from the outcome flops through the
+new row into the row flops of the output copy (-214.5 ps). ``dfh_seq`` has not
+been synthesized since the output copy moved to stage 4. The whole block
 has no slack figure (see the README's known issues).
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
