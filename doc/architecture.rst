@@ -448,9 +448,13 @@ level-1 slot 256 us and a level-2 slot 65,536 us. The lists are doubly linked
 through ``next_r`` and ``prev_r``, and one list operation (a remove followed by
 an insert) is made per cycle. The links, the 769 list heads and one armed bit
 per record are flops (about 12 kbit), because a remove and insert writes two
-next links, three previous links and two heads in one cycle. The previous link
-of a list head names its list, so a remove finds the head to rewrite from the
-links alone. The remaining record fields (tag, channel, mode, session, phase,
+next links, three previous links and two heads in one cycle. Each of these
+writes is a port of its own with an address, and every entry decodes the ports
+that can reach it, so no write passes a mux over the whole array. The slot
+heads of each level are an array of 256 record numbers with a filled flag per
+slot, and only the flags are reset. The previous link of a list head names
+its list, so a remove finds the head to rewrite from the links alone. The
+remaining record fields (tag, channel, mode, session, phase,
 retry count, bound and next deadline) are a RAM row per record, kept in two
 copies that share one write port. The update stages read the timer fields of
 one copy and the walker reads the whole row of the other. A record is armed
@@ -575,12 +579,15 @@ builder read.
        registers are captured.
    * - ``BUILD_PREP``, ``BUILD_SPAN``
      - 2
-     - The start sequence and the remaining span. The template row is read
-       from ``BUILD_SPAN`` on.
+     - The start sequence, the remaining span and the cursor after a full
+       request. The frame length, the beat count and the pseudo-header range
+       are taken from the session registers. The template row is read from
+       ``BUILD_SPAN`` on.
    * - ``BUILD_DECIDE``
      - 1
-     - Token, count, acknowledgement and requeue. The IHL is taken from the
-       row, giving the UDP offset.
+     - Token, count, acknowledgement, requeue and cursor write. The IHL is
+       taken from the row, giving the IPv4 header end, the UDP offset and the
+       UDP length.
    * - ``BUILD_SCAN``
      - 1 to 4
      - One beat a cycle with its fields inserted and both checksum fields zero.
@@ -607,11 +614,25 @@ lanes that lie in the field's range. The IPv4 total length and header checksum
 are placed as one 16-byte field at ``ip_offset``, and the UDP source port,
 length and checksum as one at the UDP offset.
 
-The IPv4 header sum and the UDP sum are plain 24-bit sums over the beats. The
-UDP sum starts with the protocol and UDP length and takes the pseudo-header
-addresses byte by byte. At an odd ``ip_offset`` those words straddle the even
-word grid of the frame, so each of their bytes is weighted by the parity of
-its position against that of ``ip_offset``.
+The IPv4 header sum and the UDP sum are one's-complement sums held in
+carry-save form, as a pair of 16-bit words whose carry out of bit 15 is
+rotated into bit 0. Each scanned beat is registered with its word and byte
+selects, and in the next cycle its eight words and eight pseudo-header terms
+are merged into the pairs by a tree of carry-save adders, so no carry ripples
+through a sum before ``BUILD_FOLD``. There the pair is added with its
+end-around carry and complemented. The pair is zero only when every term was
+zero, so the result matches that of a plain sum folded to 16 bits.
+
+The UDP pair starts with the protocol and UDP length and takes the
+pseudo-header addresses byte by byte. At an odd ``ip_offset`` those words
+straddle the even word grid of the frame, so the two bytes of each frame word
+in the pseudo-header swap places before they are summed.
+
+Synthesized alone by ``scripts/synth.sh dfh_rcv_build`` with the list of
+``dv/rcv/tb.f`` and 520 ps on its ports, the builder has 25,311 cells and a
+worst setup slack of +269.0 ps, on the 64-bit add of the cursor after a full
+request in ``BUILD_SPAN`` (32 logic levels). Its paths into the cursor RAM
+have +1,085.9 ps. The whole receive unit was not synthesized again with it.
 
 Recovery engine clock
 ---------------------
@@ -842,6 +863,43 @@ and the fast corner. The simulation view behaves as the wrapper's model.
    * - Input capacitance
      - 5 fF, and 25 fF on the clock pin scaled by the width over 64 bits
 
+These views carry no power data, because ``make synth`` keys its netlist
+reuse on ``syn/macros.py``. ``make power`` reads copies of them that
+``syn/macro_power.py`` writes with access energy and leakage added, scaled
+from the platform views as follows. The platform views charge 1.345 pJ on each
+clock edge of the 64 x 64 fakeregfile and give every view 128.9 uW of leakage
+whatever its size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Rule
+   * - Read energy
+     - 2.69 pJ for a read of 64 rows of 64 bits, the two clock edges of the
+       64 x 64 platform view. It grows in proportion to the width and, per
+       bit, by the factor of the clock-to-read-data rule (10% per doubling of
+       the depth and 5% per doubling of the width above 64)
+   * - Write energy
+     - the read energy of the same shape, shared equally among the write lanes
+       and charged for each lane written
+   * - When charged
+     - on the rising clock edge, weighted by the time the read or write enable
+       (and lane) is high. A clock edge with no access costs nothing
+   * - Leakage
+     - 1.614 nW per bit, the 128.9 uW of the largest platform view
+       (``fakeram7_2048x39``) over its 79,872 bits
+   * - Sleeping buffer bank
+     - no leakage, because a bank sleeps only while it holds no cell, so its
+       contents need not be kept
+
+The power views also give the read data the state of a flop clocked by
+``i_clk``, because OpenSTA takes no activity annotation on an output that has
+no function. A bank of 4,096 x 512 bits thus costs 37.7 pJ per read, 18.8 pJ for each of its two lanes in
+a write and 3.38 mW of leakage while awake. The sleep state does not reach
+the macro pins, so ``make power`` takes it from the time each ``bank_sleep``
+bit was high in the workload and removes that share of the bank's leakage.
+
 Synthesis and layout
 --------------------
 
@@ -946,20 +1004,28 @@ with the 260 ps setup uncertainty: cells as Yosys counts them before
 buffering, the worst setup slack of any path (ports included), the worst
 clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
-AND sees the latch open at the falling edge. ``dfh_rcv``
-has no figure on this build, because every ``make synth-rcv`` run was stopped
-in ABC on a loaded machine. Before its request builder changed it was 217,594
-cells. With its decision built in three copies, all in stage 3, ``dfh_seq``
-gave 118,632 cells, -316.1 ps and a total negative slack of -312 ns. Its worst
-paths ran from the output copy's stage-3 flops through the list steps into the
-stage-4 registers, 39 to 45 logic levels, and from the outcome flops through the
-new row into the row flops of the output copy (-214.5 ps). ``dfh_seq`` has not
-been synthesized since the output copy moved to stage 4. The whole block
-has no slack figure (see the README's known issues).
+AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
+from the RTL before its busy line left out a change of bank sleep (117,626
+cells now in ``make synth``). Those of ``dfh_gap`` come from the RTL before
+the command step moved a run onto a queue or segment in one place, which a
+Yosys equivalence check of ``dfh_gap_cmd`` proved equivalent.
+
+Two units fail. In ``dfh_seq`` the worst paths run from the registered
+decision outcome (``out_outcome_r``) through the write stage into its gap and
+delivery state (``u_write.gap_r``, ``u_write.dlv``), up to 45 levels, and from
+the stage-3 outcome into the output view (-214.5 ps). In ``dfh_rcv`` the
+worst paths run from the update port (``i_upd``) into the write data of the
+intake RAMs, 35 levels behind the 520 ps input delay, while every flop path
+has at least +217.4 ps.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
 through the decode of an append into the D pins of the release queues' wake
 flags, 26 logic levels.
+
+The request builder of ``dfh_rcv`` keeps its checksums as carry-save pairs,
+so its worst path is now the 64-bit add of the request span
+(``max_count_r`` to ``limit_r``, +217.4 ps), and the wheel's worst path ends
+in a back link of its lists (+229.9 ps).
 
 .. list-table::
    :header-rows: 1
@@ -989,11 +1055,11 @@ flags, 26 logic levels.
      - +1,217.5
      - +1,669.6
    * - ``dfh_seq``
-     - not synthesized
-     - not timed
+     - 118,632
+     - -316.1
      - no gate
-     - not timed
-     - not timed
+     - +1,774.0
+     - +612.5
    * - ``dfh_gap``
      - 114,646
      - +138.6
@@ -1025,11 +1091,11 @@ flags, 26 logic levels.
      - +1,250.9
      - +1,724.7
    * - ``dfh_rcv``
-     - not synthesized
-     - not timed
-     - not timed
-     - not timed
-     - not timed
+     - 152,181
+     - -203.2
+     - no gate
+     - -203.2
+     - +711.3
    * - ``dfh_pmu``
      - 4,031
      - +724.0
@@ -1037,8 +1103,91 @@ flags, 26 logic levels.
      - no RAM
      - no RAM
 
-The enable latches of the
-come from flops. The split of ``dfh_out`` by sub-module below was counted by
+``make synth`` on the RTL at the start of this build, in the same flow, gave
+the figures below for the whole block timed as one netlist: 1,373,176 cells
+before buffering, 184,786 buffers added by ``repair_design``, -3,124.8 ps of
+worst and -519.5 ns of total negative slack. Each unit's row is taken in place,
+with its neighbours instead of port delays, so a path between units counts
+for the unit that holds its endpoint. Since that run the request builder of
+``dfh_rcv`` and its wheel lists have changed, and ``dfh_gap_cmd`` has been
+rewritten to an equivalent form. The failing path into ``dfh_gap`` starts in
+the per-channel counts of ``dfh_out`` and is not seen in ``dfh_gap`` alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flops (ps)
+     - Into RAMs (ps)
+     - Out of RAMs (ps)
+     - Worst flop path
+   * - ``u_rx`` (eight ports)
+     - +1,019.9
+     - +1,222.8
+     - +1,596.4
+     - ``u_check.ip_acc_r`` to ``u_store.o_wr_addr``
+   * - ``u_lkp``
+     - +1,138.3
+     - +1,338.4
+     - +1,360.7
+     - ``u_engine.head_r`` to ``u_engine.vertex_r``
+   * - ``u_hdr``
+     - +1,608.7
+     - +1,541.6
+     - +1,669.6
+     - ``u_csr`` table bridge to ``s1_r``
+   * - ``u_seq``
+     - -316.1
+     - +1,892.1
+     - +612.5
+     - ``out_outcome_r`` to ``u_write.gap_r``
+   * - ``u_gap``
+     - -52.6
+     - +67.7
+     - +491.2
+     - ``u_out`` ``u_track.leave_channel_r`` to ``u_rel.u_queue.fetching_r``
+   * - ``u_buf``
+     - +39.4
+     - +1,094.1
+     - +1,724.7
+     - ``u_seq`` ``take_outcome_r`` to ``u_alloc`` list count
+   * - ``u_rcv``
+     - -3,124.8
+     - -1,006.6
+     - +617.5
+     - ``u_build.cfg_r`` to ``u_build.udp_sum_r``
+   * - ``u_out``
+     - +146.1
+     - +665.3
+     - +812.6
+     - ``u_buf`` ``u_deq.rel_rd_r`` to ``u_relrow.slot_r``
+   * - ``u_dma``
+     - +437.9
+     - +617.6
+     - +563.5
+     - ``u_admit.d_ring_r`` to ``u_admit.reserved_r``
+   * - ``u_csr``
+     - +378.6
+     - +1,820.0
+     - +378.6
+     - channel-counter row read to ``p2_row``
+   * - ``u_pmu``
+     - +426.2
+     - no RAM
+     - no RAM
+     - ``u_seq`` ``take_outcome_r`` to a unit enable
+   * - top glue
+     - +698.7
+     - no RAM
+     - no RAM
+     - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
+
+Every clock-gate enable of the block has +981.5 ps, and the worst output port
++1,503.5 ps. The ten worst paths all start at ``u_build.cfg_r`` of ``dfh_rcv``
+and end in ``u_build.udp_sum_r``, from -3,124.8 ps down to -2,808.7 ps with 93
+to 99 levels. That checksum sum now takes carry-save pairs.
+
+The split of ``dfh_out`` by sub-module below was counted by
 the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without
 its ``flatten`` step, which gives 199,295 cells in all instead of the 194,225 of
 the flattened netlist.
@@ -1077,6 +1226,43 @@ the flattened netlist.
    * - Total
      - 199,295
 
+The split of ``dfh_rcv`` was counted the same way on its RTL before the
+request builder took carry-save sums. It gives 159,973 cells in all, where
+that RTL gave 162,526 flattened. The builder alone has 25,311 cells on this
+build. No other unit has been split by sub-module.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-module
+     - Cells
+   * - ``dfh_rcv_wheel_lists`` (12,297 flops)
+     - 79,653
+   * - ``dfh_rcv_build``
+     - 25,259
+   * - ``dfh_rcv_intake``
+     - 19,106
+   * - Job FIFO, 256 entries
+     - 10,356
+   * - ``dfh_rcv_regs``
+     - 10,339
+   * - ``dfh_rcv_wheel`` own logic
+     - 5,985
+   * - ``dfh_rcv_wheel_walk``
+     - 2,885
+   * - ``dfh_rcv_wheel_update``
+     - 2,430
+   * - Event FIFO
+     - 2,037
+   * - Request FIFO
+     - 1,309
+   * - ``dfh_rcv_wheel_place``, x2
+     - 586
+   * - ``dfh_rcv`` own logic
+     - 28
+   * - Total
+     - 159,973
+
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range
 RAM (``u_admit.u_range_ram``) in the decision cycle, and the upper half is
@@ -1109,20 +1295,27 @@ corner and hold slack at the fast corner after routing (from
 the router's DRC count, area, utilization and cell count. A layout passes with
 every slack at or above zero and no DRC violation.
 
-``dfh_pmu`` was laid out to the end and passes: every net routed, no DRC
+Every layout below was run with ``make pnr``, one at a time, with three
+router threads (``NUM_CORES=3``). A unit above about 60,000 cells is laid out
+as the sub-module that holds its worst setup path. ``dfh_pmu`` and the free
+lists of ``dfh_buf`` (``dfh_buf_alloc``, which drives the bank cell counts
+at the end of the unit's worst path) pass: every net routed, no DRC
 violation, and positive setup slack at the slow corner and hold slack at the
-fast corner with the extracted parasitics. ``dfh_rx`` and ``dfh_hdr`` reached
-detailed routing and were stopped there, ``dfh_rx`` when its router was
-killed at 10.4 GB with other jobs on the machine and ``dfh_hdr`` for time, so
-they have no sign-off result. Their figures are the flow's own after global
-routing, with parasitics estimated from the global routes. ``dfh_seq``
-(109,191 cells) and ``dfh_out`` (194,225 cells in ``make synth-out``) are
-above the size for a whole-unit layout, and none of their sub-modules was laid out.
+fast corner with the extracted parasitics. ``dfh_hdr`` reached detailed
+routing on two attempts and was stopped there, once for time and once after
+the router's first pass had left 3,912 violations at 9.7 GB, so its figures
+are the flow's own after global routing. ``dfh_rx`` reached detailed routing
+once, on an earlier build, and was stopped when its router was killed at
+10.4 GB beside other jobs. The admission stage of ``dfh_dma``
+(``dfh_dma_admit``) were started but did not finish. ``dfh_lkp``,
+``dfh_csr`` and the critical sub-modules of ``dfh_seq``, ``dfh_gap``,
+``dfh_out`` and ``dfh_rcv`` were not laid out, because each layout takes from
+two hours up and only one runs at a time.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
+   * - Unit or sub-module
      - Stage reached
      - Setup slack (ps)
      - Hold slack (ps)
@@ -1130,7 +1323,9 @@ above the size for a whole-unit layout, and none of their sub-modules was laid o
      - Cells
      - Area (um\ :sup:`2`)
      - Utilization
-   * - ``dfh_pmu``
+     - Peak memory, wall time
+     - Target
+   * - ``dfh_pmu``, RTL of the previous build
      - routed, passes
      - +11.3 (WC)
      - +10.1 (BC)
@@ -1138,22 +1333,38 @@ above the size for a whole-unit layout, and none of their sub-modules was laid o
      - 6,788
      - 805
      - 42%
-   * - ``dfh_rx``
-     - global routing
+     - not recorded
+     - ``make pnr UNIT=pmu``
+   * - ``dfh_buf_alloc``
+     - routed, passes
+     - +681.1 (WC)
+     - +0.8 (BC)
+     - 0
+     - 8,311 and 8 macros
+     - 3,819
+     - 41%
+     - 4.0 GB, 150 min
+     - ``make pnr UNIT=buf PNR_TOP=dfh_buf_alloc``
+   * - ``dfh_hdr``
+     - global routing, failed twice
+     - +1,004.2
+     - +2.4
+     - 3,912 after the first pass
+     - 26,104 placed
+     - not reported
+     - not reported
+     - 9.7 GB
+     - ``make pnr UNIT=hdr``
+   * - ``dfh_rx``, earlier build
+     - global routing, one attempt
      - +575.3
      - +0.04
      - not routed
      - 68,851
      - 14,957
      - 43%
-   * - ``dfh_hdr``
-     - global routing
-     - +1,004.2
-     - not reported
-     - not routed
-     - not reported
-     - not reported
-     - not reported
+     - 10.4 GB
+     - ``make pnr UNIT=rx``
 
 Reset
 -----

@@ -1104,13 +1104,186 @@ A workload counts only when the driver finds that it did what it claims, and
   per message, and the traced window holds records, write beats, requests and
   replies.
 
-``make power`` on this build measured 31.78 mW at full load and 1.653 mW with
-the session closed, 5.2% against the specification's limit of 10% (ASAP7 slow
-corner, memory macros not modelled). The netlists of ``dfh_gap`` and
-``dfh_rcv`` in that run were those of their flop-table versions (948,163 and
-780,435 cells). With the session closed, ``dfh_rcv`` (0.72 mW), ``dfh_dma``
-(0.31 mW, its ring interrupt timer) and ``dfh_seq`` (0.20 mW) take most of the
-power.
+Power measurement
+~~~~~~~~~~~~~~~~~
+
+``make power`` reads the unit netlists that ``make synth`` or
+``make synth-<unit>`` left in ``build/synth/units`` and synthesizes only the
+glue between them, with the units as black boxes, before it stitches the
+netlists as ``make synth`` does. A unit without a finished netlist stops the
+run. OpenSTA reads the ASAP7 RVT cells of the slow corner and the power views
+of the RAM macros (``doc/architecture.rst``). Dynamic power is internal plus
+switching power. Leakage is given apart, less the share of each buffer bank
+for the time its ``bank_sleep`` bit was high.
+
+The driver traces every signal of the RTL, the rows of RAM wrappers of up to
+4,096 bits included, because those wrappers stay flops.
+``dv/power/activity.py`` reduces each VCD to toggles per cycle and time high
+per bit and drops the rows of the larger wrappers, which sit inside macros.
+The activity of a workload is kept while the driver binary and the window are
+unchanged. ``syn/power.tcl`` annotates the netlist as follows, and OpenSTA
+propagates the rest of the logic from it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell output
+     - Activity
+   * - Data input of the block
+     - its port in the trace
+   * - Any cell output whose net carries a traced name (register, latch and
+       macro outputs, gated clocks, named nets between gates)
+     - that name in the trace
+   * - Register bit that synthesis renumbered
+     - the busiest traced bit of its vector
+   * - Register on a traced clock that never ticked in the window
+     - none
+   * - Register to which synthesis left no RTL name
+     - the mean traced activity of the registers on its clock net
+   * - Tie cell
+     - none, at its level
+
+OpenSTA would give a tie cell the default activity of an input, propagate a
+register that has no annotation from its data input as if its clock ran, and
+leave a clock behind a gate at the full clock rate. The run therefore fails
+when a data input, a register, latch or macro output or a gated clock has no
+activity from the trace, when any cell output is left without activity, when
+a workload leaves no VCD and when a report line does not parse. Before the
+table it prints, per unit, the cell outputs of registers, macros and logic by
+the origin of their activity.
+
+With ``POWER_ALONE`` set to a list of units, for example
+``make power POWER_ALONE="out buf"``, each instance of those units is
+measured alone inside the traces of the block, and only their netlists are
+needed. The clock of a unit alone is a virtual clock, and its clock port is
+annotated as an input from the traced gated clock. OpenSTA counts no switching
+power on a net driven by a port, so these figures leave out the unit's input
+nets (its clock net included) and the glue, and they give no verdict on the
+requirement. A unit alone keeps its report while its netlist, the activity and
+the power scripts are unchanged.
+
+Power results
+~~~~~~~~~~~~~
+
+``make power`` on the whole block was not run on this build, because the last
+unit netlists arrived too late for its two OpenSTA runs of about half an hour
+each. Every unit was measured alone with
+``make power POWER_ALONE="rx lkp hdr seq gap out dma csr buf rcv pmu"`` on the
+netlists of this build (``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``, ``dfh_csr``,
+``dfh_pmu`` and ``dfh_dma`` from ``make synth-<unit>``, the others from
+``make synth``). Every register and macro output was annotated
+from the trace. In the full load 5,451 register outputs with no RTL name took
+the mean of their clock net (533 in each ``dfh_rx``, 1,166 in ``dfh_rcv``),
+and with the session closed all but those of ports 0 and 1 of ``dfh_rx``,
+``dfh_gap`` and ``dfh_out`` were held still. Figures are in mW
+at the ASAP7 slow corner, the RAM share is that of the macros in the unit's
+full-load dynamic power, and leakage is less the sleeping banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Full load
+     - Session closed
+     - Leakage, full load
+     - Leakage, session closed
+     - RAM share
+   * - ``dfh_dma``
+     - 29.99
+     - 0.0000
+     - 0.52
+     - 0.56
+     - 61.5%
+   * - ``dfh_seq``
+     - 28.94
+     - 0.0538
+     - 1.48
+     - 1.49
+     - 70.8%
+   * - ``dfh_out``
+     - 14.47
+     - 0.0154
+     - 0.67
+     - 0.71
+     - 1.5%
+   * - ``dfh_buf``
+     - 7.36
+     - 0.0124
+     - 7.69
+     - 7.73
+     - 2.2%
+   * - ``dfh_lkp``
+     - 7.01
+     - 0.0161
+     - 0.41
+     - 0.43
+     - 35.4%
+   * - ``dfh_gap``
+     - 6.73
+     - 0.0482
+     - 1.34
+     - 1.35
+     - 45.6%
+   * - ``dfh_hdr``
+     - 4.84
+     - 0.0097
+     - 0.29
+     - 0.29
+     - 62.7%
+   * - ``dfh_csr``
+     - 4.79
+     - 0.0088
+     - 0.58
+     - 0.58
+     - 42.2%
+   * - ``dfh_rx``, ports 0 and 1, each
+     - 4.59 to 4.63
+     - 0.417 to 0.419
+     - 0.41
+     - 0.43
+     - 2.6% to 2.7%
+   * - ``dfh_rx``, ports 2 to 7, each
+     - 4.59 to 4.65
+     - 0.0015
+     - 0.41
+     - 0.43
+     - 2.5% to 2.7%
+   * - ``dfh_rcv``
+     - 4.01
+     - 0.0002
+     - 0.75
+     - 0.76
+     - 1.1%
+   * - ``dfh_pmu``
+     - 0.18
+     - 0.0371
+     - 0.01
+     - 0.01
+     - 0
+   * - Sum of the units
+     - 145.24
+     - 1.046
+     - 17.03
+     - 17.35
+     - 35.1%
+
+The units alone give 0.72% with the session closed over full load, without
+the glue, the gated clock nets and the other nets between the units, so this
+is no verdict on the specification's limit of 10%. Buffer banks 2 to 7 were
+asleep in both windows, which removes 20.3 mW of leakage. With the session
+closed, ports 0 and 1 of ``dfh_rx`` take most of the power (0.42 mW each),
+while their 533 registers with no RTL name take the mean activity of their
+clock net. How much of it is real was not analysed.
+
+Runs before this build read the macros as empty modules and annotated only
+registers, latches and gated clocks. The read data of every macro then took
+OpenSTA's default input activity (0.1 toggles per cycle, duty 0.5) whatever
+the unit's clock did, and so did the net of every tie cell. This is where the
+power of ``dfh_rcv`` with its clock stopped came from. On the ``dfh_rcv``
+netlist of this build and the closed-session trace, with every register
+traced or held still in both, the earlier annotation gives 0.113 mW and the
+present one 0.0002 mW. The flop-table netlist behind the earlier 0.72 mW is
+no longer available, so its share could not be split further.
 
 Running
 -------
@@ -1232,13 +1405,33 @@ own assertions to Verilator.
        idle queue is linked at its anchor. The discard queue's anchor, pop
        count and head match the pops. A channel group's gate is open in every
        cycle in which one of its flags changes.
-     - bounded to depth 11, ``abc bmc3``
+     - unbounded, k-induction of depth 2, ``smtbmc bitwuzla``
    * - ``lkp_arb``
      - ``dfh_lkp`` port arbiter at full size, 8 ports
      - At most one grant, only to an offering port and never in the free slot.
        A grant is made in every cycle with an offer, no stall and no free
        slot. A waiting port is passed by at most 7 grants.
      - unbounded, ``abc pdr``
+   * - ``rcv_wheel_lists``
+     - ``dfh_rcv_wheel_lists``, 4 records, 2 slots per level
+     - A record on the wheel is linked from the head of its own list or from
+       the record one place ahead, and its next record links back to it.
+       Places rise by one along a list, so no list closes on itself and a
+       record is on exactly one list. Every head names an armed record of its
+       list, so a record off the wheel is on no list.
+     - unbounded, k-induction of depth 2, ``smtbmc bitwuzla``
+   * - ``rcv_wheel_once``
+     - ``dfh_rcv_wheel``, 4 records, 2 slots per level
+     - An expiry is of a record that waits for an armed deadline, so every
+       deadline expires at most once. A record waits exactly while it is on
+       the wheel, and only open records are on it. Every list operation
+       removes a record on the wheel or inserts one that is off it, and the
+       list properties of ``rcv_wheel_lists`` hold.
+     - unbounded, k-induction of depth 3, ``smtbmc bitwuzla``
+   * - ``rcv_wheel``
+     - as ``rcv_wheel_once``
+     - No expiry comes before its deadline.
+     - bounded to depth 14, ``abc bmc3``
 
 The users in the ``buf_cells`` proof take a cell only when it is offered, and
 free a cell only after the walk and only into a bank that has cells outside.
@@ -1264,27 +1457,108 @@ gate with a wire, so the gate property is stated on the gate's enable.
 written. It is bound to ``dfh_gap`` in simulation, where it also checks that
 a node leaves the free pool only while unused.
 
-The proof is bounded because an induction needs invariants over every head,
-count and link RAM row, and the bounded search slows by about 2.4 times per
-cycle. Depth 11 checks steps 0 to 10, where step 0 is the reset cycle and
-steps 1 and 2 are the walk. The cover statements of the wrapper, run once
-in cover mode with ``smtbmc yices`` to depth 14, show what the bound reaches:
-an append takes a freed anchor node at step 5, a queue pops its second
-element at step 7 and its third at step 9, and the discard queue pops its
-second element at step 7. Longer
-runs of these paths, a full free pool and appends of whole segments are
-left to simulation. ``make formal-gap_rel_queue`` took 113 s and 171 s in
-two runs on the shared eight-core machine.
+The induction closes on invariants over every head, count and link RAM row.
+Those of the unit are in ``dfh_gap_rel_queue_props`` and are checked in
+simulation too:
+
+* Every channel row that the walk has written holds its queue's anchor, pop
+  count and append count, in each copy.
+* A queue has a head, a fetch in flight, appends not yet fetched, or nothing
+  to release, and it holds at most as many elements as there are element
+  nodes.
+* A head, the candidate and a landing fetch name the queue's anchor and pop
+  count, and the fetch stages and the append register hold the counts of
+  their queue.
+
+Those of the command side, which only the wrapper has, are stated in the
+wrapper:
+
+* From each queue's anchor the link RAM leads through exactly as many nodes
+  as the queue holds elements, to its tail, and the elements met on the way
+  carry the places still owed, in order.
+* The nodes of that chain are the nodes that the queue owns, so no node is on
+  two queues or on a queue and in the free pool, and the free pool holds the
+  rest.
+* Every head and the link being read hold the link behind the anchor, and the
+  copies kept by ``dfh_gap_node_props`` and ``dfh_gap_rel_queue_props`` match.
+* Nothing moves during the walk.
+
+The wrapper asserts the invariants of the unit a second time as immediate
+assertions, because a clocked assertion is checked a cycle late in the proof
+and the induction would need a depth of 3, which takes more than twice as
+long. The same induction also closes at 4 queues and 8 nodes (``read_slang
+-G QUEUES=4 -G NODES=8``, run by hand), but takes several times as long, so
+``make formal`` keeps the smaller size. A full free pool, more queues and
+appends of whole segments are left to simulation.
+
+The ``rcv_wheel`` wrappers play the gap update queue. An open or split takes a
+record that is not open, a split's parent and a changed or closed record are
+open, and the deadlines lie less than 16 us ahead of the time, twice the span
+of the top level, so deadlines beyond the top level are included. Every
+session retries once after 1 us and asks for a snapshot. The time advances
+by at most 1 us a cycle. The wrapper also states which records are open,
+given the updates still in flight to the record flags, which the induction of
+``rcv_wheel_once`` needs and the unit testbench has no model of. In
+``rcv_wheel_lists`` the list operations are free inputs that follow the rule
+that ``a_wheel_list_op`` checks in the whole wheel. The slot heads of each
+level are read together with their filled flags, and a slot whose flag is
+clear is taken as an empty list, whatever its head holds.
+
+``a_wheel_not_early`` is proved only to depth 14, with the properties of
+``rcv_wheel_once`` taken as assumptions. An induction needs invariants that
+place every armed deadline against the wheel time at each level, for the
+records on the lists and for the rows held by the walker and the update
+stages, and those are not written. The cover statements of
+``dfh_rcv_wheel_props``, run once in cover mode with ``smtbmc yices`` through
+step 13, show what the bound reaches: an expiry from the due list at step 9,
+a retry that arms the deadline again at step 9, and an expiry from level 0 at
+step 10. No expiry after a cascade from level 1 or level 2, and none of a
+deadline beyond the top level, is reached by step 13, so these paths are left
+to simulation. The search slows by about 3 times per step beyond step 10.
 
 The bounds are tight. The arbiter proof fails with 6 grants and the
 ``gap_queue`` proof without bypass fails with 1 cycle. A read pointer that
 wraps at a power of two instead of the depth fails the depth-3 ``fifo``
 proof, and an offer that may pick the spare's bank fails ``buf_cells``.
 
-``make -j2 formal`` took between 37 s and 90 s on a shared eight-core
-machine, the longest proof (``buf_fifo``) up to 74 s. A proof that fails,
-times out after 300 s or cannot decide (an induction that does not close)
-fails the target.
+``make -j2 formal`` took 196 s on the shared eight-core machine at a load
+average of about 15. The time of each proof in that run, which ``make
+formal-NAME`` also reports for one proof alone, is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Proof
+     - Time
+   * - ``fifo``
+     - 5 s
+   * - ``buf_fifo``
+     - 37 s
+   * - ``gap_queue``
+     - 23 s
+   * - ``buf_alloc``
+     - 19 s
+   * - ``buf_cells``
+     - 11 s
+   * - ``gap_rel_queue``
+     - 148 s
+   * - ``lkp_arb``
+     - 11 s
+   * - ``rcv_wheel_lists``
+     - 8 s
+   * - ``rcv_wheel_once``
+     - 10 s
+   * - ``rcv_wheel``
+     - 13 s
+
+The ``gap_rel_queue`` induction takes most of the run, and its last
+induction step alone took 139 s. A proof that fails, times out after 300 s or
+cannot decide (an induction that does not close) fails the target.
+
+The three ``rcv_wheel`` proofs were run again alone with ``make
+formal-NAME`` after the slot heads were split by level, at a load average of
+about 14, and their times above are from those runs.
 
 The same properties are bound into the top-level testbench and into the unit
 testbenches of ``dfh_rx``, ``dfh_lkp``, ``dfh_gap``, ``dfh_out``, ``dfh_dma``,
@@ -1294,10 +1568,9 @@ coverage run also check them in Verilator.
 These were not proved:
 
 * The command side of the release queues (``dfh_gap_cmd``), whose tails and
-  segments the ``gap_rel_queue`` wrapper replaces, and the single wheel entry
-  per record of ``dfh_rcv_wheel``, which takes its size from ``dfh_pkg`` (256
-  records). A proof of the wheel needs a parameter for the number of records
-  with the full size as its default.
+  segments the ``gap_rel_queue`` wrapper replaces.
+* That no wheel expiry comes before its deadline, beyond the depth of 14 that
+  ``rcv_wheel`` reaches, which leaves out every expiry after a cascade.
 * That a cell is never on a free list and held at once. The free lists of
   ``dfh_buf_alloc`` take 1,025 cycles to fill after reset, which is beyond a
   bounded proof, and an induction needs the contents of the lists. The proof
@@ -1553,9 +1826,10 @@ and does not fail the check.
 Results
 ^^^^^^^
 
-The figures below are those of ``.ci/run`` in a fresh clone of this build
-(``make test`` and ``make coverage`` inside ``make ci``). All 102 top-level
-tests and the eleven unit testbenches passed, and the check passed.
+The figures below are those of ``.ci/run`` in a fresh clone of this build,
+run on two cores (``make test`` and ``make coverage`` inside ``make ci``). All
+104 top-level tests and the eleven unit testbenches passed, and the check
+passed.
 
 .. list-table::
    :header-rows: 1
@@ -1581,8 +1855,8 @@ tests and the eleven unit testbenches passed, and the check passed.
      - 949 of 950 (99.9%)
      - 100, 28
    * - ``dfh_gap``
-     - 598 of 603 (99.2%)
-     - 571 of 579 (98.6%)
+     - 574 of 576 (99.7%)
+     - 545 of 549 (99.3%)
      - 215, 49
    * - ``dfh_out``
      - 676 of 676 (100%)
@@ -1601,8 +1875,8 @@ tests and the eleven unit testbenches passed, and the check passed.
      - 345 of 346 (99.7%)
      - 83, 0
    * - ``dfh_rcv``
-     - 674 of 677 (99.6%)
-     - 596 of 605 (98.5%)
+     - 717 of 719 (99.7%)
+     - 623 of 630 (98.9%)
      - 105, 18
    * - ``dfh_pmu``
      - 38 of 38 (100%)
@@ -1617,22 +1891,17 @@ tests and the eleven unit testbenches passed, and the check passed.
      - 6 of 6 (100%)
      - 8, 0
    * - All
-     - 5,830 of 5,850 (99.7%)
-     - 5,035 of 5,076 (99.2%)
+     - 5,849 of 5,865 (99.7%)
+     - 5,036 of 5,071 (99.3%)
      - 906, 130
 
-Most of the excluded lines are assertion code. The paragraph below describes
-the 17 lines not reached on an earlier state of this build, when the table
-had 5,645 lines. Of the 17 lines not reached,
-nine lie in ``default`` arms of case statements (in ``dfh_csr_bridge``,
-``dfh_csr_engine``, ``dfh_csr_rings``, ``dfh_gap_cmd``, ``dfh_lkp_engine`` and
-``dfh_rcv_wheel_walk``). The others are the segment write of one
-``dfh_gap_cmd`` path, a fallback state of ``dfh_lkp_engine``, the token refill
-of a rewritten session in ``dfh_rcv_build``, the lap count of ``dfh_rcv_time``
-and the ``else`` arm of the ``dfh_rx_parse`` index update. The full list is in
-``build/coverage/uncovered.txt``. Every cover point of the test plan was reached.
-``walk_overrun``, ``gap_merge``, ``control_pool_empty``, ``discard``,
-``snapshot_early`` and ``snapshot_stale`` were reached by one test each.
+Most of the excluded lines are assertion code, and the 16 lines not reached
+are listed in ``build/coverage/uncovered.txt``. Every one of the 46 cover
+points of the test plan was reached. ``walk_overrun``, ``snapshot_early`` and
+``snapshot_stale`` were reached by one test each, and ``gap_merge``,
+``discard`` and ``control_pool_empty`` by two. The model also counts
+``duplicate_held``, ``duplicate_queued_lost`` and ``gaps_bounds``, which are
+not in the test plan.
 
 Cost of the instrumentation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1727,7 +1996,11 @@ never to the working tree, and its unit test runs there with the row's seed.
      - The testbench stopped on a failed check, an assertion or its cycle
        watchdog.
    * - survived
-     - The test passed. The run fails unless the row is waived.
+     - The test passed, and the row's module could not be proved equivalent.
+       The run fails unless the row is waived.
+   * - equivalent
+     - The test passed, and the row's module was proved equivalent to the
+       original (see below).
    * - dropped
      - The copy does not build, or the line is no longer in the file.
    * - not-a-kill
@@ -1735,28 +2008,71 @@ never to the working tree, and its unit test runs there with the row's seed.
        past 1,200 s, the simulation crashed, or it left no result. The run
        fails.
 
-A survivor is killed by a new or stronger test, or waived as equivalent with
-the argument in the row's note. At most 5% of the rows that are not dropped
-may be waived, and the run fails past that.
+A survivor is killed by a new or stronger test, proved equivalent, or waived
+as equivalent with the argument in the row's note. At most 5% of the rows that
+are not dropped may be waived, and the run fails past that.
+
+The equivalence proof runs in Yosys on the module that contains the row's
+line, named by its file, read twice from the RTL rows of the unit's ``tb.f``:
+once as it is, and once with the row applied to a copy of the file under
+``build/mutants/equiv/ID``, made when the proof starts. The modules below it
+are flattened into it, except the ``dfh_ram_*`` and ``dfh_clk_gate`` wrappers,
+which are cut alike on both sides. Their inputs become outputs that must
+match, and their outputs become inputs that both copies share. Other memories
+are mapped to flops. Registers are matched by name, and ``equiv_make``,
+``equiv_simple``, ``equiv_induct`` and ``equiv_status -assert``
+(``dv/mutants/equiv/equiv.tcl``) must leave no unproven bit. The proof
+therefore holds for two copies that start in the same state. A proof that
+fails, or that is not decided within 1,800 s, leaves the row a survivor.
+
+``scripts/mutants.py run`` tries the proof on every row that survives its
+test. ``make mutants-equiv`` proves every row marked equivalent again and
+turns a row whose proof fails back into a survivor, and ``scripts/mutants.py
+prove`` followed by row numbers proves those rows. Because only the module is
+compared, a mutant whose difference reaches the module's outputs but is hidden
+by the rest of the unit cannot be proved this way. The same script fails on
+two rows that are not equivalent: on M107, which changes one candidate bound
+inside ``dfh_seq_prep``, with 224 unproven bits of that bound, and on M144,
+which changes the append count that ``dfh_gap_cmd`` writes into its queue RAM,
+with 30 unproven bits of the RAM's write data and of ``o_wake_appends``. The
+second failure also shows that a difference at the inputs of a cut RAM is
+found.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
 runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 183 rows, 166 of them live: 162 killed, two waived as
-equivalent and two survivors. On the RTL of this build only M087, M112, M128,
-M136, M163, M166, M167 and M178 to M183 were run in full, and the 24 rows of
-the CI sample run in every CI run. The other rows keep their results from
-the RTL of the previous build, although the RTL of most units changed. The
-run dropped the rows
+The table holds 184 rows, 164 of them live: 160 killed, three proved
+equivalent, one waived and no survivor. ``make mutants`` was not run in full
+on this build. The rows of the units whose RTL changed in this build
+(``dfh_seq``, ``dfh_out``, ``dfh_rcv``, ``dfh_gap``, ``dfh_buf``, ``dfh_dma``
+and ``dfh_pmu``) were run again on its RTL with ``scripts/mutants.py run``, two
+rows at a time, which is what ``make mutants`` does for those units. The run
+took 2 h 22 min of wall time for 97 rows on the shared eight-core machine at a
+load average of 22 to 25. A ``dfh_seq`` row took about 10 minutes and a row of
+the other units 3 to 8 minutes. Of the 97 rows, 92 were killed, M041
+survived and was then proved equivalent, M107 survived and is waived, and
+three were dropped because their lines are gone (M140 and M141, removed by the
+move of the release queues into ``dfh_gap_rel_queue``, and M176, removed by the
+registered clock enables of ``dfh_pmu_idle``). M184 was drawn from ``dfh_pmu``
+in place of M176, committed before it ran, and is killed.
+
+Fifteen live rows were not run on the RTL of this build, because the run was
+stopped at the end of the time given to it: M103 to M106, M108 to M111, M113,
+M114, M117 and M118 of ``dfh_seq`` and M133 to M135 of ``dfh_out``. They keep
+their results from the previous build. M112, M128, M136, M163, M166, M167,
+M178, M179 and M181 to M183 were run on this RTL before the ``dfh_seq`` case
+for M107 was added, and M143 and M180 were proved on it. The RTL of
+``dfh_rx``, ``dfh_lkp``, ``dfh_hdr`` and ``dfh_csr`` did not change, and their
+rows keep their results from the previous build. Earlier runs dropped the rows
 whose lines the rewritten request builder (M035, M165), the row select of the
 sequencing view (M094, M115, M116) and the move of the release queues into
 ``dfh_gap_rel_queue`` (M146) removed. Six rows (M178 to M183) were drawn from
 ``dfh_seq``, ``dfh_rcv`` and ``dfh_gap`` in their place, committed before they
-ran. ``make mutants-ci`` runs 24 rows, at least one of each unit. Every fifth
-row would be 39 rows, about 22 minutes of mutant builds on two cores, which
-with the rest of CI passes the 45-minute limit.
+ran. ``make mutants-ci`` runs 24 rows, 22 of them live, at least one of each
+unit. Every fifth row would be 39 rows, about 22 minutes of mutant builds on
+two cores, which with the rest of CI passes the 45-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -1764,12 +2080,14 @@ with the rest of CI passes the 45-minute limit.
    * - Unit
      - Rows
      - Killed
-     - Survived
+     - Proved equivalent
      - Waived
+     - Survived
      - Dropped
    * - ``dfh_rx``
      - 13
      - 12
+     - 0
      - 0
      - 0
      - 1
@@ -1779,27 +2097,32 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_hdr``
      - 8
      - 8
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_seq``
      - 46
      - 37
-     - 2
+     - 1
+     - 1
      - 0
      - 7
    * - ``dfh_gap``
      - 16
-     - 12
+     - 10
+     - 2
      - 0
-     - 2
-     - 2
+     - 0
+     - 4
    * - ``dfh_out``
      - 21
      - 21
+     - 0
      - 0
      - 0
      - 0
@@ -1809,9 +2132,11 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_csr``
      - 12
      - 12
+     - 0
      - 0
      - 0
      - 0
@@ -1821,18 +2146,28 @@ with the rest of CI passes the 45-minute limit.
      - 0
      - 0
      - 0
+     - 0
    * - ``dfh_rcv``
      - 20
      - 16
      - 0
      - 0
+     - 0
      - 4
    * - ``dfh_pmu``
-     - 11
+     - 12
      - 8
      - 0
      - 0
+     - 0
+     - 4
+   * - All units
+     - 184
+     - 160
      - 3
+     - 1
+     - 0
+     - 20
 
 Two rows of ``dfh_dma`` survived their first run and are killed by cases
 added for them. In the flush-bound case the ring after the full ring is left
@@ -1885,33 +2220,55 @@ The survivors of the previous build are killed by the checks below.
        (``a_bound_met``). With the wheel time left stale it lands in a slot
        that the walker has passed.
 
-M041 and M143 stay waived as equivalent. Both change a cast of
-``listed_delta`` in ``dfh_gap_cmd.sv``, and since ``SEG_COUNT_W`` is
-``ELEM_W + 1`` both casts keep the one-bit value and zero-extend it into the
-same ``listed_delta``. An eqy proof of each did not get past eqy's partition
-step on ``dfh_gap_cmd`` within 15 minutes, and Yosys ``equiv_simple`` and
-``equiv_induct`` left thousands of unproven cells, so the waivers rest on the
-argument. Two waived rows are within the eight that 5% of the live rows
-allow.
-
-Two rows survive and are neither killed nor waived, so ``make mutants`` still
-fails on them.
+Three rows are proved equivalent by ``make mutants-equiv``. M041 and M143
+change a cast of ``listed_delta`` in ``dfh_gap_cmd``. Because ``SEG_COUNT_W``
+is ``ELEM_W + 1``, both casts keep the one-bit value and zero-extend it into
+the same ``listed_delta``. M180 caps the watermark in ``dfh_seq_prep`` with
+``>=`` instead of ``>``, and with ``i_watermark`` equal to ``WATERMARK_CAP``
+both forms select ``WATERMARK_CAP``.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
-     - Unit
-     - Reason it is not killed
-   * - M107
-     - ``dfh_seq``
-     - No case makes the packet one stage ahead resolve to the high word below
-       its view while a packet of the same channel follows it.
+     - Module
+     - Matched bits proved
+     - Proof time
+   * - M041
+     - ``dfh_gap_cmd``
+     - 21,767
+     - 1,568 s
+   * - M143
+     - ``dfh_gap_cmd``
+     - 21,767
+     - 1,564 s
    * - M180
-     - ``dfh_seq``
-     - Equivalent by argument: with ``i_watermark`` equal to
-       ``WATERMARK_CAP`` both comparisons select ``WATERMARK_CAP``. It is not
-       waived, because two rows already are, and it has no proof.
+     - ``dfh_seq_prep``
+     - 18,600
+     - 369 s
+
+The times were measured with ``scripts/mutants.py prove``, which ``make
+mutants-equiv`` runs, two proofs at a time on the shared eight-core machine at
+a load average of about 25. Nearly all of the time goes into ``equiv_simple``,
+which makes one SAT call for each matched bit.
+
+M107 is waived as equivalent. It is the only waived row, within the eight
+that 5% of the live rows allow. It changes
+``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the frontier
+that the packet one stage ahead met, and it survives the case added for it, in
+which 4-byte packets start one high word below the frontier and a packet of
+the same channel follows each of them on the next cycle. The candidate reaches
+the state of ``dfh_seq`` only through ``dfh_seq_view``, and only for a bound
+that the packet ahead took from its first or end sequence at ``HI_DEC``. A
+packet whose first sequence resolves to ``HI_DEC`` lies behind the frontier,
+so it is above no bound and opens, splits or extends nothing, and a packet
+whose end resolves to ``HI_DEC`` is a duplicate. The decision therefore never
+takes a bound from such a sequence. The module proof fails for M107, as it
+must, because the candidate differs at the outputs of ``dfh_seq_prep``. A
+proof over the whole of ``dfh_seq`` was not run. A Yosys SAT check that
+``dfh_seq_decide`` never returns such a bound, with all of its inputs free,
+grew to 15 million variables and was stopped by the machine after about
+20 minutes without a result.
 
 Continuous integration
 ----------------------
@@ -1995,14 +2352,202 @@ These checks run outside CI:
      - Each takes from several minutes to hours and needs the OpenROAD flow.
      - ``make synth``, ``make power``
 
-Netlist test
-------------
+Netlist tests
+-------------
 
-``make gls`` runs the netlist of ``dfh_seq`` from ``make synth-seq`` in Icarus
-Verilog, with the ASAP7 cell models of the platform and the simulation views of
-its RAM macros. Every flop and RAM row starts unknown. The unit testbench uses
+The synthesized netlists are simulated in three ways, all outside CI. Each unit
+netlist runs one top-level test under ``dfh_top`` in Verilator, the netlist of
+the whole block starts from unknown state in Icarus Verilog, and the netlist of
+``dfh_seq`` replays a recording of its unit testbench in Icarus Verilog.
+
+Unit netlists under the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-<unit>`` takes the netlist of one unit from
+``build/synth/units/dfh_<unit>/``, where ``make synth`` and
+``make synth-<unit>`` leave it (``GLS_NETLIST_DIR`` names another folder),
+and builds ``dfh_top`` with that netlist in place of the unit's RTL and every
+other unit in RTL. The build is the one of the top-level suite
+(``dv/top/top.mk``, with the same harness, model and bound properties) with
+coverage off, and the unit's RAM macros run on the simulation views that
+``syn/macros.py`` writes. The test passes when the harness prints its PASS
+line, so the checks are those of the RTL suite. A netlist that is missing, a
+synthesis whose ``status`` file does not read 0, a build that fails and a test
+that fails all fail the target. The properties bound into the unit's own module
+are left out, because the netlist lacks their internal signals. This drops
+those of ``dfh_lkp`` and ``dfh_gap`` from their own runs.
+
+The combinational cell models of the platform (AO, OA, INVBUF and SIMPLE)
+are used unchanged. The sequential cells come from ``dv/gls/asap7_seq.v``
+instead, which gives the flops and latches of the platform file the same
+pins and functions as plain always blocks. Verilator accepts the platform's
+edge tables but evaluates them as ordered logic, so a flop on a gated clock
+can take the data of the edge that clocks it. With the platform file, the
+``dfh_pmu`` netlist departed from its RTL within 43 cycles of random
+stimulus and failed ``pmu_resume``, and the ``dfh_hdr`` netlist failed
+``inorder`` on an assertion of ``dfh_gap``, while Icarus ran the ``dfh_pmu``
+netlist on the same stimulus in step with the RTL. With the stand-ins the netlist matched its RTL
+over 200,000 cycles on three seeds. ``dv/gls/cells.vlt`` waives two warnings:
+SPECIFYIGN on the cell models, whose timing checks and path delays a
+zero-delay run does not use, and TIMESCALEMOD, because the cell models set a
+timescale and the RTL does not.
+
+Verilator has two states, so these runs start every flop and RAM row at a
+random value (``+verilator+rand+reset+2``) and cannot see unknowns. Unknowns
+are the subject of the Icarus run below.
+
+Each unit runs the test below, chosen so that its traffic passes through the
+unit. ``make gls`` runs the units one after another in this order and then
+the whole-block run, and ``make gls-summary`` prints the result line of each.
+A unit without a result line counts as failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Test
+     - Cells
+     - Build
+     - Peak memory
+     - Run
+     - Result
+   * - ``dfh_pmu``
+     - ``pmu_resume``
+     - 4,031
+     - 328 s
+     - 0.8 GB
+     - 5 s
+     - passed
+   * - ``dfh_hdr``
+     - ``inorder``
+     - 18,254
+     - 446 s
+     - 0.8 GB
+     - 7 s
+     - passed
+   * - ``dfh_lkp``
+     - ``inorder``
+     - 41,581
+     - 935 s
+     - 1.1 GB
+     - 21 s
+     - passed
+   * - ``dfh_rx``
+     - ``inorder``
+     - 50,805 per port
+     - 2,012 s
+     - 4.7 GB
+     - 24 s
+     - passed
+   * - ``dfh_csr``
+     - ``csr``
+     - 51,867
+     - 511 s
+     - 1.3 GB
+     - 4 s
+     - passed
+   * - ``dfh_seq``
+     - ``inorder``
+     - 118,632
+     - 1,004 s
+     - 2.7 GB
+     - 12 s
+     - passed
+   * - ``dfh_dma``
+     - ``dma``
+     - 118,309
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_buf``
+     - ``gap_lossy_fixed``
+     - 117,626
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_gap``
+     - ``gap_lossy_fixed``
+     - 114,646
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_rcv``
+     - ``gap_lossy_fixed``
+     - 187,142
+     - not built
+     -
+     -
+     - not run
+   * - ``dfh_out``
+     - ``inorder``
+     - 194,225
+     - not built
+     -
+     -
+     - not run
+
+Build is the wall time of the Verilator build and Peak memory the largest
+resident size of one process in it, both on a machine with a load average of
+about 20 on eight cores. The build of ``dfh_lkp`` shared the machine with a
+second build of the same netlist. Run includes generating the test's case.
+The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
+eight times, once per port.
+
+The netlists of ``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx`` and
+``dfh_csr`` came from ``make synth-<unit>``, and that of ``dfh_seq`` from the
+units folder of a ``make synth`` run of the same RTL. Every unit that was run
+passed. ``dfh_dma``, ``dfh_buf`` and ``dfh_gap`` were not run on this build,
+because the builds ahead of them used the time available. ``dfh_rcv`` and
+``dfh_out`` are above 150,000 cells, and their builds were not attempted.
+
+Whole block from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-reset`` takes the stitched netlist of ``make synth``
+(``build/synth/dfh_top.v`` with the views in ``build/synth/macros/``,
+``GLS_BLOCK_DIR`` names another folder) and runs it in Icarus Verilog with the
+platform's cell models unchanged. Every flop, latch and RAM row starts
+unknown. The netlist counts as complete when ``build/synth/macros.v``, which
+``scripts/synth.sh`` writes after stitching, is not older than it.
+
+The testbench (``dv/gls/tb_gls_reset.v``) holds every MAC input low, keeps
+every ready of the stream, request and AXI4 ports high and drives a running
+PTP time. It does the following:
+
+1. It holds ``i_rst_n`` low for four cycles.
+2. In the first cycle after reset it presents a read of ``ID``, which must
+   return 0x4446_4831.
+3. Every 64 cycles it reads ``STATUS`` until bit 0 rises, which must happen
+   within the specification's 8,200 cycles, and then runs 200 more cycles.
+4. From the first cycle after reset to the end, in every cycle, every
+   control output must be known, and the stream, request and AXI4 valids,
+   ``o_csr_bvalid`` and ``o_irq`` must be low, since no frame arrives and no
+   register is written. While a valid is high, its ``tlast`` or response
+   must be known.
+
+The control outputs are ``o_out_tvalid``, ``o_req_tvalid``,
+``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``, ``o_csr_awready``,
+``o_csr_wready``, ``o_csr_bvalid``, ``o_csr_arready``, ``o_csr_rvalid`` and
+the 17 bits of ``o_irq``.
+
+``make gls-reset`` was not run on this build. The whole-block netlist of
+``make synth`` was complete only near the end of the netlist tests, too late
+for an Icarus compile and run of its size. The
+testbench itself was run against the RTL of ``dfh_top`` in Verilator, where it
+passed, and against a stand-in of the ports that drives an unknown interrupt,
+which it reported.
+
+Replay of ``dfh_seq``
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-replay`` runs the netlist of ``dfh_seq`` from ``GLS_NETLIST_DIR``
+in Icarus Verilog, with the platform's cell models and the views of its RAM
+macros. Every flop and RAM row starts unknown. The unit testbench uses
 SystemVerilog that Icarus cannot compile, so the test replays a recording of
-it instead of running it.
+it instead.
 
 The recording is made by the unit testbench itself, built in Verilator with a
 probe (``dv/gls/dfh_gls_probe.sv``, bound into ``dfh_seq`` by
@@ -2037,9 +2582,9 @@ The traffic ahead of the reset in mid-traffic is not compared either, because
 the netlist starts it from a freshly initialized state table and the recording
 from the state that the earlier cases of the testbench left.
 
-On this build ``make gls`` passed. The netlist of ``make synth-seq`` (107,687
-cells) left both resets with every control output known, finished its
-initialization walk 512 cycles after the first reset as the RTL does, and
-matched the recording in all 3,000 cycles compared after the reset in
-mid-traffic. The gate-level run takes about 40 minutes of wall time on a loaded
-machine.
+On an earlier build the replay (then ``make gls``) passed on the ``dfh_seq``
+netlist of ``make synth-seq`` (107,687 cells). Both resets left every control
+output known, the initialization walk ended 512 cycles after the first reset
+as it does in the RTL, and all 3,000 cycles after the reset in mid-traffic
+matched the recording. That run took about 40 minutes of wall time. The replay
+was not run on this build.
