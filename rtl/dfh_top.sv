@@ -213,7 +213,7 @@ module dfh_top
   logic           [ PMU_IDLE_W-1:0]                        pmu_idle;
   pmu_status_t                                             pmu_status;
   logic                                                    lkp_cmd_pending_r;
-  logic                                                    rec_take_r;
+  logic           [            1:0]                        rec_take_r;
   logic                                                    lkp_clk;
   logic                                                    hdr_clk;
   logic                                                    seq_clk;
@@ -664,13 +664,13 @@ module dfh_top
     end
   end
 
-  // A gap record taken by dfh_seq comes back as a gap update two cycles later. Without an open
+  // A gap record taken by dfh_seq comes back as a gap update three cycles later. Without an open
   // record dfh_rcv gets no other update, so the take announces its next work.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rec_take_r <= 1'b0;
+      rec_take_r <= '0;
     end else begin
-      rec_take_r <= rec_take;
+      rec_take_r <= {rec_take_r[0], rec_take};
     end
   end
 
@@ -709,7 +709,7 @@ module dfh_top
     unit_wake[UNIT_SEQ] = unit_recent[UNIT_HDR] || unit_recent[UNIT_GAP] || unit_recent[UNIT_BUF];
     unit_wake[UNIT_GAP] = unit_recent[UNIT_HDR] || unit_recent[UNIT_SEQ] || unit_recent[UNIT_BUF];
     unit_wake[UNIT_BUF] = (port_recent != '0) || unit_recent[UNIT_SEQ] || unit_recent[UNIT_GAP];
-    unit_wake[UNIT_RCV] = rec_take || rec_take_r || regs_active;
+    unit_wake[UNIT_RCV] = rec_take || (rec_take_r != '0) || regs_active;
     unit_wake[UNIT_OUT] = (port_recent != '0) || unit_recent[UNIT_SEQ] || unit_recent[UNIT_GAP] ||
         unit_recent[UNIT_BUF];
     unit_wake[UNIT_DMA] = dma_valid || regs_active;
