@@ -422,16 +422,16 @@ six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
 is built three times, each copy from its own copies of the stage-3 flops. The
-output copy reads the row from the flops of the first copy, which takes a set
-of flops off every bit of the new row. The first copy makes the new row. The second makes the offer takes, which leave the
-unit in the decision cycle, and the outcome that the next decision reads. The
-third makes the decision, entry, command and updates for the outputs. No
-decision reads them, so only its ``dfh_seq_view`` runs in stage 3. Its result
-is registered with the offers of the decision cycle, and the rest of that copy
-runs in stage 4 and ends in the stage-4 registers of ``dfh_seq_write``. The
-status of a decided row is registered once more to leave with it. The take
-copies are reset to zeros and the output copies to ones, which keeps synthesis
-from merging the three sets.
+first copy makes the new row. The second makes the offer takes, which leave the
+unit in the decision cycle, and the outcome that the next decision reads. Only
+these two copies are in the loop. The third makes the decision, entry, command
+and updates for the outputs. No decision reads them, so only its
+``dfh_seq_view`` runs in stage 3, on the row flops of the first copy and its own
+outcome flops. Its result is registered with the offers of the decision cycle,
+and the rest of that copy runs in stage 4 and ends in the stage-4 registers of
+``dfh_seq_write``. The status of a decided row is registered once more to leave
+with it. The take copies are reset to zeros and the output copies to ones,
+which keeps synthesis from merging the three sets.
 
 The 64-bit sums and compares are split into two words, with the high word
 selected by the low word's carry. This holds for the end sequence and L + 1 in
@@ -1010,13 +1010,17 @@ cells now in ``make synth``). Those of ``dfh_gap`` come from the RTL before
 the command step moved a run onto a queue or segment in one place, which a
 Yosys equivalence check of ``dfh_gap_cmd`` proved equivalent.
 
-Two units fail. In ``dfh_seq`` the worst paths run from the registered
-decision outcome (``out_outcome_r``) through the write stage into its gap and
-delivery state (``u_write.gap_r``, ``u_write.dlv``), up to 45 levels, and from
-the stage-3 outcome into the output view (-214.5 ps). In ``dfh_rcv`` the
-worst paths run from the update port (``i_upd``) into the write data of the
-intake RAMs, 35 levels behind the 520 ps input delay, while every flop path
-has at least +217.4 ps.
+Two units fail. In ``dfh_seq`` the worst paths (-43.8 ps) run from the stage-5
+delivery entry (``u_write.dlv_r``) through the carry-save sum of the lost count
+and its carry chain into ``o_cnt``, 44 logic levels. The decision loop fails by
+-30.3 ps, from the outcome flops of the row copy (``s3_outcome_r``, the source
+of E) through the choice of gap and the new row into its row flops
+(``s3_view_r``), 42 levels. The reports name these flops by their output nets,
+``u_write.dlv`` and ``out_look``. The total negative slack is -370.9 ps. The
+output copy of the decision has at least +371.8 ps into ``u_write.gap_r``. In
+``dfh_rcv`` the worst paths run from the update port (``i_upd``) into the
+write data of the intake RAMs, 35 levels behind the 520 ps input delay, while
+every flop path has at least +217.4 ps.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``)
 through the decode of an append into the D pins of the release queues' wake
@@ -1055,11 +1059,11 @@ in a back link of its lists (+229.9 ps).
      - +1,217.5
      - +1,669.6
    * - ``dfh_seq``
-     - 118,632
-     - -316.1
+     - 116,899
+     - -43.8
      - no gate
      - +1,774.0
-     - +612.5
+     - +314.1
    * - ``dfh_gap``
      - 114,646
      - +138.6

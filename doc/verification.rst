@@ -1030,19 +1030,19 @@ The measurements are printed by the tests as lines starting with ``measure``.
      - Measured
    * - Latency, last ingress beat to first ``o_out`` beat
      - at most 40 cycles
-     - 27 to 28 cycles
+     - 29 to 30 cycles
    * - Eight ports, 60-byte frames at 37.2 Mpps each
      - no drop
-     - no drop, output finished 28 cycles after the last frame
+     - no drop, output finished 30 cycles after the last frame
    * - Eight ports, 100 back-to-back 60-byte frames each
      - no drop
-     - no drop, output finished 537 cycles after the last frame
+     - no drop, output finished 539 cycles after the last frame
    * - Stream ready on 3 % of cycles, eight ports
      - frames dropped whole, records never
      - 911 of 1,200 frames dropped as ``OVERFLOW``, every record intact
    * - Latency with two VLAN tags and IHL 15, stream and ring
      - at most 40 cycles
-     - 27 to 28 cycles
+     - 29 to 30 cycles
    * - Class beats at ``CLASS_SHARE`` 0x0410_30A0, stream ready on 10 %
      - loose
      - 664, 677, 650 and 511 beats for classes 0 to 3
@@ -1051,10 +1051,10 @@ The measurements are printed by the tests as lines starting with ``measure``.
      - 770 to 771 cycles
    * - Resume at line rate after every port and unit was gated
      - steady latency within 64 cycles of the first beat
-     - at once, 28 to 30 cycles after resuming and at most 30 before
+     - at once, 29 to 31 cycles after resuming and at most 31 before
    * - Latency of frames swept across the gating cycle
      - no more than with gating off
-     - 28 to 29 cycles, 28 to 31 with gating off
+     - 29 to 30 cycles, 29 to 32 with gating off
 
 Power workloads
 ---------------

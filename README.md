@@ -158,8 +158,8 @@ Figures from this build. Each names the make target that measured it.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Latency, last ingress beat of an uncontended in-order packet to its first `o_out` beat | at most 40 cycles | 28 to 29 cycles (tests `latency`, `latency_deep`) | `make test` |
-| Eight ports of back-to-back 60-byte frames at 37.2 Mpps each | no drop, no backpressure | no drop, output done 29 cycles after the last frame (test `line_rate`) | `make test` |
+| Latency, last ingress beat of an uncontended in-order packet to its first `o_out` beat | at most 40 cycles | 29 to 30 cycles (tests `latency`, `latency_deep`) | `make test` |
+| Eight ports of back-to-back 60-byte frames at 37.2 Mpps each | no drop, no backpressure | no drop, output done 30 cycles after the last frame (test `line_rate`) | `make test` |
 | Eight ports at line rate with held packets, then release | no drop | no drop (test `gap_line_rate`) | `make test` |
 | Return to full throughput after an idle period with every port and unit gated | within 64 cycles, no frame lost | steady latency from the first resumed beat (0 cycles), no frame lost (test `pmu_resume`) | `make test` |
 | Reorder buffer, eight ports of one-row packets held and released at once | one beat in and one out per cycle | 1,000 beats in and 1,000 rows out per 1,000 cycles (`dfh_buf` rate case) | `make test-buf` |
@@ -172,7 +172,7 @@ Figures from this build. Each names the make target that measured it.
 | Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 164 live: 160 killed (97.6%), 3 proved equivalent (M041, M143, M180), 1 waived as equivalent by argument (M107, 0.6%), none survived, 20 dropped because their lines are gone. 15 live rows of `dfh_seq` and `dfh_out` were not run again on this RTL and keep their earlier results (`doc/verification.rst`) | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 10 of 10: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists and single expiry without a depth bound, timer-wheel not-early check bounded to depth 14 | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 194,225, not met; `dfh_rcv` 152,181, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link) | `make synth-out`, `make synth-rcv` |
-| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -316.1 ps and `dfh_rcv` -203.2 ps (see known issues) | `make synth`, `make synth-<unit>` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps and `dfh_rcv` -203.2 ps (see known issues) | `make synth`, `make synth-<unit>` |
 | Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL at the start of this build: -3,124.8 ps worst and -519.5 ns total, in the request builder of `dfh_rcv`, which has been rebuilt since; also `dfh_seq` -316.1 ps and `dfh_gap` -52.6 ps on a path from `dfh_out`. 1,373,176 cells before buffering, 184,786 buffers added, 7.3 GB peak, 322 MB of disk, 3 h 3 min on eight cores at a load average of 15 to 25. The two-core time was not measured | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 6 of 11 pass: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq`. `dfh_dma`, `dfh_buf` and `dfh_gap` were not run, `dfh_rcv` and `dfh_out` not built | `make gls-<unit>` |
@@ -183,15 +183,14 @@ Figures from this build. Each names the make target that measured it.
 
 ## Known issues
 
-- `dfh_seq` fails timing: -316.1 ps of setup slack with the 260 ps
-  uncertainty and -312 ns in total (`make synth-seq`, 118,632 cells), on
-  paths from the registered decision outcome through the write stage into
-  the gap and delivery state (`u_write.gap_r`, `u_write.dlv`, up to 45
-  levels) and from the stage-3 outcome into the output view. Building the
-  decision in three copies behind a row select that ends the cycle before
-  made it worse than the -244.8 ps of the single decision, and a version that
-  runs the output copy a stage later was not synthesized and is not in this
-  build.
+- `dfh_seq` fails timing: -43.8 ps of setup slack with the 260 ps
+  uncertainty and -370.9 ps in total (`make synth-seq`, 116,899 cells). The
+  worst paths run from the stage-5 delivery entry through the carry-save sum
+  of the lost count and its carry chain into `o_cnt` (44 levels). The
+  decision loop fails by -30.3 ps, from the outcome flops of the row copy into
+  its row flops (42 levels). The output copy of the decision runs a stage
+  later, which removed the earlier -316.1 ps paths at one more cycle of
+  `o_out` latency.
 - `dfh_rcv` is 152,181 cells against at most 150,000 and fails timing by
   -203.2 ps (`make synth-rcv`), after two attempts at its area (the request
   builder one beat at a time, the timer-wheel lists with one write port per
@@ -279,7 +278,7 @@ Figures from this build. Each names the make target that measured it.
   clocks.
 - An expiry event to `dfh_hdr` or a beat to `dfh_dma` waits one cycle when
   that unit's clock was stopped, because every enable is set a cycle ahead.
-  The wake of `dfh_rcv` relies on `dfh_seq` sending a gap update at most two
+  The wake of `dfh_rcv` relies on `dfh_seq` sending a gap update at most three
   cycles after it takes a gap record, which `a_unit_work_clocked` checks.
 - A priority-class change is tested under traffic only at unit level. An
   element staged by `dfh_out` under the old class could overtake one staged
@@ -293,7 +292,7 @@ Figures from this build. Each names the make target that measured it.
 - The port arbiter admits packets in port round-robin order. Under sustained
   output overload this evens out the classes, and the minimum shares and
   priorities act only on records already admitted.
-- The `o_out` latency of 28 to 29 cycles holds when the first message's length
+- The `o_out` latency of 29 to 30 cycles holds when the first message's length
   field lies in the payload's first 64 bytes and no message is trimmed. Each
   further row or trimmed message adds a cycle.
 - The port FIFO's packet-queue-full drop can never happen, because the 256 rows
