@@ -2448,10 +2448,10 @@ A unit without a result line counts as failed.
      - passed
    * - ``dfh_seq``
      - ``inorder``
-     - 118,632
-     - 1,004 s
-     - 2.7 GB
-     - 12 s
+     - 116,899
+     - 1,167 s
+     - 2.6 GB
+     - 9 s
      - passed
    * - ``dfh_dma``
      - ``dma``
@@ -2496,9 +2496,8 @@ second build of the same netlist. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-The netlists of ``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx`` and
-``dfh_csr`` came from ``make synth-<unit>``, and that of ``dfh_seq`` from the
-units folder of a ``make synth`` run of the same RTL. Every unit that was run
+The netlists of ``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx``,
+``dfh_csr`` and ``dfh_seq`` came from ``make synth-<unit>``. Every unit that was run
 passed. ``dfh_dma``, ``dfh_buf`` and ``dfh_gap`` were not run on this build,
 because the builds ahead of them used the time available. ``dfh_rcv`` and
 ``dfh_out`` are above 150,000 cells, and their builds were not attempted.
