@@ -14,7 +14,7 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	$(call need_tool,$(SBY))
 	@mkdir -p $(FORMAL_BUILD)
-	@start=$$(date +%s); rc=0; \
+	+@start=$$(date +%s); rc=0; \
 	(cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1 || rc=$$?; \
 	engine=$$(awk '/^\[engines\]/ {getline; print; exit}' dv/formal/$*.sby); \

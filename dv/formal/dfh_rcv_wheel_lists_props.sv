@@ -157,9 +157,12 @@ module dfh_rcv_wheel_lists_props
 
   // every operation removes a record on the wheel or inserts one, and inserts only one that is
   // off the wheel or removed in the same cycle
+  logic op_wrong;
+
+  assign op_wrong = i_op_valid && (!(i_op_remove || i_op_insert) ||
+      (i_op_remove && !i_armed[i_op_record]) || (!i_op_remove && i_armed[i_op_record]));
+
   a_wheel_list_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_op_valid || ((i_op_remove || i_op_insert) && (!i_op_remove || i_armed[i_op_record]) &&
-      (i_op_remove || !i_armed[i_op_record])));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !op_wrong);
 
 endmodule

@@ -21,6 +21,10 @@ module dfh_rcv_wheel_wrap
 
   localparam int REC_W = $clog2(RECORDS);
 
+  localparam logic [2:0] WALK_DECIDE = 3'd2;
+  localparam logic [2:0] WALK_PLACE = 3'd3;
+  localparam logic [2:0] WALK_OP = 3'd4;
+
   // one retry with a backoff of 1 us and a snapshot request in every session, so each decision
   // path is taken without the cost of a symbolic backoff
   session_cfg_t [NUM_SESSIONS-1:0] sessions;
@@ -82,6 +86,12 @@ module dfh_rcv_wheel_wrap
     end
   end
 
+  // The time base stays within 2^30 us of the wheel time. Only an event queue that refuses an
+  // expiry for that long could break this, and the signed compares of ticks would then wrap.
+  always_comb begin
+    assume (tick_diff(now_r, u_wheel.wheel) < 32'sh4000_0000);
+  end
+
   // Open records as the updates in flight leave them. The entry read last cycle and the one in
   // stage 2 of the wheel have not yet reached the record flags.
   logic open_wrong;
@@ -115,7 +125,82 @@ module dfh_rcv_wheel_wrap
       if (u_wheel.rec_valid_r[record] != open) open_wrong = 1'b1;
     end
     if (valid_r && (32'(entry_r.record) >= RECORDS)) open_wrong = 1'b1;
-    if (i_rst_n && !first_r) assert (!open_wrong);
+  end
+
+  // an open in stage 1 has its line-wait deadline from the time of the cycle before
+  logic signed [TICK_W-1:0] open_wait;
+  logic open_wait_wrong;
+
+  assign open_wait = tick_diff(entry_r.wait_at, now_r);
+  assign open_wait_wrong = valid_r && (entry_r.op == GUPD_OPEN) &&
+      ((open_wait < -1) || (open_wait >= signed'(DELAY_LIMIT)));
+
+  // Every invariant is stated here once more, unclocked, as one bit of holds. Each proof task
+  // asserts one bit or a few and assumes all of them in the cycle before, so the tasks together
+  // make one induction with small solver calls. The clocked copies are left to simulation.
+  localparam int INVARIANTS = 19;
+
+  logic [INVARIANTS-1:0] holds;
+  logic [INVARIANTS-1:0] held_r;
+  logic checked_r;
+
+  always_comb begin
+    holds[0] = !open_wrong;
+    holds[1] = !open_wait_wrong;
+    holds[2] = u_wheel.u_wheel_props.waiting_r == u_wheel.armed;
+    holds[3] = (u_wheel.armed & ~u_wheel.rec_valid_r) == '0;
+    holds[4] = !u_wheel.walk_held || u_wheel.u_walk.walk_dead_r ||
+        u_wheel.armed[u_wheel.walk_record];
+    holds[5] = (u_wheel.u_walk.walk_r <= WALK_OP) && ((u_wheel.u_walk.walk_r != WALK_OP) ||
+        u_wheel.u_walk.walk_act_r || u_wheel.walk_insert) &&
+        (((u_wheel.u_walk.walk_r != WALK_DECIDE) && (u_wheel.u_walk.walk_r != WALK_PLACE)) ||
+        u_wheel.u_walk.walk_act_r);
+    holds[6] = !u_wheel.u_lists.u_lists_props.record_wrong;
+    holds[7] = !u_wheel.u_lists.u_lists_props.head_wrong;
+    holds[8] = !u_wheel.u_lists.u_lists_props.op_wrong;
+    holds[9] = !u_wheel.walk_expire || u_wheel.u_wheel_props.waiting_r[u_wheel.walk_record];
+    holds[10] = !u_wheel.walk_expire ||
+        (tick_diff(now_r, u_wheel.u_wheel_props.deadline_r[u_wheel.walk_record]) >= 0);
+    holds[11] = !u_wheel.u_wheel_props.time_wrong;
+    holds[12] = !u_wheel.u_wheel_props.due_wrong;
+    holds[13] = !u_wheel.u_wheel_props.level0_wrong;
+    holds[14] = !u_wheel.u_wheel_props.level1_wrong;
+    holds[15] = !u_wheel.u_wheel_props.level2_wrong;
+    holds[16] = !u_wheel.u_wheel_props.rows_wrong;
+    holds[17] = !u_wheel.u_wheel_props.walk_wrong;
+    holds[18] = !u_wheel.u_wheel_props.update_wrong;
+  end
+
+  always_ff @(posedge i_clk) begin
+    checked_r <= i_rst_n && !first_r;
+    held_r <= holds;
+  end
+
+  always_comb begin
+    if (checked_r) begin
+      past_invariants : assert (&held_r);
+    end
+    if (i_rst_n && !first_r) begin
+      open_check : assert (holds[0]);
+      open_wait_check : assert (holds[1]);
+      waiting_check : assert (holds[2]);
+      armed_open_check : assert (holds[3]);
+      walk_armed_check : assert (holds[4]);
+      walk_state_check : assert (holds[5]);
+      list_links_check : assert (holds[6]);
+      list_heads_check : assert (holds[7]);
+      list_op_check : assert (holds[8]);
+      expire_once_check : assert (holds[9]);
+      not_early_check : assert (holds[10]);
+      time_check : assert (holds[11]);
+      due_check : assert (holds[12]);
+      level0_check : assert (holds[13]);
+      level1_check : assert (holds[14]);
+      level2_check : assert (holds[15]);
+      rows_check : assert (holds[16]);
+      walk_check : assert (holds[17]);
+      update_check : assert (holds[18]);
+    end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

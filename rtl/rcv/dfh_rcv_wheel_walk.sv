@@ -264,7 +264,9 @@ module dfh_rcv_wheel_walk
       dec_attempts_r <= walk_attempts;
       dec_insert_r <= 1'b1;
       dec_deadline_r <= walk_bound;
-      if (tick_diff(wheel_r, walk_bound) >= 0) begin
+      // compared this way round, a bound exactly half the tick range away counts as reached
+      // and is never armed again as a deadline that the place logic reads as past
+      if (tick_diff(walk_bound, wheel_r) <= 0) begin
         dec_event_r  <= 1'b1;
         dec_reason_r <= EXPIRE_BOUND;
         dec_phase_r  <= PHASE_DONE;
