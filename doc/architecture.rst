@@ -530,6 +530,11 @@ records keeps its cycle count under any update load. A job decision waits for th
 has a queue entry, so the builder's acknowledgement reaches only the record
 flags and the job output, never the list writes.
 
+Ticks are compared by their signed difference. The decision takes the bound
+as reached when the bound minus the wheel time is at most zero, so a bound
+exactly 2^31 us away counts as reached and is not armed again as a deadline
+that the place logic would read as past.
+
 In the worst case all 256 records share a deadline on a level-2 boundary and
 each is walked three times, which takes 256 x (3 + 3 + 5) = 2,816 cycles or
 7.3 us. This is within the timer tolerance of the interface specification.

@@ -1420,18 +1420,15 @@ own assertions to Verilator.
        record is on exactly one list. Every head names an armed record of its
        list, so a record off the wheel is on no list.
      - unbounded, k-induction of depth 2, ``smtbmc bitwuzla``
-   * - ``rcv_wheel_once``
-     - ``dfh_rcv_wheel``, 4 records, 2 slots per level
-     - An expiry is of a record that waits for an armed deadline, so every
-       deadline expires at most once. A record waits exactly while it is on
-       the wheel, and only open records are on it. Every list operation
-       removes a record on the wheel or inserts one that is off it, and the
-       list properties of ``rcv_wheel_lists`` hold.
-     - unbounded, k-induction of depth 3, ``smtbmc bitwuzla``
    * - ``rcv_wheel``
-     - as ``rcv_wheel_once``
-     - No expiry comes before its deadline.
-     - bounded to depth 14, ``abc bmc3``
+     - ``dfh_rcv_wheel``, 4 records, 2 slots per level
+     - No expiry comes before its deadline, and every deadline expires at
+       most once. A record waits exactly while it is on the wheel, and only
+       open records are on it. Every list operation removes a record on the
+       wheel or inserts one that is off it, and the list properties of
+       ``rcv_wheel_lists`` hold. The invariants that place every armed
+       deadline against the wheel time are proved with them (below).
+     - unbounded, k-induction of depth 2 in 11 tasks, ``smtbmc bitwuzla``
 
 The users in the ``buf_cells`` proof take a cell only when it is offered, and
 free a cell only after the walk and only into a bank that has cells outside.
@@ -1497,33 +1494,95 @@ open, and the deadlines lie less than 16 us ahead of the time, twice the span
 of the top level, so deadlines beyond the top level are included. Every
 session retries once after 1 us and asks for a snapshot. The time advances
 by at most 1 us a cycle. The wrapper also states which records are open,
-given the updates still in flight to the record flags, which the induction of
-``rcv_wheel_once`` needs and the unit testbench has no model of. In
-``rcv_wheel_lists`` the list operations are free inputs that follow the rule
-that ``a_wheel_list_op`` checks in the whole wheel. The slot heads of each
-level are read together with their filled flags, and a slot whose flag is
-clear is taken as an empty list, whatever its head holds.
+given the updates still in flight to the record flags, which the unit
+testbench has no model of. In ``rcv_wheel_lists`` the list operations are
+free inputs that follow the rule that ``a_wheel_list_op`` checks in the whole
+wheel. The slot heads of each level are read together with their filled
+flags, and a slot whose flag is clear is taken as an empty list, whatever its
+head holds.
 
-``a_wheel_not_early`` is proved only to depth 14, with the properties of
-``rcv_wheel_once`` taken as assumptions. An induction needs invariants that
-place every armed deadline against the wheel time at each level, for the
-records on the lists and for the rows held by the walker and the update
-stages, and those are not written. The cover statements of
-``dfh_rcv_wheel_props``, run once in cover mode with ``smtbmc yices`` through
-step 13, show what the bound reaches: an expiry from the due list at step 9,
-a retry that arms the deadline again at step 9, and an expiry from level 0 at
-step 10. No expiry after a cascade from level 1 or level 2, and none of a
-deadline beyond the top level, is reached by step 13, so these paths are left
-to simulation. The search slows by about 3 times per step beyond step 10.
+The ``rcv_wheel`` wrapper also assumes that the time base never runs 2^30 us
+(about 18 minutes) ahead of the wheel time. Ticks are compared by their
+signed difference, so a walker held that long by a full event queue would see
+a due deadline wrap into the future. Outside such waits ``a_wheel_lag``
+checks in simulation that the lag stays within ``LAG_LIMIT``.
+
+``a_wheel_not_early`` closes by induction on the invariants below, which
+``dfh_rcv_wheel_props`` asserts and the unit testbench of ``dfh_rcv`` checks
+as well. In the table, d is an armed record's deadline, w the wheel time, n
+the time base and S the number of slots per level. The level-k distance is
+the difference of d and w with their low k x ``SLOT_BITS`` bits dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Assertion
+     - Invariant
+   * - ``a_wheel_time``
+     - w is at most 1 ahead of n, and not ahead while a stage runs. The
+       level-2 stage runs only at a w on a level-2 boundary, and the level-1
+       stage only at one on a level-1 boundary.
+   * - ``a_wheel_due_place``
+     - A record on the due list has n at or past d, and d lies at most
+       ``MAX_DELAY_US`` behind w and less than 2^30 us ahead of it.
+   * - ``a_wheel_level0_place``
+     - A level-0 record sits in the slot of d, and d - w lies in [0, S).
+   * - ``a_wheel_level1_place``
+     - A level-1 record sits in the level-1 slot of d, at a level-1 distance
+       below S. At distance 0, w is on a level-1 boundary and the level-0
+       stage has not started.
+   * - ``a_wheel_level2_place``
+     - A level-2 record has d at or past w, and a level-2 distance at least
+       the number of level-2 steps until its slot comes up, which also holds
+       for an entry parked from beyond the top level. When its slot is up, w
+       is on a level-2 boundary and the level-1 stage has not started.
+   * - ``a_wheel_row_deadline``
+     - Both copies of the record row hold d.
+   * - ``a_wheel_walk_place``
+     - The walker holds an expiry from the due list or from the level-0 slot
+       of its stage, and a cascade from the slot of its stage. A cascade
+       writes d back, the registered target is the place of the deadline
+       written, and an expiry that arms again sets a deadline at most 1 us
+       behind w.
+   * - ``a_wheel_update_place``
+     - Stage 1 sees the parent's deadline as the row holds it, and stage 2
+       holds the place of its deadline. An open's deadline lies within
+       ``MAX_DELAY_US`` of n, and a split whose parent is armed and not due
+       carries the parent's deadline, which is ahead of n.
+
+The wrapper states every invariant once more as one unclocked bit of
+``holds``. The proof runs as 11 SymbiYosys tasks. Each task asserts one of
+these bits, or a group of the simpler ones (``records`` and ``links``), and
+assumes every bit in the cycle before, so together the tasks make one
+induction of depth 2. A single task with every assertion also closed, at
+depth 3, but its last step took about 6 minutes.
+
+The induction found one early expiry in the walker, which the RTL now avoids. A
+walked record whose bound lay exactly 2^31 us from the wheel time was not
+taken as past its bound, was armed again with the bound as its deadline, and
+that deadline was then placed in the due list. The decision now takes a bound
+as reached when the bound minus the wheel time is at most zero. Only a split
+of a record whose bound had expired 2^31 us before can lead there, and no
+test reaches it.
 
 The bounds are tight. The arbiter proof fails with 6 grants and the
 ``gap_queue`` proof without bypass fails with 1 cycle. A read pointer that
 wraps at a power of two instead of the depth fails the depth-3 ``fifo``
-proof, and an offer that may pick the spare's bank fails ``buf_cells``.
+proof, and an offer that may pick the spare's bank fails ``buf_cells``. Each
+of these changes to a copy of the wheel fails ``rcv_wheel``, in the task
+given: the earlier bound compare (``walk``), a level-0 place up to a whole
+slot span ahead (``level0``), a level-1 cascade taken as an expiry
+(``walk``), and a split behind an expiry in flight armed 1 us after the time
+(``due``).
 
-``make -j2 formal`` took 196 s on the shared eight-core machine at a load
-average of about 15. The time of each proof in that run, which ``make
-formal-NAME`` also reports for one proof alone, is given below.
+Every proof recipe joins the job server of make, so ``make -j2 formal`` runs
+at most two solver processes at once, the tasks of ``rcv_wheel`` included.
+``make -j2 formal`` took 366 s on the shared eight-core machine at a load
+average of about 21 and failed, because ``gap_rel_queue``, which ran beside
+``rcv_wheel``, timed out after 300 s. Run alone with ``make
+formal-gap_rel_queue`` at a load average of about 19, it passed in 112 s.
+The time of each proof in the full run is given below.
 
 .. list-table::
    :header-rows: 1
@@ -1532,33 +1591,31 @@ formal-NAME`` also reports for one proof alone, is given below.
    * - Proof
      - Time
    * - ``fifo``
-     - 5 s
-   * - ``buf_fifo``
-     - 37 s
-   * - ``gap_queue``
-     - 23 s
-   * - ``buf_alloc``
-     - 19 s
-   * - ``buf_cells``
-     - 11 s
-   * - ``gap_rel_queue``
-     - 148 s
-   * - ``lkp_arb``
-     - 11 s
-   * - ``rcv_wheel_lists``
      - 8 s
-   * - ``rcv_wheel_once``
-     - 10 s
+   * - ``buf_fifo``
+     - 49 s
+   * - ``gap_queue``
+     - 30 s
+   * - ``buf_alloc``
+     - 27 s
+   * - ``buf_cells``
+     - 14 s
+   * - ``gap_rel_queue``
+     - timed out after 300 s (112 s alone)
+   * - ``lkp_arb``
+     - 12 s
+   * - ``rcv_wheel_lists``
+     - 19 s
    * - ``rcv_wheel``
-     - 13 s
+     - 269 s
 
-The ``gap_rel_queue`` induction takes most of the run, and its last
-induction step alone took 139 s. A proof that fails, times out after 300 s or
-cannot decide (an induction that does not close) fails the target.
-
-The three ``rcv_wheel`` proofs were run again alone with ``make
-formal-NAME`` after the slot heads were split by level, at a load average of
-about 14, and their times above are from those runs.
+The ``gap_rel_queue`` and ``rcv_wheel`` proofs take most of the run. The last
+induction step of ``gap_rel_queue`` took 139 s in an earlier run. Of the
+``rcv_wheel`` tasks, ``level2`` takes longest (88 s in the full run), and
+reading and preparing the design for the 11 tasks takes about 70 s. ``make
+-j2 formal-rcv_wheel`` alone took 151 s at a load average of about 20. A proof
+that fails, times out after 300 s or cannot decide (an induction that does not
+close) fails the target.
 
 The same properties are bound into the top-level testbench and into the unit
 testbenches of ``dfh_rx``, ``dfh_lkp``, ``dfh_gap``, ``dfh_out``, ``dfh_dma``,
@@ -1569,8 +1626,6 @@ These were not proved:
 
 * The command side of the release queues (``dfh_gap_cmd``), whose tails and
   segments the ``gap_rel_queue`` wrapper replaces.
-* That no wheel expiry comes before its deadline, beyond the depth of 14 that
-  ``rcv_wheel`` reaches, which leaves out every expiry after a cascade.
 * That a cell is never on a free list and held at once. The free lists of
   ``dfh_buf_alloc`` take 1,025 cycles to fill after reset, which is beyond a
   bounded proof, and an induction needs the contents of the lists. The proof

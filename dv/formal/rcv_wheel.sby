@@ -1,6 +1,6 @@
 [tasks]
 records
-lists
+links
 time
 rows
 update
@@ -24,7 +24,7 @@ prep -top dfh_rcv_wheel_wrap
 chformal -remove c:a_* c:*.a_*
 chformal -assert2assume c:past_invariants
 records: chformal -remove c:*_check c:open_check c:open_wait_check c:waiting_check c:armed_open_check c:walk_armed_check c:walk_state_check c:expire_once_check %u %u %u %u %u %u %d
-lists: chformal -remove c:*_check c:list_links_check c:list_heads_check c:list_op_check %u %u %d
+links: chformal -remove c:*_check c:list_links_check c:list_heads_check c:list_op_check %u %u %d
 time: chformal -remove c:*_check c:time_check %d
 rows: chformal -remove c:*_check c:rows_check %d
 update: chformal -remove c:*_check c:update_check %d
