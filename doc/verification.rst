@@ -1396,7 +1396,7 @@ own assertions to Verilator.
      - unbounded, k-induction of depth 4, ``smtbmc yices``
    * - ``gap_rel_queue``
      - ``dfh_gap_rel_queue``, 3 queues (2 channels and the discard queue), 6
-       link nodes, one channel per group
+       link nodes, one channel per group, runs of up to 3 elements
      - Every pop takes the element linked behind its queue's anchor, so each
        element appended leaves exactly once and in append order, and only
        from a queue that holds one. The popped node and the freed anchor both
@@ -1440,11 +1440,14 @@ invariants of ``dfh_buf_fifo`` that the induction needs
 (``dfh_buf_fifo_count_props``) are proved with it.
 
 The ``gap_rel_queue`` wrapper plays the command side and the release engine.
-It keeps each queue's tail and append count, writes the link RAM, takes
-nodes from a free pool that it models with an owner per node, and makes
-appends of one element each. An element's value carries its queue and its
-place in that queue, so the check of a pop compares the popped element with
-the next place still owed. Picks and pops follow the rules of
+It keeps each queue's tail and append count, writes the link RAM, and takes
+nodes from a free pool that it models with an owner per node. An append puts
+one element on a queue, or adds one to a pending segment, or moves the whole
+segment onto its queue as one run with a single wake, as the command side
+does with the segment behind a gap. A queue takes no single element while a
+segment waits for it. An element's value carries its queue and its place in
+that queue, so the check of a pop compares the popped element with the next
+place still owed. Picks and pops follow the rules of
 ``dfh_gap_rel``: a pick only of a ready head that is not the candidate, a
 channel pop only of the candidate, a discard pop only of a ready head, and
 never both. The written bits from ``dfh_buf`` are free inputs. Group gating
@@ -1476,6 +1479,9 @@ wrapper:
 * The nodes of that chain are the nodes that the queue owns, so no node is on
   two queues or on a queue and in the free pool, and the free pool holds the
   rest.
+* The pending segment leads from its first link through as many nodes as it
+  holds elements, all its own, to its last node, and its elements carry the
+  places that follow those of its queue.
 * Every head and the link being read hold the link behind the anchor, and the
   copies kept by ``dfh_gap_node_props`` and ``dfh_gap_rel_queue_props`` match.
 * Nothing moves during the walk.
@@ -1483,10 +1489,13 @@ wrapper:
 The wrapper asserts the invariants of the unit a second time as immediate
 assertions, because a clocked assertion is checked a cycle late in the proof
 and the induction would need a depth of 3, which takes more than twice as
-long. The same induction also closes at 4 queues and 8 nodes (``read_slang
--G QUEUES=4 -G NODES=8``, run by hand), but takes several times as long, so
-``make formal`` keeps the smaller size. A full free pool, more queues and
-appends of whole segments are left to simulation.
+long. Before runs were added, the same induction also closed at 4 queues and
+8 nodes (``read_slang -G QUEUES=4 -G NODES=8``, run by hand) but took several
+times as long, so ``make formal`` keeps the smaller size. That size was not
+run again with runs. A full free pool, more queues and runs longer than 3
+elements are left to simulation. In cover mode through step 14, run by hand,
+the wrapper reaches a run of 2 elements at step 5. With a run counted as one
+append, the induction fails.
 
 The ``rcv_wheel`` wrappers play the gap update queue. An open or split takes a
 record that is not open, a split's parent and a changed or closed record are

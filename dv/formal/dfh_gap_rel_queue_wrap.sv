@@ -13,8 +13,11 @@ module dfh_gap_rel_queue_wrap
     input logic i_clk,
     input logic i_rst_n,
 
-    // one append, of one element on a node from the free pool
+    // One append a cycle. An element on a node from the free pool goes to a queue or to the end
+    // of the pending segment, or the pending segment goes onto its queue as one run.
     input logic                  i_append,
+    input logic                  i_append_to_segment,
+    input logic                  i_append_run,
     input logic [QUEUE_BITS-1:0] i_append_queue,
     input logic [    NODE_W-1:0] i_append_node,
     input logic [           1:0] i_append_kind,
@@ -35,6 +38,8 @@ module dfh_gap_rel_queue_wrap
   localparam int ANCHOR_FIRST = NODES - QUEUES;
   localparam logic [QUEUE_BITS-1:0] DISCARD = QUEUE_BITS'(CHANNELS);
   localparam int GROUP_BITS = $clog2(GROUP_SIZE);
+  localparam logic [QUEUE_BITS:0] FREE = (QUEUE_BITS + 1)'(QUEUES);
+  localparam logic [QUEUE_BITS:0] SEGMENT = (QUEUE_BITS + 1)'(QUEUES + 1);
 
   logic first_r = 1'b1;
   logic init_wr;
@@ -50,6 +55,17 @@ module dfh_gap_rel_queue_wrap
   logic [ELEM_W-1:0] append_elem;
   logic [TAG_W-1:0] append_tag;
   gap_link_t append_link;
+
+  // the pending segment: its queue, first link, last node and length
+  logic [QUEUE_BITS-1:0] segment_queue_r;
+  gap_link_t segment_first_r;
+  logic [NODE_W-1:0] segment_tail_r;
+  logic [APPEND_W-1:0] segment_count_r;
+  logic wake;
+  logic run;
+  logic link_wr;
+  logic [NODE_W-1:0] link_wr_node;
+  gap_link_t link_wr_data;
   logic [GROUPS-1:0] cmd_groups;
 
   // release queue ports
@@ -93,8 +109,11 @@ module dfh_gap_rel_queue_wrap
   assign init_wr = !init_done_r;
 
   // Element values carry their queue and their place in it, in bits that the bases of the three
-  // kinds leave clear.
-  assign append_tag = {i_append_queue, next_index_r[i_append_queue]};
+  // kinds leave clear. A segment's elements take the places after those of its queue.
+  assign append_tag = {
+    i_append_queue,
+    next_index_r[i_append_queue] + (i_append_to_segment ? TAG_INDEX_W'(segment_count_r) : '0)
+  };
   always_comb begin
     case (i_append_kind)
       2'd1: append_elem = ELEM_GAP_BASE + ELEM_W'(append_tag);
@@ -102,8 +121,15 @@ module dfh_gap_rel_queue_wrap
       default: append_elem = ELEM_W'(append_tag);
     endcase
   end
-  assign append_link  = '{node: i_append_node, elem: append_elem};
-  assign wake_appends = appends_r[i_append_queue] + 1'b1;
+  assign append_link = '{node: i_append_node, elem: append_elem};
+  assign run = i_append && i_append_run;
+  assign wake = i_append && !i_append_to_segment;
+  assign wake_appends = appends_r[i_append_queue] + (run ? segment_count_r : APPEND_W'(1));
+
+  // the link behind a queue's tail, or behind the segment's last node when the segment grows
+  assign link_wr = i_append && !(i_append_to_segment && (segment_count_r == '0));
+  assign link_wr_node = i_append_to_segment ? segment_tail_r : tail_r[i_append_queue];
+  assign link_wr_data = run ? segment_first_r : append_link;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -114,19 +140,37 @@ module dfh_gap_rel_queue_wrap
         expect_index_r[queue] <= '0;
       end
       for (int node = 0; node < NODES; node++) begin
-        owner_r[node] <= (node >= ANCHOR_FIRST) ? (QUEUE_BITS + 1)'(node - ANCHOR_FIRST) :
-            (QUEUE_BITS + 1)'(QUEUES);
+        owner_r[node] <= (node >= ANCHOR_FIRST) ? (QUEUE_BITS + 1)'(node - ANCHOR_FIRST) : FREE;
       end
+      segment_count_r <= '0;
     end else begin
       if (pop) begin
-        owner_r[NODE_BITS'(pop_anchor)] <= (QUEUE_BITS + 1)'(QUEUES);
+        owner_r[NODE_BITS'(pop_anchor)] <= FREE;
         expect_index_r[pop_queue] <= expect_index_r[pop_queue] + 1'b1;
       end
-      if (i_append) begin
-        tail_r[i_append_queue] <= i_append_node;
+      if (wake) begin
+        tail_r[i_append_queue] <= run ? segment_tail_r : i_append_node;
         appends_r[i_append_queue] <= wake_appends;
-        next_index_r[i_append_queue] <= next_index_r[i_append_queue] + 1'b1;
-        owner_r[NODE_BITS'(i_append_node)] <= (QUEUE_BITS + 1)'(i_append_queue);
+        next_index_r[i_append_queue] <= next_index_r[i_append_queue] +
+            (run ? TAG_INDEX_W'(segment_count_r) : TAG_INDEX_W'(1));
+      end
+      if (i_append && !i_append_run) begin
+        owner_r[NODE_BITS'(i_append_node)] <= i_append_to_segment ? SEGMENT :
+            (QUEUE_BITS + 1)'(i_append_queue);
+      end
+      if (run) begin
+        for (int node = 0; node < NODES; node++) begin
+          if (owner_r[node] == SEGMENT) owner_r[node] <= (QUEUE_BITS + 1)'(i_append_queue);
+        end
+        segment_count_r <= '0;
+      end
+      if (i_append && i_append_to_segment) begin
+        if (segment_count_r == '0) begin
+          segment_queue_r <= i_append_queue;
+          segment_first_r <= append_link;
+        end
+        segment_tail_r  <= i_append_node;
+        segment_count_r <= segment_count_r + 1'b1;
       end
     end
   end
@@ -135,7 +179,7 @@ module dfh_gap_rel_queue_wrap
   // which a check in dfh_gap_cmd ties to the append.
   always_comb begin
     cmd_groups = '0;
-    if (i_append && !i_append_queue[QUEUE_BITS-1]) begin
+    if (wake && !i_append_queue[QUEUE_BITS-1]) begin
       cmd_groups[CHANNEL_BITS'(i_append_queue)>>GROUP_BITS] = 1'b1;
     end
   end
@@ -146,8 +190,18 @@ module dfh_gap_rel_queue_wrap
     if (first_r) assume (!i_rst_n);
     if (!first_r) assume (i_rst_n);
     assume (!i_append || (init_done_r && (32'(i_append_queue) < QUEUES) &&
-        (32'(i_append_node) < NODES) && (owner_r[NODE_BITS'(i_append_node)] ==
-        (QUEUE_BITS + 1)'(QUEUES)) && (i_append_kind != 2'd3)));
+        !(i_append_to_segment && i_append_run)));
+    if (i_append && !i_append_run) begin
+      assume ((32'(i_append_node) < NODES) && (owner_r[NODE_BITS'(i_append_node)] == FREE) &&
+              (i_append_kind != 2'd3));
+    end
+    // a queue takes no single element while a segment waits for it
+    if (segment_count_r != '0)
+      assume (!i_append || (i_append_queue == segment_queue_r) ||
+          (!i_append_to_segment && !i_append_run));
+    if (segment_count_r != '0)
+      assume (!wake || i_append_run || (i_append_queue != segment_queue_r));
+    if (segment_count_r == '0) assume (!run);
     assume (!i_head_rd || ((32'(i_head_rd_channel) < CHANNELS) &&
         head_valid[i_head_rd_channel] && !(cand_valid && (cand_channel == i_head_rd_channel)) &&
         (!head_held[i_head_rd_channel] || head_written[i_head_rd_channel])));
@@ -162,9 +216,9 @@ module dfh_gap_rel_queue_wrap
       .WIDTH(LINK_W)
   ) u_link_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && i_append),
-      .i_wr_addr (NODE_BITS'(tail_r[i_append_queue])),
-      .i_wr_data (append_link),
+      .i_wr_en   (i_rst_n && link_wr),
+      .i_wr_addr (NODE_BITS'(link_wr_node)),
+      .i_wr_data (link_wr_data),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n && link_rd),
       .i_rd_addr (NODE_BITS'(link_rd_node)),
@@ -185,9 +239,9 @@ module dfh_gap_rel_queue_wrap
       .i_cmd_groups     (cmd_groups),
       .o_group_clk_en   (group_clk_en),
       .o_busy           (queue_busy),
-      .i_wake           (i_append),
+      .i_wake           (wake),
       .i_wake_queue     (i_append_queue),
-      .i_wake_link      (append_link),
+      .i_wake_link      (link_wr_data),
       .i_wake_anchor    (tail_r[i_append_queue]),
       .i_wake_pops      (appends_r[i_append_queue]),
       .i_wake_appends   (wake_appends),
@@ -219,10 +273,10 @@ module dfh_gap_rel_queue_wrap
   ) u_node_props (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_link_wr     (i_append),
-      .i_link_wr_node(tail_r[i_append_queue]),
-      .i_link_wr_data(append_link),
-      .i_node_take   (i_append),
+      .i_link_wr     (link_wr),
+      .i_link_wr_node(link_wr_node),
+      .i_link_wr_data(link_wr_data),
+      .i_node_take   (i_append && !i_append_run),
       .i_node        (i_append_node),
       .i_pop         (pop),
       .i_pop_queue   (pop_queue),
@@ -244,6 +298,7 @@ module dfh_gap_rel_queue_wrap
       cover (pop && (pop_head.pops == 16'd2));
       cover (pop && (pop_queue == DISCARD) && (pop_head.pops == 16'd1));
       cover (i_append && (32'(i_append_node) >= ANCHOR_FIRST));
+      cover (run && (segment_count_r == 16'd2));
       cover (pop && (32'(pop_anchor) < ANCHOR_FIRST));
     end
   end
@@ -313,6 +368,37 @@ module dfh_gap_rel_queue_wrap
         end
       end
     end
+
+    // the pending segment, from its first link through its own nodes to its last
+    begin
+      logic [NODE_W-1:0] node;
+      logic [ NODES-1:0] seen;
+      node = segment_first_r.node;
+      seen = '0;
+      if ((32'(segment_count_r) > CHAIN) || ((segment_count_r != '0) &&
+          (segment_first_r.elem[TAG_W-1:0] != {segment_queue_r, next_index_r[segment_queue_r]}))) begin
+        chain_wrong = 1'b1;
+      end
+      for (int step = 0; step < CHAIN; step++) begin
+        if (step < 32'(segment_count_r)) begin
+          if ((32'(node) >= NODES) || seen[NODE_BITS'(node)] ||
+              (owner_r[NODE_BITS'(node)] != SEGMENT)) begin
+            chain_wrong = 1'b1;
+          end
+          seen[NODE_BITS'(node)] = 1'b1;
+          if (step == 32'(segment_count_r) - 1) begin
+            if (node != segment_tail_r) chain_wrong = 1'b1;
+          end else begin
+            if (links[NODE_BITS'(node)].elem[TAG_W-1:0] != {
+                  segment_queue_r, next_index_r[segment_queue_r] + TAG_INDEX_W'(step + 1)
+                }) begin
+              chain_wrong = 1'b1;
+            end
+            node = links[NODE_BITS'(node)].node;
+          end
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -328,9 +414,18 @@ module dfh_gap_rel_queue_wrap
       if (owned != 32'(backlog[queue]) + 1) owners_wrong = 1'b1;
       free_nodes -= owned;
     end
+    begin
+      int owned;
+      owned = 0;
+      for (int node = 0; node < NODES; node++) begin
+        if (owner_r[node] == SEGMENT) owned++;
+      end
+      if (owned != 32'(segment_count_r)) owners_wrong = 1'b1;
+      free_nodes -= owned;
+    end
     for (int node = 0; node < NODES; node++) begin
-      if (32'(owner_r[node]) > QUEUES) owners_wrong = 1'b1;
-      if (owner_r[node] == (QUEUE_BITS + 1)'(QUEUES)) free_nodes--;
+      if (32'(owner_r[node]) > QUEUES + 1) owners_wrong = 1'b1;
+      if (owner_r[node] == FREE) free_nodes--;
     end
     if (free_nodes != 0) owners_wrong = 1'b1;
   end
@@ -359,10 +454,15 @@ module dfh_gap_rel_queue_wrap
     for (int node = 0; node < NODES; node++) begin
       logic owned;
       logic [QUEUE_BITS-1:0] queue;
-      owned = (owner_r[node] != (QUEUE_BITS + 1)'(QUEUES));
+      owned = (owner_r[node] != FREE);
       queue = QUEUE_BITS'(owner_r[node]);
       if (u_node_props.used_r[node] != owned) shadow_wrong = 1'b1;
-      if (owned && (u_node_props.linked_r[node] != (tail_r[queue] != NODE_W'(node)))) begin
+      if ((owner_r[node] == SEGMENT) &&
+          (u_node_props.linked_r[node] != (segment_tail_r != NODE_W'(node)))) begin
+        shadow_wrong = 1'b1;
+      end
+      if (owned && (owner_r[node] != SEGMENT) &&
+          (u_node_props.linked_r[node] != (tail_r[queue] != NODE_W'(node)))) begin
         shadow_wrong = 1'b1;
       end
       if (u_node_props.linked_r[node] && (u_node_props.link_r[node] != links[node])) begin
@@ -380,7 +480,7 @@ module dfh_gap_rel_queue_wrap
     if (!init_done_r) begin
       if ((32'(init_index_r) >= CHANNELS) || (u_queue.head_valid_r != '0) ||
           (u_queue.wake_r != '0) || (u_queue.fetching_r != '0) || u_queue.cand_valid_r ||
-          u_queue.append_wr_r) begin
+          u_queue.append_wr_r || (segment_count_r != '0)) begin
         shadow_wrong = 1'b1;
       end
       for (int queue = 0; queue < QUEUES; queue++) begin

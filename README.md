@@ -257,8 +257,8 @@ Figures from this build. Each names the make target that measured it.
   finish. 15 live rows of `dfh_seq` and `dfh_out` were not run again on this
   RTL, so `make mutants` was not run in full. The equivalence proofs of
   `dfh_gap_cmd` rows take about 8 to 26 minutes each and are outside CI.
-- The release-queue proof runs at three queues and six nodes with
-  single-element appends.
+- The release-queue proof runs at three queues and six nodes, so a run
+  moved onto a queue holds at most three elements.
 - A fifth gap, or a gap that finds the record pool empty, is merged into the
   channel's last gap and the packets held behind that gap are discarded, as
   `doc/interface.rst` states (test `gap_fifth_range`). Marking the range lost
