@@ -1587,11 +1587,10 @@ slot span ahead (``level0``), a level-1 cascade taken as an expiry
 
 Every proof recipe joins the job server of make, so ``make -j2 formal`` runs
 at most two solver processes at once, the tasks of ``rcv_wheel`` included.
-``make -j2 formal`` took 366 s on the shared eight-core machine at a load
-average of about 21 and failed, because ``gap_rel_queue``, which ran beside
-``rcv_wheel``, timed out after 300 s. Run alone with ``make
-formal-gap_rel_queue`` at a load average of about 19, it passed in 112 s.
-The time of each proof in the full run is given below.
+``make -j2 formal`` took 343 s on the shared eight-core machine at a load
+average of about 16, and every proof passed. The time of each proof in that
+run, which ``make formal-NAME`` also reports for one proof alone, is given
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1602,29 +1601,32 @@ The time of each proof in the full run is given below.
    * - ``fifo``
      - 8 s
    * - ``buf_fifo``
-     - 49 s
+     - 40 s
    * - ``gap_queue``
-     - 30 s
+     - 24 s
    * - ``buf_alloc``
-     - 27 s
+     - 26 s
    * - ``buf_cells``
-     - 14 s
+     - 11 s
    * - ``gap_rel_queue``
-     - timed out after 300 s (112 s alone)
+     - 292 s
    * - ``lkp_arb``
-     - 12 s
+     - 15 s
    * - ``rcv_wheel_lists``
      - 19 s
    * - ``rcv_wheel``
-     - 269 s
+     - 233 s
 
-The ``gap_rel_queue`` and ``rcv_wheel`` proofs take most of the run. The last
-induction step of ``gap_rel_queue`` took 139 s in an earlier run. Of the
-``rcv_wheel`` tasks, ``level2`` takes longest (88 s in the full run), and
-reading and preparing the design for the 11 tasks takes about 70 s. ``make
--j2 formal-rcv_wheel`` alone took 151 s at a load average of about 20. A proof
-that fails, times out after 300 s or cannot decide (an induction that does not
-close) fails the target.
+The ``gap_rel_queue`` and ``rcv_wheel`` proofs take most of the run, and
+``gap_rel_queue`` came within 8 s of the 300 s limit. Run alone with ``sby``
+at about the same load, ``gap_rel_queue`` took 176 s with runs and 117 s
+without them. Of the ``rcv_wheel`` tasks, ``level2`` takes longest (88 s in
+an earlier full run), and reading and preparing the design for the 11 tasks
+takes about 70 s. ``make -j2 formal-rcv_wheel`` alone took 151 s at a load
+average of about 20. An earlier ``make -j2 formal``, before runs were added
+and at a load average of about 21, failed because ``gap_rel_queue``, running
+beside ``rcv_wheel``, timed out. A proof that fails, times out after 300 s or
+cannot decide (an induction that does not close) fails the target.
 
 The same properties are bound into the top-level testbench and into the unit
 testbenches of ``dfh_rx``, ``dfh_lkp``, ``dfh_gap``, ``dfh_out``, ``dfh_dma``,

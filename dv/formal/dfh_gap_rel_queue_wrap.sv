@@ -195,13 +195,12 @@ module dfh_gap_rel_queue_wrap
       assume ((32'(i_append_node) < NODES) && (owner_r[NODE_BITS'(i_append_node)] == FREE) &&
               (i_append_kind != 2'd3));
     end
-    // a queue takes no single element while a segment waits for it
-    if (segment_count_r != '0)
-      assume (!i_append || (i_append_queue == segment_queue_r) ||
-          (!i_append_to_segment && !i_append_run));
-    if (segment_count_r != '0)
-      assume (!wake || i_append_run || (i_append_queue != segment_queue_r));
-    if (segment_count_r == '0) assume (!run);
+    // a segment grows and moves onto its own queue, which takes no single element meanwhile
+    if (segment_count_r == '0) begin
+      assume (!run);
+    end else if (i_append) begin
+      assume ((i_append_queue == segment_queue_r) == (i_append_to_segment || i_append_run));
+    end
     assume (!i_head_rd || ((32'(i_head_rd_channel) < CHANNELS) &&
         head_valid[i_head_rd_channel] && !(cand_valid && (cand_channel == i_head_rd_channel)) &&
         (!head_held[i_head_rd_channel] || head_written[i_head_rd_channel])));
