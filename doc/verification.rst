@@ -2370,8 +2370,10 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - 13 min (772 s on one core in a run of this build, 612 s of it in
        ``check``)
    * - ``formal``
-     - The eight proofs
-     - 30 s
+     - The nine proofs
+     - not timed on two cores since the timer-wheel induction and the
+       release-queue runs were added (30 s for the eight proofs of an earlier
+       build, 343 s at ``-j2`` on the shared machine, see Formal proofs)
    * - ``mutants-ci``
      - Every tenth row of each unit, 24 of the 177 rows
      - about 12 min (estimated from the row times below)
