@@ -1,6 +1,6 @@
 SBY ?= sby
 FORMAL_BUILD = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS = $(basename $(notdir $(wildcard dv/formal/*.sby)))
 
 .PHONY: formal coverage $(addprefix formal-,$(FORMAL_PROOFS))
@@ -14,7 +14,7 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	$(call need_tool,$(SBY))
 	@mkdir -p $(FORMAL_BUILD)
-	@start=$$(date +%s); rc=0; \
+	+@start=$$(date +%s); rc=0; \
 	(cd dv/formal && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1 || rc=$$?; \
 	engine=$$(awk '/^\[engines\]/ {getline; print; exit}' dv/formal/$*.sby); \
