@@ -34,11 +34,9 @@ module dfh_out_track
 
   logic [NUM_CHANNELS-1:0][DIRECT_COUNT_W-1:0] direct_count_r;
   logic [NUM_CHANNELS-1:0][POPPED_COUNT_W-1:0] popped_count_r;
-  logic [NUM_CHANNELS-1:0] direct_busy_r;
   logic [NUM_CHANNELS-1:0] popped_busy_r;
   logic [NUM_CHANNELS-1:0][DIRECT_COUNT_W-1:0] direct_count_nxt;
   logic [NUM_CHANNELS-1:0][POPPED_COUNT_W-1:0] popped_count_nxt;
-  logic [NUM_CHANNELS-1:0] direct_busy_nxt;
   logic [NUM_CHANNELS-1:0] popped_busy_nxt;
   logic [NUM_GROUPS-1:0] group_write;
   logic [NUM_GROUPS-1:0] group_write_r;
@@ -61,6 +59,12 @@ module dfh_out_track
   logic [NUM_CHANNELS-1:0] popped_up;
   logic [NUM_CHANNELS-1:0] popped_down;
   logic [DIRECT_COUNT_W-1:0] release_older;
+
+  // direct-busy flags, a cycle ahead of the counts
+  logic [NUM_CHANNELS-1:0] direct_busy_r;
+  logic [NUM_CHANNELS-1:0] direct_busy_nxt;
+  logic [NUM_CHANNELS-1:0] direct_up_now;
+  logic [NUM_CHANNELS-1:0] direct_down_now;
 
   assign direct_leave = i_leave && !i_leave_release;
 
@@ -114,15 +118,12 @@ module dfh_out_track
   always_comb begin
     direct_count_nxt = direct_count_r;
     popped_count_nxt = popped_count_r;
-    direct_busy_nxt  = direct_busy_r;
     popped_busy_nxt  = popped_busy_r;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (direct_up[ch] && !direct_down[ch]) begin
         direct_count_nxt[ch] = direct_step_up(direct_count_r[ch]);
-        direct_busy_nxt[ch]  = 1'b1;
       end else if (!direct_up[ch] && direct_down[ch]) begin
         direct_count_nxt[ch] = direct_step_down(direct_count_r[ch]);
-        direct_busy_nxt[ch]  = (direct_count_r[ch] != DIRECT_ONE);
       end
       if (popped_up[ch] && !popped_down[ch]) begin
         popped_count_nxt[ch] = popped_step_up(popped_count_r[ch]);
@@ -134,7 +135,33 @@ module dfh_out_track
     end
   end
 
-  localparam int GROUP_STATE_W = CHANNELS_PER_GROUP * (DIRECT_COUNT_W + POPPED_COUNT_W + 2);
+  // The direct-busy flags run on the unit clock and take each arrival and leave in its own
+  // cycle, so o_direct_busy comes from flops and no decode sits between them and dfh_gap. A flag
+  // always equals what the counts' next state gives for its channel.
+  always_comb begin
+    direct_up_now = '0;
+    direct_down_now = '0;
+    direct_up_now[i_direct_channel] = i_direct_arrive;
+    direct_down_now[i_leave_channel] = direct_leave;
+    direct_busy_nxt = direct_busy_r;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (direct_up_now[ch] && !direct_down_now[ch]) begin
+        direct_busy_nxt[ch] = 1'b1;
+      end else if (!direct_up_now[ch] && direct_down_now[ch]) begin
+        direct_busy_nxt[ch] = (direct_count_nxt[ch] != DIRECT_ONE);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      direct_busy_r <= '0;
+    end else begin
+      direct_busy_r <= direct_busy_nxt;
+    end
+  end
+
+  localparam int GROUP_STATE_W = CHANNELS_PER_GROUP * (DIRECT_COUNT_W + POPPED_COUNT_W + 1);
 
   logic [NUM_GROUPS-1:0][GROUP_STATE_W-1:0] group_state_nxt;
   logic [NUM_GROUPS-1:0][GROUP_STATE_W-1:0] group_state_r;
@@ -159,38 +186,32 @@ module dfh_out_track
 
     logic [CHANNELS_PER_GROUP-1:0][DIRECT_COUNT_W-1:0] direct_count_group_r;
     logic [CHANNELS_PER_GROUP-1:0][POPPED_COUNT_W-1:0] popped_count_group_r;
-    logic [CHANNELS_PER_GROUP-1:0] direct_busy_group_r;
     logic [CHANNELS_PER_GROUP-1:0] popped_busy_group_r;
 
     always_ff @(posedge group_clk[group]) begin
       if (!i_rst_n) begin
         direct_count_group_r <= {CHANNELS_PER_GROUP{DIRECT_ZERO}};
         popped_count_group_r <= {CHANNELS_PER_GROUP{POPPED_ZERO}};
-        direct_busy_group_r  <= '0;
         popped_busy_group_r  <= '0;
       end else begin
         direct_count_group_r <= direct_count_nxt[BASE+:CHANNELS_PER_GROUP];
         popped_count_group_r <= popped_count_nxt[BASE+:CHANNELS_PER_GROUP];
-        direct_busy_group_r  <= direct_busy_nxt[BASE+:CHANNELS_PER_GROUP];
         popped_busy_group_r  <= popped_busy_nxt[BASE+:CHANNELS_PER_GROUP];
       end
     end
 
     assign direct_count_r[BASE+:CHANNELS_PER_GROUP] = direct_count_group_r;
     assign popped_count_r[BASE+:CHANNELS_PER_GROUP] = popped_count_group_r;
-    assign direct_busy_r[BASE+:CHANNELS_PER_GROUP] = direct_busy_group_r;
     assign popped_busy_r[BASE+:CHANNELS_PER_GROUP] = popped_busy_group_r;
 
     assign group_state_nxt[group] = {
       direct_count_nxt[BASE+:CHANNELS_PER_GROUP],
       popped_count_nxt[BASE+:CHANNELS_PER_GROUP],
-      direct_busy_nxt[BASE+:CHANNELS_PER_GROUP],
       popped_busy_nxt[BASE+:CHANNELS_PER_GROUP]
     };
     assign group_state_r[group] = {
       direct_count_r[BASE+:CHANNELS_PER_GROUP],
       popped_count_r[BASE+:CHANNELS_PER_GROUP],
-      direct_busy_r[BASE+:CHANNELS_PER_GROUP],
       popped_busy_r[BASE+:CHANNELS_PER_GROUP]
     };
   end
@@ -210,7 +231,7 @@ module dfh_out_track
     end
   end
 
-  assign o_direct_busy = direct_busy_nxt;
+  assign o_direct_busy = direct_busy_r;
 
 `ifndef SYNTHESIS
   property p_direct_leave_counted;
@@ -244,7 +265,8 @@ module dfh_out_track
   property p_busy_flags;
     @(posedge i_clk) disable iff (!i_rst_n)
         (popped_busy_r[leave_channel_r] == (popped_count_r[leave_channel_r] != POPPED_ZERO))
-        && (direct_busy_r[leave_channel_r] == (direct_count_r[leave_channel_r] != DIRECT_ZERO));
+        && (direct_busy_r[leave_channel_r] == (direct_count_nxt[leave_channel_r] != DIRECT_ZERO))
+        && (direct_busy_r[arrive_channel_r] == (direct_count_nxt[arrive_channel_r] != DIRECT_ZERO));
   endproperty
   a_busy_flags :
   assert property (p_busy_flags);
