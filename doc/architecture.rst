@@ -318,20 +318,29 @@ arrival in the cycle before it, the leave would clear the channel's direct-busy
 flag, and a popped element could overtake the direct delivery. The arrivals and
 the leave of one cycle are registered and written into the counts in the next
 cycle, so the enables of the channel-group clock gates come straight from flops.
-Every read of a count (``o_direct_busy`` and the checks of the class queue heads
-and arrivals) takes the next state, so it already sees the registered update.
-An arrival and a leave of one channel in one cycle cancel. ``dfh_gap`` takes
-at least three cycles from a command to the first pop that the command allows,
-so a direct delivery decided before that pop is already counted when the engine
+The checks of the class queue heads and arrivals read the next state of the
+counts, so they already see the registered update. An arrival and a leave of
+one channel in one cycle cancel.
+
+The direct-busy flags that drive ``o_direct_busy`` are kept apart from the
+counts, in flops on the unit clock that take each direct arrival and leave in
+its own cycle. An arrival sets the flag, and a leave clears it when the
+channel's next-state count is one. A flag thus equals, in every cycle, the busy
+state of its count after the registered updates are written. The port changes
+in the same cycles as a flag decoded from the counts would, so the flops cost
+no cycle, and no logic sits between them and the port. ``dfh_gap`` takes at
+least three cycles from a command to the first pop that the command allows, so
+a direct delivery decided before that pop is already counted when the engine
 checks ``o_direct_busy``.
 
 The counts run through maximal-length linear feedback sequences instead of
-binary, with x^7 + x^6 + 1 for direct deliveries (126 at most) and x^5 + x^3 + 1
-for popped elements (30 at most). A step then only moves bits, so the 512
-channels need no adders, and a count is only ever compared with its zero state
-(``DIRECT_ZERO``, ``POPPED_ZERO``). The release staging keeps, per slot, the
-direct deliveries of its channel that are older than the element, in the same
-sequence, and steps it down on each direct leave of the channel.
+binary, with x^7 + x^6 + 1 for direct deliveries (126 at most) and
+x^5 + x^3 + 1 for popped elements (30 at most). A step then only moves bits, so
+the 512 channels need no adders, and a count is only compared with its zero
+and one states (``DIRECT_ZERO`` and ``DIRECT_ONE``, ``POPPED_ZERO`` and
+``POPPED_ONE``). The release staging keeps, per slot, the direct deliveries of
+its channel that are older than the element, in the same sequence, and steps it
+down on each direct leave of the channel.
 
 A released packet or message below the channel's next sequence is trimmed or
 dropped at release, which is how snapshot-covered data leaves. Every selected entry moves the channel's next sequence except a quiesce
@@ -1102,9 +1111,20 @@ before buffering, 184,786 buffers added by ``repair_design``, -3,124.8 ps of
 worst and -519.5 ns of total negative slack. Each unit's row is taken in place,
 with its neighbours instead of port delays, so a path between units counts
 for the unit that holds its endpoint. Since that run the request builder of
-``dfh_rcv`` and its wheel lists have changed, and ``dfh_gap_cmd`` has been
-rewritten to an equivalent form. The failing path into ``dfh_gap`` starts in
-the per-channel counts of ``dfh_out`` and is not seen in ``dfh_gap`` alone.
+``dfh_rcv`` and its wheel lists have changed, ``dfh_gap_cmd`` has been
+rewritten to an equivalent form, and ``o_direct_busy`` of ``dfh_out`` has
+moved onto flops of its own.
+
+The failing path into ``dfh_gap`` started at the registered leave
+(``leave_channel_r``) in the per-channel counts of ``dfh_out``, decoded the
+channel and stepped its direct-busy flag on the way to ``o_direct_busy``. In
+``dfh_gap`` it went on through the 512-to-1 select of the candidate's flag,
+the issue decision and the pop into the fetch flags of the release queues. In
+``dfh_gap`` alone the 520 ps input delay hides it, because the logic in
+``dfh_out`` took longer than that. The direct-busy flags now take each
+arrival and leave in its own cycle (see Gap path), so the port leaves the
+flops without logic and the path keeps only its ``dfh_gap`` part. The whole
+block has not been timed again since.
 
 .. list-table::
    :header-rows: 1
