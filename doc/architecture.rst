@@ -1008,9 +1008,7 @@ clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
-cells now in ``make synth``). Those of ``dfh_gap`` come from the RTL before
-the command step moved a run onto a queue or segment in one place, which a
-Yosys equivalence check of ``dfh_gap_cmd`` proved equivalent.
+cells now in ``make synth``).
 
 Two units fail. In ``dfh_seq`` the worst paths run from the registered
 decision outcome (``out_outcome_r``) through the write stage into its gap and
@@ -1020,9 +1018,13 @@ worst paths run from the update port (``i_upd``) into the write data of the
 intake RAMs, 35 levels behind the 520 ps input delay, while every flop path
 has at least +217.4 ps.
 
-The worst path of ``dfh_gap`` runs from the command step (``step_r``)
-through the decode of an append into the D pins of the release queues' wake
-flags, 26 logic levels.
+The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
+the pending data of the command queue (``pend_data_r``), 30 logic levels.
+The worst path of ``dfh_out`` runs from the release row header
+(``i_relrow_header``) into the slots of ``dfh_out_relrow``, 33 levels behind
+the 520 ps input delay. The same path had +169.2 ps in ``make synth-out`` on
+the RTL before the direct-busy flops, although its logic did not change, so
+the difference comes from the mapping of the whole netlist.
 
 The request builder of ``dfh_rcv`` keeps its checksums as carry-save pairs,
 so its worst path is now the 64-bit add of the request span
@@ -1063,17 +1065,17 @@ in a back link of its lists (+229.9 ps).
      - +1,774.0
      - +612.5
    * - ``dfh_gap``
-     - 114,646
-     - +138.6
+     - 114,951
+     - +152.8
      - +981.5
-     - +329.7
-     - +491.2
+     - +350.5
+     - +461.1
    * - ``dfh_out``
-     - 194,225
-     - +169.2
+     - 195,167
+     - +87.4
      - +981.5
-     - +665.3
-     - +812.6
+     - +653.1
+     - +681.8
    * - ``dfh_dma``
      - 118,309
      - +80.3
@@ -1202,8 +1204,9 @@ to 99 levels. That checksum sum now takes carry-save pairs.
 
 The split of ``dfh_out`` by sub-module below was counted by
 the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without
-its ``flatten`` step, which gives 199,295 cells in all instead of the 194,225 of
-the flattened netlist.
+its ``flatten`` step, on the RTL before the direct-busy flags of ``dfh_out``
+moved onto flops of their own. It gives 199,295 cells in all, where that RTL
+gave 194,225 flattened.
 
 .. list-table::
    :header-rows: 1

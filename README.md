@@ -171,9 +171,9 @@ Figures from this build. Each names the make target that measured it.
 | Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.3% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
 | Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 164 live: 160 killed (97.6%), 3 proved equivalent (M041, M143, M180), 1 waived as equivalent by argument (M107, 0.6%), none survived, 20 dropped because their lines are gone. 15 live rows of `dfh_seq` and `dfh_out` were not run again on this RTL and keep their earlier results (`doc/verification.rst`) | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 10 of 10: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists and single expiry without a depth bound, timer-wheel not-early check bounded to depth 14 | `make formal` |
-| Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 194,225, not met; `dfh_rcv` 152,181, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link) | `make synth-out`, `make synth-rcv` |
-| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -316.1 ps and `dfh_rcv` -203.2 ps (see known issues) | `make synth`, `make synth-<unit>` |
-| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL at the start of this build: -3,124.8 ps worst and -519.5 ns total, in the request builder of `dfh_rcv`, which has been rebuilt since; also `dfh_seq` -316.1 ps and `dfh_gap` -52.6 ps on a path from `dfh_out`. 1,373,176 cells before buffering, 184,786 buffers added, 7.3 GB peak, 322 MB of disk, 3 h 3 min on eight cores at a load average of 15 to 25. The two-core time was not measured | `make synth` |
+| Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 152,181, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link) | `make synth-out`, `make synth-rcv` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -316.1 ps and `dfh_rcv` -203.2 ps (see known issues) | `make synth`, `make synth-<unit>` |
+| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL at the start of this build: -3,124.8 ps worst and -519.5 ns total, in the request builder of `dfh_rcv`, which has been rebuilt since; also `dfh_seq` -316.1 ps and `dfh_gap` -52.6 ps on a path from `dfh_out`, whose port on that path (`o_direct_busy`) now comes straight from flops. 1,373,176 cells before buffering, 184,786 buffers added, 7.3 GB peak, 322 MB of disk, 3 h 3 min on eight cores at a load average of 15 to 25. The two-core time was not measured | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 6 of 11 pass: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq`. `dfh_dma`, `dfh_buf` and `dfh_gap` were not run, `dfh_rcv` and `dfh_out` not built | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
@@ -200,8 +200,9 @@ Figures from this build. Each names the make target that measured it.
   Every flop path has at least +217.4 ps, and the request builder, whose
   checksum sum failed by -3,127.0 ps before it took carry-save sums, has
   +217.4 ps.
-- `dfh_out` is 194,225 cells against at most 150,000 (`make synth-out`),
-  after two attempts. The per-channel counts of `dfh_out_track` step as
+- `dfh_out` is 195,167 cells against at most 150,000 (`make synth-out`),
+  after two attempts, 942 more than before the direct-busy flags took flops
+  of their own. The per-channel counts of `dfh_out_track` step as
   linear feedback sequences and are applied a cycle after their update, which
   gives the group gates flop enables but is larger than the per-channel adders
   it replaced, and a version that reads the addressed counts once per update
@@ -213,9 +214,12 @@ Figures from this build. Each names the make target that measured it.
   paths in the request builder of `dfh_rcv` since rebuilt. In the same run
   `dfh_seq` has -316.1 ps, and `dfh_gap` -52.6 ps on a path from the channel
   counts of `dfh_out` (`leave_channel_r`) into the release queue's fetch
-  state, which the unit alone does not show. The run took 3 h 3 min on eight
-  cores shared with other jobs, so the 60-minute two-core target was not
-  measured, and it was not run again on the final RTL.
+  state, which the unit alone does not show. `o_direct_busy` has since moved
+  onto flops of its own at no cost in cycles, so that path now starts at a
+  flop with no logic before the port, but the block has not been timed again
+  with it. The run took 3 h 3 min on eight cores shared with other jobs, so
+  the 60-minute two-core target was not measured, and it was not run again
+  on the final RTL.
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts. A target for `&nf` and
   the sizing commands was not tried.
