@@ -319,20 +319,29 @@ arrival in the cycle before it, the leave would clear the channel's direct-busy
 flag, and a popped element could overtake the direct delivery. The arrivals and
 the leave of one cycle are registered and written into the counts in the next
 cycle, so the enables of the channel-group clock gates come straight from flops.
-Every read of a count (``o_direct_busy`` and the checks of the class queue heads
-and arrivals) takes the next state, so it already sees the registered update.
-An arrival and a leave of one channel in one cycle cancel. ``dfh_gap`` takes
-at least three cycles from a command to the first pop that the command allows,
-so a direct delivery decided before that pop is already counted when the engine
+The checks of the class queue heads and arrivals read the next state of the
+counts, so they already see the registered update. An arrival and a leave of
+one channel in one cycle cancel.
+
+The direct-busy flags that drive ``o_direct_busy`` are kept apart from the
+counts, in flops on the unit clock that take each direct arrival and leave in
+its own cycle. An arrival sets the flag, and a leave clears it when the
+channel's next-state count is one. A flag thus equals, in every cycle, the busy
+state of its count after the registered updates are written. The port changes
+in the same cycles as a flag decoded from the counts would, so the flops cost
+no cycle, and no logic sits between them and the port. ``dfh_gap`` takes at
+least three cycles from a command to the first pop that the command allows, so
+a direct delivery decided before that pop is already counted when the engine
 checks ``o_direct_busy``.
 
 The counts run through maximal-length linear feedback sequences instead of
-binary, with x^7 + x^6 + 1 for direct deliveries (126 at most) and x^5 + x^3 + 1
-for popped elements (30 at most). A step then only moves bits, so the 512
-channels need no adders, and a count is only ever compared with its zero state
-(``DIRECT_ZERO``, ``POPPED_ZERO``). The release staging keeps, per slot, the
-direct deliveries of its channel that are older than the element, in the same
-sequence, and steps it down on each direct leave of the channel.
+binary, with x^7 + x^6 + 1 for direct deliveries (126 at most) and
+x^5 + x^3 + 1 for popped elements (30 at most). A step then only moves bits, so
+the 512 channels need no adders, and a count is only compared with its zero
+and one states (``DIRECT_ZERO`` and ``DIRECT_ONE``, ``POPPED_ZERO`` and
+``POPPED_ONE``). The release staging keeps, per slot, the direct deliveries of
+its channel that are older than the element, in the same sequence, and steps it
+down on each direct leave of the channel.
 
 A released packet or message below the channel's next sequence is trimmed or
 dropped at release, which is how snapshot-covered data leaves. Every selected entry moves the channel's next sequence except a quiesce
@@ -1014,9 +1023,7 @@ clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
-cells now in ``make synth``). Those of ``dfh_gap`` come from the RTL before
-the command step moved a run onto a queue or segment in one place, which a
-Yosys equivalence check of ``dfh_gap_cmd`` proved equivalent.
+cells now in ``make synth``).
 
 One unit fails. In ``dfh_seq`` the worst paths (-43.8 ps) run from the stage-5
 delivery entry (``u_write.dlv_r``) through the carry-save sum of the lost count
@@ -1027,9 +1034,13 @@ of E) through the choice of gap and the new row into its row flops
 ``u_write.dlv`` and ``out_look``. The total negative slack is -370.9 ps. The
 output copy of the decision has at least +371.8 ps into ``u_write.gap_r``.
 
-The worst path of ``dfh_gap`` runs from the command step (``step_r``)
-through the decode of an append into the D pins of the release queues' wake
-flags, 26 logic levels.
+The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
+the pending data of the command queue (``pend_data_r``), 30 logic levels.
+The worst path of ``dfh_out`` runs from the release row header
+(``i_relrow_header``) into the slots of ``dfh_out_relrow``, 33 levels behind
+the 520 ps input delay. The same path had +169.2 ps in ``make synth-out`` on
+the RTL before the direct-busy flops, although its logic did not change, so
+the difference comes from the mapping of the whole netlist.
 
 ``dfh_rcv`` registers its gap updates at the port, so the deadline adds and
 the lane packing of the intake start from flops, and its paths into the intake
@@ -1076,17 +1087,17 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,774.0
      - +314.1
    * - ``dfh_gap``
-     - 114,646
-     - +138.6
+     - 114,951
+     - +152.8
      - +981.5
-     - +329.7
-     - +491.2
+     - +350.5
+     - +461.1
    * - ``dfh_out``
-     - 194,225
-     - +169.2
+     - 195,167
+     - +87.4
      - +981.5
-     - +665.3
-     - +812.6
+     - +653.1
+     - +681.8
    * - ``dfh_dma``
      - 118,309
      - +80.3
@@ -1124,9 +1135,20 @@ before buffering, 184,786 buffers added by ``repair_design``, -3,124.8 ps of
 worst and -519.5 ns of total negative slack. Each unit's row is taken in place,
 with its neighbours instead of port delays, so a path between units counts
 for the unit that holds its endpoint. Since that run the request builder of
-``dfh_rcv`` and its wheel lists have changed, and ``dfh_gap_cmd`` has been
-rewritten to an equivalent form. The failing path into ``dfh_gap`` starts in
-the per-channel counts of ``dfh_out`` and is not seen in ``dfh_gap`` alone.
+``dfh_rcv`` and its wheel lists have changed, ``dfh_gap_cmd`` has been
+rewritten to an equivalent form, and ``o_direct_busy`` of ``dfh_out`` has
+moved onto flops of its own.
+
+The failing path into ``dfh_gap`` started at the registered leave
+(``leave_channel_r``) in the per-channel counts of ``dfh_out``, decoded the
+channel and stepped its direct-busy flag on the way to ``o_direct_busy``. In
+``dfh_gap`` it went on through the 512-to-1 select of the candidate's flag,
+the issue decision and the pop into the fetch flags of the release queues. In
+``dfh_gap`` alone the 520 ps input delay hides it, because the logic in
+``dfh_out`` took longer than that. The direct-busy flags now take each
+arrival and leave in its own cycle (see Gap path), so the port leaves the
+flops without logic and the path keeps only its ``dfh_gap`` part. The whole
+block has not been timed again since.
 
 .. list-table::
    :header-rows: 1
@@ -1204,8 +1226,9 @@ to 99 levels. That checksum sum now takes carry-save pairs.
 
 The split of ``dfh_out`` by sub-module below was counted by
 the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without
-its ``flatten`` step, which gives 199,295 cells in all instead of the 194,225 of
-the flattened netlist.
+its ``flatten`` step, on the RTL before the direct-busy flags of ``dfh_out``
+moved onto flops of their own. It gives 199,295 cells in all, where that RTL
+gave 194,225 flattened.
 
 .. list-table::
    :header-rows: 1
