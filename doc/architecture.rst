@@ -1129,26 +1129,36 @@ wheel nor the builder changed with the register, and their worst paths had
      - no RAM
      - no RAM
 
-``make synth`` on the RTL at the start of this build, in the same flow, gave
-the figures below for the whole block timed as one netlist: 1,373,176 cells
-before buffering, 184,786 buffers added by ``repair_design``, -3,124.8 ps of
-worst and -519.5 ns of total negative slack. Each unit's row is taken in place,
-with its neighbours instead of port delays, so a path between units counts
-for the unit that holds its endpoint. Since that run the request builder of
-``dfh_rcv`` and its wheel lists have changed, ``dfh_gap_cmd`` has been
-rewritten to an equivalent form, and ``o_direct_busy`` of ``dfh_out`` has
-moved onto flops of its own.
+``make synth`` times the whole block as one netlist in the same flow. Its last
+run was made on the RTL before three changes of this build: the output copy of
+the ``dfh_seq`` decision a stage later, the input register of the ``dfh_rcv``
+update port, and the direct-busy flags of ``dfh_out`` on flops of their own.
+It gave 1,338,520 cells before buffering, 181,618 buffers added by
+``repair_design``, -316.1 ps of worst and -357.5 ns of total negative slack.
+Each unit's row below is taken in place, with its neighbours instead of port
+delays, so a path between units counts for the unit that holds its endpoint.
 
-The failing path into ``dfh_gap`` started at the registered leave
+Two units fail in that run, and both failures are paths that the later changes
+remove. The ten worst paths all run in ``dfh_seq`` from the registered output
+outcome (``out_outcome_r``) into the write stage (-316.1 ps to -214.5 ps),
+which ``make synth-seq`` now gives at +371.8 ps or better. The failing path
+into ``dfh_gap`` (-84.8 ps) started at the registered leave
 (``leave_channel_r``) in the per-channel counts of ``dfh_out``, decoded the
 channel and stepped its direct-busy flag on the way to ``o_direct_busy``. In
 ``dfh_gap`` it went on through the 512-to-1 select of the candidate's flag,
-the issue decision and the pop into the fetch flags of the release queues. In
-``dfh_gap`` alone the 520 ps input delay hides it, because the logic in
-``dfh_out`` took longer than that. The direct-busy flags now take each
+the issue decision and the pop into the fetch and wake flags of the release
+queues. In ``dfh_gap`` alone the 520 ps input delay hides it, because the logic
+in ``dfh_out`` took longer than that. The direct-busy flags now take each
 arrival and leave in its own cycle (see Gap path), so the port leaves the
-flops without logic and the path keeps only its ``dfh_gap`` part. The whole
-block has not been timed again since.
+flops without logic and the path keeps only its ``dfh_gap`` part.
+
+Every clock-gate enable of the block has +981.5 ps, and the worst output port
++1,503.5 ps. The synthesis of the units took 79 minutes and the timing of the
+block 36 minutes (7.2 GB at its peak), on eight cores at a load average of
+about 20, with two units side by side. The units took about 4,400 s of
+processor time and the timing about 2,000 s in one thread, so on two cores the
+run would take at least 70 minutes against the 60 of the target. It was not
+measured there.
 
 .. list-table::
    :header-rows: 1
@@ -1169,8 +1179,8 @@ block has not been timed again since.
      - +1,360.7
      - ``u_engine.head_r`` to ``u_engine.vertex_r``
    * - ``u_hdr``
-     - +1,608.7
-     - +1,541.6
+     - +1,610.9
+     - +1,543.8
      - +1,669.6
      - ``u_csr`` table bridge to ``s1_r``
    * - ``u_seq``
@@ -1179,20 +1189,20 @@ block has not been timed again since.
      - +612.5
      - ``out_outcome_r`` to ``u_write.gap_r``
    * - ``u_gap``
-     - -52.6
-     - +67.7
-     - +491.2
-     - ``u_out`` ``u_track.leave_channel_r`` to ``u_rel.u_queue.fetching_r``
+     - -84.8
+     - +41.7
+     - +461.1
+     - ``u_out`` ``u_track.leave_channel_r`` to a wake flag of ``u_rel.u_queue``
    * - ``u_buf``
      - +39.4
      - +1,094.1
      - +1,724.7
      - ``u_seq`` ``take_outcome_r`` to ``u_alloc`` list count
    * - ``u_rcv``
-     - -3,124.8
-     - -1,006.6
-     - +617.5
-     - ``u_build.cfg_r`` to ``u_build.udp_sum_r``
+     - +217.4
+     - +184.5
+     - +711.3
+     - ``u_build.max_count_r`` to ``u_build.limit_r``
    * - ``u_out``
      - +146.1
      - +665.3
@@ -1209,20 +1219,15 @@ block has not been timed again since.
      - +378.6
      - channel-counter row read to ``p2_row``
    * - ``u_pmu``
-     - +426.2
+     - +426.8
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to a unit enable
    * - top glue
-     - +698.7
+     - +697.0
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
-
-Every clock-gate enable of the block has +981.5 ps, and the worst output port
-+1,503.5 ps. The ten worst paths all start at ``u_build.cfg_r`` of ``dfh_rcv``
-and end in ``u_build.udp_sum_r``, from -3,124.8 ps down to -2,808.7 ps with 93
-to 99 levels. That checksum sum now takes carry-save pairs.
 
 The split of ``dfh_out`` by sub-module below was counted by
 the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without

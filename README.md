@@ -173,7 +173,7 @@ Figures from this build. Each names the make target that measured it.
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists, timer-wheel single expiry and no expiry before the deadline | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 153,953, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link, and 152,181 before its update port was registered) | `make synth-out`, `make synth-rcv` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
-| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL at the start of this build: -3,124.8 ps worst and -519.5 ns total, in the request builder of `dfh_rcv`, which has been rebuilt since; also `dfh_seq` -316.1 ps and `dfh_gap` -52.6 ps on a path from `dfh_out`, whose port on that path (`o_direct_busy`) now comes straight from flops. 1,373,176 cells before buffering, 184,786 buffers added, 7.3 GB peak, 322 MB of disk, 3 h 3 min on eight cores at a load average of 15 to 25. The two-core time was not measured | `make synth` |
+| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL before the last changes to `dfh_seq`, `dfh_rcv` and `dfh_out`: -316.1 ps worst and -357.5 ns total, in the `dfh_seq` write-stage paths since moved, and -84.8 ps into `dfh_gap` on a path from `dfh_out` whose port (`o_direct_busy`) now comes straight from flops; every other unit passes in place. 1,338,520 cells before buffering, 181,618 buffers added, 7.2 GB peak, 307 MB of disk, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20. Not measured on two cores | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 6 of 11 pass: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq`. `dfh_dma`, `dfh_buf` and `dfh_gap` were not run, `dfh_rcv` and `dfh_out` not built | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
@@ -209,17 +209,16 @@ Figures from this build. Each names the make target that measured it.
   port was larger still, because the 512-to-1 reads cost more than the
   adders. The counts stay in flops because three updates can meet in one
   cycle.
-- The whole block fails timing (`make synth`): -3,124.8 ps worst and
-  -519.5 ns total on the RTL at the start of this build, all of the ten worst
-  paths in the request builder of `dfh_rcv` since rebuilt. In the same run
-  `dfh_seq` has -316.1 ps, and `dfh_gap` -52.6 ps on a path from the channel
-  counts of `dfh_out` (`leave_channel_r`) into the release queue's fetch
-  state, which the unit alone does not show. `o_direct_busy` has since moved
-  onto flops of its own at no cost in cycles, so that path now starts at a
-  flop with no logic before the port, but the block has not been timed again
-  with it. The run took 3 h 3 min on eight cores shared with other jobs, so
-  the 60-minute two-core target was not measured, and it was not run again
-  on the final RTL.
+- The whole block fails timing (`make synth`): -316.1 ps worst and
+  -357.5 ns total, on the RTL before the last changes to `dfh_seq`,
+  `dfh_rcv` and `dfh_out`. Its failing paths are the `dfh_seq` write-stage
+  paths that the later output stage removed and a path from the channel
+  counts of `dfh_out` (`leave_channel_r`) into the release queues of
+  `dfh_gap` (-84.8 ps), which the unit alone does not show. `o_direct_busy`
+  has since moved onto flops of its own at no cost in cycles, so that path
+  now starts at a flop with no logic before the port. The block has not been
+  timed again with these changes. The run was not measured on two cores,
+  where it would take at least 70 minutes.
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts. A target for `&nf` and
   the sizing commands was not tried.
