@@ -2332,6 +2332,7 @@ module tb_dfh_seq;
 
   // back-to-back packets of one channel across every fill case, both widths and the wrap
   task automatic test_gap_forwarding();
+    logic [APPEND_W-1:0] appends_before;
     set_offers(100, 100, 100);
     pop_pct = 30;
     set_gap_channel(65, 0, 32'hFFFF_FFF0, 5000);
@@ -2391,6 +2392,20 @@ module tb_dfh_seq;
     send(70, LINE_B, 32'hFFFF_FFF8, 21);
     send(70, LINE_A, 32'h0000_000E, 2);
     check_state(70, 64'h1_0000_0012, 64'h1_0000_0012, 0);
+
+    // the first gap expires into the release queue and a packet of the channel follows it
+    pop_pct = 0;
+    set_gap_channel(71, 0, 100, 1000);
+    send(71, LINE_A, 100, 1);
+    send(71, LINE_A, 105, 1);
+    check_state(71, 101, 106, 1);
+    appends_before = model[71].appends;
+    align();
+    timer(71, 0, 0);
+    send(71, LINE_A, 106, 1);
+    check_state(71, 107, 107, 0);
+    if (model[71].appends != APPEND_W'(appends_before + 3))
+      $fatal(1, "packet behind the expired first gap not queued behind its marker");
     pop_pct = 50;
     drain();
   endtask
