@@ -2043,35 +2043,90 @@ runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 184 rows, 164 of them live: 160 killed, three proved
-equivalent, one waived and no survivor. ``make mutants`` was not run in full
-on this build. The rows of the units whose RTL changed in this build
-(``dfh_seq``, ``dfh_out``, ``dfh_rcv``, ``dfh_gap``, ``dfh_buf``, ``dfh_dma``
-and ``dfh_pmu``) were run again on its RTL with ``scripts/mutants.py run``, two
-rows at a time, which is what ``make mutants`` does for those units. The run
-took 2 h 22 min of wall time for 97 rows on the shared eight-core machine at a
-load average of 22 to 25. A ``dfh_seq`` row took about 10 minutes and a row of
-the other units 3 to 8 minutes. Of the 97 rows, 92 were killed, M041
-survived and was then proved equivalent, M107 survived and is waived, and
-three were dropped because their lines are gone (M140 and M141, removed by the
-move of the release queues into ``dfh_gap_rel_queue``, and M176, removed by the
-registered clock enables of ``dfh_pmu_idle``). M184 was drawn from ``dfh_pmu``
-in place of M176, committed before it ran, and is killed.
+The table holds 184 rows. On the RTL of this build 161 of them are live:
+157 killed, three proved equivalent, one waived and no survivor. The other
+23 are dropped because their lines are gone. Three of them were dropped in
+this build: M137 and M144, whose lines the single place for moving a run onto
+the release queue in ``dfh_gap_cmd`` removed, and M182, whose line the
+carry-save request checksums of ``dfh_rcv_build`` removed. No rows were drawn
+in their place, because ``dfh_gap`` and ``dfh_rcv`` keep ten and fifteen live
+rows.
 
-Fifteen live rows were not run on the RTL of this build, because the run was
-stopped at the end of the time given to it: M103 to M106, M108 to M111, M113,
-M114, M117 and M118 of ``dfh_seq`` and M133 to M135 of ``dfh_out``. They keep
-their results from the previous build. M112, M128, M136, M163, M166, M167,
-M178, M179 and M181 to M183 were run on this RTL before the ``dfh_seq`` case
-for M107 was added, and M143 and M180 were proved on it. The RTL of
-``dfh_rx``, ``dfh_lkp``, ``dfh_hdr`` and ``dfh_csr`` did not change, and their
-rows keep their results from the previous build. Earlier runs dropped the rows
-whose lines the rewritten request builder (M035, M165), the row select of the
-sequencing view (M094, M115, M116) and the move of the release queues into
-``dfh_gap_rel_queue`` (M146) removed. Six rows (M178 to M183) were drawn from
-``dfh_seq``, ``dfh_rcv`` and ``dfh_gap`` in their place, committed before they
-ran. ``make mutants-ci`` runs 24 rows, 22 of them live, at least one of each
-unit. Every fifth row would be 39 rows, about 22 minutes of mutant builds on
+``make mutants`` was not run in full on this build. The runs below were made
+on its RTL, two rows at a time, on the shared eight-core machine at a load
+average of about 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Rows
+     - Wall time
+     - Result
+   * - ``scripts/mutants.py run`` with row numbers
+     - The fifteen live rows that the previous build had run only on older
+       RTL: M103 to M106, M108 to M111, M113, M114, M117 and M118 of
+       ``dfh_seq`` and M133 to M135 of ``dfh_out``
+     - 52 min, of which 17 min went into the failed module proof of M104
+     - 14 killed. M104 survived and is killed by the case added for it (see
+       below), in a run of that row alone.
+   * - ``make mutants MUTANT_JOBS=2``, stopped after 35 min
+     - The first 24 live rows in table order: M001 to M004 and M006 to M009
+       (``dfh_rx``, ``dfh_lkp``), M010 to M014 (``dfh_hdr``, ``dfh_seq``),
+       M019 to M022 (``dfh_out``), M023 to M026 (``dfh_dma``) and M027 to M029
+       (``dfh_csr``)
+     - 35 min
+     - All killed
+   * - ``scripts/mutants.py run`` with row numbers
+     - Every live row of ``dfh_rcv`` and ``dfh_gap``, whose RTL changed after
+       their last run: M037, M162 to M164, M166 to M175 and M181 of
+       ``dfh_rcv``, M039 to M041, M136, M138, M139, M142, M143, M145 and M183
+       of ``dfh_gap``, and the three rows whose lines are gone
+     - 48 min, of which 10 min went into the proofs of M041 and M143, run
+       side by side
+     - 23 killed. M041 and M143 passed their test and were proved
+       equivalent again. M137, M144 and M182 dropped.
+
+``make mutants`` was stopped so that the rows of ``dfh_gap`` and ``dfh_rcv``
+could run in the time that was left, because ``dfh_gap_cmd``,
+``dfh_rcv_build`` and ``dfh_rcv_wheel_lists`` changed after the previous build
+had run those rows. At the pace of these runs, about 1.5 minutes of wall time
+a row, a full run of the 161 live rows would take about four hours.
+
+The 97 live rows that these runs did not reach keep the results of earlier
+runs. The previous build ran those of ``dfh_seq``, ``dfh_out``, ``dfh_dma``,
+``dfh_buf`` and ``dfh_pmu`` on its RTL, which for these units is the RTL of
+this build. The rows of ``dfh_lkp`` and ``dfh_hdr`` last ran after the last
+change to their RTL. The rows of ``dfh_rx`` and ``dfh_csr`` were last recorded
+before later changes to the RTL of those units, so their results are not known
+to hold on this build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Live rows not run on this build
+   * - ``dfh_rx``
+     - M047 to M054
+   * - ``dfh_lkp``
+     - M055 to M060
+   * - ``dfh_hdr``
+     - M061 to M064
+   * - ``dfh_seq``
+     - M081 to M093, M095 to M102, M107, M112 and M178 to M180
+   * - ``dfh_out``
+     - M119 to M132
+   * - ``dfh_dma``
+     - M065 to M075
+   * - ``dfh_csr``
+     - M030 and M147 to M154
+   * - ``dfh_buf``
+     - M031 to M034 and M155 to M161
+   * - ``dfh_pmu``
+     - M043, M044, M076 to M079, M177 and M184
+
+``make mutants-ci`` runs 24 rows, 22 of them live, at least one of each
+unit. Every fifth row would be 42 rows, about 24 minutes of mutant builds on
 two cores, which with the rest of CI passes the 45-minute limit.
 
 .. list-table::
@@ -2114,11 +2169,11 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 7
    * - ``dfh_gap``
      - 16
-     - 10
+     - 8
      - 2
      - 0
      - 0
-     - 4
+     - 6
    * - ``dfh_out``
      - 21
      - 21
@@ -2149,11 +2204,11 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 0
    * - ``dfh_rcv``
      - 20
-     - 16
+     - 15
      - 0
      - 0
      - 0
-     - 4
+     - 5
    * - ``dfh_pmu``
      - 12
      - 8
@@ -2163,11 +2218,11 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 4
    * - All units
      - 184
-     - 160
+     - 157
      - 3
      - 1
      - 0
-     - 20
+     - 23
 
 Two rows of ``dfh_dma`` survived their first run and are killed by cases
 added for them. In the flush-bound case the ring after the full ring is left
@@ -2183,7 +2238,8 @@ because the allocator must then ask for a bank to wake (M161). The register
 testbench reads a channel status word and a counter word during
 initialization, and neither read may be answered before it completes (M154).
 
-The survivors of the previous build are killed by the checks below.
+Rows that survived a run of an earlier build or of this one are killed by the
+checks below.
 
 .. list-table::
    :header-rows: 1
@@ -2191,6 +2247,12 @@ The survivors of the previous build are killed by the checks below.
    * - Row
      - Unit
      - Check that kills it
+   * - M104
+     - ``dfh_seq``
+     - The first gap of a channel expires into the release queue, and a packet
+       of the channel at the new frontier follows the expiry on the next cycle.
+       The packet must be queued behind the marker and the held packet that the
+       expiry released, so the channel's append count grows by exactly three.
    * - M087, M112
      - ``dfh_seq``
      - The testbench drives the pop reports one cycle after each pop, as
@@ -2236,21 +2298,24 @@ both forms select ``WATERMARK_CAP``.
      - Proof time
    * - M041
      - ``dfh_gap_cmd``
-     - 21,767
-     - 1,568 s
+     - 21,825
+     - 588 s
    * - M143
      - ``dfh_gap_cmd``
-     - 21,767
-     - 1,564 s
+     - 21,825
+     - 585 s
    * - M180
      - ``dfh_seq_prep``
      - 18,600
      - 369 s
 
-The times were measured with ``scripts/mutants.py prove``, which ``make
-mutants-equiv`` runs, two proofs at a time on the shared eight-core machine at
-a load average of about 25. Nearly all of the time goes into ``equiv_simple``,
-which makes one SAT call for each matched bit.
+The proofs of M041 and M143 were run on the RTL of this build by
+``scripts/mutants.py run``, which calls the same proof as ``make
+mutants-equiv``, both at once on the shared eight-core machine at a load
+average of about 14. The proof of M180 was run by ``scripts/mutants.py prove``
+in the previous build, at a load average of about 25, on ``dfh_seq_prep`` as it
+is in this build. Nearly all of the time goes into ``equiv_simple``, which
+makes one SAT call for each matched bit.
 
 M107 is waived as equivalent. It is the only waived row, within the eight
 that 5% of the live rows allow. It changes
@@ -2307,7 +2372,7 @@ constructors and initial blocks at ``-O0``, and the unit testbenches compile at
      - The eight proofs
      - 30 s
    * - ``mutants-ci``
-     - Every tenth row of each unit, 24 of the 177 rows
+     - Every tenth row of each unit, 24 of the 184 rows
      - about 12 min (estimated from the row times below)
 
 CI aims at half an hour on a machine with two cores. Runs of

@@ -169,7 +169,7 @@ Figures from this build. Each names the make target that measured it.
 | Top-level tests | every test passes | 104 of 104 pass | `make test` |
 | Unit testbenches | every case passes | 11 of 11 pass on seed 1; `make regress` was not run on this build | `make test`, `make regress` |
 | Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.3% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
-| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 164 live: 160 killed (97.6%), 3 proved equivalent (M041, M143, M180), 1 waived as equivalent by argument (M107, 0.6%), none survived, 20 dropped because their lines are gone. 15 live rows of `dfh_seq` and `dfh_out` were not run again on this RTL and keep their earlier results (`doc/verification.rst`) | `make mutants`, `make mutants-equiv` |
+| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 161 live: 157 killed (97.5%), 3 proved equivalent (M041, M143, M180), 1 waived as equivalent by argument (M107, 0.6%), none survived, 23 dropped because their lines are gone. 64 live rows were run on this RTL; `make mutants` was stopped after 24 rows and the other 97 live rows keep the results of earlier runs (`doc/verification.rst`) | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 10 of 10: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists and single expiry without a depth bound, timer-wheel not-early check bounded to depth 14 | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 194,225, not met; `dfh_rcv` 152,181, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link) | `make synth-out`, `make synth-rcv` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -316.1 ps and `dfh_rcv` -203.2 ps (see known issues) | `make synth`, `make synth-<unit>` |
@@ -254,9 +254,11 @@ Figures from this build. Each names the make target that measured it.
   waived as equivalent by argument: the candidate is only read for a boundary
   of a packet that starts or ends below the frontier, which the decision never
   makes. Its module-level proof fails, and a proof over the decision did not
-  finish. 15 live rows of `dfh_seq` and `dfh_out` were not run again on this
-  RTL, so `make mutants` was not run in full. The equivalence proofs of
-  `dfh_gap_cmd` rows take about 8 to 26 minutes each and are outside CI.
+  finish. `make mutants` was not run in full on this RTL. 64 live rows ran
+  on it, and the other 97 keep the results of earlier runs, among them 17
+  rows of `dfh_rx` and `dfh_csr` last run before later changes to those
+  units. The equivalence proofs of `dfh_gap_cmd` rows take about 8 to 26
+  minutes each and are outside CI.
 - The timer-wheel check that no deadline expires early is bounded to depth
   14 at two slots per level, which reaches no expiry after a cascade from
   level 1 or 2. The release-queue proof runs at three queues and six nodes
