@@ -1350,7 +1350,11 @@ the router's first pass had left 3,912 violations at 9.7 GB, so its figures
 are the flow's own after global routing. ``dfh_rx`` reached detailed routing
 once, on an earlier build, and was stopped when its router was killed at
 10.4 GB beside other jobs. The admission stage of ``dfh_dma``
-(``dfh_dma_admit``) were started but did not finish. ``dfh_lkp``,
+(``dfh_dma_admit``, 37,951 cells) was started twice and stopped twice in
+detailed routing, once by a restart of the machine and once for time, when
+the router's first pass had reached 60% with 3,810 violations after 2 h 40 min
+and 10.5 GB, so its figures are the flow's own after global routing.
+``dfh_lkp``,
 ``dfh_csr`` and the critical sub-modules of ``dfh_seq``, ``dfh_gap``,
 ``dfh_out`` and ``dfh_rcv`` were not laid out, because each layout takes from
 two hours up and only one runs at a time.
@@ -1398,6 +1402,16 @@ two hours up and only one runs at a time.
      - not reported
      - 9.7 GB
      - ``make pnr UNIT=hdr``
+   * - ``dfh_dma_admit``
+     - detailed routing, failed twice
+     - +312.2 (after global routing)
+     - not reported
+     - 3,810 at 60% of the first pass
+     - 37,951
+     - 7,442
+     - 41%
+     - 10.5 GB, stopped after 2 h 40 min
+     - ``make pnr UNIT=dma PNR_TOP=dfh_dma_admit``
    * - ``dfh_rx``, earlier build
      - global routing, one attempt
      - +575.3

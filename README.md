@@ -174,7 +174,7 @@ Figures from this build. Each names the make target that measured it.
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 153,953, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link, and 152,181 before its update port was registered) | `make synth-out`, `make synth-rcv` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
 | Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL before the last changes to `dfh_seq`, `dfh_rcv` and `dfh_out`: -316.1 ps worst and -357.5 ns total, in the `dfh_seq` write-stage paths since moved, and -84.8 ps into `dfh_gap` on a path from `dfh_out` whose port (`o_direct_busy`) now comes straight from flops; every other unit passes in place. 1,338,520 cells before buffering, 181,618 buffers added, 7.2 GB peak, 307 MB of disk, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20. Not measured on two cores | `make synth` |
-| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
+| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` and `dfh_dma_admit` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 6 of 11 pass: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq`. `dfh_dma`, `dfh_buf` and `dfh_gap` were not run, `dfh_rcv` and `dfh_out` not built | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
@@ -238,8 +238,11 @@ Figures from this build. Each names the make target that measured it.
   pass. `dfh_hdr` is listed as failed after two attempts: after global
   routing it had +1,004.2 ps of setup (WC) and +2.4 ps of hold slack, and the
   router's first pass ended with 3,912 violations at 9.7 GB. `dfh_rx` reached
-  detailed routing once, on an earlier build. `dfh_dma_admit` was started but
-  did not finish. `dfh_lkp`, `dfh_csr` and the critical sub-modules of
+  detailed routing once, on an earlier build. `dfh_dma_admit` is listed as
+  failed after two attempts, both stopped in detailed routing (once by a
+  restart of the machine, once for time with 3,810 violations at 60% of the
+  router's first pass, 10.5 GB); after global routing it had +312.2 ps of
+  setup slack (WC). `dfh_lkp`, `dfh_csr` and the critical sub-modules of
   `dfh_seq`, `dfh_gap`, `dfh_out` and `dfh_rcv` were not laid out. A layout
   takes from two hours up at three router threads and only one runs at a
   time.
