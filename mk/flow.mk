@@ -57,6 +57,9 @@ GLS_NETLIST_DIR ?= $(BUILD)/synth/units
 GLS_BLOCK_DIR ?= $(BUILD)/synth
 GLS_BUILD = $(BUILD)/gls
 GLS_UNITS = pmu hdr lkp rx csr seq dma buf gap rcv out
+# The netlist runs are short, so their models are compiled without optimization. This cuts the
+# C++ compile of a netlist above 150,000 cells from about 20 minutes to about 5.
+GLS_OPT ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # the top-level test that each unit's netlist runs, with traffic through that unit
 GLS_TEST_rx = inorder
@@ -119,13 +122,13 @@ $(addprefix gls-,$(GLS_UNITS)): gls-%:
 	echo "dfh_$*: $$cells cells, building with test $$test in $$dir/top"; \
 	start=$$(date +%s); \
 	/usr/bin/time -f '%M' -o $$dir/build.memory \
-	  $(MAKE) --no-print-directory -f dv/top/top.mk top-build $$options PROPERTY_SOURCES="$$properties" \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk top-build $$options TOP_OPT="$(GLS_OPT)" PROPERTY_SOURCES="$$properties" \
 	  > $$dir/build.out 2>&1 \
 	  || fail "build failed, see $$dir/top/build.log"; \
 	build=$$(( $$(date +%s) - start )); \
 	memory=$$(awk '{printf "%.1f", $$1 / 1048576}' $$dir/build.memory); \
 	start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f dv/top/top.mk test-top $$options PROPERTY_SOURCES="$$properties" \
+	$(MAKE) --no-print-directory -f dv/top/top.mk test-top $$options TOP_OPT="$(GLS_OPT)" PROPERTY_SOURCES="$$properties" \
 	  > $$dir/run.out 2>&1 || true; \
 	run=$$(( $$(date +%s) - start )); \
 	figures="$$cells cells, build $$build s at $$memory GB, run $$run s"; \

@@ -36,10 +36,11 @@ endif
 
 # The constructors and initial blocks run once, so they are compiled without optimization, which
 # takes about a fifth off the build and leaves the run time as it was.
+TOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VERILATOR_FLAGS = --cc --build --exe --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style -j $(TOP_JOBS) \
   -CFLAGS "-std=c++17 -I$(abspath dv/top)" \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  -MAKEFLAGS "$(TOP_OPT)" \
   --top-module dfh_top -Mdir $(TOP_OBJ) -o Vdfh_top $(COVERAGE_FLAGS)
 BUILD_COMMAND = $(VERILATOR) $(VERILATOR_FLAGS) -f $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $(HARNESS_SOURCES)
 
