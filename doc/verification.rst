@@ -2370,7 +2370,9 @@ and builds ``dfh_top`` with that netlist in place of the unit's RTL and every
 other unit in RTL. The build is the one of the top-level suite
 (``dv/top/top.mk``, with the same harness, model and bound properties) with
 coverage off, and the unit's RAM macros run on the simulation views that
-``syn/macros.py`` writes. The test passes when the harness prints its PASS
+``syn/macros.py`` writes. The generated C++ is compiled without optimization
+(``GLS_OPT``, ``OPT_FAST=-O0``), because the runs are short and the compile
+of a large netlist at ``-O1`` is not. The test passes when the harness prints its PASS
 line, so the checks are those of the RTL suite. A netlist that is missing, a
 synthesis whose ``status`` file does not read 0, a build that fails and a test
 that fails all fail the target. The properties bound into the unit's own module
@@ -2417,42 +2419,42 @@ A unit without a result line counts as failed.
      - 328 s
      - 0.8 GB
      - 5 s
-     - passed
+     - passed, earlier netlist
    * - ``dfh_hdr``
      - ``inorder``
      - 18,254
      - 446 s
      - 0.8 GB
      - 7 s
-     - passed
+     - passed, earlier netlist
    * - ``dfh_lkp``
      - ``inorder``
      - 41,581
      - 935 s
      - 1.1 GB
      - 21 s
-     - passed
+     - passed, earlier netlist
    * - ``dfh_rx``
      - ``inorder``
      - 50,805 per port
      - 2,012 s
      - 4.7 GB
      - 24 s
-     - passed
+     - passed, earlier netlist
    * - ``dfh_csr``
      - ``csr``
      - 51,867
      - 511 s
      - 1.3 GB
      - 4 s
-     - passed
+     - passed, earlier netlist
    * - ``dfh_seq``
      - ``inorder``
      - 118,632
      - 1,004 s
      - 2.7 GB
      - 12 s
-     - passed
+     - passed, earlier netlist
    * - ``dfh_dma``
      - ``dma``
      - 118,309
@@ -2463,45 +2465,63 @@ A unit without a result line counts as failed.
    * - ``dfh_buf``
      - ``gap_lossy_fixed``
      - 117,626
-     - not built
-     -
-     -
-     - not run
+     - 1,099 s
+     - 2.5 GB
+     - 146 s
+     - passed
    * - ``dfh_gap``
      - ``gap_lossy_fixed``
-     - 114,646
+     - 114,951
      - not built
      -
      -
      - not run
    * - ``dfh_rcv``
      - ``gap_lossy_fixed``
-     - 187,142
-     - not built
-     -
-     -
-     - not run
+     - 152,181
+     - 2,351 s at ``-O1``
+     - 3.3 GB
+     - 30 s
+     - passed
    * - ``dfh_out``
      - ``inorder``
      - 194,225
-     - not built
-     -
-     -
-     - not run
+     - 2,667 s
+     - 3.9 GB
+     - 61 s
+     - passed
 
 Build is the wall time of the Verilator build and Peak memory the largest
-resident size of one process in it, both on a machine with a load average of
-about 20 on eight cores. The build of ``dfh_lkp`` shared the machine with a
-second build of the same netlist. Run includes generating the test's case.
-The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
-eight times, once per port.
+resident size of one process in it, which was the Verilator front end in
+each build at ``-O0``. Every build shared a machine with a load average of
+about 20 on eight cores. Run includes generating the test's case. The cell
+counts are those of each unit's own netlist, and ``dfh_rx`` is built eight
+times, once per port.
 
-The netlists of ``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx`` and
-``dfh_csr`` came from ``make synth-<unit>``, and that of ``dfh_seq`` from the
-units folder of a ``make synth`` run of the same RTL. Every unit that was run
-passed. ``dfh_dma``, ``dfh_buf`` and ``dfh_gap`` were not run on this build,
-because the builds ahead of them used the time available. ``dfh_rcv`` and
-``dfh_out`` are above 150,000 cells, and their builds were not attempted.
+The netlists of ``dfh_rcv``, ``dfh_out`` and ``dfh_buf`` came from the units
+folder of one ``make synth`` run of the RTL at commit 9fa4fa7. Most of a
+large build is spent in the Verilator front end, which is single-threaded.
+It took 1,079 s of 2,351 s for ``dfh_rcv``, 2,292 s of 2,667 s for
+``dfh_out`` and 883 s of 1,099 s for ``dfh_buf``. The C++ compile took
+1,210 s for ``dfh_rcv``, which was built before ``GLS_OPT`` was added and so
+at ``-O1``, and 312 s for ``dfh_out`` at ``-O0``. The runs are slower at
+``-O0`` (``gap_lossy_fixed`` took 146 s on the ``dfh_buf`` netlist and 30 s
+on the ``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
+
+Each of these runs printed the same log as the RTL run of its test, line for
+line, with the same cycle counts and request times. The request frames that
+the ``dfh_rcv`` and ``dfh_buf`` runs wrote in ``gap_lossy_fixed`` are byte
+for byte those of the RTL run. Verilator reports one UNOPTFLAT warning
+(circular logic) on the ``o_event`` port of the ``dfh_rcv`` netlist, which
+was not analysed further.
+
+The other six results are from an earlier build, on netlists of
+``make synth-<unit>`` (``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx``,
+``dfh_csr``) and of ``make synth`` (``dfh_seq``), built at ``-O1``. Their
+cell counts equal those of the same units in the ``make synth`` run above,
+but the netlists of that run were not tested for these six units.
+``dfh_dma`` and ``dfh_gap`` were not run on this build, because the builds
+ahead of them used the time available.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
