@@ -2364,20 +2364,20 @@ Unit netlists under the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gls-<unit>`` takes the netlist of one unit from
-``build/synth/units/dfh_<unit>/``, where ``make synth`` and
-``make synth-<unit>`` leave it (``GLS_NETLIST_DIR`` names another folder),
-and builds ``dfh_top`` with that netlist in place of the unit's RTL and every
-other unit in RTL. The build is the one of the top-level suite
-(``dv/top/top.mk``, with the same harness, model and bound properties) with
-coverage off, and the unit's RAM macros run on the simulation views that
-``syn/macros.py`` writes. The generated C++ is compiled without optimization
-(``GLS_OPT``, ``OPT_FAST=-O0``), because the runs are short and the compile
-of a large netlist at ``-O1`` is not. The test passes when the harness prints its PASS
+``build/synth/units/dfh_<unit>/``, where ``make synth`` and ``make
+synth-<unit>`` leave it (``GLS_NETLIST_DIR`` names another folder), and builds
+``dfh_top`` with that netlist in place of the unit's RTL and every other unit
+in RTL. The build is the one of the top-level suite (``dv/top/top.mk``, with
+the same harness, model and bound properties) with coverage off, and the
+unit's RAM macros run on the simulation views that ``syn/macros.py`` writes.
+The generated C++ is compiled without optimization (``GLS_OPT``,
+``OPT_FAST=-O0``), because the runs are short and the compile of a large
+netlist at ``-O1`` is not. The test passes when the harness prints its PASS
 line, so the checks are those of the RTL suite. A netlist that is missing, a
 synthesis whose ``status`` file does not read 0, a build that fails and a test
-that fails all fail the target. The properties bound into the unit's own module
-are left out, because the netlist lacks their internal signals. This drops
-those of ``dfh_lkp`` and ``dfh_gap`` from their own runs.
+that fails all fail the target. The properties bound into the unit's own
+module are left out, because the netlist lacks their internal signals. This
+drops those of ``dfh_lkp`` and ``dfh_gap`` from their own runs.
 
 The combinational cell models of the platform (AO, OA, INVBUF and SIMPLE)
 are used unchanged. The sequential cells come from ``dv/gls/asap7_seq.v``
