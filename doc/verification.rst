@@ -2364,10 +2364,10 @@ Unit netlists under the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make gls-<unit>`` takes the netlist of one unit from
-``build/synth/units/dfh_<unit>/``, where ``make synth`` and ``make
-synth-<unit>`` leave it (``GLS_NETLIST_DIR`` names another folder), and builds
-``dfh_top`` with that netlist in place of the unit's RTL and every other unit
-in RTL. The build is the one of the top-level suite (``dv/top/top.mk``, with
+``build/synth/units/dfh_<unit>/``, where ``make synth`` and
+``make synth-<unit>`` leave it (``GLS_NETLIST_DIR`` names another folder), and
+builds ``dfh_top`` with that netlist in place of the unit's RTL and every
+other unit in RTL. The build is the one of the top-level suite (``dv/top/top.mk``, with
 the same harness, model and bound properties) with coverage off, and the
 unit's RAM macros run on the simulation views that ``syn/macros.py`` writes.
 The generated C++ is compiled without optimization (``GLS_OPT``,
