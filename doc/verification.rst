@@ -2458,10 +2458,10 @@ A unit without a result line counts as failed.
    * - ``dfh_dma``
      - ``dma``
      - 118,309
-     - not built
-     -
-     -
-     - not run
+     - 624 s
+     - 2.5 GB
+     - 108 s
+     - passed
    * - ``dfh_buf``
      - ``gap_lossy_fixed``
      - 117,626
@@ -2497,11 +2497,12 @@ average of about 20 on eight cores. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-The netlists of ``dfh_rcv``, ``dfh_out``, ``dfh_buf`` and ``dfh_gap`` came
-from the units folder of one ``make synth`` run of the RTL at commit 9fa4fa7.
-The Verilator front end, which is single-threaded, took 1,079 s of the
-2,351 s build of ``dfh_rcv``, 2,292 s of 2,667 s for ``dfh_out``, 883 s of
-1,099 s for ``dfh_buf`` and 404 s of 984 s for ``dfh_gap``. The C++ compile
+The netlists of ``dfh_rcv``, ``dfh_out``, ``dfh_buf``, ``dfh_gap`` and
+``dfh_dma`` came from the units folder of one ``make synth`` run of the RTL
+at commit 9fa4fa7. The Verilator front end, which is single-threaded, took
+1,079 s of the 2,351 s build of ``dfh_rcv``, 2,292 s of 2,667 s for
+``dfh_out``, 883 s of 1,099 s for ``dfh_buf``, 404 s of 984 s for
+``dfh_gap`` and 467 s of 624 s for ``dfh_dma``. The C++ compile
 took 1,210 s for ``dfh_rcv``, which was built before ``GLS_OPT`` was added
 and so at ``-O1``, and 312 s for ``dfh_out`` at ``-O0``. The runs are slower
 at ``-O0`` (``gap_lossy_fixed`` took 107 s and 146 s on the ``dfh_gap`` and
@@ -2511,16 +2512,16 @@ build came near 8 GB.
 Each of these runs printed the same log as the RTL run of its test, line for
 line, with the same cycle counts and request times. The request frames that
 the runs of ``gap_lossy_fixed`` wrote are byte for byte those of the RTL run.
-Verilator reports one UNOPTFLAT warning (circular logic) on the ``o_event``
-port of the ``dfh_rcv`` netlist, which was not analysed further.
+Verilator reports one UNOPTFLAT warning (circular logic) in two builds, on
+the ``o_event`` port of the ``dfh_rcv`` netlist and on ``o_axi_wstrb`` of
+``dfh_top`` with the ``dfh_dma`` netlist. Neither was analysed further.
 
 The other six results are from an earlier build, on netlists of
 ``make synth-<unit>`` (``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx``,
 ``dfh_csr``) and of ``make synth`` (``dfh_seq``), built at ``-O1``. Their
 cell counts equal those of the same units in the ``make synth`` run above,
-but the netlists of that run were not tested for these six units.
-``dfh_dma`` was not run on this build, because the builds ahead of it used
-the time available.
+but the netlists of that run were not tested for these six units, because
+the builds of the five new units used the time available.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -175,7 +175,7 @@ Figures from this build. Each names the make target that measured it.
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +138.6 ps, `dfh_out` +169.2 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -316.1 ps and `dfh_rcv` -203.2 ps (see known issues) | `make synth`, `make synth-<unit>` |
 | Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL at the start of this build: -3,124.8 ps worst and -519.5 ns total, in the request builder of `dfh_rcv`, which has been rebuilt since; also `dfh_seq` -316.1 ps and `dfh_gap` -52.6 ps on a path from `dfh_out`. 1,373,176 cells before buffering, 184,786 buffers added, 7.3 GB peak, 322 MB of disk, 3 h 3 min on eight cores at a load average of 15 to 25. The two-core time was not measured | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
-| Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 10 of 11 pass. On the netlists of `make synth` of this RTL: `dfh_rcv` (152,181 cells, 2,351 s build at 3.3 GB, 30 s run), `dfh_out` (194,225 cells, 2,667 s at 3.9 GB, 61 s), `dfh_buf` (117,626 cells, 1,099 s at 2.5 GB, 146 s) and `dfh_gap` (114,951 cells, 984 s at 3.7 GB, 107 s). On an earlier build's netlists: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq`. `dfh_dma` was not run | `make gls-<unit>` |
+| Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass. On the netlists of `make synth` of this RTL: `dfh_rcv` (152,181 cells, 2,351 s build at 3.3 GB, 30 s run), `dfh_out` (194,225 cells, 2,667 s at 3.9 GB, 61 s), `dfh_buf` (117,626 cells, 1,099 s at 2.5 GB, 146 s), `dfh_gap` (114,951 cells, 984 s at 3.7 GB, 107 s) and `dfh_dma` (118,309 cells, 624 s at 2.5 GB, 108 s). On an earlier build's netlists: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq` | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
@@ -240,16 +240,17 @@ Figures from this build. Each names the make target that measured it.
   `dfh_seq`, `dfh_gap`, `dfh_out` and `dfh_rcv` were not laid out. A layout
   takes from two hours up at three router threads and only one runs at a
   time.
-- Netlist tests: the netlist of `dfh_dma` was not run under `dfh_top`,
-  because a build of a netlist above 100,000 cells takes 16 to 45 minutes,
-  much of it in the single-threaded Verilator front end. The six units that passed on
-  an earlier build were not run again on this build's netlists. The
-  whole-block netlist was not started from X in Icarus (`make gls-reset`), for
-  which about 14 GB and an hour were estimated. Verilator gets the platform's
-  sequential cells wrong on gated clocks, so its netlist runs take the
-  stand-ins of `dv/gls/asap7_seq.v`. The properties bound into `dfh_lkp` and
-  `dfh_gap` themselves are left out of those units' netlist runs. The
-  `dfh_seq` replay in Icarus (`make gls-replay`) was not run on this build.
+- Netlist tests: the six units that passed on an earlier build (`dfh_pmu`,
+  `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr`, `dfh_seq`) were not run again on
+  this build's netlists, because a build of a netlist above 100,000 cells
+  takes 10 to 45 minutes, much of it in the single-threaded Verilator front
+  end. The whole-block netlist was not started from X in Icarus (`make
+  gls-reset`), for which about 14 GB and an hour were estimated. Verilator
+  gets the platform's sequential cells wrong on gated clocks, so its netlist
+  runs take the stand-ins of `dv/gls/asap7_seq.v`. The properties bound into
+  `dfh_lkp` and `dfh_gap` themselves are left out of those units' netlist
+  runs. The `dfh_seq` replay in Icarus (`make gls-replay`) was not run on this
+  build.
 - M107 (`dfh_seq_prep`, the high-word candidate one below the view) is
   waived as equivalent by argument: the candidate is only read for a boundary
   of a packet that starts or ends below the frontier, which the decision never
