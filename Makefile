@@ -56,14 +56,40 @@ define need_tool
 	@command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH"; exit 1; }
 endef
 
-# every target runs even when an earlier one fails, and the result is the worst
+# The targets run side by side under the job server of make ci, so that a long single-threaded step
+# such as elab shares the machine with the test runs. Each one runs even when another failed and
+# writes its own log and result line. coverage reads the data of test, and mutants-ci waits for
+# test so that its copies compile from the ccache that the unit builds filled.
+CI_TARGETS = test elab lint formal coverage mutants-ci
+CI_BUILD = $(BUILD)/ci
+.PHONY: $(addprefix ci-,$(CI_TARGETS))
+
 ci:
+	@rm -rf $(CI_BUILD)
+	@$(MAKE) --no-print-directory $(addprefix ci-,$(CI_TARGETS))
 	@failed=""; \
-	for target in lint test coverage elab formal mutants-ci; do \
-	  $(MAKE) -k --no-print-directory $$target || failed="$$failed $$target"; \
+	for target in $(CI_TARGETS); do \
+	  line=$$(cat $(CI_BUILD)/$$target.result 2> /dev/null || echo "FAIL $$target: no result"); \
+	  echo "$$line"; \
+	  [ "$${line%% *}" = PASS ] || failed="$$failed $$target"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
 	echo "ci passed"
+
+ci-coverage ci-mutants-ci: ci-test
+
+# processor time is that of the target's own make and everything it waited for
+$(addprefix ci-,$(CI_TARGETS)): ci-%:
+	@mkdir -p $(CI_BUILD)
+	@echo "$* started"
+	@start=$$(date +%s); rc=0; \
+	$(MAKE) -k --no-print-directory $* > $(CI_BUILD)/$*.log 2>&1 || rc=$$?; \
+	times > $(CI_BUILD)/$*.times; \
+	cpu=$$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($$i, t, /[ms]/); sum += t[1] * 60 + t[2] } \
+	  printf "%.0f", sum }' $(CI_BUILD)/$*.times); \
+	cat $(CI_BUILD)/$*.log; \
+	if [ $$rc -eq 0 ]; then status=PASS; else status=FAIL; fi; \
+	echo "$$status $*: $$(( $$(date +%s) - start )) s, $$cpu s of processor time" | tee $(CI_BUILD)/$*.result
 
 # lint
 
