@@ -23,7 +23,7 @@ yosys -q -l "$out/elab.log" -p "
   write_rtlil $out/$top.il
   techmap -map $slices r:WIDTH>64 r:Y_WIDTH>64 %u
   check -assert
-" || rc=$?
+" > /dev/null 2>&1 || rc=$?
 
 failed=0
 if [ ! -f "$out/$top.il" ] || [ ! -f "$out/stray_latches.txt" ]; then
@@ -48,10 +48,19 @@ if [ "$undriven" -gt 0 ]; then
   failed=1
 fi
 
-if [ $rc -ne 0 ]; then
+if [ $rc -ne 0 ] && ! grep -q '^ERROR' "$out/elab.log"; then
+  echo "elab failed: yosys stopped with exit status $rc and no error message, see $out/elab.log"
+  failed=1
+elif [ $rc -ne 0 ]; then
   echo "elab failed: check found problems, see $out/elab.log"
-  grep -E -A4 'ERROR|Warning: (found logic loop|multiple conflicting|Wire .* is used but has no driver|Drivers conflicting)' \
-    "$out/elab.log" | head -n 40
+  for problem in 'found logic loop' 'multiple conflicting drivers' 'is used but has no driver' \
+    'Drivers conflicting with a constant'; do
+    count=$(grep -c "^Warning: .*$problem" "$out/elab.log" || true)
+    if [ "$count" -gt 0 ]; then
+      echo "  $problem: $count, the first:"
+      grep -m1 -A4 "^Warning: .*$problem" "$out/elab.log"
+    fi
+  done
   failed=1
 fi
 [ $failed -eq 0 ] || exit 1
