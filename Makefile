@@ -66,7 +66,7 @@ CI_BUILD = $(BUILD)/ci
 
 ci:
 	@rm -rf $(CI_BUILD)
-	@$(MAKE) --no-print-directory $(addprefix ci-,$(CI_TARGETS))
+	@$(MAKE) -k --no-print-directory $(addprefix ci-,$(CI_TARGETS)) || true
 	@failed=""; \
 	for target in $(CI_TARGETS); do \
 	  line=$$(cat $(CI_BUILD)/$$target.result 2> /dev/null || echo "FAIL $$target: no result"); \
