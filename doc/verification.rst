@@ -1553,8 +1553,11 @@ formal-NAME`` also reports for one proof alone, is given below.
      - 13 s
 
 The ``gap_rel_queue`` induction takes most of the run, and its last
-induction step alone took 139 s. A proof that fails, times out after 300 s or
-cannot decide (an induction that does not close) fails the target.
+induction step alone took 139 s. A proof fails the target when it fails, when
+it cannot decide (an induction that does not close), when one of its processes
+runs past 300 s of processor time, or when it runs past 900 s of wall time. The
+limit counts processor time because ``make ci`` runs the proofs beside the test
+runs, where a proof gets only part of a core.
 
 The three ``rcv_wheel`` proofs were run again alone with ``make
 formal-NAME`` after the slot heads were split by level, at a load average of
@@ -2274,58 +2277,90 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages that the tests use, ccache among them, and
-runs ``make ci`` with as many jobs as the machine has cores. ``make ci`` runs
-the targets below in turn, each one even when an earlier one failed, and
-fails when any of them fails. Every Verilator build compiles through ccache
-when it is installed, with its cache in ``build/ccache``. The mutant copies
-gain most from it, because most of their generated C++ is that of the unit
-build. The top-level model compiles its evaluation code at ``-O1`` and its
-constructors and initial blocks at ``-O0``, and the unit testbenches compile at
-``-O1``.
+runs ``make ci`` with as many jobs as the machine has cores. ``make ci`` starts
+the targets of the table below side by side under its job server, in the order
+of the table, so that the single-threaded ``elab`` and the short targets run
+beside the top-level suite. ``coverage`` waits for ``test``, whose data it
+reads, and ``mutants-ci`` waits for ``test`` so that its copies compile from the
+cache that the unit builds filled. Each target runs even when another one
+failed. Its output goes to ``build/ci/TARGET.log`` and is printed when the
+target ends, and its result line, with its wall time and processor time, goes
+to ``build/ci/TARGET.result``. ``make ci`` lists the six result lines at the end
+and fails when any of them failed.
+
+Every Verilator build compiles through ccache when it is installed, with its
+cache in ``build/ccache``. The mutant copies gain most from it, because most of
+their generated C++ is that of the unit build. The top-level model compiles its
+evaluation code at ``-O1`` and its constructors and initial blocks at ``-O0``,
+and the unit testbenches compile at ``-O1``.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Contents
-     - Time on two cores
-   * - ``lint``
-     - Verilator ``-Wall`` on the top and on each unit, slang on the top
-     - 1 min
+     - Processor time
    * - ``test``
-     - The eleven unit testbenches with seed 1, each built once, and the 102
+     - The eleven unit testbenches with seed 1, each built once, and the 104
        top-level tests from one build, all with coverage instrumentation
-     - 19 min without coverage, not yet timed with it
-   * - ``coverage``
-     - Lines, branches and cover points of the ``test`` runs
-     - 12 s
+     - 3,847 s
    * - ``elab``
      - Yosys elaboration checks of the whole design
-     - 13 min (772 s on one core in a run of this build, 612 s of it in
-       ``check``)
+     - 415 s
+   * - ``lint``
+     - Verilator ``-Wall`` on the top and on each unit, slang on the top
+     - 48 s
    * - ``formal``
-     - The eight proofs
-     - 30 s
+     - The ten proofs
+     - 104 s, failed (see below)
+   * - ``coverage``
+     - Lines, branches and cover points of the ``test`` runs
+     - 7 s
    * - ``mutants-ci``
-     - Every tenth row of each unit, 24 of the 177 rows
-     - about 12 min (estimated from the row times below)
+     - Every tenth row of each unit, 24 rows of which 22 are live
+     - not finished (see below)
 
-CI aims at half an hour on a machine with two cores. Runs of
-``taskset -c 0,1 bash .ci/run`` in a fresh clone were timed on a shared
-eight-core machine that other work kept loaded at the same time. With 84
-top-level tests the whole run took 26 min 11 s, and with 102 it took
-30 min 49 s. The times above are taken from these runs. A mutant row took between 6 s (``dfh_buf``,
-whose build came mostly from ccache) and 2 min (``dfh_seq``, ``dfh_out`` and
-``dfh_gap``).
+The processor times are the result lines of one run of ``taskset -c 0,1 bash
+.ci/run`` in a fresh clone of this build. Other jobs kept the eight-core machine
+at a load average of 11 to 22, so the run got well under its two cores and its
+wall time is not that of a two-core machine of its own. ``lint``, ``elab``,
+``test`` (all 104 top-level tests and all eleven unit testbenches) and
+``coverage`` passed. ``formal`` failed, because ``gap_rel_queue`` was stopped by
+the wall-clock limit of 300 s that the proofs had then, and the other nine
+proofs passed. Run alone afterwards with the limit on processor time, ``make
+formal-gap_rel_queue`` passed in 135 s of processor time and 512 s of wall time
+on the same loaded machine. The run was stopped at the end of the time given to
+it, after 89 minutes, while ``mutants-ci`` was still running, so the whole of
+CI was not timed.
 
-With coverage, one run of ``taskset -c 0,1 bash .ci/run`` in a fresh clone
-was started at a load average of about 35 and stopped after 36 minutes,
-before it finished. By then ``lint`` had passed, the instrumented top-level
-build had taken 13 minutes, 68 of the 102 top-level tests had run and passed,
-and four unit testbenches were built. The whole run with coverage has not been
-timed, so the 45-minute limit is not yet shown. The measured cost of the
-instrumentation (see Coverage) adds an estimated 10 minutes to the 30 min 49 s
-above, mostly in the top-level build, and no part of CI has been reduced for it.
+An earlier run of ``make ci`` on eight cores took 6,357 s of processor time,
+772 s of it in ``elab``. With ``elab`` at 415 s the whole run comes to about
+6,000 s, which needs at least 50 minutes on a machine with two cores of its
+own, so the 45-minute limit is not met. The top-level build and suite and the
+unit builds make up most of ``test``, and the mutant copies rebuild unit
+testbenches of the same size.
+
+``make elab`` reads the whole design with read_slang into one flat module,
+lowers the processes and keeps the memories whole. It fails on a latch outside
+``dfh_clk_gate``, on a connection to an x constant (read_slang ties an
+undriven net to x) and on every problem that ``check -assert`` reports: a
+combinational loop, a net with more than one driver and a used net without a
+driver. One run reports all of them. Before ``check``, every multiplexer and
+bitwise cell wider than 64 bits is cut into slices of at most 64 bits
+(``scripts/elab_slices.v``), because the loop search of ``check`` takes time in
+the square of a cell's width. Each output bit of a slice has the inputs of the
+same bit of the whole cell, so the search sees the same connections. Without
+the slices, ``check`` took 612 s of the 772 s of processor time of ``make
+elab`` on this design. The slices raise the peak memory of ``make elab`` from
+at least 4.4 GB to 6.7 GB.
+
+The slices were tried on a copy of ``dfh_buf`` with four faults added: a loop
+through an 8,192-bit multiplexer that runs through all 128 of its slices, an
+8,192-bit net driven by both a sliced ``$not`` and a sliced ``$xor``, an
+undriven net and a latch. ``scripts/elab.sh`` with ``dfh_buf`` as its top
+reported all four and failed, and the unchanged ``dfh_buf`` passed. The same
+faulty copy was not run to the end as part of the whole design, because that run
+was stopped by the shared machine running out of memory.
 
 These checks run outside CI:
 

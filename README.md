@@ -102,8 +102,10 @@ top-level test, each testbench built once with line and user coverage and
 assertions on), `coverage` (merges the counts of those same runs and fails a
 unit below 90% of lines or branches, an exclusion without a reason or a missed
 cover point of the test plan), `elab`, `formal` and `mutants-ci` (every tenth
-row of each unit's mutant table). The targets below run outside CI, because
-each takes from half an hour to several hours or needs the OpenROAD flow.
+row of each unit's mutant table). The six targets run side by side under the
+job server of `make ci`, each with its own log and result line in `build/ci/`.
+The targets below run outside CI, because each takes from half an hour to
+several hours or needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
@@ -179,7 +181,7 @@ Figures from this build. Each names the make target that measured it.
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met, not measured in full: a run of this build pinned to two cores, beside other jobs on the other six, had passed lint, test, coverage and elab after 56 minutes when it was cut off | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met. A run pinned to two cores of a shared machine at a load average of 11 to 22 passed `lint`, `test`, `coverage` and `elab` in 48, 3,847, 7 and 415 s of processor time and was stopped after 89 minutes in `mutants-ci`. `formal` failed there on its wall-clock limit, which now counts processor time. The whole run comes to about 6,000 s of processor time, at least 50 minutes on two cores | `.ci/run` |
 
 ## Known issues
 
@@ -303,6 +305,6 @@ Figures from this build. Each names the make target that measured it.
   states within the five-minute limit (`model/README.rst`).
 - The RAM macro views are scaled from the platform's fakeregfile views, not
   taken from a real memory compiler.
-- `.ci/run` on two cores takes more than 45 minutes on this build (see the
-  results table). The instrumented top-level suite takes most of it, and the
-  `check` pass of `make elab` alone takes about ten minutes of one core.
+- `.ci/run` on two cores needs more than 45 minutes on this build (see the
+  results table). The instrumented top-level build and suite and the unit
+  testbench builds take most of it.
