@@ -2318,27 +2318,25 @@ and the unit testbenches compile at ``-O1``.
      - 7 s
    * - ``mutants-ci``
      - Every tenth row of each unit, 24 rows of which 22 are live
-     - not finished (see below)
+     - 1,651 s
 
 The processor times are the result lines of one run of ``taskset -c 0,1 bash
 .ci/run`` in a fresh clone of this build. Other jobs kept the eight-core machine
 at a load average of 11 to 22, so the run got well under its two cores and its
 wall time is not that of a two-core machine of its own. ``lint``, ``elab``,
 ``test`` (all 104 top-level tests and all eleven unit testbenches) and
-``coverage`` passed. ``formal`` failed, because ``gap_rel_queue`` was stopped by
-the wall-clock limit of 300 s that the proofs had then, and the other nine
-proofs passed. Run alone afterwards with the limit on processor time, ``make
+``coverage`` passed, and ``mutants-ci`` killed all 22 live rows of its sample.
+``formal`` failed, because ``gap_rel_queue`` was stopped by the wall-clock
+limit of 300 s that the proofs had then, and the other nine proofs passed. Run
+alone afterwards with the limit on processor time, ``make
 formal-gap_rel_queue`` passed in 135 s of processor time and 512 s of wall time
-on the same loaded machine. The run was stopped at the end of the time given to
-it, after 89 minutes, while ``mutants-ci`` was still running, so the whole of
-CI was not timed.
+on the same loaded machine. The whole run took 91 min 25 s of wall time and
+6,076 s of processor time, the package installation included.
 
 An earlier run of ``make ci`` on eight cores took 6,357 s of processor time,
-772 s of it in ``elab``. With ``elab`` at 415 s the whole run comes to about
-6,000 s, which needs at least 50 minutes on a machine with two cores of its
-own, so the 45-minute limit is not met. The top-level build and suite and the
-unit builds make up most of ``test``, and the mutant copies rebuild unit
-testbenches of the same size.
+772 s of it in ``elab``. At 6,076 s, a machine with two cores of its own needs
+at least 51 minutes, so the 45-minute limit is not met. ``test`` takes most of
+it, in the instrumented top-level build and suite and the unit builds.
 
 ``make elab`` reads the whole design with read_slang into one flat module,
 lowers the processes and keeps the memories whole. It fails on a latch outside

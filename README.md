@@ -181,7 +181,7 @@ Figures from this build. Each names the make target that measured it.
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met. A run pinned to two cores of a shared machine at a load average of 11 to 22 passed `lint`, `test`, `coverage` and `elab` in 48, 3,847, 7 and 415 s of processor time and was stopped after 89 minutes in `mutants-ci`. `formal` failed there on its wall-clock limit, which now counts processor time. The whole run comes to about 6,000 s of processor time, at least 50 minutes on two cores | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met. Pinned to two cores of a shared machine at a load average of 11 to 22, one run took 91 min 25 s and 6,076 s of processor time (`test` 3,847 s, `mutants-ci` 1,651 s, `elab` 415 s, `formal` 104 s, `lint` 48 s, `coverage` 7 s), at least 51 minutes on two cores of its own. `formal` failed there on its wall-clock limit, which now counts processor time, and every other target passed | `.ci/run` |
 
 ## Known issues
 
