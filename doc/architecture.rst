@@ -1129,36 +1129,33 @@ wheel nor the builder changed with the register, and their worst paths had
      - no RAM
      - no RAM
 
-``make synth`` times the whole block as one netlist in the same flow. Its last
-run was made on the RTL before three changes of this build: the output copy of
-the ``dfh_seq`` decision a stage later, the input register of the ``dfh_rcv``
-update port, and the direct-busy flags of ``dfh_out`` on flops of their own.
-It gave 1,338,520 cells before buffering, 181,618 buffers added by
-``repair_design``, -316.1 ps of worst and -357.5 ns of total negative slack.
+``make synth`` times the whole block of this build as one netlist in the same
+flow. It gives 1,338,251 cells before buffering, 180,519 buffers added by
+``repair_design``, -43.8 ps of worst and -354.8 ps of total negative slack.
 Each unit's row below is taken in place, with its neighbours instead of port
 delays, so a path between units counts for the unit that holds its endpoint.
 
-Two units fail in that run, and both failures are paths that the later changes
-remove. The ten worst paths all run in ``dfh_seq`` from the registered output
-outcome (``out_outcome_r``) into the write stage (-316.1 ps to -214.5 ps),
-which ``make synth-seq`` now gives at +371.8 ps or better. The failing path
-into ``dfh_gap`` (-84.8 ps) started at the registered leave
-(``leave_channel_r``) in the per-channel counts of ``dfh_out``, decoded the
-channel and stepped its direct-busy flag on the way to ``o_direct_busy``. In
-``dfh_gap`` it went on through the 512-to-1 select of the candidate's flag,
-the issue decision and the pop into the fetch and wake flags of the release
-queues. In ``dfh_gap`` alone the 520 ps input delay hides it, because the logic
-in ``dfh_out`` took longer than that. The direct-busy flags now take each
-arrival and leave in its own cycle (see Gap path), so the port leaves the
-flops without logic and the path keeps only its ``dfh_gap`` part.
+Only ``dfh_seq`` fails, on the same paths as alone: the ten worst paths run
+from the stage-5 delivery entry into ``o_cnt`` (-43.8 ps to -27.7 ps, 44
+levels) and through the decision loop into the row flops (-30.3 ps to
+-18.2 ps). Every path between units passes. The run before the last changes
+to ``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` gave -316.1 ps in the earlier write
+stage of ``dfh_seq`` and -84.8 ps on a path into ``dfh_gap``, which started at
+the registered leave (``leave_channel_r``) in the per-channel counts of
+``dfh_out``, decoded the channel and stepped its direct-busy flag on the way
+to ``o_direct_busy``. In ``dfh_gap`` alone the 520 ps input delay hid it. The
+direct-busy flags now take each arrival and leave in its own cycle (see Gap
+path), so the port leaves the flops without logic.
 
 Every clock-gate enable of the block has +981.5 ps, and the worst output port
-+1,503.5 ps. The synthesis of the units took 79 minutes and the timing of the
-block 36 minutes (7.2 GB at its peak), on eight cores at a load average of
-about 20, with two units side by side. The units took about 4,400 s of
-processor time and the timing about 2,000 s in one thread, so on two cores the
-run would take at least 70 minutes against the 60 of the target. It was not
-measured there.
++1,503.5 ps. A run from no netlists took 79 minutes for the units and 36
+minutes for the timing of the block (7.2 GB at its peak), on eight cores at a
+load average of about 20 with two units side by side. The units took about
+4,400 s of processor time and the timing about 2,000 s in one thread, so on
+two cores the run would take at least 70 minutes against the 60 of the
+target. It was not measured there. The run of this build resynthesized
+``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` and kept the other netlists, and took
+76 minutes with 28 minutes of timing.
 
 .. list-table::
    :header-rows: 1
@@ -1179,34 +1176,34 @@ measured there.
      - +1,360.7
      - ``u_engine.head_r`` to ``u_engine.vertex_r``
    * - ``u_hdr``
-     - +1,610.9
-     - +1,543.8
+     - +1,608.7
+     - +1,541.6
      - +1,669.6
      - ``u_csr`` table bridge to ``s1_r``
    * - ``u_seq``
-     - -316.1
-     - +1,892.1
-     - +612.5
-     - ``out_outcome_r`` to ``u_write.gap_r``
+     - -43.8
+     - +1,893.1
+     - +314.1
+     - ``u_write.dlv`` to ``o_cnt``
    * - ``u_gap``
-     - -84.8
-     - +41.7
+     - +109.8
+     - +357.7
      - +461.1
-     - ``u_out`` ``u_track.leave_channel_r`` to a wake flag of ``u_rel.u_queue``
+     - ``u_seq`` ``take_outcome_r`` to the record tag read
    * - ``u_buf``
-     - +39.4
+     - +138.7
      - +1,094.1
      - +1,724.7
      - ``u_seq`` ``take_outcome_r`` to ``u_alloc`` list count
    * - ``u_rcv``
-     - +217.4
-     - +184.5
-     - +711.3
-     - ``u_build.max_count_r`` to ``u_build.limit_r``
+     - +148.8
+     - +172.9
+     - +761.1
+     - ``u_wheel.u_update.o_record`` to ``u_wheel.u_lists.prev_r``
    * - ``u_out``
-     - +146.1
-     - +665.3
-     - +812.6
+     - +63.0
+     - +653.1
+     - +681.8
      - ``u_buf`` ``u_deq.rel_rd_r`` to ``u_relrow.slot_r``
    * - ``u_dma``
      - +437.9
@@ -1215,16 +1212,16 @@ measured there.
      - ``u_admit.d_ring_r`` to ``u_admit.reserved_r``
    * - ``u_csr``
      - +378.6
-     - +1,820.0
+     - +1,867.2
      - +378.6
      - channel-counter row read to ``p2_row``
    * - ``u_pmu``
-     - +426.8
+     - +502.6
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to a unit enable
    * - top glue
-     - +697.0
+     - +783.4
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``

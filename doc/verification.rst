@@ -2433,40 +2433,34 @@ and the unit testbenches compile at ``-O1``.
    * - ``test``
      - The eleven unit testbenches with seed 1, each built once, and the 104
        top-level tests from one build, all with coverage instrumentation
-     - 3,847 s
+     - 3,667 s
    * - ``elab``
      - Yosys elaboration checks of the whole design
-     - 415 s
+     - 342 s
    * - ``lint``
      - Verilator ``-Wall`` on the top and on each unit, slang on the top
-     - 48 s
+     - 57 s
    * - ``formal``
      - The nine proofs
-     - 104 s, failed (see below)
+     - 340 s
    * - ``coverage``
      - Lines, branches and cover points of the ``test`` runs
-     - 7 s
+     - 6 s
    * - ``mutants-ci``
      - Every tenth row of each unit, 24 rows of which 22 are live
-     - 1,651 s
+     - 1,249 s
 
 The processor times are the result lines of one run of ``taskset -c 0,1 bash
-.ci/run`` in a fresh clone of this build. Other jobs kept the eight-core machine
-at a load average of 11 to 22, so the run got well under its two cores and its
-wall time is not that of a two-core machine of its own. ``lint``, ``elab``,
-``test`` (all 104 top-level tests and all eleven unit testbenches) and
-``coverage`` passed, and ``mutants-ci`` killed all 22 live rows of its sample.
-``formal`` failed, because ``gap_rel_queue`` was stopped by the wall-clock
-limit of 300 s that the proofs had then, and the other nine proofs passed. Run
-alone afterwards with the limit on processor time, ``make
-formal-gap_rel_queue`` passed in 135 s of processor time and 512 s of wall time
-on the same loaded machine. The whole run took 91 min 25 s of wall time and
-6,076 s of processor time, the package installation included.
-
-An earlier run of ``make ci`` on eight cores took 6,357 s of processor time,
-772 s of it in ``elab``. At 6,076 s, a machine with two cores of its own needs
-at least 51 minutes, so the 45-minute limit is not met. ``test`` takes most of
-it, in the instrumented top-level build and suite and the unit builds.
+.ci/run`` in a fresh clone of this build, with ``HOME`` empty, while a
+whole-block synthesis ran on the other six cores of the machine. Every target
+passed: the 104 top-level tests and the eleven unit testbenches, coverage,
+elab, the nine proofs and all 22 live rows of the mutant sample. The run took
+48 min 29 s of wall time and 5,667 s of processor time, the package
+installation included, so even a machine with two cores of its own needs more
+than 45 minutes. ``test`` takes most of it, in the instrumented top-level
+build and suite and the unit builds. An earlier run at a load average of 11
+to 22 took 91 min 25 s, and ``formal`` failed there because ``gap_rel_queue``
+was stopped by the wall-clock limit of 300 s that the proofs had then.
 
 ``make elab`` reads the whole design with read_slang into one flat module,
 lowers the processes and keeps the memories whole. It fails on a latch outside

@@ -175,13 +175,13 @@ Figures from this build. Each names the make target that measured it.
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists, timer-wheel single expiry and no expiry before the deadline | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 153,953, not met after two attempts (187,142 at the start of this build, before the timer-wheel lists took one write port per changed link, and 152,181 before its update port was registered) | `make synth-out`, `make synth-rcv` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
-| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met. On the RTL before the last changes to `dfh_seq`, `dfh_rcv` and `dfh_out`: -316.1 ps worst and -357.5 ns total, in the `dfh_seq` write-stage paths since moved, and -84.8 ps into `dfh_gap` on a path from `dfh_out` whose port (`o_direct_busy`) now comes straight from flops; every other unit passes in place. 1,338,520 cells before buffering, 181,618 buffers added, 7.2 GB peak, 307 MB of disk, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20. Not measured on two cores | `make synth` |
+| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met: -43.8 ps worst and -354.8 ps total, only in the `dfh_seq` paths that fail alone; every other unit and every path between units passes in place (`dfh_out` +63.0 ps lowest). 1,338,251 cells before buffering, 180,519 buffers added, 7.2 GB peak. From no netlists, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20; not measured on two cores | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` and `dfh_dma_admit` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass. On the netlists of `make synth` of the RTL before the last changes to `dfh_rcv` and `dfh_out`: `dfh_rcv` (152,181 cells, 2,351 s build at 3.3 GB, 30 s run), `dfh_out` (194,225 cells, 2,667 s at 3.9 GB, 61 s), `dfh_buf` (117,626 cells, 1,099 s at 2.5 GB, 146 s), `dfh_gap` (114,951 cells, 984 s at 3.7 GB, 107 s) and `dfh_dma` (118,309 cells, 624 s at 2.5 GB, 108 s). `dfh_seq` on its netlist of `make synth-seq` of this RTL (116,899 cells). On an earlier build's netlists: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr` | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met. Pinned to two cores of a shared machine at a load average of 11 to 22, one run took 91 min 25 s and 6,076 s of processor time (`test` 3,847 s, `mutants-ci` 1,651 s, `elab` 415 s, `formal` 104 s, `lint` 48 s, `coverage` 7 s), at least 51 minutes on two cores of its own. `formal` failed there on its wall-clock limit, which now counts processor time, and every other target passed | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met: 48 min 29 s and 5,667 s of processor time, with a whole-block synthesis on the other six cores of the machine; every target passed (`test` 3,667 s of processor time, `mutants-ci` 1,249 s, `elab` 342 s, `formal` 340 s, `lint` 57 s, `coverage` 6 s). An earlier run at a load average of 11 to 22 took 91 min 25 s | `.ci/run` |
 
 ## Known issues
 
@@ -211,16 +211,10 @@ Figures from this build. Each names the make target that measured it.
   port was larger still, because the 512-to-1 reads cost more than the
   adders. The counts stay in flops because three updates can meet in one
   cycle.
-- The whole block fails timing (`make synth`): -316.1 ps worst and
-  -357.5 ns total, on the RTL before the last changes to `dfh_seq`,
-  `dfh_rcv` and `dfh_out`. Its failing paths are the `dfh_seq` write-stage
-  paths that the later output stage removed and a path from the channel
-  counts of `dfh_out` (`leave_channel_r`) into the release queues of
-  `dfh_gap` (-84.8 ps), which the unit alone does not show. `o_direct_busy`
-  has since moved onto flops of its own at no cost in cycles, so that path
-  now starts at a flop with no logic before the port. The block has not been
-  timed again with these changes. The run was not measured on two cores,
-  where it would take at least 70 minutes.
+- The whole block fails timing (`make synth`) by -43.8 ps worst and
+  -354.8 ps total, only on the `dfh_seq` paths it also fails alone. Every
+  path between units passes. The run was not measured on two cores, where
+  it would take at least 70 minutes from no netlists.
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts. A target for `&nf` and
   the sizing commands was not tried.
