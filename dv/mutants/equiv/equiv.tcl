@@ -23,12 +23,19 @@ foreach side {gold gate} {
   yosys design -stash $side
 }
 
-# registers matched by name
+# wires matched by name
 yosys design -reset
 yosys design -copy-from gold -as gold gold
 yosys design -copy-from gate -as gate gate
 yosys equiv_make gold gate equiv
 yosys hierarchy -top equiv
+
+# Cells of the two copies that read the same signals are merged first, and equivalence cells
+# that drive nothing are removed, so the SAT calls cover only the logic that the fault changed.
+# equiv_struct is not used, because its merges assume that every equivalence cell holds, and
+# with it rows that their tests kill were proved.
+yosys opt_merge
+yosys opt_clean
 yosys equiv_simple
 yosys equiv_induct
 yosys equiv_status -assert
