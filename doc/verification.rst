@@ -2049,8 +2049,10 @@ the line, from the operators that apply to its right-hand side:
 The table is committed before any run. A row leaves only when it does not
 build or its line is gone, and it then stays in the table as dropped
 (``scripts/mutants.py prune`` marks the rows whose line is gone). Later draws
-only add rows. Rows are drawn in proportion to each unit's size, with at
-least eight per unit.
+only add rows. A row that is dropped while it survives comes back as a new row
+at the end of the table, with the same fault on the line that now does its job
+and a note that names the dropped row. Rows are drawn in proportion to each
+unit's size, with at least eight per unit.
 
 Each row is applied to a copy of the repository under ``build/mutants/ID``,
 never to the working tree, and its unit test runs there with the row's seed.
@@ -2077,8 +2079,10 @@ never to the working tree, and its unit test runs there with the row's seed.
        fails.
 
 A survivor is killed by a new or stronger test, proved equivalent, or waived
-as equivalent with the argument in the row's note. At most 5% of the rows that
-are not dropped may be waived, and the run fails past that.
+as equivalent with the argument in the row's note. At most two rows may be
+waived. The check in ``scripts/mutants.py run`` still fails only past 5% of the
+rows that are not dropped (eight rows at this table size), so the limit of two
+is not enforced by the run.
 
 The equivalence proof runs in Yosys on the module that contains the row's
 line, named by its file, read twice from the RTL rows of the unit's ``tb.f``:
@@ -2087,38 +2091,116 @@ once as it is, and once with the row applied to a copy of the file under
 are flattened into it, except the ``dfh_ram_*`` and ``dfh_clk_gate`` wrappers,
 which are cut alike on both sides. Their inputs become outputs that must
 match, and their outputs become inputs that both copies share. Other memories
-are mapped to flops. Registers are matched by name, and ``equiv_make``,
-``equiv_simple``, ``equiv_induct`` and ``equiv_status -assert``
-(``dv/mutants/equiv/equiv.tcl``) must leave no unproven bit. The proof
-therefore holds for two copies that start in the same state. A proof that
-fails, or that is not decided within 1,800 s, leaves the row a survivor.
+are mapped to flops. ``equiv_make`` matches the registers and other named
+signals of the two copies by name. ``opt_merge`` then merges the cells of the
+two copies that read the same signals, and ``opt_clean`` removes the
+equivalence cells that drive nothing, so that ``equiv_simple`` and
+``equiv_induct`` make SAT calls only for the logic that the fault changed.
+``equiv_status -assert`` (``dv/mutants/equiv/equiv.tcl``) must leave no
+unproven bit. The proof therefore holds for two copies that start in the same
+state. A proof that fails, or that is not decided within 1,800 s, leaves the
+row a survivor. ``equiv_struct`` is not used, because its merges take every
+equivalence cell as already proved. A copy of the script with ``equiv_struct
+-icells`` in place of ``opt_merge`` proved M107, M108 and M112, which are not
+equivalent in their module.
 
 ``scripts/mutants.py run`` tries the proof on every row that survives its
 test. ``make mutants-equiv`` proves every row marked equivalent again and
 turns a row whose proof fails back into a survivor, and ``scripts/mutants.py
 prove`` followed by row numbers proves those rows. Because only the module is
 compared, a mutant whose difference reaches the module's outputs but is hidden
-by the rest of the unit cannot be proved this way. The same script fails on
-two rows that are not equivalent: on M107, which changes one candidate bound
-inside ``dfh_seq_prep``, with 224 unproven bits of that bound, and on M144,
-which changes the append count that ``dfh_gap_cmd`` writes into its queue RAM,
-with 30 unproven bits of the RAM's write data and of ``o_wake_appends``. The
-second failure also shows that a difference at the inputs of a cut RAM is
-found.
+by the rest of the unit cannot be proved this way. The script fails, as it
+must, on rows of the same modules that are not equivalent:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module
+     - Unproven bits
+   * - M039
+     - ``dfh_gap_cmd``
+     - 261, among them ``move_run``, ``seg_wr_data`` and ``o_link_wr_data``
+   * - M136
+     - ``dfh_gap_cmd``
+     - 1, ``first_cycle``
+   * - M138
+     - ``dfh_gap_cmd``
+     - 8, ``pend_valid_nxt``
+   * - M145
+     - ``dfh_gap_cmd``
+     - 1, ``seg_wr``
+   * - M183
+     - ``dfh_gap_cmd``
+     - 1, ``o_node_take``
+   * - M086
+     - ``dfh_seq_prep``
+     - 1, ``match_d_r``
+   * - M107
+     - ``dfh_seq_prep``
+     - 32, ``cand_frontier``
+   * - M108
+     - ``dfh_seq_prep``
+     - 32, ``cand_frontier``
+   * - M112
+     - ``dfh_seq_prep``
+     - 1, ``o_prep``
+
+M107, M108 and M183 were run by ``scripts/mutants.py prove``, the others by
+the same script with the same file lists from a separate driver. They failed
+after 4.5 s (M107) to 170.5 s (M039) of processor time.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
 runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 184 rows. On the RTL of this build 161 of them are live:
-157 killed, three proved equivalent, one waived and no survivor. The other
+The table holds 185 rows. On the RTL of this build 162 of them are live:
+158 killed, three proved equivalent, one waived and no survivor. The other
 23 are dropped because their lines are gone. Three of them were dropped in
 this build: M137 and M144, whose lines the single place for moving a run onto
 the release queue in ``dfh_gap_cmd`` removed, and M182, whose line the
 carry-save request checksums of ``dfh_rcv_build`` removed. No rows were drawn
-in their place, because ``dfh_gap`` and ``dfh_rcv`` keep ten and fifteen live
-rows.
+in their place, because ``dfh_gap`` and ``dfh_rcv`` keep eleven and fifteen
+live rows.
+
+In the history of the table no row was ever removed, redrawn or rewritten.
+The file, line, old text, new text, class and test of every row are as drawn,
+and only the status and note columns have changed. Two rows were dropped while they
+survived:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - State when dropped
+     - Where its line went
+   * - M146
+     - Survived, not analysed
+     - The discard queue's anchor moved from ``dfh_gap_rel`` into
+       ``dfh_gap_rel_queue`` with the release queues. The row comes back as
+       M185, with the same ``+`` to ``-`` fault on the line that now resets
+       that anchor (``ANCHOR_FIRST + NODE_W'(DISCARD)``).
+   * - M035
+     - Waived as equivalent
+     - Not brought back. The rewritten ``dfh_rcv_build`` places the count
+       field one 16-byte beat at a time, through ``rotate`` and ``window``,
+       and no line bounds the count offset against ``TEMPLATE_BYTES`` any
+       more. A count byte past byte 63 falls into beat 4, which a frame of four
+       beats never reaches.
+
+M185 is killed right after reset by ``a_discard_anchor``, one of the
+release-queue properties that are bound into the ``dfh_gap`` testbench. The testbench's own
+checks do not see the fault. After a reset the first append to the discard
+queue installs the head straight from the command side, and the first discard
+pop overwrites the anchor, so its reset value is never read. A copy of the
+mutant with ``a_discard_anchor`` and ``a_discard_head`` removed passed
+``make test-gap SEEDS=2``, in which the testbench checked 6,236 discarded
+packets against its model.
+
+Three rows that were killed when last run were dropped although their old
+text now stands in another file: M016 (in ``dfh_seq_result``), M140 and M141
+(in ``dfh_gap_rel_queue``). They stay dropped.
 
 ``make mutants`` was not run in full on this build. The runs below were made
 on its RTL, two rows at a time, on the shared eight-core machine at a load
@@ -2154,14 +2236,20 @@ average of about 20.
        side by side
      - 23 killed. M041 and M143 passed their test and were proved
        equivalent again. M137, M144 and M182 dropped.
+   * - ``scripts/mutants.py run`` with row numbers, one row at a time, at a
+       load average of about 12
+     - M185, which brings back M146, and M107
+     - 5 min each
+     - M185 killed. M107 passed its test, its module proof failed, and it
+       stays waived.
 
 ``make mutants`` was stopped so that the rows of ``dfh_gap`` and ``dfh_rcv``
 could run in the time that was left, because ``dfh_gap_cmd``,
 ``dfh_rcv_build`` and ``dfh_rcv_wheel_lists`` changed after the previous build
 had run those rows. At the pace of these runs, about 1.5 minutes of wall time
-a row, a full run of the 161 live rows would take about four hours.
+a row, a full run of the 162 live rows would take about four hours.
 
-The 97 live rows that these runs did not reach keep the results of earlier
+The 96 live rows that these runs did not reach keep the results of earlier
 runs. The previous build ran those of ``dfh_seq``, ``dfh_out``, ``dfh_dma``,
 ``dfh_buf`` and ``dfh_pmu`` on its RTL, which for these units is the RTL of
 this build. The rows of ``dfh_lkp`` and ``dfh_hdr`` last ran after the last
@@ -2181,7 +2269,7 @@ to hold on this build.
    * - ``dfh_hdr``
      - M061 to M064
    * - ``dfh_seq``
-     - M081 to M093, M095 to M102, M107, M112 and M178 to M180
+     - M081 to M093, M095 to M102, M112 and M178 to M180
    * - ``dfh_out``
      - M119 to M132
    * - ``dfh_dma``
@@ -2236,8 +2324,8 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 0
      - 7
    * - ``dfh_gap``
-     - 16
-     - 8
+     - 17
+     - 9
      - 2
      - 0
      - 0
@@ -2285,8 +2373,8 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 0
      - 4
    * - All units
-     - 184
-     - 157
+     - 185
+     - 158
      - 3
      - 1
      - 0
@@ -2362,31 +2450,35 @@ both forms select ``WATERMARK_CAP``.
 
    * - Row
      - Module
-     - Matched bits proved
-     - Proof time
+     - Matched bits
+     - Bits left after merging, all proved
+     - Processor time
    * - M041
      - ``dfh_gap_cmd``
      - 21,825
-     - 588 s
+     - 10,338
+     - 4.1 s
    * - M143
      - ``dfh_gap_cmd``
      - 21,825
-     - 585 s
+     - 10,338
+     - 4.0 s
    * - M180
      - ``dfh_seq_prep``
      - 18,600
-     - 369 s
+     - 6,129
+     - 5.0 s
 
-The proofs of M041 and M143 were run on the RTL of this build by
-``scripts/mutants.py run``, which calls the same proof as ``make
-mutants-equiv``, both at once on the shared eight-core machine at a load
-average of about 14. The proof of M180 was run by ``scripts/mutants.py prove``
-in the previous build, at a load average of about 25, on ``dfh_seq_prep`` as it
-is in this build. Nearly all of the time goes into ``equiv_simple``, which
-makes one SAT call for each matched bit.
+Each proof was run on the RTL of this build by ``scripts/mutants.py prove``
+with its row number, at a load average of about 12 on the shared eight-core
+machine. The times are those of the whole command. ``scripts/mutants.py prove
+M041 M143 M180`` then took 10.6 s of processor time and 12.9 s of wall time
+for the three, and ``make mutants-equiv`` 10.7 s and 10.1 s. Without the
+merge step the proof of M041 took 337 s of processor time and 472 s of wall
+time on this RTL, nearly all of it in ``equiv_simple``, which then made one SAT
+call for each matched bit.
 
-M107 is waived as equivalent. It is the only waived row, within the eight
-that 5% of the live rows allow. It changes
+M107 is waived as equivalent. It is the only waived row. It changes
 ``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the frontier
 that the packet one stage ahead met, and it survives the case added for it, in
 which 4-byte packets start one high word below the frontier and a packet of
@@ -2397,8 +2489,10 @@ packet whose first sequence resolves to ``HI_DEC`` lies behind the frontier,
 so it is above no bound and opens, splits or extends nothing, and a packet
 whose end resolves to ``HI_DEC`` is a duplicate. The decision therefore never
 takes a bound from such a sequence. The module proof fails for M107, as it
-must, because the candidate differs at the outputs of ``dfh_seq_prep``. A
-proof over the whole of ``dfh_seq`` was not run. A Yosys SAT check that
+must, because the candidate differs at the outputs of ``dfh_seq_prep``. The
+same script run over the whole of ``dfh_seq`` stopped on a failed allocation
+at the 3.5 GB address-space limit it was run under, before the proof began. A
+Yosys SAT check that
 ``dfh_seq_decide`` never returns such a bound, with all of its inputs free,
 grew to 15 million variables and was stopped by the machine after about
 20 minutes without a result.
