@@ -2155,14 +2155,15 @@ runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
 moves an earlier row into or out of the sample.
 
-The table holds 185 rows. On the RTL of this build 162 of them are live:
-158 killed, three proved equivalent, one waived and no survivor. The other
-23 are dropped because their lines are gone. Three of them were dropped in
+The table holds 185 rows. On the RTL of this build 160 of them are live:
+156 killed, three proved equivalent, one waived and no survivor. The other
+25 are dropped because their lines are gone. Five of them were dropped in
 this build: M137 and M144, whose lines the single place for moving a run onto
-the release queue in ``dfh_gap_cmd`` removed, and M182, whose line the
-carry-save request checksums of ``dfh_rcv_build`` removed. No rows were drawn
-in their place, because ``dfh_gap`` and ``dfh_rcv`` keep eleven and fifteen
-live rows.
+the release queue in ``dfh_gap_cmd`` removed, M182, whose line the
+carry-save request checksums of ``dfh_rcv_build`` removed, and M117 and M118,
+whose lines in ``dfh_seq_view`` now read ``prep``, a local copy of
+``i_prep``. No rows were drawn in their place, because ``dfh_seq``,
+``dfh_gap`` and ``dfh_rcv`` keep 37, eleven and fifteen live rows.
 
 In the history of the table no row was ever removed, redrawn or rewritten.
 The file, line, old text, new text, class and test of every row are as drawn,
@@ -2200,7 +2201,9 @@ packets against its model.
 
 Three rows that were killed when last run were dropped although their old
 text now stands in another file: M016 (in ``dfh_seq_result``), M140 and M141
-(in ``dfh_gap_rel_queue``). They stay dropped.
+(in ``dfh_gap_rel_queue``). M117 and M118 were also killed when last run, and
+their logic stays in ``dfh_seq_view`` with ``prep`` in place of ``i_prep``.
+These five rows stay dropped.
 
 ``make mutants`` was not run in full on this build. The runs below were made
 on its RTL, two rows at a time, on the shared eight-core machine at a load
@@ -2238,16 +2241,16 @@ average of about 20.
        equivalent again. M137, M144 and M182 dropped.
    * - ``scripts/mutants.py run`` with row numbers, one row at a time, at a
        load average of about 12
-     - M185, which brings back M146, and M107
-     - 5 min each
+     - M185, which brings back M146, M107, and M117 and M118
+     - 5 min each for M185 and M107
      - M185 killed. M107 passed its test, its module proof failed, and it
-       stays waived.
+       stays waived. M117 and M118 dropped, because their lines are gone.
 
 ``make mutants`` was stopped so that the rows of ``dfh_gap`` and ``dfh_rcv``
 could run in the time that was left, because ``dfh_gap_cmd``,
 ``dfh_rcv_build`` and ``dfh_rcv_wheel_lists`` changed after the previous build
 had run those rows. At the pace of these runs, about 1.5 minutes of wall time
-a row, a full run of the 162 live rows would take about four hours.
+a row, a full run of the 160 live rows would take about four hours.
 
 The 96 live rows that these runs did not reach keep the results of earlier
 runs. The previous build ran those of ``dfh_seq``, ``dfh_out``, ``dfh_dma``,
@@ -2318,11 +2321,11 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 0
    * - ``dfh_seq``
      - 46
-     - 37
+     - 35
      - 1
      - 1
      - 0
-     - 7
+     - 9
    * - ``dfh_gap``
      - 17
      - 9
@@ -2374,11 +2377,11 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 4
    * - All units
      - 185
-     - 158
+     - 156
      - 3
      - 1
      - 0
-     - 23
+     - 25
 
 Two rows of ``dfh_dma`` survived their first run and are killed by cases
 added for them. In the flush-bound case the ring after the full ring is left
