@@ -2150,6 +2150,37 @@ M107, M108 and M183 were run by ``scripts/mutants.py prove``, the others by
 the same script with the same file lists from a separate driver. They failed
 after 4.5 s (M107) to 170.5 s (M039) of processor time.
 
+The same driver ran the script on two killed rows of every file in the table,
+83 rows, one at a time under a 3 GB address-space limit and a 150 s time
+limit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rows
+   * - Failed with unproven bits
+     - 63
+   * - Stopped on a failed allocation at the memory limit (``dfh_hdr``,
+       ``dfh_hdr_extract``, ``dfh_dma``, ``dfh_seq_event``, ``dfh_out``,
+       ``dfh_gap``, ``dfh_gap_rel_queue``)
+     - 11
+   * - Not decided within 150 s (``dfh_seq_decide``, ``dfh_out_track``,
+       ``dfh_rcv_build``)
+     - 4
+   * - Not run, because the row's file is a package (M040, M085, M154)
+     - 3
+   * - Not run, because the line is gone (M117)
+     - 1
+   * - Proved equivalent (M123)
+     - 1
+
+M123 swaps the arms that select ``source_last`` in ``dfh_out_rows``, a signal
+that only ``a_last_matches`` reads, under ```ifndef SYNTHESIS``. The module
+that the proof reads is therefore unchanged, and the script before the merge
+step proved it as well, in 189 s of processor time. The row is killed by that
+assertion.
+
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
 runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
 over all the unit's rows, dropped ones included, so that a later draw never
@@ -2167,8 +2198,8 @@ whose lines in ``dfh_seq_view`` now read ``prep``, a local copy of
 
 In the history of the table no row was ever removed, redrawn or rewritten.
 The file, line, old text, new text, class and test of every row are as drawn,
-and only the status and note columns have changed. Two rows were dropped while they
-survived:
+and only the status and note columns have changed. Two rows were dropped
+while they survived:
 
 .. list-table::
    :header-rows: 1
