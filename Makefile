@@ -47,7 +47,7 @@ export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-ci mutants-equiv
+.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-ci mutants-equiv mutants-m107
 .PHONY: synth power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
 .PHONY: $(addprefix synth-,$(UNITS))
@@ -239,6 +239,41 @@ mutants-equiv:
 	$(call need_tool,python3)
 	$(call need_tool,$(YOSYS))
 	@python3 scripts/mutants.py prove --jobs $(MUTANT_JOBS)
+
+# M107 over the whole of dfh_seq, the original beside a faulted copy, with the decisions cut
+# and proved apart (dv/mutants/equiv/m107.sby). The fault is taken from its row of the table.
+MITER_BUILD = $(BUILD)/mutants/miter
+MITER_TIMEOUT ?= 7200
+MITER_WALL_TIMEOUT ?= 7200
+
+mutants-m107:
+	$(call need_tool,$(SBY))
+	@rm -rf $(MITER_BUILD) && mkdir -p $(MITER_BUILD)
+	@cp rtl/dfh_pkg.sv rtl/seq/*.sv dv/mutants/equiv/m107* dv/mutants/equiv/ram_cut.sv dv/mutants/equiv/decide_cut.sv $(MITER_BUILD)/
+	@awk -F'\t' 'NR == FNR { if ($$1 == "M107") { old = $$4; new = $$5 } next } \
+	  { text = $$0; sub(/^[ \t]+/, "", text) } \
+	  old != "" && text == old { match($$0, /^[ \t]*/); $$0 = substr($$0, 1, RLENGTH) new; hits++ } \
+	  { print } END { exit hits != 1 }' dv/mutants/mutants.tsv rtl/seq/dfh_seq_prep.sv \
+	  > $(MITER_BUILD)/faulted.sv || { echo "error: the line of M107 is not in dfh_seq_prep.sv once"; exit 1; }
+	@sed 's/^module dfh_seq_prep$$/module dfh_seq_prep_gate/' $(MITER_BUILD)/faulted.sv \
+	  > $(MITER_BUILD)/dfh_seq_prep_gate.sv
+	@sed -e 's/^module dfh_seq$$/module dfh_seq_gate/' -e 's/^  dfh_seq_prep u_prep ($$/  dfh_seq_prep_gate u_prep (/' \
+	  rtl/seq/dfh_seq.sv > $(MITER_BUILD)/dfh_seq_gate.sv
+	@test "$$(grep -c -e '^module dfh_seq_prep_gate$$' $(MITER_BUILD)/dfh_seq_prep_gate.sv)" = 1 && \
+	  test "$$(grep -c -e '^module dfh_seq_gate$$' -e '^  dfh_seq_prep_gate u_prep ($$' $(MITER_BUILD)/dfh_seq_gate.sv)" = 2 || \
+	  { echo "error: the faulted copy of dfh_seq could not be renamed"; exit 1; }
+	+@for task in reader unit; do \
+	  start=$$(date +%s); rc=0; \
+	  (cd $(MITER_BUILD) && ulimit -S -t $(MITER_TIMEOUT) && ulimit -H -t $$(($(MITER_TIMEOUT) + 10)) && \
+	    timeout $(MITER_WALL_TIMEOUT) $(SBY) -f m107.sby $$task) > $(MITER_BUILD)/$$task.log 2>&1 || rc=$$?; \
+	  cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $(MITER_BUILD)/$$task.log | tail -n 1); \
+	  if [ $$rc -eq 124 ]; then status="FAIL wall-clock timeout after $(MITER_WALL_TIMEOUT) s"; \
+	  elif [ $$rc -ne 0 ] || ! grep -q 'DONE (PASS' $(MITER_BUILD)/$$task.log; then \
+	    status="FAIL, see $(MITER_BUILD)/$$task.log"; \
+	  else status=PASS; fi; \
+	  echo "$$status M107 $$task: $$(( $$(date +%s) - start )) s, $${cpu:-unknown} s of processor time" \
+	    | tee $(MITER_BUILD)/$$task.result; \
+	done; ! grep -q '^FAIL' $(MITER_BUILD)/reader.result $(MITER_BUILD)/unit.result
 
 # synthesis and timing, outside ci
 

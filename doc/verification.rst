@@ -2385,23 +2385,86 @@ in the previous build, at a load average of about 25, on ``dfh_seq_prep`` as it
 is in this build. Nearly all of the time goes into ``equiv_simple``, which
 makes one SAT call for each matched bit.
 
-M107 is waived as equivalent. It is the only waived row, within the eight
-that 5% of the live rows allow. It changes
-``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the frontier
-that the packet one stage ahead met, and it survives the case added for it, in
-which 4-byte packets start one high word below the frontier and a packet of
-the same channel follows each of them on the next cycle. The candidate reaches
-the state of ``dfh_seq`` only through ``dfh_seq_view``, and only for a bound
-that the packet ahead took from its first or end sequence at ``HI_DEC``. A
-packet whose first sequence resolves to ``HI_DEC`` lies behind the frontier,
-so it is above no bound and opens, splits or extends nothing, and a packet
-whose end resolves to ``HI_DEC`` is a duplicate. The decision therefore never
-takes a bound from such a sequence. The module proof fails for M107, as it
-must, because the candidate differs at the outputs of ``dfh_seq_prep``. A
-proof over the whole of ``dfh_seq`` was not run. A Yosys SAT check that
-``dfh_seq_decide`` never returns such a bound, with all of its inputs free,
-grew to 15 million variables and was stopped by the machine after about
-20 minutes without a result.
+M107 is the only waived row, within the eight that 5% of the live rows allow.
+It changes ``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the
+frontier that the packet one stage ahead met, and it survives the case added
+for it, in which 4-byte packets start one high word below the frontier and a
+packet of the same channel follows each of them on the next cycle. The module
+proof fails for M107, as it must, because the candidate differs at the outputs
+of ``dfh_seq_prep``. ``scripts/mutants.py`` proves a row only against its own
+module, so the row stays waived, and its note names the proof over the whole
+of ``dfh_seq`` that ``make mutants-m107`` runs instead.
+
+The candidate reaches the state of ``dfh_seq`` only through ``dfh_seq_view``,
+and only for a bound that the packet ahead took from its first or end sequence
+at ``HI_DEC``. A packet whose first sequence resolves to ``HI_DEC`` lies behind
+the frontier, so it is above no bound and opens, splits or extends nothing, and
+a packet whose end resolves to ``HI_DEC`` is a duplicate. The decision
+therefore never takes a bound from such a sequence. ``make mutants-m107``
+proves this with the two SymbiYosys tasks of ``dv/mutants/equiv/m107.sby``,
+both with the solver Bitwuzla. It applies the row's new text to a copy of
+``dfh_seq_prep.sv`` under ``build/mutants/miter/`` and renames that copy and a
+copy of ``dfh_seq.sv``, so that the original and the faulted unit can be read
+side by side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Design
+     - Proved
+   * - ``reader``
+     - One ``dfh_seq_view`` feeding two ``dfh_seq_decide``, every input free
+       (``m107_reader``). The second decision reads the same inputs, except
+       that the compare results against the two ``HI_DEC`` candidates in its
+       prep are free as well.
+     - The two decisions agree on every output, and the outcome of the first
+       never makes a view select a ``HI_DEC`` candidate. The design holds no
+       state, which the script checks, so one step covers every input.
+   * - ``unit``
+     - ``dfh_seq`` beside a copy that contains the faulted ``dfh_seq_prep``,
+       with the same inputs (``m107_miter``). The state RAM is cut as in the
+       module proofs, and both copies read the same row. Each of the three
+       decisions is cut, and the results of the ``reader`` task are assumed
+       for it.
+     - Two related copies stay related, and every output and every RAM input
+       of the two is equal at every cycle, by k-induction of depth 1.
+
+Two copies are related when every register is equal, except the compare
+results against the two ``HI_DEC`` candidates in the four stage-3 copies of the
+prep (``s3_prep_r``, ``take_prep_r``, ``out_prep_r`` and ``late_prep_r``), and
+when no outcome flop makes a view select such a candidate. Two copies that are
+in the same state after the first clock edge are related, because every
+outcome flop is then loaded from the decision behind ``u_view_take``, from
+``plain_outcome()`` or from its reset value, and none of these selects a
+``HI_DEC`` candidate. The decisions also see only what a view produced from
+that edge on, which is where the ``reader`` task applies. Out-of-range reads,
+which the reset value of ``out_outcome_r`` causes, give zeros in both copies
+alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Wall time
+     - Processor time
+     - Result
+   * - ``reader``
+     - 102 s
+     - 96 s
+     - passed
+   * - ``unit``
+     - 97 s
+     - 97 s
+     - passed
+
+The times are those of ``make mutants-m107`` on the shared eight-core machine
+at a load average of about 16. The decisions are cut because two copies of
+``dfh_seq`` with all three decisions need more than 3 GB in Yosys before the
+solver starts, and with Yices instead of Bitwuzla the ``unit`` task was not
+decided in 13 minutes. The same harness with the ``HI_INC`` candidate
+faulted instead fails its induction step, so the proof does not hold by
+construction.
 
 Continuous integration
 ----------------------

@@ -112,6 +112,7 @@ several hours or needs the OpenROAD flow.
 | `make regress` | the unit testbenches on seeds 2 and 3 |
 | `make mutants` | every row of the mutant table |
 | `make mutants-equiv` | the equivalence proofs of the mutant rows marked equivalent |
+| `make mutants-m107` | the equivalence proof of M107 over the whole of `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or one unit |
 | `make power`, `make power POWER_ALONE="<units>"` | dynamic power of the two workloads, of the block or of single units |
@@ -171,7 +172,7 @@ Figures from this build. Each names the make target that measured it.
 | Top-level tests | every test passes | 104 of 104 pass | `make test` |
 | Unit testbenches | every case passes | 11 of 11 pass on seed 1; `make regress` was not run on this build | `make test`, `make regress` |
 | Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.3% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
-| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 161 live: 157 killed (97.5%), 3 proved equivalent (M041, M143, M180), 1 waived as equivalent by argument (M107, 0.6%), none survived, 23 dropped because their lines are gone. 64 live rows were run on this RTL; `make mutants` was stopped after 24 rows and the other 97 live rows keep the results of earlier runs (`doc/verification.rst`) | `make mutants`, `make mutants-equiv` |
+| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 161 live: 157 killed (97.5%), 3 proved equivalent (M041, M143, M180), 1 waived (M107, 0.6%, proved equivalent over `dfh_seq` by `make mutants-m107`), none survived, 23 dropped because their lines are gone. 64 live rows were run on this RTL; `make mutants` was stopped after 24 rows and the other 97 live rows keep the results of earlier runs (`doc/verification.rst`) | `make mutants`, `make mutants-equiv`, `make mutants-m107` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists, timer-wheel single expiry and no expiry before the deadline | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 153,953, not met after two attempts (152,702 in the `make synth` run after the last change to the timer-wheel walk; 187,142 at the start of this build, before the timer-wheel lists took one write port per changed link, and 152,181 before its update port was registered) | `make synth-out`, `make synth-rcv` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
@@ -255,14 +256,15 @@ Figures from this build. Each names the make target that measured it.
   runs. The `dfh_seq` replay in Icarus (`make gls-replay`) was not run on this
   build.
 - M107 (`dfh_seq_prep`, the high-word candidate one below the view) is
-  waived as equivalent by argument: the candidate is only read for a boundary
-  of a packet that starts or ends below the frontier, which the decision never
-  makes. Its module-level proof fails, and a proof over the decision did not
-  finish. `make mutants` was not run in full on this RTL. 64 live rows ran
-  on it, and the other 97 keep the results of earlier runs, among them 17
-  rows of `dfh_rx` and `dfh_csr` last run before later changes to those
-  units. The equivalence proofs of `dfh_gap_cmd` rows take about 8 to 26
-  minutes each and are outside CI.
+  counted as waived, because `scripts/mutants.py` proves a row only against
+  its own module, where the candidate really differs. `make mutants-m107`
+  proves it equivalent over the whole of `dfh_seq`, with the state RAM and
+  the three decisions cut and the decision proved apart. `make mutants` was
+  not run in full on this RTL. 64 live rows ran on it, and the other 97
+  keep the results of earlier runs, among them 17 rows of `dfh_rx` and
+  `dfh_csr` last run before later changes to those units. The equivalence
+  proofs of `dfh_gap_cmd` rows take about 8 to 26 minutes each and are
+  outside CI.
 - The release-queue proof runs at three queues and six nodes, so a run
   moved onto a queue holds at most three elements.
 - A fifth gap, or a gap that finds the record pool empty, is merged into the
