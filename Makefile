@@ -248,6 +248,8 @@ MITER_WALL_TIMEOUT ?= 7200
 
 mutants-m107:
 	$(call need_tool,$(SBY))
+	$(call need_tool,$(YOSYS))
+	$(call need_tool,bitwuzla)
 	@rm -rf $(MITER_BUILD) && mkdir -p $(MITER_BUILD)
 	@cp rtl/dfh_pkg.sv rtl/seq/*.sv dv/mutants/equiv/m107* dv/mutants/equiv/ram_cut.sv dv/mutants/equiv/decide_cut.sv $(MITER_BUILD)/
 	@awk -F'\t' 'NR == FNR { if ($$1 == "M107") { old = $$4; new = $$5 } next } \

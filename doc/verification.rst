@@ -2099,7 +2099,7 @@ turns a row whose proof fails back into a survivor, and ``scripts/mutants.py
 prove`` followed by row numbers proves those rows. Because only the module is
 compared, a mutant whose difference reaches the module's outputs but is hidden
 by the rest of the unit cannot be proved this way. The same script fails on
-two rows that are not equivalent: on M107, which changes one candidate bound
+two rows whose modules are not equivalent: on M107, which changes one candidate bound
 inside ``dfh_seq_prep``, with 224 unproven bits of that bound, and on M144,
 which changes the append count that ``dfh_gap_cmd`` writes into its queue RAM,
 with 30 unproven bits of the RAM's write data and of ``o_wake_appends``. The
@@ -2450,16 +2450,17 @@ alike.
      - Processor time
      - Result
    * - ``reader``
-     - 102 s
-     - 96 s
+     - 91 s
+     - 90 s
      - passed
    * - ``unit``
-     - 97 s
-     - 97 s
+     - 91 s
+     - 100 s
      - passed
 
 The times are those of ``make mutants-m107`` on the shared eight-core machine
-at a load average of about 16. The decisions are cut because two copies of
+at a load average of about 13. The ``reader`` task peaks at about 1.5 GB and
+the ``unit`` task at about 0.7 GB. The decisions are cut because two copies of
 ``dfh_seq`` with all three decisions need more than 3 GB in Yosys before the
 solver starts, and with Yices instead of Bitwuzla the ``unit`` task was not
 decided in 13 minutes. The same harness with the ``HI_INC`` candidate
