@@ -8,6 +8,7 @@ shift || true
 units=("$@")
 unit_root=${SYNTH_UNITS:?SYNTH_UNITS must name the unit netlists of make synth}
 alone=${POWER_ALONE:-}
+parts=${POWER_PARTS:-}
 full_cycles=${POWER_FULL_CYCLES:-16000}
 closed_cycles=${POWER_CLOSED_CYCLES:-76800}
 platform=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7
@@ -54,6 +55,10 @@ for lib in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120
 done
 
 # glue between the units, with the units as black boxes, stitched to the unit netlists
+if [ -n "$alone" ] && [ -n "$parts" ]; then
+  echo "error: POWER_ALONE and POWER_PARTS exclude each other"
+  exit 1
+fi
 if [ -z "$alone" ]; then
   blackboxes=""
   for unit in "${units[@]}"; do
@@ -65,13 +70,61 @@ if [ -z "$alone" ]; then
     SYNTH_READ_ARGS="$blackboxes" SYNTH_REUSE="" PLATFORM="$platform" \
     yosys -q -l "$out/glue/synth.log" -c syn/synth.tcl > /dev/null || { echo "error: synthesis of the glue failed"; exit 1; }
   rm -rf "$out/glue/tmp"
-  perl -0pe 's/\n(  \S+) #\(\n.*?\n  \) (\S+ \()/\n$1 $2/gs' "$out/glue/$top.v" > "$out/$top.v"
+  perl -0pe 's/\n(  \S+) #\(\n.*?\n  \) (\S+ \()/\n$1 $2/gs' "$out/glue/$top.v" > "$out/glue.v"
   cp "$out/glue"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
 fi
+if [ -z "$alone$parts" ]; then
+  cp "$out/glue.v" "$out/$top.v"
+fi
 for unit in "${units[@]}"; do
-  [ -n "$alone" ] || cat "$unit_root/$unit/$unit.v" >> "$out/$top.v"
+  [ -n "$alone$parts" ] || cat "$unit_root/$unit/$unit.v" >> "$out/$top.v"
   cp "$unit_root/$unit"/macros/*.lib "$out/glue/views/" 2> /dev/null || true
 done
+
+# Each part holds the glue, the netlists of its own units and stubs of the others, and the part
+# named glue holds stubs only. A part keeps its netlist file while the content is unchanged.
+part_names=()
+if [ -n "$parts" ]; then
+  rm -f "$out/$top.v"
+  mkdir -p "$out/parts/stubs"
+  declare -A part_of
+  part_names=(glue)
+  for part in $parts; do
+    part_names+=("${part//,/_}")
+    for unit in ${part//,/ }; do
+      if [ -n "${part_of[dfh_$unit]:-}" ] || [[ " ${units[*]} " != *" dfh_$unit "* ]]; then
+        echo "error: POWER_PARTS names $unit twice or names no unit of the block"
+        exit 1
+      fi
+      part_of[dfh_$unit]=${part//,/_}
+    done
+  done
+  for unit in "${units[@]}"; do
+    if [ -z "${part_of[$unit]:-}" ]; then
+      echo "error: POWER_PARTS leaves out $unit"
+      exit 1
+    fi
+    python3 syn/power_stub.py "$unit_root/$unit/$unit.v" "$unit" "$out/parts/stubs/$unit.v"
+  done
+  for name in "${part_names[@]}"; do
+    netlist=$out/parts/$name.v
+    {
+      cat "$out/glue.v"
+      for unit in "${units[@]}"; do
+        if [ "${part_of[$unit]}" = "$name" ]; then
+          cat "$unit_root/$unit/$unit.v"
+        else
+          cat "$out/parts/stubs/$unit.v"
+        fi
+      done
+    } > "$netlist.new"
+    if cmp -s "$netlist.new" "$netlist"; then
+      rm "$netlist.new"
+    else
+      mv "$netlist.new" "$netlist"
+    fi
+  done
+fi
 
 # macro views with access energy and leakage, which a unit alone may lack
 macro_libs=""
@@ -111,13 +164,13 @@ simulate() {
   cat "$out/$workload.run.log"
 }
 
-# One report_power run, whose json report is the sign that it completed. A unit alone keeps its
-# report while its netlist, the activity and the power scripts are unchanged.
+# One report_power run, whose json report is the sign that it completed. A unit alone or a part
+# keeps its report while its netlist, the activity and the power scripts are unchanged.
 measure() {
-  local workload=$1 module=$2 scope=$3 netlist=$4 result=$5 key
+  local workload=$1 module=$2 scope=$3 netlist=$4 result=$5 keep=${6:-} key
   key=$(stat -c '%n %Y' "$netlist" "$out/$workload.activity" syn/power.tcl syn/macro_power.py | md5sum)
-  if [ -n "$scope" ] && [ -s "$result.instances.json" ] && [ "$(cat "$result.key" 2> /dev/null)" = "$key" ]; then
-    echo "$workload $scope: report kept from the last run"
+  if [ -n "$scope$keep" ] && [ -s "$result.instances.json" ] && [ "$(cat "$result.key" 2> /dev/null)" = "$key" ]; then
+    echo "$workload ${scope:-$keep}: report kept from the last run"
     return 0
   fi
   rm -f "$result.instances.json" "$result.key"
@@ -126,7 +179,7 @@ measure() {
     /usr/bin/time -v -o "$result.time" sta -no_init -no_splash -exit syn/power.tcl 2>&1 \
     | grep -v STA-1212 > "$result.power.log" || true
   grep -E '^(annotation|unit |error)' "$result.power.log" || true
-  echo "$workload ${scope:-$top}: sta $(awk -F': ' '/Elapsed/ {print $2}' "$result.time"),\
+  echo "$workload ${scope:-${keep:-$top}}: sta $(awk -F': ' '/Elapsed/ {print $2}' "$result.time"),\
  $(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$result.time") GB peak"
   if [ ! -s "$result.instances.json" ]; then
     echo "error: report_power of the $workload workload did not complete, see $result.power.log"
@@ -140,7 +193,26 @@ simulate closed "$closed_cycles"
 
 # The whole block, one workload after the other, because sta holds several gigabytes for it. A
 # unit alone is measured in each of its instances, with its inputs and clock from the trace.
-if [ -z "$alone" ]; then
+# A part holds a few gigabytes, so with POWER_JOBS at 2 or more both workloads run side by side.
+if [ -n "$parts" ]; then
+  for name in "${part_names[@]}"; do
+    if [ "${POWER_JOBS:-2}" -lt 2 ]; then
+      for workload in full closed; do
+        measure "$workload" "$top" "" "$out/parts/$name.v" "$out/parts/$name.$workload" "$name"
+      done
+      continue
+    fi
+    measure full "$top" "" "$out/parts/$name.v" "$out/parts/$name.full" "$name" &
+    full_job=$!
+    measure closed "$top" "" "$out/parts/$name.v" "$out/parts/$name.closed" "$name" &
+    closed_job=$!
+    status=0
+    wait $full_job || status=1
+    wait $closed_job || status=1
+    [ $status -eq 0 ] || exit 1
+  done
+  python3 dv/power/summary.py "$out" --parts "${part_names[@]}"
+elif [ -z "$alone" ]; then
   for workload in full closed; do
     measure "$workload" "$top" "" "$out/$top.v" "$out/$workload"
   done

@@ -172,6 +172,9 @@ foreach {pin kind clock} $unmatched {
   dict set annotated $pin mean
 }
 
+# the trace is no longer needed, and its dictionaries are large on the whole block
+unset activity vectors clock_sums
+
 set macro_list [open $out.macros w]
 foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*"] {
   puts $macro_list "[get_full_name $cell] [get_property $cell ref_name]"
@@ -196,7 +199,7 @@ close $missing
 # held still, propagated by OpenSTA, a clock, or none. Registers and macro outputs are counted
 # apart and must all be traced or estimated from the trace.
 set census [dict create]
-set units [list]
+set units [dict create]
 foreach pin [get_pins -hierarchical * -filter "direction == output"] {
   if {[get_property $pin is_hierarchical]} {
     continue
@@ -212,11 +215,11 @@ foreach pin [get_pins -hierarchical * -filter "direction == output"] {
   }
   set group [expr {[dict exists $registers $pin] ? [dict get $registers $pin] : "logic"}]
   dict incr census $unit,$group,$origin
-  lappend units $unit
+  dict set units $unit 1
 }
 set origins {traced vector stopped mean tied propagated clock constant unknown}
 puts [format "%-10s %-8s %8s %8s %8s %8s %8s %10s %8s %8s %8s %8s" unit pins {*}$origins other]
-foreach unit [lsort -unique $units] {
+foreach unit [lsort [dict keys $units]] {
   foreach group {register macro logic} {
     set row [list]
     set other 0
@@ -239,6 +242,8 @@ if {$failures > 0} {
     see $out.unannotated"
   exit 1
 }
+
+unset annotated registers census units
 
 # one pass over every cell, the totals are summed from it
 report_power -instances [get_cells -hierarchical *] -format json > $out.instances.json

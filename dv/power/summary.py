@@ -6,6 +6,9 @@ import sys
 
 out = sys.argv[1]
 alone = sys.argv[2:]
+parts = []
+if alone[:1] == ["--parts"]:
+    parts, alone = alone[1:], []
 LIMIT = 0.10
 WORKLOADS = ("full", "closed")
 BANK = re.compile(r"^u_buf/g_bank\[(\d+)\]\.")
@@ -102,15 +105,47 @@ def nest(label, entries):
 
 
 def results():
+    if parts:
+        return [("", "%s/parts/%s.%%s" % (out, name)) for name in parts]
     if not alone:
         return [("", "%s/%%s" % out)]
     return [(label, "%s/alone/%s.%%s" % (out, label)) for label in alone]
+
+
+# the unit of a report entry or census row (u_rx[3] is rx), or glue
+def module_of(unit):
+    return re.sub(r"^u_(\w+?)(\[\d+\])?$", r"\1", unit)
+
+
+# Every part but the one named glue holds some units in full and the others as stubs. A unit
+# counts in full from its own part. In every other part it adds what its stub there gives over
+# its stub in the glue part, which is the switching of its outputs into the units of that part.
+# The glue likewise adds what it gives in each part over the glue part, for the loads of the units
+# held in full there.
+def combine(by_part):
+    base = by_part[0]
+    combined = {unit: dict(figures) if unit == "glue" else {kind: 0.0 for kind in figures}
+                for unit, figures in base.items()}
+    for name, part in zip(parts[1:], by_part[1:]):
+        members = set(name.split("_"))
+        if set(part) != set(base):
+            fail("part %s does not hold the units of the glue part" % name)
+        for unit, figures in part.items():
+            full = unit != "glue" and module_of(unit) in members
+            for kind, value in figures.items():
+                combined[unit][kind] += value if full else value - base[unit][kind]
+    return combined
+
+
+def owned(name, unit):
+    return module_of(unit) in name.split("_") if unit != "glue" else name == "glue"
 
 
 units = {workload: {} for workload in WORKLOADS}
 logs = {workload: [] for workload in WORKLOADS}
 for workload in WORKLOADS:
     duty = sleep_duty("%s/%s.activity" % (out, workload))
+    by_part = []
     for label, pattern in results():
         macros = set()
         with open(pattern % (workload + ".macros")) as listing:
@@ -123,15 +158,25 @@ for workload in WORKLOADS:
         entries = load(pattern % (workload + ".instances.json"))
         if label:
             entries = nest(label, entries)
-        units[workload].update(split(entries, macros, duty))
+        if parts:
+            by_part.append(split(entries, macros, duty))
+        else:
+            units[workload].update(split(entries, macros, duty))
         logs[workload].append(pattern % (workload + ".power.log"))
+    if parts:
+        units[workload] = combine(by_part)
 
 # Pins per unit by the origin of their activity. Register and macro outputs must come from the
 # trace, and no pin may be left to a default.
 for workload in WORKLOADS:
     rows = {}
-    for log in logs[workload]:
-        rows.update(annotation(log))
+    for index, log in enumerate(logs[workload]):
+        for (unit, group), row in annotation(log).items():
+            if parts and not owned(parts[index], unit):
+                if row["unknown"] + row["other"]:
+                    fail("%s: %d outputs of the stub of %s have no activity" % (workload, row["unknown"] + row["other"], unit))
+                continue
+            rows[(unit, group)] = row
     print("%s, cell outputs by the origin of their activity" % workload)
     print("  %-10s %-8s" % ("unit", "pins") + "".join("%11s" % origin for origin in ORIGINS + ("other",)))
     for (unit, group), row in sorted(rows.items()):
