@@ -20,6 +20,7 @@ if {$scope eq ""} {
 # activity per bit from the workload, as toggles per clock cycle and time high
 set activity [dict create]
 set vectors [dict create]
+set arrays [dict create]
 set source [open $::env(ACTIVITY)]
 gets $source header
 set prefix_length [string length $scope]
@@ -38,6 +39,13 @@ while {[gets $source line] >= 0} {
   if {[regexp {^(.*)\[\d+\]$} $name -> base]} {
     if {![dict exists $vectors $base] || [lindex [dict get $vectors $base] 0] < $toggles} {
       dict set vectors $base [list $toggles $duty]
+    }
+  }
+  # every bit of an unpacked array adds to the array and to each of its rows
+  if {[regexp {^(.*\])\[\d+\]$} $name -> row]} {
+    while {[regexp {^(.*)\[\d+\]$} $row -> row]} {
+      lassign [expr {[dict exists $arrays $row] ? [dict get $arrays $row] : {0.0 0.0 0}}] sum_toggles sum_duty bits
+      dict set arrays $row [list [expr {$sum_toggles + $toggles}] [expr {$sum_duty + $duty}] [incr bits]]
     }
   }
 }
@@ -125,7 +133,9 @@ proc clock_of {cell} {
 
 # The macro views of the power flow hold their read data in a flop, so they are registers here.
 # A register output without a traced name takes the busiest traced bit of its vector (a recoded
-# state register), or is held still when its traced clock never ticked in the window.
+# state register) or the one bit of a one-bit vector. A register bit of an unpacked array, which
+# synthesis flattens into one vector, takes the mean of the traced bits of that array or row. A
+# register is held still when its traced clock never ticked in the window.
 set registers [dict create]
 set unmatched [list]
 set clock_sums [dict create]
@@ -143,6 +153,14 @@ foreach cell [all_registers -cells] {
       lassign [dict get $vectors $base] toggles duty
       set_power_activity -pins $pin -activity $toggles -duty $duty
       dict set annotated $pin vector
+    } elseif {[dict exists $activity "net:$name\[0\]"]} {
+      lassign [dict get $activity "net:$name\[0\]"] toggles duty
+      set_power_activity -pins $pin -activity $toggles -duty $duty
+      dict set annotated $pin vector
+    } elseif {[regexp {^(.*)\[\d+\]$} $name -> base] && [dict exists $arrays $base]} {
+      lassign [dict get $arrays $base] sum_toggles sum_duty bits
+      set_power_activity -pins $pin -activity [expr {$sum_toggles / $bits}] -duty [expr {$sum_duty / $bits}]
+      dict set annotated $pin array
     } elseif {[dict exists $activity net:$clock] && [lindex [dict get $activity net:$clock] 0] == 0} {
       set_power_activity -pins $pin -activity 0 -duty 0
       dict set annotated $pin stopped
@@ -173,7 +191,7 @@ foreach {pin kind clock} $unmatched {
 }
 
 # the trace is no longer needed, and its dictionaries are large on the whole block
-unset activity vectors clock_sums
+unset activity vectors arrays clock_sums
 
 set macro_list [open $out.macros w]
 foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*"] {
@@ -182,11 +200,16 @@ foreach cell [get_cells -hierarchical -filter "ref_name =~ fake*"] {
 close $macro_list
 
 # every gated clock must be traced, because propagation through a gate gives the full clock
+set gated_clocks [list]
 foreach latch [all_registers -level_sensitive -cells] {
   foreach latch_pin [get_pins -of_objects $latch -filter "direction == output"] {
     foreach load [get_pins -quiet -of_objects [get_nets -of_objects $latch_pin] -filter "direction == input"] {
       foreach pin [get_pins -of_objects [get_cells -of_objects $load] -filter "direction == output"] {
-        if {[get_property $pin clocks] ne "" && ![dict exists $annotated $pin]} {
+        if {[get_property $pin clocks] eq ""} {
+          continue
+        }
+        lappend gated_clocks $pin
+        if {![dict exists $annotated $pin]} {
           fail clock $pin
         }
       }
@@ -195,9 +218,15 @@ foreach latch [all_registers -level_sensitive -cells] {
 }
 close $missing
 
-# Census of every cell output by the origin of its activity: traced, taken from the vector,
-# held still, propagated by OpenSTA, a clock, or none. Registers and macro outputs are counted
-# apart and must all be traced or estimated from the trace.
+# A gated clock has no clock tree before layout, so one gate drives every register of its unit
+# with a slew of several nanoseconds, and OpenSTA caps the toggle rate of a pin at one over its
+# slew. The gate outputs and the register clock pins are given no slew to avoid that cap. Their
+# energy is taken at the ideal clock slew in any case.
+set_assigned_transition 0 [concat $gated_clocks [all_registers -clock_pins]]
+
+# Census of every cell output by the origin of its activity: traced, taken from the vector or
+# the array, held still, propagated by OpenSTA, a clock, or none. Registers and macro outputs
+# are counted apart and must all be traced or estimated from the trace.
 set census [dict create]
 set units [dict create]
 foreach pin [get_pins -hierarchical * -filter "direction == output"] {
@@ -217,8 +246,8 @@ foreach pin [get_pins -hierarchical * -filter "direction == output"] {
   dict incr census $unit,$group,$origin
   dict set units $unit 1
 }
-set origins {traced vector stopped mean tied propagated clock constant unknown}
-puts [format "%-10s %-8s %8s %8s %8s %8s %8s %10s %8s %8s %8s %8s" unit pins {*}$origins other]
+set origins {traced vector array stopped mean tied propagated clock constant unknown}
+puts [format "%-10s %-8s %8s %8s %8s %8s %8s %8s %10s %8s %8s %8s %8s" unit pins {*}$origins other]
 foreach unit [lsort [dict keys $units]] {
   foreach group {register macro logic} {
     set row [list]
@@ -233,7 +262,7 @@ foreach unit [lsort [dict keys $units]] {
     foreach origin $origins {
       lappend row [expr {[dict exists $census $unit,$group,$origin] ? [dict get $census $unit,$group,$origin] : 0}]
     }
-    puts [format "annotation %-10s %-8s %8d %8d %8d %8d %8d %8d %10d %8d %8d %8d" $unit $group {*}$row $other]
+    puts [format "annotation %-10s %-8s %8d %8d %8d %8d %8d %8d %8d %10d %8d %8d %8d" $unit $group {*}$row $other]
   }
 }
 

@@ -12,7 +12,7 @@ if alone[:1] == ["--parts"]:
 LIMIT = 0.10
 WORKLOADS = ("full", "closed")
 BANK = re.compile(r"^u_buf/g_bank\[(\d+)\]\.")
-ORIGINS = ("traced", "vector", "stopped", "mean", "tied", "propagated", "clock", "constant", "unknown")
+ORIGINS = ("traced", "vector", "array", "stopped", "mean", "tied", "propagated", "clock", "constant", "unknown")
 NUMBER = r"[-+]?\d+(?:\.\d*)?(?:[eE][-+]?\d+)?"
 
 
