@@ -1136,6 +1136,12 @@ propagates the rest of the logic from it:
      - that name in the trace
    * - Register bit that synthesis renumbered
      - the busiest traced bit of its vector
+   * - Register of a one-bit vector that synthesis made a single bit
+     - that bit in the trace
+   * - Register bit of an unpacked array, which synthesis flattens into one
+       vector
+     - the mean of the traced bits of that array, or of that row of a
+       two-level array
    * - Register on a traced clock that never ticked in the window
      - none
    * - Register to which synthesis left no RTL name
@@ -1152,6 +1158,45 @@ a workload leaves no VCD and when a report line does not parse. Before the
 table it prints, per unit, the cell outputs of registers, macros and logic by
 the origin of their activity.
 
+OpenSTA also caps the toggle rate of every pin at one over its slew. Before
+layout a gated clock has no clock tree, so its gate drives every register of
+the unit with a slew of several nanoseconds. The cap held the running clock of
+``dfh_lkp`` to a ninth of its rate, and with it the RAM reads of the unit,
+whose energy is charged on the macro clock pin. ``syn/power.tcl`` therefore
+gives the gated clock outputs and every register clock pin no slew. Their
+energy is looked up at the ideal clock slew in any case. Data nets keep the
+cap, so an unbuffered net of high fanout that toggles often is undercounted.
+
+OpenSTA needs more than 10 GB for the whole block. With ``POWER_PARTS`` set
+to groups of units, for example
+``make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"``, the
+block is measured in parts instead. Each part holds the glue, the netlists
+of its own units and a stub of every other unit, which has the unit's ports
+and drives each output bit from a buffer annotated from the trace
+(``syn/power_stub.py``). One more part, named ``glue``, holds only stubs. Each
+part is run as the whole block is, and the figures are combined as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Sum
+   * - A unit
+     - its figure in its own part, plus, for every other part, its stub's
+       figure there less its stub's figure in the ``glue`` part, which is the
+       switching of its outputs into the units held in full in that part
+   * - The glue
+     - its figure in the ``glue`` part, plus, for every other part, its
+       figure there less its figure in the ``glue`` part, which is the
+       switching of its outputs into the units held in full in that part
+
+Every net is thus counted once, with all its loads, as in a run of the whole
+netlist. The cells fed by a stub see the slew of its buffer instead of that of
+the unit's own driver, which changes their internal power slightly. A part
+keeps its report while its netlist, the activity and the power scripts are
+unchanged, and both workloads of a part run side by side unless
+``POWER_JOBS`` is 1.
+
 With ``POWER_ALONE`` set to a list of units, for example
 ``make power POWER_ALONE="out buf"``, each instance of those units is
 measured alone inside the traces of the block, and only their netlists are
@@ -1165,19 +1210,16 @@ the power scripts are unchanged.
 Power results
 ~~~~~~~~~~~~~
 
-``make power`` on the whole block was not run on this build, because the last
-unit netlists arrived too late for its two OpenSTA runs of about half an hour
-each. Every unit was measured alone with
-``make power POWER_ALONE="rx lkp hdr seq gap out dma csr buf rcv pmu"`` on the
-netlists of this build (``dfh_rx``, ``dfh_lkp``, ``dfh_hdr``, ``dfh_csr``,
-``dfh_pmu`` and ``dfh_dma`` from ``make synth-<unit>``, the others from
-``make synth``). Every register and macro output was annotated
-from the trace. In the full load 5,451 register outputs with no RTL name took
-the mean of their clock net (533 in each ``dfh_rx``, 1,166 in ``dfh_rcv``),
-and with the session closed all but those of ports 0 and 1 of ``dfh_rx``,
-``dfh_gap`` and ``dfh_out`` were held still. Figures are in mW
-at the ASAP7 slow corner, the RAM share is that of the macros in the unit's
-full-load dynamic power, and leakage is less the sleeping banks.
+The figures below come from
+``make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"`` on the
+unit netlists of ``make synth`` of this RTL and the glue synthesized by the
+run. The run took 36 minutes, with two OpenSTA runs side by side and at most
+3.6 GB each (the part with the eight ports). Figures are in mW at the ASAP7
+slow corner. The switching of a net between units is counted with its driver,
+so the glue holds the clock gates of the central units with their clock nets,
+the recovery time base and the request and wake logic between the units. The
+RAM share is that of the macros in the full-load dynamic power, and leakage is
+less the sleeping banks.
 
 .. list-table::
    :header-rows: 1
@@ -1189,101 +1231,142 @@ full-load dynamic power, and leakage is less the sleeping banks.
      - Leakage, session closed
      - RAM share
    * - ``dfh_dma``
-     - 29.99
+     - 30.02
      - 0.0000
      - 0.52
      - 0.56
-     - 61.5%
+     - 61.4%
    * - ``dfh_seq``
-     - 28.94
-     - 0.0538
-     - 1.48
+     - 29.27
+     - 0.0563
      - 1.49
-     - 70.8%
+     - 1.50
+     - 70.0%
    * - ``dfh_out``
-     - 14.47
-     - 0.0154
-     - 0.67
-     - 0.71
+     - 14.54
+     - 0.0159
+     - 0.68
+     - 0.72
      - 1.5%
+   * - Glue
+     - 8.85
+     - 0.0508
+     - 0.00
+     - 0.00
+     - 0
    * - ``dfh_buf``
      - 7.36
-     - 0.0124
-     - 7.69
-     - 7.73
+     - 0.0125
+     - 7.72
+     - 7.72
      - 2.2%
+   * - ``dfh_csr``
+     - 7.27
+     - 0.0063
+     - 0.58
+     - 0.58
+     - 72.7%
    * - ``dfh_lkp``
-     - 7.01
+     - 7.02
      - 0.0161
      - 0.41
      - 0.43
      - 35.4%
    * - ``dfh_gap``
-     - 6.73
-     - 0.0482
+     - 6.74
+     - 0.0483
      - 1.34
      - 1.35
-     - 45.6%
-   * - ``dfh_hdr``
-     - 4.84
-     - 0.0097
-     - 0.29
-     - 0.29
-     - 62.7%
-   * - ``dfh_csr``
-     - 4.79
-     - 0.0088
-     - 0.58
-     - 0.58
-     - 42.2%
+     - 45.5%
    * - ``dfh_rx``, ports 0 and 1, each
-     - 4.59 to 4.63
-     - 0.417 to 0.419
+     - 6.47 to 6.58
+     - 0.0320
      - 0.41
-     - 0.43
-     - 2.6% to 2.7%
+     - 0.42
+     - 27.3% to 28.2%
    * - ``dfh_rx``, ports 2 to 7, each
-     - 4.59 to 4.65
+     - 6.46 to 6.59
      - 0.0015
      - 0.41
      - 0.43
-     - 2.5% to 2.7%
+     - 27.1% to 28.2%
+   * - ``dfh_hdr``
+     - 4.85
+     - 0.0097
+     - 0.29
+     - 0.29
+     - 62.4%
    * - ``dfh_rcv``
-     - 4.01
-     - 0.0002
-     - 0.75
-     - 0.76
-     - 1.1%
+     - 4.33
+     - 0.0001
+     - 0.69
+     - 0.71
+     - 1.0%
    * - ``dfh_pmu``
      - 0.18
-     - 0.0371
+     - 0.0376
      - 0.01
      - 0.01
      - 0
-   * - Sum of the units
-     - 145.24
-     - 1.046
-     - 17.03
-     - 17.35
-     - 35.1%
+   * - Block
+     - 172.58
+     - 0.326
+     - 17.01
+     - 17.29
+     - 39.2%
 
-The units alone give 0.72% with the session closed over full load, without
-the glue, the gated clock nets and the other nets between the units, so this
-is no verdict on the specification's limit of 10%. Buffer banks 2 to 7 were
-asleep in both windows, which removes 20.3 mW of leakage. With the session
-closed, ports 0 and 1 of ``dfh_rx`` take most of the power (0.42 mW each),
-while their 533 registers with no RTL name take the mean activity of their
-clock net. How much of it is real was not analysed.
+Dynamic power with the session closed is 0.19% of full-load dynamic power,
+against the limit of 10%. Most of what remains is the work of the heartbeats
+in ports 0 and 1, ``dfh_seq`` and ``dfh_gap``, the clock gate latches and the
+time base in the glue, and the power manager.
 
-Runs before this build read the macros as empty modules and annotated only
-registers, latches and gated clocks. The read data of every macro then took
-OpenSTA's default input activity (0.1 toggles per cycle, duty 0.5) whatever
-the unit's clock did, and so did the net of every tie cell. This is where the
-power of ``dfh_rcv`` with its clock stopped came from. On the ``dfh_rcv``
-netlist of this build and the closed-session trace, with every register
-traced or held still in both, the earlier annotation gives 0.113 mW and the
-present one 0.0002 mW. The flop-table netlist behind the earlier 0.72 mW is
-no longer available, so its share could not be split further.
+Every register and macro output took its activity from the trace. Of the
+232,811 register outputs, 5,088 bits of unpacked arrays took the mean of their
+array (508 of ``u_store.row_r`` in each port, 1,024 of ``u_intake.side_r`` in
+``dfh_rcv``), 827 renumbered bits took the busiest bit of their vector and 18
+one-bit vectors took their one bit. In this run the rule for one-bit vectors
+also caught 160 array bits (4 of ``u_store.row_r`` in each port, 128 of
+``u_intake.side_r``), which took bit 0 of an array row, within 0.0095 toggles
+per cycle of their array's mean. ``syn/power.tcl`` has since been corrected to
+apply that rule only to a name with no index, and the figures were not
+measured again after that change. 185 register outputs with no RTL name (19 in
+each port, 12 in ``dfh_rcv``, 11 in ``dfh_dma``, 8 in ``dfh_out``, 2 in
+``dfh_gap``) took the mean traced activity of their clock net under full load.
+With the session closed, 137 of them sat on a clock that never ticked and were
+held still, and the 48 in ports 0 and 1, ``dfh_out`` and ``dfh_gap`` took the
+mean of their clock net. No register was left to OpenSTA's default.
+
+Buffer banks 2 to 7 were asleep in both windows, which removes 20.3 mW of
+leakage in each. Bank sleep does not change the dynamic figures, because a
+macro is charged only for its accesses and a sleeping bank has none.
+
+The ``dfh_dma`` clock did not tick in the closed-session window. The driver
+leaves ``IRQ_COUNT`` and ``IRQ_TIME`` at their reset value of zero, so no
+interrupt timer runs and ``dfh_dma`` is busy only for its writes. The clock of
+``dfh_rcv`` did not tick either, since no gap was open. The 0.1 uW left in its
+cells is the logic behind its inputs from the always-clocked time base
+(``i_now_us`` and ``i_step``, 0.005 toggles per cycle), and the switching of
+those input nets is counted with the time base in the glue. The 0.72 mW that
+``dfh_rcv`` showed with its clock stopped in an earlier flow came from the
+read data of its RAM macros, which that flow read as empty modules and so left
+to OpenSTA's default input activity (0.1 toggles per cycle).
+
+A run of the whole netlist in one OpenSTA process was started three times on
+this build and stopped each time, after 10 to 18 minutes at 6.3 to 10.3 GB,
+to keep the machine's available memory above 2 GB while other jobs ran. The
+parts were therefore not compared with a run of the whole netlist. The same
+run with ``dfh_csr`` in a part of its own and ``dfh_lkp`` and ``dfh_pmu`` in
+another gave the same figures to the digits printed.
+
+The units measured alone earlier on this build
+(``make power POWER_ALONE="rx lkp hdr seq gap out dma csr buf rcv pmu"``, six
+of them on netlists of ``make synth-<unit>``, before the slew and array changes
+above) gave 145.24 mW under full load and 1.046 mW with the session closed.
+They leave out the glue and the input nets of each unit, the gated clock nets
+among them. Of the 27.3 mW of difference under full load, 8.85 mW is the glue
+and about 17.7 mW lies in ``dfh_rx`` and ``dfh_csr``, whose clock nets the
+units alone left out. With the session closed they gave 0.42 mW for each of
+ports 0 and 1, against 0.032 mW here, which was not analysed further.
 
 Running
 -------

@@ -153,7 +153,7 @@ foreach cell [all_registers -cells] {
       lassign [dict get $vectors $base] toggles duty
       set_power_activity -pins $pin -activity $toggles -duty $duty
       dict set annotated $pin vector
-    } elseif {[dict exists $activity "net:$name\[0\]"]} {
+    } elseif {![string match {*\]} $name] && [dict exists $activity "net:$name\[0\]"]} {
       lassign [dict get $activity "net:$name\[0\]"] toggles duty
       set_power_activity -pins $pin -activity $toggles -duty $duty
       dict set annotated $pin vector

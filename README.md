@@ -114,7 +114,7 @@ several hours or needs the OpenROAD flow.
 | `make mutants-equiv` | the equivalence proofs of the mutant rows marked equivalent |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or one unit |
-| `make power`, `make power POWER_ALONE="<units>"` | dynamic power of the two workloads, of the block or of single units |
+| `make power`, `make power POWER_PARTS="<groups>"`, `make power POWER_ALONE="<units>"` | dynamic power of the two workloads, of the block in one run or in parts, or of single units |
 | `make pnr UNIT=<unit>` | layout of one unit, or of one sub-module with `PNR_TOP=<module>`, with the stock OpenROAD flow |
 | `make gls`, `make gls-<unit>` | every unit's netlist under `dfh_top` with one top-level test in Verilator, and the whole-block netlist from X in Icarus (`make gls-reset`) |
 
@@ -151,6 +151,11 @@ both lines, so gaps open, packets are held and released and retransmission
 requests and replies flow, and every record goes to the stream and to a DMA
 ring. Session closed is one heartbeat every 100 us on two ports. The driver
 fails the run if a workload did not do what it claims.
+OpenSTA needs more than 10 GB for the whole netlist, so
+`make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"`
+measures it in parts of a few units each, with the other units as stubs that
+drive their outputs from the trace, and adds the parts up so that every net
+counts once with all its loads (`doc/verification.rst`).
 `make power POWER_ALONE="<units>"` measures single units inside the block's
 traces, without the glue and the nets between units.
 
@@ -179,7 +184,7 @@ Figures from this build. Each names the make target that measured it.
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` and `dfh_dma_admit` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass. On the netlists of `make synth` of the RTL before the last changes to `dfh_rcv` and `dfh_out`: `dfh_rcv` (152,181 cells, 2,351 s build at 3.3 GB, 30 s run), `dfh_out` (194,225 cells, 2,667 s at 3.9 GB, 61 s), `dfh_buf` (117,626 cells, 1,099 s at 2.5 GB, 146 s), `dfh_gap` (114,951 cells, 984 s at 3.7 GB, 107 s) and `dfh_dma` (118,309 cells, 624 s at 2.5 GB, 108 s). `dfh_seq` on its netlist of `make synth-seq` of this RTL (116,899 cells). On an earlier build's netlists: `dfh_pmu`, `dfh_hdr`, `dfh_lkp`, `dfh_rx`, `dfh_csr` | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
-| Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
+| Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | 0.19%: 0.326 mW with the session closed over 172.58 mW at full load, whole block in six parts and the glue, glue and nets between units included, 39.2% of full load in the RAM macros; leakage 17.0 mW with six of eight buffer banks asleep. Not run as one OpenSTA process (see known issues) | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 | CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met: 48 min 29 s and 5,667 s of processor time, with a whole-block synthesis on the other six cores of the machine; every target passed (`test` 3,667 s of processor time, `mutants-ci` 1,249 s, `elab` 342 s, `formal` 340 s, `lint` 57 s, `coverage` 6 s). An earlier run at a load average of 11 to 22 took 91 min 25 s | `.ci/run` |
 
@@ -218,18 +223,21 @@ Figures from this build. Each names the make target that measured it.
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts. A target for `&nf` and
   the sizing commands was not tried.
-- `make power` was not run on the whole block of this build. The per-unit
-  figures of `make power POWER_ALONE=...` leave out the glue, the gated clock
-  nets and the nets between units, because OpenSTA counts no switching on a
-  net driven by a port, so they give no verdict on the 10% limit. 5,451
-  register outputs with no RTL name (533 in each `dfh_rx`, 1,166 in
-  `dfh_rcv`) take the mean traced activity of their clock net. Ports 0 and 1
-  of `dfh_rx` take 0.42 mW each with the session closed, which was not
-  analysed. The RAM energies are scaled from the placeholder figures of the
-  platform's fakeram and fakeregfile views. The 0.72 mW that `dfh_rcv` showed
-  with its clock stopped in the previous flow came from the read data of its
-  RAM macros, which that flow read as empty modules and so left to OpenSTA's
-  default activity.
+- The power figure comes from `make power POWER_PARTS=...`, which measures
+  the block in parts with stubs for the other units. `make power` on the
+  whole netlist in one OpenSTA process was started three times on this build
+  and stopped each time at 6.3 to 10.3 GB, before its report, to keep the
+  machine's available memory above 2 GB, so the parts were not compared with
+  it. 185 register outputs with no RTL name (19 in each `dfh_rx`) take the
+  mean traced activity of their clock net. Data nets of high fanout, which
+  have no buffers before layout, keep OpenSTA's cap of one toggle per slew,
+  so a busy one is undercounted. The RAM energies are scaled from the
+  placeholder figures of the platform's fakeram and fakeregfile views. The
+  figures were measured before a correction of `syn/power.tcl` that moves 160
+  register bits of unpacked arrays from bit 0 of an array row to the mean of
+  their array (`doc/verification.rst`). The 0.42 mW that ports 0 and 1 of
+  `dfh_rx` showed alone with the session closed, against 0.032 mW in the
+  block, was not analysed.
 - Layouts: `dfh_buf_alloc` and `dfh_pmu` (on the RTL of the previous build)
   pass. `dfh_hdr` is listed as failed after two attempts: after global
   routing it had +1,004.2 ps of setup (WC) and +2.4 ps of hold slack, and the
