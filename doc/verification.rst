@@ -1328,7 +1328,8 @@ one-bit vectors took their one bit. In this run the rule for one-bit vectors
 also caught 160 array bits (4 of ``u_store.row_r`` in each port, 128 of
 ``u_intake.side_r``), which took bit 0 of an array row, within 0.0095 toggles
 per cycle of their array's mean. ``syn/power.tcl`` has since been corrected to
-apply that rule only to a name with no index, and the figures were not
+apply that rule only to a name with no index. A run with the corrected rule
+was stopped for memory after three of the seven parts, so the figures were not
 measured again after that change. 185 register outputs with no RTL name (19 in
 each port, 12 in ``dfh_rcv``, 11 in ``dfh_dma``, 8 in ``dfh_out``, 2 in
 ``dfh_gap``) took the mean traced activity of their clock net under full load.

@@ -230,8 +230,8 @@ Figures from this build. Each names the make target that measured it.
   machine's available memory above 2 GB, so the parts were not compared with
   it. 185 register outputs with no RTL name (19 in each `dfh_rx`) take the
   mean traced activity of their clock net. Data nets of high fanout, which
-  have no buffers before layout, keep OpenSTA's cap of one toggle per slew,
-  so a busy one is undercounted. The RAM energies are scaled from the
+  have no buffers before layout, keep OpenSTA's cap of the toggle rate at
+  one over the slew, so a busy one is undercounted. The RAM energies are scaled from the
   placeholder figures of the platform's fakeram and fakeregfile views. The
   figures were measured before a correction of `syn/power.tcl` that moves 160
   register bits of unpacked arrays from bit 0 of an array row to the mean of
