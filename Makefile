@@ -134,8 +134,8 @@ $(BUILD)/%/build.status: FORCE $(COVERAGE_CONFIG)
 	  echo "FAIL missing $(VERILATOR) not found on PATH" > $@; \
 	elif [ ! -f dv/$*/tb.f ]; then \
 	  echo "FAIL missing dv/$*/tb.f" > $@; \
-	elif $(VERILATOR) $(SIM_FLAGS) --top-module tb_dfh_$* -f dv/$*/tb.f \
-	    -Mdir $(BUILD)/$* -o sim > $(BUILD)/$*/build.log 2>&1; then \
+	elif TIMEFORMAT="build %U %S %R"; { time $(VERILATOR) $(SIM_FLAGS) --top-module tb_dfh_$* -f dv/$*/tb.f \
+	    -Mdir $(BUILD)/$* -o sim > $(BUILD)/$*/build.log 2>&1; } 2> $(BUILD)/$*/build.time; then \
 	  echo "PASS" > $@; \
 	else \
 	  echo "FAIL build see $(BUILD)/$*/build.log" > $@; \
@@ -157,8 +157,9 @@ $(UNIT_RESULTS): $(RESULTS)/%.result: FORCE
 	else \
 	  rc=0; \
 	  mkdir -p $(COVERAGE_BUILD)/units; \
-	  timeout $(SIM_TIMEOUT) $(BUILD)/$$unit/sim +seed=$$seed +verilator+rand+reset+2 \
-	    $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$data) > $$log 2>&1 || rc=$$?; \
+	  TIMEFORMAT="sim %U %S %R"; \
+	  { time timeout $(SIM_TIMEOUT) $(BUILD)/$$unit/sim +seed=$$seed +verilator+rand+reset+2 \
+	    $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$data) > $$log 2>&1; } 2> $(RESULTS)/$*.time || rc=$$?; \
 	  if [ $$rc -eq 124 ]; then echo "FAIL timeout after $(SIM_TIMEOUT) s, see $$log" > $@; \
 	  elif [ $$rc -ge 128 ]; then echo "FAIL crash signal $$((rc - 128)), see $$log" > $@; \
 	  elif [ $$rc -ne 0 ]; then echo "FAIL check exit $$rc, see $$log" > $@; \

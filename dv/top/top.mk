@@ -54,7 +54,7 @@ $(shell mkdir -p $(TOP_BUILD); echo '$(COMMAND_TEXT)' | cmp -s - $(TOP_COMMAND) 
 
 $(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(TOP_COMMAND)
 	@mkdir -p $(TOP_OBJ)
-	$(BUILD_COMMAND) > $(TOP_BUILD)/build.log 2>&1 \
+	TIMEFORMAT="build %U %S %R"; { time $(BUILD_COMMAND) > $(TOP_BUILD)/build.log 2>&1; } 2> $(TOP_BUILD)/build.time \
 	  || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 
 # the files that dv/coverage/exclusions.txt leaves out whole are built without coverage points
@@ -79,14 +79,16 @@ test-top:
 	$(MAKE) --no-print-directory -f dv/top/top.mk top-build || setup="build failed, see $(TOP_BUILD)/build.log"; \
 	run_one() { \
 	  name=$$1; seed=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
-	  log=$(TOP_LOGS)/$$name.log; rc=0; \
+	  log=$(TOP_LOGS)/$$name.log; times=$(TOP_LOGS)/$$name.time; rc=0; \
 	  rm -rf $(TOP_CASES)/$$name $(TOP_LOGS)/$$name.req.pcap* $(COVERAGE_DIR)/$$name.dat; \
-	  if ! $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; then \
+	  TIMEFORMAT="gen %U %S %R"; \
+	  if ! { time $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; } 2> $$times; then \
 	    echo "FAIL $$name no case, see $(TOP_LOGS)/$$name.gen.log"; return; \
 	  fi; \
-	  $(if $(COVERAGE_SOURCES),DFH_COVERAGE_DIR=$(abspath $(COVERAGE_DIR))) timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
+	  TIMEFORMAT="sim %U %S %R"; \
+	  { time $(if $(COVERAGE_SOURCES),DFH_COVERAGE_DIR=$(abspath $(COVERAGE_DIR))) timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
 	    +req_pcap=$(TOP_LOGS)/$$name.req.pcap \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; } 2>> $$times || rc=$$?; \
 	  if [ $$rc -eq 124 ]; then echo "FAIL $$name timeout after $(TOP_TIMEOUT) s"; \
 	  elif [ $$rc -ge 128 ]; then echo "FAIL $$name crash signal $$((rc - 128))"; \
 	  elif [ $$rc -ne 0 ] || ! grep -qx "PASS $$name" $$log; then \
