@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 import argparse
 import random
+import shutil
 import struct
 import sys
+import traceback
 from pathlib import Path
 
 from scapy.layers.inet import IP, UDP
@@ -3231,14 +3233,27 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
+
+    # a case that fails leaves no folder behind and the others are still written
+    failed = []
     for spec in args.tests:
         name, _, seed = spec.partition(":")
         base = name.rstrip("0123456789").rstrip("_") if name not in TESTS else name
         if base not in TESTS:
-            sys.exit("unknown test %s" % name)
+            print("unknown test %s" % name, file=sys.stderr)
+            failed.append(name)
+            continue
         case = Case(name, int(seed or args.seed), args.out)
-        TESTS[base](case)
-        case.write()
+        try:
+            TESTS[base](case)
+            case.write()
+        except Exception:
+            print("case %s failed" % name, file=sys.stderr)
+            traceback.print_exc()
+            shutil.rmtree(case.dir, ignore_errors=True)
+            failed.append(name)
+    if failed:
+        sys.exit("no case written for %s" % " ".join(failed))
 
 
 if __name__ == "__main__":

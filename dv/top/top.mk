@@ -71,18 +71,33 @@ top-cases:
 	$(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) \
 	  $(foreach t,$(TOP_TESTS),$(t):$(shell awk '$$1 == "$(t)" {print $$2}' dv/top/tests.txt))
 
-# every test runs and reports, a build failure fails them all and a case that cannot be
-# generated fails its own test
+# The longest tests start first, so that the last ones to finish are short and no job idles long.
+TOP_LONG ?= gap_sustained gap_marker_pop cx_new_marker gap_reply_wait gap_split_expiry all_channels \
+  gap_quota_reply gap_pool_cascade cx_lost_behind_gap overflow cx_expiry_tag
+TOP_ORDER = $(foreach t,$(TOP_LONG),$(filter $(t),$(TOP_TESTS))) $(filter-out $(TOP_LONG),$(TOP_TESTS))
+
+# Every test runs and reports, a build failure fails them all and a case that cannot be
+# generated fails its own test. The cases are generated up front by one process beside the
+# build, because the scapy import costs about as much as a short case, and a case missing from
+# it is generated again by its own test.
 test-top:
-	@mkdir -p $(TOP_LOGS) $(TOP_CASES) $(if $(COVERAGE_SOURCES),$(COVERAGE_DIR)); \
+	@rm -rf $(TOP_CASES); \
+	mkdir -p $(TOP_LOGS) $(TOP_CASES) $(if $(COVERAGE_SOURCES),$(COVERAGE_DIR)); \
+	specs=""; \
+	for name in $(TOP_TESTS); do specs="$$specs $$name:$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt)"; done; \
+	( TIMEFORMAT="cases %U %S %R"; \
+	  { time $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$specs > $(TOP_LOGS)/cases.log 2>&1; } 2> $(TOP_LOGS)/cases.time ) & \
+	cases=$$!; \
 	setup=""; \
 	$(MAKE) --no-print-directory -f dv/top/top.mk top-build || setup="build failed, see $(TOP_BUILD)/build.log"; \
+	wait $$cases || true; \
 	run_one() { \
 	  name=$$1; seed=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
 	  log=$(TOP_LOGS)/$$name.log; times=$(TOP_LOGS)/$$name.time; rc=0; \
-	  rm -rf $(TOP_CASES)/$$name $(TOP_LOGS)/$$name.req.pcap* $(COVERAGE_DIR)/$$name.dat; \
+	  rm -f $(TOP_LOGS)/$$name.req.pcap* $(TOP_LOGS)/$$name.gen.log $(COVERAGE_DIR)/$$name.dat $$times; \
 	  TIMEFORMAT="gen %U %S %R"; \
-	  if ! { time $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; } 2> $$times; then \
+	  if [ ! -f $(TOP_CASES)/$$name/scenario.txt ] && \
+	    ! { time $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; } 2> $$times; then \
 	    echo "FAIL $$name no case, see $(TOP_LOGS)/$$name.gen.log"; return; \
 	  fi; \
 	  TIMEFORMAT="sim %U %S %R"; \
@@ -99,7 +114,7 @@ test-top:
 	if [ -n "$$setup" ]; then \
 	  for name in $(TOP_TESTS); do echo "FAIL $$name $$setup"; done; \
 	else \
-	  printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I{} bash -c 'run_one {}'; \
+	  printf '%s\n' $(TOP_ORDER) | xargs -P $(TOP_JOBS) -I{} bash -c 'run_one {}'; \
 	fi > $(TOP_BUILD)/results.txt; \
 	passed=0; failed=0; unexpected=0; \
 	for name in $(TOP_TESTS); do \
