@@ -8,7 +8,10 @@ MUTANT_JOBS ?= 2
 MUTANT_EVERY ?= 10
 SEEDS ?= 1
 REGRESS_SEEDS ?= 2 3
+# The unit run limit counts processor time, so that a run beside other jobs is not cut short by a
+# busy machine. The wall-clock limit only catches a run that hangs without running.
 SIM_TIMEOUT ?= 300
+SIM_WALL_TIMEOUT ?= 1800
 MODEL_TIMEOUT ?= 300
 MODELS = gap_recovery channel_pipeline
 
@@ -25,8 +28,14 @@ RUMUR ?= rumur
 CC = cc
 MODEL_CFLAGS = -O2 -mcx16 -pthread
 
-# -O1 builds the unit testbenches faster than Verilator's default -Os, and they also run faster
-SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=-O1"
+# -O1 builds the unit testbenches faster than Verilator's default -Os, and they also run faster.
+# A unit whose run is short beside its build compiles with -O0 instead, which takes about half
+# the time and runs about four times slower. The units in SIM_OPT_UNITS keep -O1, because -O0
+# saves them little or their run is long. A caller that runs one build many times, such as a
+# mutant run, can list every unit there.
+SIM_OPT = -O1
+SIM_OPT_UNITS ?= lkp hdr buf rcv pmu
+SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=$(SIM_OPT)"
 
 # The tests run instrumented unless COVERAGE=0, so that make ci gets its coverage from the same
 # runs. The mutant copies build the same way, which keeps their compiles in ccache.
@@ -141,6 +150,8 @@ $(BUILD)/%/build.status: FORCE $(COVERAGE_CONFIG)
 	  echo "FAIL build see $(BUILD)/$*/build.log" > $@; \
 	fi
 
+$(foreach unit,$(filter-out $(SIM_OPT_UNITS),$(UNITS)),$(eval $(BUILD)/$(unit)/build.status: SIM_OPT = -O0))
+
 # the build of a unit is shared by its seeds, so it is a prerequisite made once
 $(foreach unit,$(UNITS),$(eval \
   $(foreach seed,$(SEEDS),$(RESULTS)/$(unit).$(seed).result): $(BUILD)/$(unit)/build.status))
@@ -158,9 +169,11 @@ $(UNIT_RESULTS): $(RESULTS)/%.result: FORCE
 	  rc=0; \
 	  mkdir -p $(COVERAGE_BUILD)/units; \
 	  TIMEFORMAT="sim %U %S %R"; \
-	  { time timeout $(SIM_TIMEOUT) $(BUILD)/$$unit/sim +seed=$$seed +verilator+rand+reset+2 \
+	  ulimit -S -t $(SIM_TIMEOUT) && ulimit -H -t $$(($(SIM_TIMEOUT) + 10)); \
+	  { time timeout $(SIM_WALL_TIMEOUT) $(BUILD)/$$unit/sim +seed=$$seed +verilator+rand+reset+2 \
 	    $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$$data) > $$log 2>&1; } 2> $(RESULTS)/$*.time || rc=$$?; \
-	  if [ $$rc -eq 124 ]; then echo "FAIL timeout after $(SIM_TIMEOUT) s, see $$log" > $@; \
+	  if [ $$rc -eq 124 ]; then echo "FAIL timeout after $(SIM_WALL_TIMEOUT) s of wall-clock time, see $$log" > $@; \
+	  elif [ $$rc -eq 152 ]; then echo "FAIL timeout after $(SIM_TIMEOUT) s of processor time, see $$log" > $@; \
 	  elif [ $$rc -ge 128 ]; then echo "FAIL crash signal $$((rc - 128)), see $$log" > $@; \
 	  elif [ $$rc -ne 0 ]; then echo "FAIL check exit $$rc, see $$log" > $@; \
 	  elif ! grep -q '^PASS' $$log; then echo "FAIL check no PASS line, see $$log" > $@; \
