@@ -29,12 +29,12 @@ CC = cc
 MODEL_CFLAGS = -O2 -mcx16 -pthread
 
 # -O1 builds the unit testbenches faster than Verilator's default -Os, and they also run faster.
-# A unit whose run is short beside its build compiles with -O0 instead, which takes about half
-# the time and runs about four times slower. The units in SIM_OPT_UNITS keep -O1, because -O0
-# saves them little or their run is long. A caller that runs one build many times, such as a
-# mutant run, can list every unit there.
+# A unit whose run is short beside its build compiles with -O0 instead, which takes less than
+# half the time and runs up to ten times slower. The units in SIM_OPT_UNITS keep -O1, because
+# -O0 saves them less than it adds to their run. A caller that runs one build many times, such
+# as a mutant run, can list every unit there.
 SIM_OPT = -O1
-SIM_OPT_UNITS ?= lkp hdr buf rcv pmu
+SIM_OPT_UNITS ?= rx lkp hdr seq gap dma buf rcv pmu
 SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=$(SIM_OPT)"
 
 # The tests run instrumented unless COVERAGE=0, so that make ci gets its coverage from the same
