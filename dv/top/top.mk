@@ -54,7 +54,7 @@ $(shell mkdir -p $(TOP_BUILD); echo '$(COMMAND_TEXT)' | cmp -s - $(TOP_COMMAND) 
 
 $(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(TOP_COMMAND)
 	@mkdir -p $(TOP_OBJ)
-	$(BUILD_COMMAND) > $(TOP_BUILD)/build.log 2>&1 \
+	TIMEFORMAT="build %U %S %R"; { time $(BUILD_COMMAND) > $(TOP_BUILD)/build.log 2>&1; } 2> $(TOP_BUILD)/build.time \
 	  || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 
 # the files that dv/coverage/exclusions.txt leaves out whole are built without coverage points
@@ -71,22 +71,39 @@ top-cases:
 	$(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) \
 	  $(foreach t,$(TOP_TESTS),$(t):$(shell awk '$$1 == "$(t)" {print $$2}' dv/top/tests.txt))
 
-# every test runs and reports, a build failure fails them all and a case that cannot be
-# generated fails its own test
+# The longest tests start first, so that the last ones to finish are short and no job idles long.
+TOP_LONG ?= gap_sustained gap_marker_pop cx_new_marker gap_reply_wait gap_split_expiry all_channels \
+  gap_quota_reply gap_pool_cascade cx_lost_behind_gap overflow cx_expiry_tag
+TOP_ORDER = $(foreach t,$(TOP_LONG),$(filter $(t),$(TOP_TESTS))) $(filter-out $(TOP_LONG),$(TOP_TESTS))
+
+# Every test runs and reports, a build failure fails them all and a case that cannot be
+# generated fails its own test. The cases are generated up front by one process beside the
+# build, because the scapy import costs about as much as a short case, and a case missing from
+# it is generated again by its own test.
 test-top:
-	@mkdir -p $(TOP_LOGS) $(TOP_CASES) $(if $(COVERAGE_SOURCES),$(COVERAGE_DIR)); \
+	@rm -rf $(TOP_CASES); \
+	mkdir -p $(TOP_LOGS) $(TOP_CASES) $(if $(COVERAGE_SOURCES),$(COVERAGE_DIR)); \
+	specs=""; \
+	for name in $(TOP_TESTS); do specs="$$specs $$name:$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt)"; done; \
+	( TIMEFORMAT="cases %U %S %R"; \
+	  { time $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$specs > $(TOP_LOGS)/cases.log 2>&1; } 2> $(TOP_LOGS)/cases.time ) & \
+	cases=$$!; \
 	setup=""; \
 	$(MAKE) --no-print-directory -f dv/top/top.mk top-build || setup="build failed, see $(TOP_BUILD)/build.log"; \
+	wait $$cases || true; \
 	run_one() { \
 	  name=$$1; seed=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
-	  log=$(TOP_LOGS)/$$name.log; rc=0; \
-	  rm -rf $(TOP_CASES)/$$name $(TOP_LOGS)/$$name.req.pcap* $(COVERAGE_DIR)/$$name.dat; \
-	  if ! $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; then \
+	  log=$(TOP_LOGS)/$$name.log; times=$(TOP_LOGS)/$$name.time; rc=0; \
+	  rm -f $(TOP_LOGS)/$$name.req.pcap* $(TOP_LOGS)/$$name.gen.log $(COVERAGE_DIR)/$$name.dat $$times; \
+	  TIMEFORMAT="gen %U %S %R"; \
+	  if [ ! -f $(TOP_CASES)/$$name/scenario.txt ] && \
+	    ! { time $(PYTHON) dv/scripts/gen_feeds.py --out $(TOP_CASES) $$name:$$seed > $(TOP_LOGS)/$$name.gen.log 2>&1; } 2> $$times; then \
 	    echo "FAIL $$name no case, see $(TOP_LOGS)/$$name.gen.log"; return; \
 	  fi; \
-	  $(if $(COVERAGE_SOURCES),DFH_COVERAGE_DIR=$(abspath $(COVERAGE_DIR))) timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
+	  TIMEFORMAT="sim %U %S %R"; \
+	  { time $(if $(COVERAGE_SOURCES),DFH_COVERAGE_DIR=$(abspath $(COVERAGE_DIR))) timeout $(TOP_TIMEOUT) $(TOP_SIM) +test=$$name +seed=$$seed +case=$(TOP_CASES)/$$name \
 	    +req_pcap=$(TOP_LOGS)/$$name.req.pcap \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || rc=$$?; \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; } 2>> $$times || rc=$$?; \
 	  if [ $$rc -eq 124 ]; then echo "FAIL $$name timeout after $(TOP_TIMEOUT) s"; \
 	  elif [ $$rc -ge 128 ]; then echo "FAIL $$name crash signal $$((rc - 128))"; \
 	  elif [ $$rc -ne 0 ] || ! grep -qx "PASS $$name" $$log; then \
@@ -97,7 +114,7 @@ test-top:
 	if [ -n "$$setup" ]; then \
 	  for name in $(TOP_TESTS); do echo "FAIL $$name $$setup"; done; \
 	else \
-	  printf '%s\n' $(TOP_TESTS) | xargs -P $(TOP_JOBS) -I{} bash -c 'run_one {}'; \
+	  printf '%s\n' $(TOP_ORDER) | xargs -P $(TOP_JOBS) -I{} bash -c 'run_one {}'; \
 	fi > $(TOP_BUILD)/results.txt; \
 	passed=0; failed=0; unexpected=0; \
 	for name in $(TOP_TESTS); do \
