@@ -5,7 +5,6 @@ SHELL := bash
 UNITS = rx lkp hdr seq gap out dma csr buf rcv pmu
 MUTANT_UNITS = rx lkp hdr seq gap out dma csr buf rcv pmu
 MUTANT_JOBS ?= 2
-MUTANT_EVERY ?= 10
 SEEDS ?= 1
 REGRESS_SEEDS ?= 2 3
 SIM_TIMEOUT ?= 300
@@ -26,10 +25,11 @@ CC = cc
 MODEL_CFLAGS = -O2 -mcx16 -pthread
 
 # -O1 builds the unit testbenches faster than Verilator's default -Os, and they also run faster
-SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=-O1"
+SIM_OPT ?= -O1
+SIM_FLAGS = --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=$(SIM_OPT)"
 
 # The tests run instrumented unless COVERAGE=0, so that make ci gets its coverage from the same
-# runs. The mutant copies build the same way, which keeps their compiles in ccache.
+# runs. A mutant row that runs in its own copy builds the same way, which keeps its compile in ccache.
 COVERAGE ?= 1
 COVERAGE_BUILD = $(BUILD)/coverage
 ifeq ($(COVERAGE),1)
@@ -47,7 +47,7 @@ export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-ci mutants-equiv
+.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-equiv
 .PHONY: synth power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
 .PHONY: $(addprefix synth-,$(UNITS))
@@ -58,9 +58,8 @@ endef
 
 # The targets run side by side under the job server of make ci, so that a long single-threaded step
 # such as elab shares the machine with the test runs. Each one runs even when another failed and
-# writes its own log and result line. coverage reads the data of test, and mutants-ci waits for
-# test so that its copies compile from the ccache that the unit builds filled.
-CI_TARGETS = test elab lint formal coverage mutants-ci
+# writes its own log and result line. coverage reads the data of test.
+CI_TARGETS = test elab lint formal coverage mutants
 CI_BUILD = $(BUILD)/ci
 .PHONY: $(addprefix ci-,$(CI_TARGETS))
 
@@ -76,7 +75,7 @@ ci:
 	if [ -n "$$failed" ]; then echo "ci failed:$$failed"; exit 1; fi; \
 	echo "ci passed"
 
-ci-coverage ci-mutants-ci: ci-test
+ci-coverage: ci-test
 
 # processor time is that of the target's own make and everything it waited for
 $(addprefix ci-,$(CI_TARGETS)): ci-%:
@@ -225,14 +224,11 @@ $(addprefix model-,$(MODELS)): model-%:
 
 # mutants
 
+# every row of the table, each unit built once with all its rows behind a run-time selector
 mutants:
 	$(call need_tool,python3)
+	$(call need_tool,$(VERILATOR))
 	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
-
-# every MUTANT_EVERY-th row of each unit, counted in table order
-mutants-ci:
-	$(call need_tool,python3)
-	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --every $(MUTANT_EVERY) --jobs $(MUTANT_JOBS)
 
 # the rows marked equivalent, each proved again against its module
 mutants-equiv:

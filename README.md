@@ -101,16 +101,15 @@ make ci
 top-level test, each testbench built once with line and user coverage and
 assertions on), `coverage` (merges the counts of those same runs and fails a
 unit below 90% of lines or branches, an exclusion without a reason or a missed
-cover point of the test plan), `elab`, `formal` and `mutants-ci` (every tenth
-row of each unit's mutant table). The six targets run side by side under the
-job server of `make ci`, each with its own log and result line in `build/ci/`.
-The targets below run outside CI, because each takes from half an hour to
-several hours or needs the OpenROAD flow.
+cover point of the test plan), `elab`, `formal` and `mutants` (every row of
+the mutant table). The six targets run side by side under the job server of
+`make ci`, each with its own log and result line in `build/ci/`. The targets
+below run outside CI, because each takes from half an hour to several hours or
+needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
 | `make regress` | the unit testbenches on seeds 2 and 3 |
-| `make mutants` | every row of the mutant table |
 | `make mutants-equiv` | the equivalence proofs of the mutant rows marked equivalent |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or one unit |
