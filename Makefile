@@ -228,6 +228,7 @@ $(addprefix model-,$(MODELS)): model-%:
 mutants:
 	$(call need_tool,python3)
 	$(call need_tool,$(VERILATOR))
+	$(call need_tool,$(YOSYS))
 	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
 
 # the rows marked equivalent, each proved again against its module

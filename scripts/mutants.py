@@ -32,8 +32,10 @@ PROOF_TIMEOUT = 1800
 MAX_WAIVED = 2
 PROVED = "proved equivalent by make mutants-equiv"
 
-# -O0 gave the lowest build-plus-run time of the whole table
-SCHEMA_OPT = "-O0"
+# -Og builds about a quarter faster than -O1 and runs about a third slower, which gives the lowest
+# build-plus-run time except for dfh_rcv, whose testbench runs longer than it builds
+SCHEMA_OPT = "-Og"
+SCHEMA_OPT_UNITS = {"rcv": "-O1"}
 SELECTOR_PACKAGE = "dfh_mutant_pkg"
 SELECTOR = f"{SELECTOR_PACKAGE}::selected"
 
@@ -598,7 +600,8 @@ def make_schema(unit, rows):
 
 
 def build_schema(unit, copy):
-    command = ["make", "--no-print-directory", "-C", str(copy), "COVERAGE=0", f"SIM_OPT={SCHEMA_OPT}"]
+    level = SCHEMA_OPT_UNITS.get(unit, SCHEMA_OPT)
+    command = ["make", "--no-print-directory", "-C", str(copy), "COVERAGE=0", f"SIM_OPT={level}"]
     command.append(f"build/{unit}/build.status")
     environment = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache")))
     outcome = execute(command, RUN_TIMEOUT, copy / "build.log", environment=environment)
