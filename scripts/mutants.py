@@ -32,10 +32,10 @@ PROOF_TIMEOUT = 1800
 MAX_WAIVED = 2
 PROVED = "proved equivalent by make mutants-equiv"
 
-# -Og builds about a quarter faster than -O1 and runs about a third slower, which gives the lowest
-# build-plus-run time except for dfh_rcv, whose testbench runs longer than it builds
-SCHEMA_OPT = "-Og"
-SCHEMA_OPT_UNITS = {"rcv": "-O1"}
+# -O1 as in the unit tests gave the lowest build-plus-run time, except in the two largest models,
+# where -Og saves more in the build than it loses in the runs
+SCHEMA_OPT = "-O1"
+SCHEMA_OPT_UNITS = {"gap": "-Og", "out": "-Og"}
 SELECTOR_PACKAGE = "dfh_mutant_pkg"
 SELECTOR = f"{SELECTOR_PACKAGE}::selected"
 

@@ -117,6 +117,27 @@ needs the OpenROAD flow.
 | `make pnr UNIT=<unit>` | layout of one unit, or of one sub-module with `PNR_TOP=<module>`, with the stock OpenROAD flow |
 | `make gls`, `make gls-<unit>` | every unit's netlist under `dfh_top` with one top-level test in Verilator, and the whole-block netlist from X in Icarus (`make gls-reset`) |
 
+`make mutants` copies the repository once per unit into `build/mutants/<unit>/`
+and places every live row of that unit behind a selector, which the plusarg
+`+mutant=<n>` sets to the row number. The unit testbench is built once, without
+coverage, and runs once with no row selected on every seed that the rows use,
+which must pass, then once per row. A row whose line cannot take the selector,
+or whose unit does not build that way, is built in a copy of its own, as is
+every row given to `scripts/mutants.py run --per-row <ids>`.
+`scripts/mutants.py run <ids>` runs single rows. `MUTANT_UNITS` limits the run
+to some units. The run ends with one count line for the table and fails unless
+every live row is killed, proved equivalent or waived, with at most two rows
+waived. On two cores of a shared machine (`taskset -c 6,7`, load average 12 to
+20) the builds and runs of the whole table took 30 min 20 s and 2,240 s of
+processor time, 999 s of it in the eleven builds and 1,239 s in 192 runs, with
+the equivalence proofs left out. That run built every unit but `dfh_rcv` at
+-Og. An earlier run at -O1 throughout, unpinned on the same machine, took
+2,238 s, 1,282 s in builds and 957 s in runs. The level of each unit in
+`scripts/mutants.py` is the cheaper of the two for that unit, and the whole
+table has not been run at those levels. In a run of `make mutants` that was
+stopped, the proofs of M041 and M143 had used about 6 minutes of processor
+time each without finishing.
+
 ## Synthesis, layout and power
 
 `make synth-<unit>` synthesizes one unit with Yosys onto the ASAP7 RVT cells,
@@ -170,7 +191,7 @@ Figures from this build. Each names the make target that measured it.
 | Top-level tests | every test passes | 104 of 104 pass | `make test` |
 | Unit testbenches | every case passes | 11 of 11 pass on seed 1; `make regress` was not run on this build | `make test`, `make regress` |
 | Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.3% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
-| Mutants killed by their unit tests | at least 90% killed, at most 5% waived | 184 drawn, 161 live: 157 killed (97.5%), 3 proved equivalent (M041, M143, M180), 1 waived as equivalent by argument (M107, 0.6%), none survived, 23 dropped because their lines are gone. 64 live rows were run on this RTL; `make mutants` was stopped after 24 rows and the other 97 live rows keep the results of earlier runs (`doc/verification.rst`) | `make mutants`, `make mutants-equiv` |
+| Mutants killed by their unit tests | every live row killed, proved equivalent or waived, at most two waived | not met: 184 drawn, 159 live, 152 killed, 1 waived as equivalent by argument (M107), 3 not run because `test-buf` fails on seed 3 with no row selected (M033, M156, M159), 25 dropped because their lines are gone. M041, M143 and M180 survive their runs and are marked equivalent by earlier proofs, which were not completed on this RTL | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists, timer-wheel single expiry and no expiry before the deadline | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 153,953, not met after two attempts (152,702 in the `make synth` run after the last change to the timer-wheel walk; 187,142 at the start of this build, before the timer-wheel lists took one write port per changed link, and 152,181 before its update port was registered) | `make synth-out`, `make synth-rcv` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
