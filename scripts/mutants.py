@@ -22,12 +22,19 @@ EQUIV_SCRIPT = ROOT / "dv/mutants/equiv/equiv.tcl"
 COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "status", "note"]
 PREAMBLE = [
     "# Deliberate test bugs. Each row is one fault that is applied only to a",
-    "# copy of the repository under build/mutants/<id>/ and never to the working",
-    "# tree. Rows are drawn by scripts/mutants.py draw and never redrawn.",
+    "# copy of the repository under build/mutants/ and never to the working",
+    "# tree. Rows are drawn by scripts/mutants.py draw and never redrawn. A row",
+    "# whose line went while its logic stayed in the design comes back as a new",
+    "# row, with the same fault on the line that now does its job and a note",
+    "# naming the dropped row.",
 ]
+ORIGIN = re.compile(r"back from M\d+, ")
 SEEDS = [1, 2, 3]
+# A run is limited by processor time, so that a loaded machine does not cut it short, and by a wall
+# time that only a hung run reaches.
 SIM_TIMEOUT = 300
-RUN_TIMEOUT = 1200
+SIM_WALL_TIMEOUT = 1800
+RUN_TIMEOUT = 2400
 PROOF_TIMEOUT = 1800
 MAX_WAIVED = 2
 PROVED = "proved equivalent by make mutants-equiv"
@@ -279,12 +286,22 @@ def stop(group):
         pass
 
 
-def execute(command, timeout, log, cwd=None, environment=None):
+def execute(command, timeout, log, cwd=None, environment=None, cpu_limit=None):
     # the command runs in its own process group, so that a time-out stops everything it started
+    def limit():
+        if cpu_limit:
+            resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 5))
+
     start = time.monotonic()
     with open(log, "w") as output:
         process = subprocess.Popen(
-            command, cwd=cwd, env=environment, stdout=output, stderr=subprocess.STDOUT, start_new_session=True
+            command,
+            cwd=cwd,
+            env=environment,
+            stdout=output,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+            preexec_fn=limit,
         )
         expired = threading.Event()
 
@@ -623,9 +640,11 @@ def broken_lines(copy, unit, placed):
 
 
 def judge_run(outcome, log, number):
-    if outcome["expired"]:
-        return "not-a-kill", f"time-out after {SIM_TIMEOUT} s"
     code = outcome["code"]
+    if outcome["expired"]:
+        return "not-a-kill", f"time-out after {SIM_WALL_TIMEOUT} s of wall time"
+    if code in (-signal.SIGXCPU, 128 + signal.SIGXCPU) or (code in (-signal.SIGKILL, 128 + signal.SIGKILL) and outcome["cpu"] >= SIM_TIMEOUT):
+        return "not-a-kill", f"time-out after {SIM_TIMEOUT} s of processor time"
     if code < 0 or code >= 128:
         return "not-a-kill", f"crash signal {-code if code < 0 else code - 128}"
     # the package prints the selector from its static initializer, which must come before any other output
@@ -644,7 +663,7 @@ def run_selected(copy, unit, seed, number):
     log = copy / "build/results" / f"{unit}.{seed}.mutant{number}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     command = [str(copy / "build" / unit / "sim"), f"+seed={seed}", "+verilator+rand+reset+2", f"+mutant={number}"]
-    outcome = execute(command, SIM_TIMEOUT, log, cwd=copy)
+    outcome = execute(command, SIM_WALL_TIMEOUT, log, cwd=copy, cpu_limit=SIM_TIMEOUT)
     return judge_run(outcome, log, number), outcome
 
 
@@ -713,7 +732,8 @@ def run(ids, units, jobs, per_row):
 
     def finish(row, status, note, way):
         if not (status == "survived" and row["note"].startswith("waived")):
-            row["note"] = note
+            origin = ORIGIN.match(row["note"])
+            row["note"] = (origin.group(0) if origin else "") + note
         row["status"] = status
         record(row)
         decided.add(row["id"])
