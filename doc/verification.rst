@@ -2573,45 +2573,45 @@ A unit without a result line counts as failed.
    * - ``dfh_pmu``
      - ``pmu_resume``
      - 4,031
-     - 328 s
-     - 0.8 GB
-     - 5 s
-     - passed, earlier netlist
+     - 264 s
+     - 0.7 GB
+     - 38 s
+     - passed
    * - ``dfh_hdr``
      - ``inorder``
      - 18,254
-     - 446 s
+     - 169 s
      - 0.8 GB
-     - 7 s
-     - passed, earlier netlist
+     - 31 s
+     - passed
    * - ``dfh_lkp``
      - ``inorder``
      - 41,581
-     - 935 s
+     - 382 s
      - 1.1 GB
-     - 21 s
-     - passed, earlier netlist
+     - 45 s
+     - passed
    * - ``dfh_rx``
      - ``inorder``
      - 50,805 per port
-     - 2,012 s
+     - 919 s
      - 4.7 GB
-     - 24 s
-     - passed, earlier netlist
+     - 94 s
+     - passed
    * - ``dfh_csr``
      - ``csr``
      - 51,867
-     - 511 s
+     - 338 s
      - 1.3 GB
-     - 4 s
-     - passed, earlier netlist
+     - 17 s
+     - passed
    * - ``dfh_seq``
      - ``inorder``
      - 116,899
-     - 1,167 s
+     - 813 s
      - 2.6 GB
-     - 9 s
-     - passed, earlier netlist
+     - 78 s
+     - passed
    * - ``dfh_dma``
      - ``dma``
      - 118,309
@@ -2635,52 +2635,53 @@ A unit without a result line counts as failed.
      - passed
    * - ``dfh_rcv``
      - ``gap_lossy_fixed``
-     - 152,181
-     - 2,351 s at ``-O1``
+     - 152,702
+     - 2,238 s
      - 3.3 GB
-     - 30 s
+     - 390 s
      - passed
    * - ``dfh_out``
      - ``inorder``
-     - 194,225
-     - 2,667 s
+     - 195,167
+     - 3,454 s
      - 3.9 GB
-     - 61 s
+     - 114 s
      - passed
 
 Build is the wall time of the Verilator build and Peak memory the largest
 resident size of one process in it. Every build shared a machine with a load
-average of about 20 on eight cores. Run includes generating the test's case.
+average of 10 to 20 on eight cores. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-The netlists of ``dfh_rcv``, ``dfh_out``, ``dfh_buf``, ``dfh_gap`` and
-``dfh_dma`` came from the units folder of one ``make synth`` run, on the RTL
-before the input register of the ``dfh_rcv`` update port and the direct-busy
-flops of ``dfh_out``. The Verilator front end, which is single-threaded, took
-1,079 s of the 2,351 s build of ``dfh_rcv``, 2,292 s of 2,667 s for
-``dfh_out``, 883 s of 1,099 s for ``dfh_buf``, 404 s of 984 s for
-``dfh_gap`` and 467 s of 624 s for ``dfh_dma``. The C++ compile
-took 1,210 s for ``dfh_rcv``, which was built before ``GLS_OPT`` was added
-and so at ``-O1``, and 312 s for ``dfh_out`` at ``-O0``. The runs are slower
-at ``-O0`` (``gap_lossy_fixed`` took 107 s and 146 s on the ``dfh_gap`` and
-``dfh_buf`` netlists, and 30 s on the ``dfh_rcv`` netlist at ``-O1``). No
-build came near 8 GB.
+Every netlist came from the units folder of the ``make synth`` run that gives
+the whole-block timing of this build's RTL. That run synthesized ``dfh_rcv``,
+``dfh_out`` and ``dfh_seq`` and kept the netlists of the other units from an
+earlier run, because their elaborated RTL had not changed. ``dfh_buf``,
+``dfh_gap`` and ``dfh_dma`` were run on those kept netlists before the
+whole-block run and not again after it. The other eight units were run
+after it.
+
+The Verilator front end, which is single-threaded, took 3,135 s of the
+3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 601 s of
+813 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 883 s of 1,099 s for
+``dfh_buf``, 404 s of 984 s for ``dfh_gap`` and 467 s of 624 s for
+``dfh_dma``. The rest is the C++ compile at ``-O0`` (297 s for ``dfh_out``
+and 643 s for ``dfh_rcv``). Runs at ``-O0`` and under load are slower than
+at ``-O1`` (``gap_lossy_fixed`` took 107 s, 146 s and 390 s on the
+``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on an earlier
+``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
 
 Each of these runs printed the same log as the RTL run of its test, line for
-line, with the same cycle counts and request times. The request frames that
-the runs of ``gap_lossy_fixed`` wrote are byte for byte those of the RTL run.
-Verilator reports one UNOPTFLAT warning (circular logic) in two builds, on
-the ``o_event`` port of the ``dfh_rcv`` netlist and on ``o_axi_wstrb`` of
-``dfh_top`` with the ``dfh_dma`` netlist. Neither was analysed further.
-
-The ``dfh_seq`` result is from the netlist of ``make synth-seq`` on this
-build's RTL. The other five results are from an earlier build, on netlists of
-``make synth-<unit>`` (``dfh_pmu``, ``dfh_hdr``, ``dfh_lkp``, ``dfh_rx``,
-``dfh_csr``), built at ``-O1``. Their cell counts equal those of the same
-units in the ``make synth`` run above, but the netlists of that run were not
-tested for these five units, because the builds of the five new units used
-the time available.
+line, with the same cycle counts and request times, apart from the folder
+named for the request capture. The request frames that the runs of
+``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. Verilator
+reports UNOPTFLAT warnings (circular logic) in four builds: one on the
+``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
+the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
+``dfh_dma`` netlist, and 343 in the ``dfh_seq`` netlist, on buses between its
+stages (``s2_prep``, ``late_gap``, ``o_dlv`` and others). None was analysed
+further.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
