@@ -2615,9 +2615,9 @@ A unit without a result line counts as failed.
    * - ``dfh_dma``
      - ``dma``
      - 118,309
-     - 624 s
+     - 752 s
      - 2.5 GB
-     - 108 s
+     - 94 s
      - passed
    * - ``dfh_buf``
      - ``gap_lossy_fixed``
@@ -2629,9 +2629,9 @@ A unit without a result line counts as failed.
    * - ``dfh_gap``
      - ``gap_lossy_fixed``
      - 114,951
-     - 984 s
-     - 3.7 GB
-     - 107 s
+     - 894 s
+     - 3.8 GB
+     - 125 s
      - passed
    * - ``dfh_rcv``
      - ``gap_lossy_fixed``
@@ -2657,20 +2657,19 @@ eight times, once per port.
 Every netlist came from the units folder of the ``make synth`` run that gives
 the whole-block timing of this build's RTL. That run synthesized ``dfh_rcv``,
 ``dfh_out`` and ``dfh_seq`` and kept the netlists of the other units from an
-earlier run, because their elaborated RTL had not changed. ``dfh_buf``,
-``dfh_gap`` and ``dfh_dma`` were run on those kept netlists before the
-whole-block run and not again after it. The other eight units were run
-after it.
+earlier run, because their elaborated RTL had not changed. Every unit except
+``dfh_buf`` was run after it. ``dfh_buf`` was run on its kept netlist before
+the whole-block run and not again after it.
 
 The Verilator front end, which is single-threaded, took 3,135 s of the
 3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 601 s of
 813 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 883 s of 1,099 s for
-``dfh_buf``, 404 s of 984 s for ``dfh_gap`` and 467 s of 624 s for
-``dfh_dma``. The rest is the C++ compile at ``-O0`` (297 s for ``dfh_out``
-and 643 s for ``dfh_rcv``). Runs at ``-O0`` and under load are slower than
-at ``-O1`` (``gap_lossy_fixed`` took 107 s, 146 s and 390 s on the
-``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on an earlier
-``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
+``dfh_buf``, 355 s of 894 s for ``dfh_gap`` and 548 s of 752 s for
+``dfh_dma``. The rest is the C++ compile at ``-O0`` (297 s for ``dfh_out``,
+643 s for ``dfh_rcv`` and 521 s for ``dfh_gap``). Runs at ``-O0`` and under
+load are slower than at ``-O1`` (``gap_lossy_fixed`` took 125 s, 146 s and
+390 s on the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on
+an earlier ``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
 
 Each of these runs printed the same log as the RTL run of its test, line for
 line, with the same cycle counts and request times, apart from the folder
