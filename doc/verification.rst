@@ -2622,9 +2622,9 @@ A unit without a result line counts as failed.
    * - ``dfh_buf``
      - ``gap_lossy_fixed``
      - 117,626
-     - 1,099 s
+     - 982 s
      - 2.5 GB
-     - 146 s
+     - 170 s
      - passed
    * - ``dfh_gap``
      - ``gap_lossy_fixed``
@@ -2657,17 +2657,16 @@ eight times, once per port.
 Every netlist came from the units folder of the ``make synth`` run that gives
 the whole-block timing of this build's RTL. That run synthesized ``dfh_rcv``,
 ``dfh_out`` and ``dfh_seq`` and kept the netlists of the other units from an
-earlier run, because their elaborated RTL had not changed. Every unit except
-``dfh_buf`` was run after it. ``dfh_buf`` was run on its kept netlist before
-the whole-block run and not again after it.
+earlier run, because their elaborated RTL had not changed. Every unit was run
+after it.
 
 The Verilator front end, which is single-threaded, took 3,135 s of the
 3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 601 s of
-813 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 883 s of 1,099 s for
+813 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 841 s of 982 s for
 ``dfh_buf``, 355 s of 894 s for ``dfh_gap`` and 548 s of 752 s for
 ``dfh_dma``. The rest is the C++ compile at ``-O0`` (297 s for ``dfh_out``,
 643 s for ``dfh_rcv`` and 521 s for ``dfh_gap``). Runs at ``-O0`` and under
-load are slower than at ``-O1`` (``gap_lossy_fixed`` took 125 s, 146 s and
+load are slower than at ``-O1`` (``gap_lossy_fixed`` took 125 s, 170 s and
 390 s on the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on
 an earlier ``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
 

@@ -242,15 +242,13 @@ Figures from this build. Each names the make target that measured it.
   `dfh_seq`, `dfh_gap`, `dfh_out` and `dfh_rcv` were not laid out. A layout
   takes from two hours up at three router threads and only one runs at a
   time.
-- Netlist tests: `dfh_buf` was not run again after the last `make synth`,
-  which kept its netlist unchanged from the earlier synthesis on which it had
-  passed. The whole-block netlist was not started from X
-  in Icarus (`make gls-reset`), for which about 14 GB and an hour were
-  estimated. Verilator gets the platform's sequential cells wrong on gated
-  clocks, so its netlist runs take the stand-ins of `dv/gls/asap7_seq.v`. The
-  properties bound into `dfh_lkp` and `dfh_gap` themselves are left out of
-  those units' netlist runs. The `dfh_seq` replay in Icarus (`make
-  gls-replay`) was not run on this build.
+- Netlist tests: the whole-block netlist was not started from X in Icarus
+  (`make gls-reset`), for which about 14 GB and an hour were estimated.
+  Verilator gets the platform's sequential cells wrong on gated clocks, so its
+  netlist runs take the stand-ins of `dv/gls/asap7_seq.v`. The properties
+  bound into `dfh_lkp` and `dfh_gap` themselves are left out of those units'
+  netlist runs. The `dfh_seq` replay in Icarus (`make gls-replay`) was not run
+  on this build.
 - M107 (`dfh_seq_prep`, the high-word candidate one below the view) is
   waived as equivalent by argument: the candidate is only read for a boundary
   of a packet that starts or ends below the frontier, which the decision never
