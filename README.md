@@ -177,7 +177,7 @@ Figures from this build. Each names the make target that measured it.
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
 | Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met: -43.8 ps worst and -354.8 ps total, only in the `dfh_seq` paths that fail alone; every other unit and every path between units passes in place (`dfh_out` +63.0 ps lowest). 1,338,251 cells before buffering, 180,519 buffers added, 7.2 GB peak. From no netlists, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20; not measured on two cores | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` and `dfh_dma_admit` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
-| Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass, each log equal line for line to that of the RTL run of its test. On the unit netlists of the `make synth` run above: `dfh_pmu` (4,031 cells, 264 s build at 0.7 GB, 38 s run), `dfh_hdr` (18,254 cells, 169 s at 0.8 GB, 31 s), `dfh_lkp` (41,581 cells, 382 s at 1.1 GB, 45 s), `dfh_csr` (51,867 cells, 338 s at 1.3 GB, 17 s), `dfh_rx` (50,805 cells per port, 919 s at 4.7 GB, 94 s), `dfh_seq` (116,899 cells, 813 s at 2.6 GB, 78 s), `dfh_gap` (114,951 cells, 894 s at 3.8 GB, 125 s), `dfh_dma` (118,309 cells, 752 s at 2.5 GB, 94 s), `dfh_rcv` (152,702 cells, 2,238 s at 3.3 GB, 390 s) and `dfh_out` (195,167 cells, 3,454 s at 3.9 GB, 114 s). `dfh_buf` (117,626 cells, 1,099 s at 2.5 GB, 146 s) was tested before that run, on the netlist that it kept unchanged | `make gls-<unit>` |
+| Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass, each log equal line for line to that of the RTL run of its test. On the unit netlists of the `make synth` run above: `dfh_pmu` (4,031 cells, 264 s build at 0.7 GB, 38 s run), `dfh_hdr` (18,254 cells, 169 s at 0.8 GB, 31 s), `dfh_lkp` (41,581 cells, 382 s at 1.1 GB, 45 s), `dfh_csr` (51,867 cells, 338 s at 1.3 GB, 17 s), `dfh_rx` (50,805 cells per port, 919 s at 4.7 GB, 94 s), `dfh_seq` (116,899 cells, 813 s at 2.6 GB, 78 s), `dfh_gap` (114,951 cells, 894 s at 3.8 GB, 125 s), `dfh_buf` (117,626 cells, 982 s at 2.5 GB, 170 s), `dfh_dma` (118,309 cells, 752 s at 2.5 GB, 94 s), `dfh_rcv` (152,702 cells, 2,238 s at 3.3 GB, 390 s) and `dfh_out` (195,167 cells, 3,454 s at 3.9 GB, 114 s) | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | no whole-block figure. Units measured alone in the block's traces: 1.046 mW closed over 145.24 mW full load (0.72%), without the glue, the gated clock nets and the nets between units | `make power POWER_ALONE=...` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
