@@ -367,7 +367,10 @@ The spare is refilled in the cycle after its take, which costs no rate because
 a packet takes a spare at most once in four rows. The busy line of
 ``dfh_buf`` is built from flops and a few gates, and it is set in the cycle
 after every free-list push or pop and every sleep change so that the wake
-check, which works on registered counts, sees the new state.
+check, which works on registered counts, sees the new state. The busy line can
+only see a sleep change while the unit is clocked, so ``dfh_top`` also opens
+the gate of ``dfh_buf`` for the two cycles after a bank falls asleep, the
+second for the busy line that the first sets.
 
 ``dfh_seq`` reports every gap it opens, changes, splits or closes to
 ``dfh_rcv`` as ``gap_update_t`` (up to four per decision). ``dfh_rcv`` arms the

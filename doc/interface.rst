@@ -1332,7 +1332,9 @@ sleeps. Two banks with free cells stay awake, the partly used banks and then
 the lowest empty ones, because ``dfh_buf`` asks for a wake whenever fewer than
 two awake banks have free cells or fewer than 256 free cells are awake. It
 checks this on the sleep state of the cycle before, so a request follows the
-bank sleep change that causes it by two cycles. The
+bank sleep change that causes it by two cycles while its clock runs. A new
+bank sleep opens the clock of ``dfh_buf`` for the next two cycles, so when the
+unit was idle the request follows by three cycles. The
 offered first cell and the enqueue spare count as used, so the banks that hold
 them are partly used even when the buffer holds no packet, and which two banks
 stay awake depends on where those cells were taken. A sleeping bank is

@@ -190,6 +190,9 @@ module dfh_top
   logic           [  NUM_BANKS-1:0]                        bank_sleep;
   logic           [  NUM_BANKS-1:0][CELL_W-BANK_W:0]       bank_cells;
   logic           [  NUM_BANKS-1:0]                        bank_wake_req;
+  logic           [  NUM_BANKS-1:0]                        bank_sleep_r;
+  logic                                                    bank_slept;
+  logic                                                    bank_slept_r;
 
   // power manager
   logic           [  NUM_PORTS-1:0]                        port_wake;
@@ -674,6 +677,21 @@ module dfh_top
     end
   end
 
+  // A bank put to sleep can leave dfh_buf with too few awake free cells, which it checks on its own
+  // clock. A new sleep therefore opens that clock for two cycles, the first to take the new sleep
+  // state and the second for the busy line that this sets.
+  assign bank_slept = (bank_sleep & ~bank_sleep_r) != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_sleep_r <= '0;
+      bank_slept_r <= 1'b0;
+    end else begin
+      bank_sleep_r <= bank_sleep;
+      bank_slept_r <= bank_slept;
+    end
+  end
+
   // unit requests and busy states
   always_comb begin
     unit_req = '0;
@@ -708,7 +726,8 @@ module dfh_top
     unit_wake[UNIT_HDR] = unit_recent[UNIT_LKP] || rcv_event_valid || regs_active;
     unit_wake[UNIT_SEQ] = unit_recent[UNIT_HDR] || unit_recent[UNIT_GAP] || unit_recent[UNIT_BUF];
     unit_wake[UNIT_GAP] = unit_recent[UNIT_HDR] || unit_recent[UNIT_SEQ] || unit_recent[UNIT_BUF];
-    unit_wake[UNIT_BUF] = (port_recent != '0) || unit_recent[UNIT_SEQ] || unit_recent[UNIT_GAP];
+    unit_wake[UNIT_BUF] = (port_recent != '0) || unit_recent[UNIT_SEQ] || unit_recent[UNIT_GAP] ||
+        bank_slept || bank_slept_r;
     unit_wake[UNIT_RCV] = rec_take || (rec_take_r != '0) || regs_active;
     unit_wake[UNIT_OUT] = (port_recent != '0) || unit_recent[UNIT_SEQ] || unit_recent[UNIT_GAP] ||
         unit_recent[UNIT_BUF];

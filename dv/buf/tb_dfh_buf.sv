@@ -81,8 +81,12 @@ module tb_dfh_buf;
   logic dut_clk;
   longint gated_cycles;
 
+  // as in dfh_top, a new bank sleep opens the unit clock a cycle later
+  logic [NUM_BANKS-1:0] sleep_seen;
+  logic sleep_wake;
+
   assign unit_request = cell_take || hold_valid || (port_valid != '0) || deq_valid;
-  assign unit_clk_en  = !gating || !rst_n || unit_busy || unit_request || idle_open;
+  assign unit_clk_en  = !gating || !rst_n || unit_busy || unit_request || idle_open || sleep_wake;
 
   dfh_clk_gate u_gate (
       .i_clk      (clk),
@@ -93,6 +97,8 @@ module tb_dfh_buf;
 
   always @(posedge clk) begin
     idle_open <= ($urandom_range(0, 99) < 20);
+    sleep_seen <= bank_sleep;
+    sleep_wake <= (bank_sleep & ~sleep_seen) != '0;
     if (!unit_clk_en) gated_cycles <= gated_cycles + 1;
   end
 
