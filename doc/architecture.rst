@@ -1422,6 +1422,16 @@ two hours up and only one runs at a time.
      - 43%
      - 10.4 GB
      - ``make pnr UNIT=rx``
+   * - ``dfh_rx``
+     - detailed routing, failed twice
+     - +581.1 (after global routing)
+     - not reported
+     - none reported at 20% of the first pass
+     - 57,492
+     - 15,020
+     - 43%
+     - 16.1 GB, stopped for memory after 2 h 17 min
+     - ``make pnr UNIT=rx``
 
 Reset
 -----

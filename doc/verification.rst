@@ -2136,13 +2136,43 @@ the line, from the operators that apply to its right-hand side:
 The table is committed before any run. A row leaves only when it does not
 build or its line is gone, and it then stays in the table as dropped
 (``scripts/mutants.py prune`` marks the rows whose line is gone). Later draws
-only add rows. A row that is dropped while it survives comes back as a new row
-at the end of the table, with the same fault on the line that now does its job
-and a note that names the dropped row. Rows are drawn in proportion to each
+only add rows. A row whose line goes while its logic stays in the design comes
+back as a new row at the end of the table, with the same fault on the line that
+now does its job and a note that names the dropped row. Rows are drawn in proportion to each
 unit's size, with at least eight per unit.
 
-Each row is applied to a copy of the repository under ``build/mutants/ID``,
-never to the working tree, and its unit test runs there with the row's seed.
+The rows run as mutant schemata. For each unit, ``scripts/mutants.py run``
+copies the repository to ``build/mutants/UNIT``, never touching the working
+tree, and rewrites every live row's line in that copy so that the row's new
+text applies only while a selector equals the row's number. The selector is a
+variable of a package generated into the copy (``dfh_mutant_pkg``), set from
+``+mutant=N`` by its static initializer, which prints it as the first line of
+the run. Each form of the rewritten line keeps the row's meaning:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Rewritten as
+   * - A statement, behind a case label if it has one
+     - ``if (sel == N) begin NEW end else begin OLD end``, so each statement
+       keeps its own widths
+   * - An ``if`` or ``else if`` condition
+     - ``(sel == N) ? |(NEW) : |(OLD)``, a choice between reduction ORs of
+       self-determined operands, which are nonzero exactly when the conditions
+       are
+   * - A continuous assignment
+     - ``assign T = (sel == N) ? $bits(T)'(NEW) : $bits(T)'(OLD)``, whose size
+       casts evaluate each side as an assignment to ``T`` would
+
+The unit testbench is then built once from the copy, without coverage, at
+``-O1`` (``-Og`` for ``dfh_gap`` and ``dfh_out``, whose builds are the
+largest), and run once per row with the row's seed and ``+mutant=N``, and once
+per seed with no row selected. That run must pass, or the rows of that seed are
+not run. A row whose line cannot take one of these forms, or whose rewritten
+line does not build, runs in its own copy with the fault applied as text, as
+``scripts/mutants.py run --per-row`` does for every row. No row of this table
+needed that.
 
 .. list-table::
    :header-rows: 1
@@ -2162,14 +2192,13 @@ never to the working tree, and its unit test runs there with the row's seed.
      - The copy does not build, or the line is no longer in the file.
    * - not-a-kill
      - The simulation ran past 300 s of processor time or 1,800 s of
-       wall-clock time, the whole row ran past 1,200 s, the simulation
-       crashed, or it left no result. The run fails.
+       wall-clock time, the build ran past 2,400 s, the simulation crashed,
+       the selector was not read first, or the run with no row selected
+       failed. The run fails.
 
 A survivor is killed by a new or stronger test, proved equivalent, or waived
 as equivalent with the argument in the row's note. At most two rows may be
-waived. The check in ``scripts/mutants.py run`` still fails only past 5% of the
-rows that are not dropped (eight rows at this table size), so the limit of two
-is not enforced by the run.
+waived, and ``scripts/mutants.py run`` fails past that.
 
 The equivalence proof runs in Yosys on the module that contains the row's
 line, named by its file, read twice from the RTL rows of the unit's ``tb.f``:
@@ -2268,20 +2297,17 @@ that the proof reads is therefore unchanged, and the script before the merge
 step proved it as well, in 189 s of processor time. The row is killed by that
 assertion.
 
-``make mutants`` runs every row, ``MUTANT_JOBS`` at a time. ``make mutants-ci``
-runs every tenth row of each unit (``MUTANT_EVERY``), counted in table order
-over all the unit's rows, dropped ones included, so that a later draw never
-moves an earlier row into or out of the sample.
+``make mutants`` runs every row, ``MUTANT_JOBS`` at a time, and ``make ci``
+runs it in full.
 
-The table holds 185 rows. On the RTL of this build 160 of them are live:
-156 killed, three proved equivalent, one waived and no survivor. The other
-25 are dropped because their lines are gone. Five of them were dropped in
-this build: M137 and M144, whose lines the single place for moving a run onto
-the release queue in ``dfh_gap_cmd`` removed, M182, whose line the
-carry-save request checksums of ``dfh_rcv_build`` removed, and M117 and M118,
-whose lines in ``dfh_seq_view`` now read ``prep``, a local copy of
-``i_prep``. No rows were drawn in their place, because ``dfh_seq``,
-``dfh_gap`` and ``dfh_rcv`` keep 37, eleven and fifteen live rows.
+The table holds 190 rows. On the RTL of this build 165 of them are live: 161
+killed, three proved equivalent, one waived and no survivor. The other 25 are
+dropped because their lines are gone. Five of them were dropped in this build:
+M137 and M144, whose lines the single place for moving a run onto the release
+queue in ``dfh_gap_cmd`` removed, M182, whose line the carry-save request
+checksums of ``dfh_rcv_build`` removed, and M117 and M118, whose lines in
+``dfh_seq_view`` now read ``prep``, a local copy of ``i_prep``. M117 and M118
+come back as new rows (see below).
 
 In the history of the table no row was ever removed, redrawn or rewritten.
 The file, line, old text, new text, class and test of every row are as drawn,
@@ -2317,94 +2343,122 @@ mutant with ``a_discard_anchor`` and ``a_discard_head`` removed passed
 ``make test-gap SEEDS=2``, in which the testbench checked 6,236 discarded
 packets against its model.
 
-Three rows that were killed when last run were dropped although their old
-text now stands in another file: M016 (in ``dfh_seq_result``), M140 and M141
-(in ``dfh_gap_rel_queue``). M117 and M118 were also killed when last run, and
-their logic stays in ``dfh_seq_view`` with ``prep`` in place of ``i_prep``.
-These five rows stay dropped.
-
-``make mutants`` was not run in full on this build. The runs below were made
-on its RTL, two rows at a time, on the shared eight-core machine at a load
-average of about 20.
+Five more rows were killed when last run and dropped although their logic
+stays in the design. They come back the same way, each with its fault on the
+line that now does its job, and all five are killed:
 
 .. list-table::
    :header-rows: 1
 
-   * - Command
-     - Rows
-     - Wall time
-     - Result
-   * - ``scripts/mutants.py run`` with row numbers
-     - The fifteen live rows that the previous build had run only on older
-       RTL: M103 to M106, M108 to M111, M113, M114, M117 and M118 of
-       ``dfh_seq`` and M133 to M135 of ``dfh_out``
-     - 52 min, of which 17 min went into the failed module proof of M104
-     - 14 killed. M104 survived and is killed by the case added for it (see
-       below), in a run of that row alone.
-   * - ``make mutants MUTANT_JOBS=2``, stopped after 35 min
-     - The first 24 live rows in table order: M001 to M004 and M006 to M009
-       (``dfh_rx``, ``dfh_lkp``), M010 to M014 (``dfh_hdr``, ``dfh_seq``),
-       M019 to M022 (``dfh_out``), M023 to M026 (``dfh_dma``) and M027 to M029
-       (``dfh_csr``)
-     - 35 min
-     - All killed
-   * - ``scripts/mutants.py run`` with row numbers
-     - Every live row of ``dfh_rcv`` and ``dfh_gap``, whose RTL changed after
-       their last run: M037, M162 to M164, M166 to M175 and M181 of
-       ``dfh_rcv``, M039 to M041, M136, M138, M139, M142, M143, M145 and M183
-       of ``dfh_gap``, and the three rows whose lines are gone
-     - 48 min, of which 10 min went into the proofs of M041 and M143, run
-       side by side
-     - 23 killed. M041 and M143 passed their test and were proved
-       equivalent again. M137, M144 and M182 dropped.
-   * - ``scripts/mutants.py run`` with row numbers, one row at a time, at a
-       load average of about 12
-     - M185, which brings back M146, M107, and M117 and M118
-     - 5 min each for M185 and M107
-     - M185 killed. M107 passed its test, its module proof failed, and it
-       stays waived. M117 and M118 dropped, because their lines are gone.
+   * - Row
+     - Back from
+     - Where its line went
+   * - M186
+     - M016
+     - ``dfh_seq_result``, which builds the decision's core state
+   * - M187
+     - M117
+     - ``dfh_seq_view``, with ``prep`` in place of ``i_prep``
+   * - M188
+     - M118
+     - ``dfh_seq_view``, with ``prep`` in place of ``i_prep``
+   * - M189
+     - M140
+     - ``dfh_gap_rel_queue``, the pop count of the queue head
+   * - M190
+     - M141
+     - ``dfh_gap_rel_queue``, the first fetch stage of the head pipeline
 
-``make mutants`` was stopped so that the rows of ``dfh_gap`` and ``dfh_rcv``
-could run in the time that was left, because ``dfh_gap_cmd``,
-``dfh_rcv_build`` and ``dfh_rcv_wheel_lists`` changed after the previous build
-had run those rows. At the pace of these runs, about 1.5 minutes of wall time
-a row, a full run of the 160 live rows would take about four hours.
+The other 19 dropped rows were checked against the RTL by their old text only.
+None of their lines stands anywhere in the RTL of this build, and whether the
+same job is now done by a line of another form was not examined.
 
-The 96 live rows that these runs did not reach keep the results of earlier
-runs. The previous build ran those of ``dfh_seq``, ``dfh_out``, ``dfh_dma``,
-``dfh_buf`` and ``dfh_pmu`` on its RTL, which for these units is the RTL of
-this build. The rows of ``dfh_lkp`` and ``dfh_hdr`` last ran after the last
-change to their RTL. The rows of ``dfh_rx`` and ``dfh_csr`` were last recorded
-before later changes to the RTL of those units, so their results are not known
-to hold on this build.
+The whole table was run on the RTL of this build by ``make mutants``, in two
+parts on the shared eight-core machine at a load average of about 12, with
+``MUTANT_JOBS=3``. The rows of ``dfh_buf`` ran after the change that opens the
+clock of ``dfh_buf`` after a bank sleep, and the others before it, which
+changes only ``dfh_top`` and the ``dfh_buf`` testbench.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Live rows not run on this build
+     - Rows in the schema
+     - Build, processor time
+     - Runs
+     - Runs, processor time
    * - ``dfh_rx``
-     - M047 to M054
+     - 12
+     - 87 s
+     - 15
+     - 12 s
    * - ``dfh_lkp``
-     - M055 to M060
+     - 10
+     - 40 s
+     - 13
+     - 5 s
    * - ``dfh_hdr``
-     - M061 to M064
+     - 8
+     - 31 s
+     - 11
+     - 1 s
    * - ``dfh_seq``
-     - M081 to M093, M095 to M102, M112 and M178 to M180
+     - 40
+     - 235 s
+     - 43
+     - 217 s
+   * - ``dfh_gap``
+     - 13
+     - 168 s
+     - 16
+     - 180 s
    * - ``dfh_out``
-     - M119 to M132
+     - 21
+     - 170 s
+     - 24
+     - 57 s
    * - ``dfh_dma``
-     - M065 to M075
+     - 15
+     - 56 s
+     - 18
+     - 36 s
    * - ``dfh_csr``
-     - M030 and M147 to M154
+     - 12
+     - 153 s
+     - 15
+     - 38 s
    * - ``dfh_buf``
-     - M031 to M034 and M155 to M161
+     - 11
+     - 67 s
+     - 14
+     - 45 s
+   * - ``dfh_rcv``
+     - 15
+     - 94 s
+     - 18
+     - 554 s
    * - ``dfh_pmu``
-     - M043, M044, M076 to M079, M177 and M184
+     - 8
+     - 30 s
+     - 11
+     - 2 s
 
-``make mutants-ci`` runs 24 rows, 22 of them live, at least one of each
-unit. Every fifth row would be 42 rows, about 24 minutes of mutant builds on
-two cores, which with the rest of CI passes the 45-minute limit.
+The runs include one run with no row selected on each seed that a unit's rows
+use. Those of ``dfh_rcv`` take about 130 s each, because its testbench runs
+5 ms of traffic. The ten units other than ``dfh_buf`` took 9 min 49 s of wall
+time and 2,182 s of processor time, the equivalence proofs of M041, M143 and
+M180 included (about 4 s each), and ``dfh_buf`` took 59 s and 106 s. Every
+live row ran in its unit's schema, and no row needed a copy of its own.
+
+The first run of the table stopped the rows of seed 3 of ``dfh_buf`` (M033,
+M156 and M159), because the run with no row selected failed on that seed. The
+``dfh_buf`` testbench found fewer than two awake banks with free cells for nine
+cycles while a bank slept. Its power model had put an empty bank to sleep while
+the unit clock was stopped, and ``dfh_buf`` saw the sleep, and asked for a
+wake, only when its clock next ran. ``dfh_top`` now opens that clock for two
+cycles after a bank falls asleep, the testbench gates its unit the same way,
+and all three seeds pass. ``make ci`` runs the unit testbenches on seed 1
+only, which is why the failure had not been seen.
 
 .. list-table::
    :header-rows: 1
@@ -2438,15 +2492,15 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 0
      - 0
    * - ``dfh_seq``
-     - 46
-     - 35
+     - 49
+     - 38
      - 1
      - 1
      - 0
      - 9
    * - ``dfh_gap``
-     - 17
-     - 9
+     - 19
+     - 11
      - 2
      - 0
      - 0
@@ -2494,8 +2548,8 @@ two cores, which with the rest of CI passes the 45-minute limit.
      - 0
      - 4
    * - All units
-     - 185
-     - 156
+     - 190
+     - 161
      - 3
      - 1
      - 0

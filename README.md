@@ -128,16 +128,7 @@ every row given to `scripts/mutants.py run --per-row <ids>`.
 `scripts/mutants.py run <ids>` runs single rows. `MUTANT_UNITS` limits the run
 to some units. The run ends with one count line for the table and fails unless
 every live row is killed, proved equivalent or waived, with at most two rows
-waived. On two cores of a shared machine (`taskset -c 6,7`, load average 12 to
-20) the builds and runs of the whole table took 30 min 20 s and 2,240 s of
-processor time, 999 s of it in the eleven builds and 1,239 s in 192 runs, with
-the equivalence proofs left out. That run built every unit but `dfh_rcv` at
--Og. An earlier run at -O1 throughout, unpinned on the same machine, took
-2,238 s, 1,282 s in builds and 957 s in runs. The level of each unit in
-`scripts/mutants.py` is the cheaper of the two for that unit, and the whole
-table has not been run at those levels. In a run of `make mutants` that was
-stopped, the proofs of M041 and M143 had used about 6 minutes of processor
-time each without finishing.
+waived.
 
 ## Synthesis, layout and power
 
@@ -195,14 +186,14 @@ Figures from this build. Each names the make target that measured it.
 | 256 gap records on one deadline | every expiry within the bound | every line wait and bound within the bound (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles | 771 to 801 cycles (test `dma`) | `make test` |
 | Top-level tests | every test passes | 104 of 104 pass | `make test` |
-| Unit testbenches | every case passes | 11 of 11 pass on seed 1; `make regress` was not run on this build | `make test`, `make regress` |
+| Unit testbenches | every case passes | 11 of 11 pass on seed 1. `make regress` was not run on this build. The runs of `make mutants` with no row selected passed every unit testbench on seeds 1, 2 and 3, without coverage, after the `dfh_buf` failure on seed 3 that they found was fixed | `make test`, `make regress` |
 | Line and branch coverage per unit, from the runs of `make test` | at least 90% of each, every cover point of the test plan | every unit at least 99.1% of lines and 98.0% of branches, 99.7% and 99.3% over the block, all 46 cover points of the test plan hit; `rtl/gap/dfh_gap_pick.sv` is built without coverage points (see known issues) | `make coverage` |
-| Mutants killed by their unit tests | every live row killed, proved equivalent or waived, at most two waived | not met: 184 drawn, 159 live, 152 killed, 1 waived as equivalent by argument (M107), 3 not run because `test-buf` fails on seed 3 with no row selected (M033, M156, M159), 25 dropped because their lines are gone. M041, M143 and M180 survive their runs and are marked equivalent by earlier proofs, which were not completed on this RTL | `make mutants`, `make mutants-equiv` |
+| Mutants killed by their unit tests | every live row killed, proved equivalent or waived, at most two waived | 190 drawn, 165 live: 161 killed, 3 proved equivalent by the runner's module proof (M041, M143, M180, about 4 s each), 1 waived (M107, proved equivalent over `dfh_seq` by `make mutants-m107` but not by the runner's module proof), none survived, 25 dropped because their lines are gone. Six rows came back for rows dropped while their logic stayed: M185 for the survivor M146, M186 to M190 for the killed M016, M117, M118, M140 and M141. No row was ever redrawn or rewritten. The whole table ran on this build in 2,288 s of processor time at three jobs (`doc/verification.rst`) | `make mutants`, `make mutants-equiv`, `make mutants-m107` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists, timer-wheel single expiry and no expiry before the deadline | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 153,953, not met after two attempts (152,702 in the `make synth` run after the last change to the timer-wheel walk; 187,142 at the start of this build, before the timer-wheel lists took one write port per changed link, and 152,181 before its update port was registered) | `make synth-out`, `make synth-rcv` |
 | Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
 | Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met: -43.8 ps worst and -354.8 ps total, only in the `dfh_seq` paths that fail alone; every other unit and every path between units passes in place (`dfh_out` +63.0 ps lowest). 1,338,251 cells before buffering, 180,519 buffers added, 7.2 GB peak. From no netlists, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20; not measured on two cores | `make synth` |
-| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr` and `dfh_dma_admit` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
+| Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr`, `dfh_dma_admit` and `dfh_rx` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass, each log equal line for line to that of the RTL run of its test. On the unit netlists of the `make synth` run above: `dfh_pmu` (4,031 cells, 264 s build at 0.7 GB, 38 s run), `dfh_hdr` (18,254 cells, 169 s at 0.8 GB, 31 s), `dfh_lkp` (41,581 cells, 382 s at 1.1 GB, 45 s), `dfh_csr` (51,867 cells, 338 s at 1.3 GB, 17 s), `dfh_rx` (50,805 cells per port, 919 s at 4.7 GB, 94 s), `dfh_seq` (116,899 cells, 813 s at 2.6 GB, 78 s), `dfh_gap` (114,951 cells, 894 s at 3.8 GB, 125 s), `dfh_buf` (117,626 cells, 982 s at 2.5 GB, 170 s), `dfh_dma` (118,309 cells, 752 s at 2.5 GB, 94 s), `dfh_rcv` (152,702 cells, 2,238 s at 3.3 GB, 390 s) and `dfh_out` (195,167 cells, 3,454 s at 3.9 GB, 114 s) | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | 0.19%: 0.326 mW with the session closed over 172.58 mW at full load, whole block in six parts and the glue, glue and nets between units included, 39.2% of full load in the RAM macros; leakage 17.0 mW with six of eight buffer banks asleep. Not run as one OpenSTA process (see known issues) | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
@@ -262,8 +253,13 @@ Figures from this build. Each names the make target that measured it.
 - Layouts: `dfh_buf_alloc` and `dfh_pmu` (on the RTL of the previous build)
   pass. `dfh_hdr` is listed as failed after two attempts: after global
   routing it had +1,004.2 ps of setup (WC) and +2.4 ps of hold slack, and the
-  router's first pass ended with 3,912 violations at 9.7 GB. `dfh_rx` reached
-  detailed routing once, on an earlier build. `dfh_dma_admit` is listed as
+  router's first pass ended with 3,912 violations at 9.7 GB. `dfh_rx` is
+  listed as failed after two attempts, both stopped in detailed routing for
+  memory: on an earlier build at 10.4 GB beside other jobs, and on this build
+  at 16.1 GB at 20% of the router's first pass with no violation reported,
+  its memory rising by about 7 GB for every 10% of the pass at four router
+  threads. After global routing it had +581.1 ps of setup slack (WC), 57,492
+  cells and 15,020 um² at 43% utilization. `dfh_dma_admit` is listed as
   failed after two attempts, both stopped in detailed routing (once by a
   restart of the machine, once for time with 3,810 violations at 60% of the
   router's first pass, 10.5 GB); after global routing it had +312.2 ps of
@@ -282,13 +278,11 @@ Figures from this build. Each names the make target that measured it.
   counted as waived, because `scripts/mutants.py` proves a row only against
   its own module, where the candidate really differs. `make mutants-m107`
   proves it equivalent over the whole of `dfh_seq`, with the state RAM and
-  the three decisions cut and the decision proved apart. `make mutants` was not run in full on this RTL. 64 live rows ran
-  on it, and the other 96 keep the results of earlier runs, among them 17
-  rows of `dfh_rx` and `dfh_csr` last run before later changes to those
-  units.
-- `scripts/mutants.py run` fails only when more than 5% of the live rows
-  (eight) are waived, not past the limit of two that `doc/verification.rst`
-  states. The table has one waived row.
+  the three decisions cut and the decision proved apart, and is not part of
+  `make ci` (about 190 s of processor time, with the solver Bitwuzla).
+- Of the 25 dropped mutant rows, 19 were checked against the RTL only by
+  their old text, which stands nowhere in this build. Whether a line of
+  another form now does the job of one of them was not examined.
 - The release-queue proof runs at three queues and six nodes, so a run
   moved onto a queue holds at most three elements.
 - A fifth gap, or a gap that finds the record pool empty, is merged into the
