@@ -195,7 +195,7 @@ Figures from this build. Each names the make target that measured it.
 | Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met: -43.8 ps worst and -354.8 ps total, only in the `dfh_seq` paths that fail alone; every other unit and every path between units passes in place (`dfh_out` +63.0 ps lowest). 1,338,251 cells before buffering, 180,519 buffers added, 7.2 GB peak. From no netlists, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20; not measured on two cores | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr`, `dfh_dma_admit` and `dfh_rx` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass, each log equal line for line to that of the RTL run of its test. On the unit netlists of the `make synth` run above: `dfh_pmu` (4,031 cells, 264 s build at 0.7 GB, 38 s run), `dfh_hdr` (18,254 cells, 169 s at 0.8 GB, 31 s), `dfh_lkp` (41,581 cells, 382 s at 1.1 GB, 45 s), `dfh_csr` (51,867 cells, 338 s at 1.3 GB, 17 s), `dfh_rx` (50,805 cells per port, 919 s at 4.7 GB, 94 s), `dfh_seq` (116,899 cells, 813 s at 2.6 GB, 78 s), `dfh_gap` (114,951 cells, 894 s at 3.8 GB, 125 s), `dfh_buf` (117,626 cells, 982 s at 2.5 GB, 170 s), `dfh_dma` (118,309 cells, 752 s at 2.5 GB, 94 s), `dfh_rcv` (152,702 cells, 2,238 s at 3.3 GB, 390 s) and `dfh_out` (195,167 cells, 3,454 s at 3.9 GB, 114 s) | `make gls-<unit>` |
-| Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | not run | `make gls-reset` |
+| Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | passes: 1,338,165 cells, every control output known and idle in all 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles; build 616 s at 13.5 GB, run 844 s at 4.8 GB, on the netlist of `make synth` before the last change to `dfh_top` (see known issues) | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | 0.19%: 0.326 mW with the session closed over 172.58 mW at full load, whole block in six parts and the glue, glue and nets between units included, 39.2% of full load in the RAM macros; leakage 17.0 mW with six of eight buffer banks asleep. Not run as one OpenSTA process (see known issues) | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 | CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met: 48 min 29 s and 5,667 s of processor time, with a whole-block synthesis on the other six cores of the machine; every target passed (`test` 3,667 s of processor time, `mutants-ci` 1,249 s, `elab` 342 s, `formal` 340 s, `lint` 57 s, `coverage` 6 s). An earlier run at a load average of 11 to 22 took 91 min 25 s | `.ci/run` |
@@ -267,10 +267,13 @@ Figures from this build. Each names the make target that measured it.
   `dfh_seq`, `dfh_gap`, `dfh_out` and `dfh_rcv` were not laid out. A layout
   takes from two hours up at three router threads and only one runs at a
   time.
-- Netlist tests: the whole-block netlist was not started from X in Icarus
-  (`make gls-reset`), for which about 14 GB and an hour were estimated.
-  Verilator gets the platform's sequential cells wrong on gated clocks, so its
-  netlist runs take the stand-ins of `dv/gls/asap7_seq.v`. The properties
+- The whole-block runs of this build (`make synth`, `make power`, `make
+  gls-reset`) and the unit netlist runs under `dfh_top` used `dfh_top` before
+  its last change, which opens the gate of `dfh_buf` for two cycles after a
+  bank falls asleep (eight flops, a compare and an OR in the glue). The
+  top-level tests and `make ci` ran on the changed RTL.
+- Netlist tests: Verilator gets the platform's sequential cells wrong on
+  gated clocks, so its netlist runs take the stand-ins of `dv/gls/asap7_seq.v`. The properties
   bound into `dfh_lkp` and `dfh_gap` themselves are left out of those units'
   netlist runs. The `dfh_seq` replay in Icarus (`make gls-replay`) was not run
   on this build.
