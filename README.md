@@ -283,6 +283,10 @@ Figures from this build. Each names the make target that measured it.
   proves it equivalent over the whole of `dfh_seq`, with the state RAM and
   the three decisions cut and the decision proved apart, and is not part of
   `make ci` (about 190 s of processor time, with the solver Bitwuzla).
+- The equivalence proofs of mutant rows run Yosys's own equivalence passes
+  (`equiv_make`, `equiv_simple`, `equiv_induct` in
+  `dv/mutants/equiv/equiv.tcl`) and, for M107, SymbiYosys, not the eqy or
+  mcy front ends that the requirements name.
 - Of the 25 dropped mutant rows, 19 were checked against the RTL only by
   their old text, which stands nowhere in this build. Whether a line of
   another form now does the job of one of them was not examined.
