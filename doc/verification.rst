@@ -2770,34 +2770,35 @@ machine.
    * - ``test``
      - The eleven unit testbenches with seed 1, each built once, and the 104
        top-level tests from one build, all with coverage instrumentation
-     - 3,667 s
+     - 3,614 s
    * - ``elab``
      - Yosys elaboration checks of the whole design
-     - 342 s
+     - 356 s
    * - ``lint``
      - Verilator ``-Wall`` on the top and on each unit, slang on the top
-     - 57 s
+     - 56 s
    * - ``formal``
      - The nine proofs
-     - 340 s
+     - 369 s
    * - ``coverage``
      - Lines, branches and cover points of the ``test`` runs
      - 6 s
-   * - ``mutants-ci``
-     - Every tenth row of each unit, 24 rows of which 22 are live
-     - 1,249 s
+   * - ``mutants``
+     - The whole mutant table, 165 live rows in eleven schema builds
+     - 2,097 s
 
 The processor times are the result lines of one run of ``taskset -c 0,1 bash
 .ci/run`` in a fresh clone of this build, with ``HOME`` empty, while a
-whole-block synthesis ran on the other six cores of the machine. Every target
-passed: the 104 top-level tests and the eleven unit testbenches, coverage,
-elab, the nine proofs and all 22 live rows of the mutant sample. The run took
-48 min 29 s of wall time and 5,667 s of processor time, the package
-installation included, so even a machine with two cores of its own needs more
-than 45 minutes. ``test`` takes most of it, in the instrumented top-level
-build and suite and the unit builds. An earlier run at a load average of 11
-to 22 took 91 min 25 s, and ``formal`` failed there because ``gap_rel_queue``
-was stopped by the wall-clock limit of 300 s that the proofs had then.
+whole-block Icarus run used other cores of the machine. Every target passed:
+the 104 top-level tests and the eleven unit testbenches, coverage, elab, the
+nine proofs, and the whole mutant table with 161 rows killed, three proved
+equivalent, one waived and none surviving. The run took 55 min 23 s of wall
+time and 6,504 s of processor time, the package installation included, which
+is more than the 45 minutes allowed. ``test`` and ``mutants`` take most of it:
+the instrumented top-level runs about 1,500 s, the instrumented unit builds
+about 1,150 s, the mutant schema builds about 1,070 s and the runs of the
+``dfh_rcv`` schema about 440 s, of which the three runs with no row selected
+took about 390 s in an earlier run of the table.
 
 ``make elab`` reads the whole design with read_slang into one flat module,
 lowers the processes and keeps the memories whole. It fails on a latch outside

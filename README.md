@@ -198,7 +198,7 @@ Figures from this build. Each names the make target that measured it.
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | passes: 1,338,165 cells, every control output known and idle in all 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles; build 616 s at 13.5 GB, run 844 s at 4.8 GB, on the netlist of `make synth` before the last change to `dfh_top` (see known issues) | `make gls-reset` |
 | Dynamic power, session closed over full load, ASAP7 slow corner, RAM macros modelled | at most 10% | 0.19%: 0.326 mW with the session closed over 172.58 mW at full load, whole block in six parts and the glue, glue and nets between units included, 39.2% of full load in the RAM macros; leakage 17.0 mW with six of eight buffer banks asleep. Not run as one OpenSTA process (see known issues) | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met: 48 min 29 s and 5,667 s of processor time, with a whole-block synthesis on the other six cores of the machine; every target passed (`test` 3,667 s of processor time, `mutants-ci` 1,249 s, `elab` 342 s, `formal` 340 s, `lint` 57 s, `coverage` 6 s). An earlier run at a load average of 11 to 22 took 91 min 25 s | `.ci/run` |
+| CI run in a fresh clone on two cores (`taskset -c 0,1`) | at most 45 minutes, aims at half an hour | not met after two attempts: 55 min 23 s and 6,504 s of processor time, with the whole mutant table in it and a whole-block Icarus run on other cores of the machine; every target passed (`test` 3,614 s of processor time, `mutants` 2,097 s, `formal` 369 s, `elab` 356 s, `lint` 56 s, `coverage` 6 s). The previous run, with every tenth mutant row only, took 48 min 29 s | `.ci/run` |
 
 ## Known issues
 
@@ -283,6 +283,14 @@ Figures from this build. Each names the make target that measured it.
   proves it equivalent over the whole of `dfh_seq`, with the state RAM and
   the three decisions cut and the decision proved apart, and is not part of
   `make ci` (about 190 s of processor time, with the solver Bitwuzla).
+- `.ci/run` takes 55 min 23 s on two cores, against at most 45 minutes, after
+  two attempts to shorten it (the targets side by side, then the case
+  generation, test order and unit optimization levels). The whole mutant table
+  costs about 2,100 s of processor time, 1,070 s of it in the eleven schema
+  builds and 440 s in the runs of `dfh_rcv`, whose testbench runs 5 ms of
+  traffic in each of its three runs with no row selected. `test` costs about 3,600 s, about
+  1,500 s of it in the top-level runs and 1,150 s in the instrumented unit
+  builds.
 - The equivalence proofs of mutant rows run Yosys's own equivalence passes
   (`equiv_make`, `equiv_simple`, `equiv_induct` in
   `dv/mutants/equiv/equiv.tcl`) and, for M107, SymbiYosys, not the eqy or
