@@ -257,16 +257,13 @@ MITER_TIMEOUT ?= 7200
 MITER_WALL_TIMEOUT ?= 7200
 
 mutants-m107:
+	$(call need_tool,python3)
 	$(call need_tool,$(SBY))
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,bitwuzla)
 	@rm -rf $(MITER_BUILD) && mkdir -p $(MITER_BUILD)
 	@cp rtl/dfh_pkg.sv rtl/seq/*.sv dv/mutants/equiv/m107* dv/mutants/equiv/ram_cut.sv dv/mutants/equiv/decide_cut.sv $(MITER_BUILD)/
-	@awk -F'\t' 'NR == FNR { if ($$1 == "M107") { old = $$4; new = $$5 } next } \
-	  { text = $$0; sub(/^[ \t]+/, "", text) } \
-	  old != "" && text == old { match($$0, /^[ \t]*/); $$0 = substr($$0, 1, RLENGTH) new; hits++ } \
-	  { print } END { exit hits != 1 }' dv/mutants/mutants.tsv rtl/seq/dfh_seq_prep.sv \
-	  > $(MITER_BUILD)/faulted.sv || { echo "error: the line of M107 is not in dfh_seq_prep.sv once"; exit 1; }
+	@python3 scripts/mutants.py apply M107 > $(MITER_BUILD)/faulted.sv
 	@sed 's/^module dfh_seq_prep$$/module dfh_seq_prep_gate/' $(MITER_BUILD)/faulted.sv \
 	  > $(MITER_BUILD)/dfh_seq_prep_gate.sv
 	@sed -e 's/^module dfh_seq$$/module dfh_seq_gate/' -e 's/^  dfh_seq_prep u_prep ($$/  dfh_seq_prep_gate u_prep (/' \

@@ -265,6 +265,18 @@ def mutate(path, row):
     return "\n".join(lines)
 
 
+def apply(row_id):
+    # the row's file with its fault, as the runner applies it, for proofs that build their own copies
+    rows = [row for row in read_table() if row["id"] == row_id]
+    if not rows:
+        sys.exit(f"error: no row {row_id}")
+    text = mutate(ROOT / rows[0]["file"], rows[0])
+    if text is None:
+        sys.exit(f"error: the line of {row_id} is gone from {rows[0]['file']}")
+    sys.stdout.write(text)
+    return 0
+
+
 def prune():
     rows = read_table()
     for row in rows:
@@ -287,22 +299,19 @@ def stop(group):
 
 
 def execute(command, timeout, log, cwd=None, environment=None, cpu_limit=None):
-    # the command runs in its own process group, so that a time-out stops everything it started
-    def limit():
-        if cpu_limit:
-            resource.setrlimit(resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 5))
-
+    # The command runs in its own process group, so that a time-out stops everything it started. Its
+    # processor limit is set on the started process rather than in a preexec_fn, which is not safe
+    # beside the worker threads, and counts the time it has already used.
     start = time.monotonic()
     with open(log, "w") as output:
         process = subprocess.Popen(
-            command,
-            cwd=cwd,
-            env=environment,
-            stdout=output,
-            stderr=subprocess.STDOUT,
-            start_new_session=True,
-            preexec_fn=limit,
+            command, cwd=cwd, env=environment, stdout=output, stderr=subprocess.STDOUT, start_new_session=True
         )
+        if cpu_limit:
+            try:
+                resource.prlimit(process.pid, resource.RLIMIT_CPU, (cpu_limit, cpu_limit + 5))
+            except ProcessLookupError:
+                pass
         expired = threading.Event()
 
         def expire():
@@ -904,6 +913,8 @@ def main():
     draw_command.add_argument("unit")
     draw_command.add_argument("count", type=int)
     commands.add_parser("prune")
+    apply_command = commands.add_parser("apply")
+    apply_command.add_argument("id")
     prove_command = commands.add_parser("prove")
     prove_command.add_argument("ids", nargs="*")
     prove_command.add_argument("--jobs", type=int, default=1)
@@ -920,6 +931,8 @@ def main():
     if arguments.command == "prune":
         prune()
         return 0
+    if arguments.command == "apply":
+        return apply(arguments.id)
     if arguments.command == "prove":
         return prove(arguments.ids, arguments.jobs)
     return run(arguments.ids, arguments.units.split(), arguments.jobs, arguments.per_row)
