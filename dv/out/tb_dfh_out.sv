@@ -504,6 +504,23 @@ module tb_dfh_out;
     end
   endfunction
 
+  // session start and lost range records, both at seq
+  function automatic void model_marker(int index, bit session_start, int flags, int line_port,
+                                       longint unsigned seq, longint unsigned timestamp,
+                                       longint unsigned count, ref expect_c records[$]);
+    if (session_start) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_SESSION_START, 0, channel_number[index], line_port, 0, seq, timestamp,
+                 0);
+      records.push_back(item);
+    end
+    if (count != 0) begin
+      expect_c item = new_record(index);
+      put_record(item, REC_LOST, flags, channel_number[index], line_port, 0, seq, timestamp, count);
+      records.push_back(item);
+    end
+  endfunction
+
   // the walk as the specification states it
   function automatic void model_packet(int index, dlv_entry_t entry, byte unsigned payload[$],
                                        ref expect_c records[$]);
@@ -603,18 +620,8 @@ module tb_dfh_out;
     channel_next[index] = entry.seq + SEQ_W'(count);
 
     line_port = {entry.port, entry.line};
-    if (entry.session_start) begin
-      expect_c item = new_record(index);
-      put_record(item, REC_SESSION_START, 0, channel_number[index], line_port, 0,
-                 entry.seq - entry.lost_before, entry.timestamp, 0);
-      records.push_back(item);
-    end
-    if (entry.lost_before != 0) begin
-      expect_c item = new_record(index);
-      put_record(item, REC_LOST, entry.lost_flags, channel_number[index], line_port, 0,
-                 entry.seq - entry.lost_before, entry.timestamp, entry.lost_before);
-      records.push_back(item);
-    end
+    model_marker(index, entry.session_start, entry.lost_flags, line_port,
+                 entry.seq - entry.lost_before, entry.timestamp, entry.lost_before, records);
     if (count != 0) begin
       model_packet(index, entry, packet.payload, records);
     end
@@ -648,18 +655,8 @@ module tb_dfh_out;
     entry.seq = channel_next[index];
     channel_next[index] = entry.seq + entry.count;
     line_port = {entry.port, entry.line};
-    if (entry.session_start) begin
-      expect_c item = new_record(index);
-      put_record(item, REC_SESSION_START, 0, channel_number[index], line_port, 0, entry.seq,
-                 entry.timestamp, 0);
-      records.push_back(item);
-    end
-    if (entry.count != 0) begin
-      expect_c item = new_record(index);
-      put_record(item, REC_LOST, entry.flags, channel_number[index], line_port, 0, entry.seq,
-                 entry.timestamp, entry.count);
-      records.push_back(item);
-    end
+    model_marker(index, entry.session_start, entry.flags, line_port, entry.seq, entry.timestamp,
+                 entry.count, records);
     expect_records(index, records, 1'b0);
     return entry;
   endfunction
@@ -768,18 +765,8 @@ module tb_dfh_out;
     content.seq = channel_next[index];
     channel_next[index] = content.seq + content.count;
     line_port = {content.port, content.line};
-    if (content.session_start) begin
-      expect_c item = new_record(index);
-      put_record(item, REC_SESSION_START, 0, channel_number[index], line_port, 0, content.seq,
-                 content.timestamp, 0);
-      records.push_back(item);
-    end
-    if (content.count != 0) begin
-      expect_c item = new_record(index);
-      put_record(item, REC_LOST, content.flags, channel_number[index], line_port, 0, content.seq,
-                 content.timestamp, content.count);
-      records.push_back(item);
-    end
+    model_marker(index, content.session_start, content.flags, line_port, content.seq,
+                 content.timestamp, content.count, records);
     element.entry = release_common(index, chance(50) ? ELEM_GAP : ELEM_CTRL);
     element.entry.content = content;
     release_queue[index].push_back(element);
