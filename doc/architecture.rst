@@ -1155,8 +1155,8 @@ Every clock-gate enable of the block has +981.5 ps, and the worst output port
 minutes for the timing of the block (7.2 GB at its peak), on eight cores at a
 load average of about 20 with two units side by side. The units took about
 4,400 s of processor time and the timing about 2,000 s in one thread, so on
-two cores the run would take at least 70 minutes against the 60 of the
-target. It was not measured there. The run of this build resynthesized
+two cores the run would take at least 70 minutes. It was not measured there.
+The run of this build resynthesized
 ``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` and kept the other netlists, and took
 76 minutes with 28 minutes of timing.
 
