@@ -370,21 +370,26 @@ module tb_dfh_rcv;
     records[record].final_cycle = 0;
   endfunction
 
-  function automatic int open_gap(int channel, longint start, longint end_seq, int session,
-                                  recovery_mode_e mode, int line_wait, int bound, bit timed);
-    int record;
-    if (free_records.size() == 0) return -1;
-    record = free_records.pop_front();
-    if (record < 0) return -1;
+  // a new tag and range for a record leaving the free list
+  function automatic void take_record(int record, longint start, longint end_seq);
     records[record].stale_tag = records[record].tag;
-    records[record].open = 1'b1;
-    records[record].channel = channel;
     records[record].tag = next_tag[record];
     next_tag[record] = (next_tag[record] + 1) % 256;
     records[record].start = start;
     records[record].end_seq = end_seq;
     records[record].open_start = start;
     records[record].open_end = end_seq;
+  endfunction
+
+  function automatic int open_gap(int channel, longint start, longint end_seq, int session,
+                                  recovery_mode_e mode, int line_wait, int bound, bit timed);
+    int record;
+    if (free_records.size() == 0) return -1;
+    record = free_records.pop_front();
+    if (record < 0) return -1;
+    take_record(record, start, end_seq);
+    records[record].open = 1'b1;
+    records[record].channel = channel;
     records[record].session = session;
     records[record].mode = mode;
     records[record].line_wait = line_wait;
@@ -426,13 +431,7 @@ module tb_dfh_rcv;
     upper_end = records[parent].end_seq;
     change_gap(parent, records[parent].start, lower_end);
     records[record] = records[parent];
-    records[record].stale_tag = records[record].tag;
-    records[record].tag = next_tag[record];
-    next_tag[record] = (next_tag[record] + 1) % 256;
-    records[record].start = middle;
-    records[record].end_seq = upper_end;
-    records[record].open_start = middle;
-    records[record].open_end = upper_end;
+    take_record(record, middle, upper_end);
     records[record].burst_next = upper_end;
     records[record].change_cycle = cycle;
     records[record].previous_start = middle;
