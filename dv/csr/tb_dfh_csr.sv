@@ -556,6 +556,23 @@ module tb_dfh_csr;
     endcase
   endtask
 
+  // response side of a stand-in port, read data after a random delay
+  task automatic respond(input int ready_percent, input bit read_pending,
+                         input logic [31:0] read_value, ref int read_delay, output logic ready,
+                         output logic rvalid, output logic [31:0] rdata);
+    ready  = rst_n && chance(ready_percent);
+    rvalid = 1'b0;
+    rdata  = $urandom;
+    if (read_pending) begin
+      if (read_delay == 0) begin
+        rvalid = 1'b1;
+        rdata  = read_value;
+      end else begin
+        read_delay--;
+      end
+    end
+  endtask
+
   // table port of dfh_hdr
 
   logic [31:0] hdr_channel[NUM_CHANNELS][8];
@@ -599,17 +616,8 @@ module tb_dfh_csr;
   end
 
   always @(negedge clk) begin
-    tbl_ready  = rst_n && chance(tbl_ready_percent);
-    tbl_rvalid = 1'b0;
-    tbl_rdata  = $urandom;
-    if (tbl_read_pending) begin
-      if (tbl_read_delay == 0) begin
-        tbl_rvalid = 1'b1;
-        tbl_rdata  = tbl_read_value;
-      end else begin
-        tbl_read_delay--;
-      end
-    end
+    respond(tbl_ready_percent, tbl_read_pending, tbl_read_value, tbl_read_delay, tbl_ready,
+            tbl_rvalid, tbl_rdata);
   end
 
   // stand-in for the register window of dfh_rcv, a plain memory with random delays
@@ -649,17 +657,8 @@ module tb_dfh_csr;
   end
 
   always @(negedge clk) begin
-    rcv_reg_ready  = rst_n && chance(rcv_ready_percent);
-    rcv_reg_rvalid = 1'b0;
-    rcv_reg_rdata  = $urandom;
-    if (rcv_read_pending) begin
-      if (rcv_read_delay == 0) begin
-        rcv_reg_rvalid = 1'b1;
-        rcv_reg_rdata  = rcv_read_value;
-      end else begin
-        rcv_read_delay--;
-      end
-    end
+    respond(rcv_ready_percent, rcv_read_pending, rcv_read_value, rcv_read_delay, rcv_reg_ready,
+            rcv_reg_rvalid, rcv_reg_rdata);
   end
 
   // channel pipeline events
