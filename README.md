@@ -101,7 +101,7 @@ hours or needs the OpenROAD flow.
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
-| `make power` | dynamic power of the two workloads |
+| `make power` | dynamic power of the two workloads, of the whole netlist, of parts of it (`POWER_PARTS`) or of single units (`POWER_ALONE`) |
 | `make pnr UNIT=<unit>` | layout of one unit, or of one of its sub-modules with `PNR_TOP=<module>` |
 | `make gls`, `make gls-<unit>`, `make gls-reset` | each unit's netlist under `dfh_top` with one top-level test, and the whole-block netlist from X in Icarus |
 
@@ -176,7 +176,8 @@ Every figure is from this build, with the make target that measured it.
   clock of `dfh_buf` open for two cycles after a bank falls asleep. The tests
   and `make ci` ran on the changed RTL.
 - The power figure is the sum of parts with stubs, because `make power` on
-  the whole netlist passed 10 GB and was stopped three times before its report.
+  the whole netlist passed 10 GB and was stopped three times before its
+  report, so the parts were never compared with it.
 - The power figures predate a correction of `syn/power.tcl` that gives 160
   register bits of unpacked arrays the mean activity of their array instead of
   that of bit 0 of a row.
@@ -186,8 +187,10 @@ Every figure is from this build, with the make target that measured it.
 - The RAM macro views and energies are scaled from the fakeregfile and
   fakeram placeholders of the flow's ASAP7 platform, which has no memory
   compiler.
-- The 0.42 mW that ports 0 and 1 of `dfh_rx` draw alone with the session
-  closed, against 0.032 mW in the block, was not analysed.
+- The 0.42 mW that ports 0 and 1 of `dfh_rx` each drew with the session
+  closed in an earlier run of the units alone (`make power POWER_ALONE="rx
+  lkp hdr seq gap out dma csr buf rcv pmu"`), against 0.032 mW in the block,
+  was not analysed.
 - The Verilator netlist runs take the sequential cells of `dv/gls/asap7_seq.v`,
   because Verilator gets the platform's cells wrong on gated clocks.
 - The netlist runs of `dfh_lkp` and `dfh_gap` leave out the properties bound
