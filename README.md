@@ -227,7 +227,8 @@ Every figure is from this build, with the make target that measured it.
 - A line-rate channel of minimum frames returns to direct delivery after a
   reorder with no cycle to spare (test `gap_return_direct`), so packets closer
   than 10 cycles cost one more held packet each.
-- The RAMs of `dfh_gap` run on the unit clock, not on the channel-group clocks.
+- The RAMs of `dfh_gap` run on the unit clock, not on the channel-group
+  clocks, because every channel group shares each of them.
 - An expiry event to `dfh_hdr` or a beat to `dfh_dma` waits one cycle when
   that unit's clock was stopped, because every enable is set a cycle ahead.
 - The wake of `dfh_rcv` relies on `dfh_seq` sending a gap update at most three
