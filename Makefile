@@ -129,7 +129,8 @@ $(addprefix lint-,$(UNITS)): lint-%:
 # test
 
 # a build or a run writes one result line and never stops make, so every run is reported
-# the files that dv/coverage/exclusions.txt leaves out whole are built without coverage points
+# the file entries of dv/coverage/exclusions.txt are built without coverage points, and the
+# top-file entries keep theirs because the unit runs measure them
 $(COVERAGE_BUILD)/units.vlt: dv/coverage/exclusions.txt
 	@mkdir -p $(@D)
 	@{ echo '`verilator_config'; \

@@ -49,7 +49,7 @@ awk '
   /^[ \t]*$/ { reason = ""; last = "blank"; next }
   /^#/ { text = $0; sub(/^#[ \t]*/, "", text)
          reason = (last == "comment") ? reason " " text : text; last = "comment"; next }
-  $1 == "file" && NF == 2 {
+  ($1 == "file" || $1 == "top-file") && NF == 2 {
     if (reason == "") { print "error: exclusions line " NR " has no reason: " $0; bad = 1 }
     printf "%s\t%s\t\t%s\n", $1, $2, reason; last = "entry"; next }
   ($1 == "line" || $1 == "region") && NF >= 3 {
@@ -69,7 +69,8 @@ fi
 
 # Lines and branches per unit. A line or branch counts once however many instances or parameter
 # sets contain it, and a statement block is a line, not a branch. The rtl folders other than common
-# are units, rtl/common is a row of its own, and the files directly under rtl/ are the top.
+# are units, rtl/common is a row of its own, and the files directly under rtl/ are the top. A top-file
+# entry is counted in its unit and again in a row of its own below the total.
 grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*//' "$top_list" | sed 's|^\./||' > "$out/sources.txt"
 : > "$out/uncovered.txt"
 awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sources="$out/sources.txt" '
@@ -95,6 +96,7 @@ awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sou
         continue
       }
       for (rule = 1; rule <= rules; rule++) {
+        if (rule_kind[rule] == "top-file") continue
         if (!applies(rule, path) || text !~ rule_text[rule]) continue
         skip[path, n] = rule; used[rule]++
         if (rule_kind[rule] == "region") { depth = 1; depth_rule = rule }
@@ -105,7 +107,12 @@ awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sou
     if (n == 0) { print "error: cannot read " path; bad = 1 }
   }
   FILENAME == ARGV[1] { split($0, f, "\t"); rules++
-                        rule_kind[rules] = f[1]; rule_path[rules] = f[2]; rule_text[rules] = f[3]; next }
+                        rule_kind[rules] = f[1]; rule_path[rules] = f[2]; rule_text[rules] = f[3]
+                        if (f[1] == "top-file") {
+                          name = f[2]; sub(/.*\//, "", name); sub(/\.sv$/, "", name)
+                          apart[f[2]] = name; used[rules] = 1
+                        }
+                        next }
   FILENAME == sources { if (unit_of($0) != "") expect[unit_of($0)] = 1; next }
   /^SF:/ { file = substr($0, 4); sub(/^\.\//, "", file); unit = unit_of(file)
            if (unit != "" && !(file in loaded)) { loaded[file] = 1; load(file) }
@@ -128,42 +135,51 @@ awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sou
              if (f[4] != "-" && f[4] > 0) branch_hit[key] = 1
              next }
   function pct(a, b) { return b ? 100 * a / b : 0 }
+  function row(u, note) {
+    printf "%-12s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%% %5d/%-4d%s\n", u, hit[u], lines[u],
+      pct(hit[u], lines[u]), taken[u], branches[u], pct(taken[u], branches[u]),
+      excluded_lines[u], excluded_branches[u], note
+  }
+  function check(u) {
+    if (!lines[u]) { bad = 1; return "  no data" }
+    if (pct(hit[u], lines[u]) < target || pct(taken[u], branches[u]) < target) {
+      bad = 1; return "  below " target "%"
+    }
+    return ""
+  }
   END {
     for (key in line_seen) {
       if (key in line_out) continue
+      split(key, k, SUBSEP)
       u = line_seen[key]; lines[u]++
-      if (key in line_hit) hit[u]++
-      else { split(key, k, SUBSEP); print k[1] ":" k[2] ": " source[k[1], k[2]] > uncovered }
+      if (k[1] in apart) lines[apart[k[1]]]++
+      if (key in line_hit) { hit[u]++; if (k[1] in apart) hit[apart[k[1]]]++ }
+      else print k[1] ":" k[2] ": " source[k[1], k[2]] > uncovered
     }
     for (key in branch_seen) {
       if (key in branch_out) continue
+      split(key, k, SUBSEP)
       u = branch_seen[key]; branches[u]++
-      if (key in branch_hit) taken[u]++
-      else { split(key, k, SUBSEP); print k[1] ":" k[2] ": " k[3] " not taken" > uncovered }
+      if (k[1] in apart) branches[apart[k[1]]]++
+      if (key in branch_hit) { taken[u]++; if (k[1] in apart) taken[apart[k[1]]]++ }
+      else print k[1] ":" k[2] ": " k[3] " not taken" > uncovered
     }
     close(uncovered)
 
     n = split(units " common top", names, " ")
     for (i = 1; i <= n; i++) named[names[i]] = 1
+    for (path in apart) named[apart[path]] = 1
     for (u in expect) if (!(u in named)) { names[++n] = u; named[u] = 1 }
     for (u in lines) if (!(u in named)) { names[++n] = u; named[u] = 1 }
-    printf "%-8s %16s %16s %10s\n", "unit", "lines", "branches", "excluded"
+    printf "%-12s %16s %16s %10s\n", "unit", "lines", "branches", "excluded"
     for (i = 1; i <= n; i++) {
       u = names[i]
-      note = ""
-      if (!lines[u]) { note = "  no data"; bad = 1 }
-      else if (pct(hit[u], lines[u]) < target || pct(taken[u], branches[u]) < target) {
-        note = "  below " target "%"; bad = 1
-      }
-      printf "%-8s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%% %5d/%-4d%s\n", u, hit[u], lines[u],
-        pct(hit[u], lines[u]), taken[u], branches[u], pct(taken[u], branches[u]),
-        excluded_lines[u], excluded_branches[u], note
-      all_lines += lines[u]; all_hit += hit[u]; all_branches += branches[u]; all_taken += taken[u]
-      all_excluded_lines += excluded_lines[u]; all_excluded_branches += excluded_branches[u]
+      row(u, check(u))
+      hit["all"] += hit[u]; lines["all"] += lines[u]; taken["all"] += taken[u]; branches["all"] += branches[u]
+      excluded_lines["all"] += excluded_lines[u]; excluded_branches["all"] += excluded_branches[u]
     }
-    printf "%-8s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%% %5d/%-4d\n", "all", all_hit, all_lines,
-      pct(all_hit, all_lines), all_taken, all_branches, pct(all_taken, all_branches),
-      all_excluded_lines, all_excluded_branches
+    row("all", "")
+    for (path in apart) row(apart[path], check(apart[path]))
     for (rule = 1; rule <= rules; rule++)
       if (!used[rule] && rule_path[rule] !~ /\/$/ && !(rule_path[rule] in loaded)) {
         loaded[rule_path[rule]] = 1
@@ -176,7 +192,7 @@ awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sou
       }
     exit bad
   }' "$out/exclusions.tsv" "$out/sources.txt" "$out/merged.info" > "$out/summary.txt" ||
-  fail "line or branch coverage below $target%, a unit without data or a stale exclusion"
+  fail "line or branch coverage below $target%, a unit or top-file without data or a stale exclusion"
 sort -o "$out/uncovered.txt" "$out/uncovered.txt"
 cat "$out/summary.txt"
 

@@ -57,11 +57,11 @@ $(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $
 	TIMEFORMAT="build %U %S %R"; { time $(BUILD_COMMAND) > $(TOP_BUILD)/build.log 2>&1; } 2> $(TOP_BUILD)/build.time \
 	  || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 
-# the files that dv/coverage/exclusions.txt leaves out whole are built without coverage points
+# the file and top-file entries of dv/coverage/exclusions.txt are built without coverage points
 $(COVERAGE_CONFIG): dv/coverage/exclusions.txt
 	@mkdir -p $(@D)
 	@{ echo '`verilator_config'; \
-	  awk '$$1 == "file" && NF == 2 { print "coverage_off -file \"*" $$2 "\"" }' $<; } > $@
+	  awk '($$1 == "file" || $$1 == "top-file") && NF == 2 { print "coverage_off -file \"*" $$2 "\"" }' $<; } > $@
 
 top-build: $(TOP_SIM)
 
