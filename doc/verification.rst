@@ -1769,6 +1769,9 @@ attributed to rows as follows.
      - ``common``, reached through every unit that instantiates them
    * - ``rtl/dfh_top.sv`` and ``rtl/dfh_pkg.sv``
      - ``top``
+   * - A ``top-file`` entry of the exclusions (``rtl/gap/dfh_gap_pick.sv``)
+     - Its unit, and also a row of its own named after the module, printed
+       below the total and measured by the unit runs alone
    * - ``dv/``
      - Not counted
 
@@ -1807,7 +1810,11 @@ excluded. It needs a test, or it stays below the target as a known issue.
 ``dv/coverage/exclusions.txt`` holds the entries, each group under the comment
 that gives its reason. A ``line`` entry leaves out the lines of a file that
 match a regular expression, and a ``region`` entry the whole
-```ifdef``/```ifndef`` block that starts at a matching line.
+```ifdef``/```ifndef`` block that starts at a matching line. A ``file`` entry
+builds a file without coverage points in every testbench. A ``top-file`` entry
+does so in the top-level build only. Such a file is still measured by the unit
+testbench that contains it and must reach the target in its own row, which
+fails without data.
 
 .. list-table::
    :header-rows: 1
@@ -1822,6 +1829,9 @@ match a regular expression, and a ``region`` entry the whole
        ``dfh_rcv_build``
      - Every named state has its own arm and the state register is reset, so
        an encoding that reaches the ``default`` arm cannot arise.
+   * - ``dfh_gap_pick``, in the top-level build only (``top-file``)
+     - Its counters double the run time of the instrumented top-level suite
+       (see the cost below). The ``dfh_gap`` unit testbench measures it.
 
 Cover points
 ^^^^^^^^^^^^
@@ -2094,8 +2104,13 @@ of each build, took 31.8 s of CPU time without coverage and 68.2 s with it.
 Most of that cost came from ``dfh_gap_pick``, whose counters fire about 13,000
 times a cycle. With that file built without coverage points, the same tests
 took 36.4 s, 14% more than without coverage, and the same top-level build
-command took 515 s at a load average of 37. The picker is therefore left out, as the exclusions
-state.
+command took 515 s at a load average of 37. The top-level build therefore
+leaves the picker out, and the ``dfh_gap`` unit testbench measures it instead.
+There its counters cost about four times the CPU time of the run. Seeds 1, 2
+and 3 of ``make test-gap`` took 40.7 s, 42.2 s and 42.1 s with them, against
+9.8 s, 11.1 s and 11.2 s without them (seed 1 run directly, seeds 2 and 3 from
+``make regress``), and the unit build took 193 s of CPU time instead of 143 s.
+Both builds ran at a load average of about 13.
 
 Mutants
 -------
