@@ -12,6 +12,8 @@ rtl/gap/dfh_gap_rel_queue.sv
 rtl/gap/dfh_gap_rel.sv
 rtl/gap/dfh_gap.sv
 dv/gap/tb_dfh_gap.sv
+dv/gap/dfh_gap_pick_check.sv
+dv/gap/gap_pick_bind.sv
 dv/formal/dfh_fifo_props.sv
 dv/formal/fifo_bind.sv
 dv/formal/gap_queue_bind.sv
