@@ -1831,7 +1831,9 @@ fails without data.
        an encoding that reaches the ``default`` arm cannot arise.
    * - ``dfh_gap_pick``, in the top-level build only (``top-file``)
      - Its counters double the run time of the instrumented top-level suite
-       (see the cost below). The ``dfh_gap`` unit testbench measures it.
+       (see the cost below). The ``dfh_gap`` unit testbench measures it, and
+       binds ``dfh_gap_pick_check`` to every instance there, which compares
+       each pick with the one found by arithmetic on the request vector.
 
 Cover points
 ^^^^^^^^^^^^
