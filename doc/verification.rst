@@ -2070,6 +2070,11 @@ points of the test plan was reached. ``walk_overrun``, ``snapshot_early`` and
 ``duplicate_held``, ``duplicate_queued_lost`` and ``gaps_bounds``, which are
 not in the test plan.
 
+The table predates the measurement of ``dfh_gap_pick`` in the unit runs.
+``make coverage`` after ``make -j2 test`` with the picker measured gave
+``dfh_gap`` 589 of 591 lines (99.7%) and 558 of 562 branches (99.3%), and the
+``dfh_gap_pick`` row 15 of 15 lines and 13 of 13 branches.
+
 Cost of the instrumentation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
