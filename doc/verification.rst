@@ -2114,10 +2114,11 @@ took 36.4 s, 14% more than without coverage, and the same top-level build
 command took 515 s at a load average of 37. The top-level build therefore
 leaves the picker out, and the ``dfh_gap`` unit testbench measures it instead.
 There its counters cost about four times the CPU time of the run. Seeds 1, 2
-and 3 of ``make test-gap`` took 40.7 s, 42.2 s and 42.1 s with them, against
-9.8 s, 11.1 s and 11.2 s without them (seed 1 run directly, seeds 2 and 3 from
-``make regress``), and the unit build took 193 s of CPU time instead of 143 s.
-Both builds ran at a load average of about 13.
+and 3 of ``make test-gap`` took 39.4 s, 39.9 s and 39.1 s with them and the
+pick check, against 9.8 s, 11.1 s and 11.2 s without either (seed 1 run
+directly, seeds 2 and 3 from ``make regress``). The unit build took 195 s of
+CPU time instead of 143 s. The runs and builds were made at load averages
+between 10 and 20.
 
 Mutants
 -------
