@@ -242,12 +242,14 @@ mutants:
 	$(call need_tool,python3)
 	$(call need_tool,$(VERILATOR))
 	$(call need_tool,$(YOSYS))
+	$(call need_tool,eqy)
 	@python3 scripts/mutants.py run --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS)
 
-# the rows marked equivalent, each proved again against its module
+# the rows marked equivalent, each proved again against its module by eqy
 mutants-equiv:
 	$(call need_tool,python3)
 	$(call need_tool,$(YOSYS))
+	$(call need_tool,eqy)
 	@python3 scripts/mutants.py prove --jobs $(MUTANT_JOBS)
 
 # M107 over the whole of dfh_seq, the original beside a faulted copy, with the decisions cut

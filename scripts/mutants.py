@@ -18,7 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
-EQUIV_SCRIPT = ROOT / "dv/mutants/equiv/equiv.tcl"
+EQUIV_CONFIG = ROOT / "dv/mutants/equiv/mutant.eqy"
 COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "status", "note"]
 PREAMBLE = [
     "# Deliberate test bugs. Each row is one fault that is applied only to a",
@@ -384,7 +384,7 @@ def run_one(row):
 
 
 def prove_one(row):
-    # the module of the row's file, original against mutant, in Yosys
+    # the module of the row's file, original against mutant, in eqy
     unit = row["file"].split("/")[1]
     top = Path(row["file"]).stem
     work = WORK / "equiv" / row["id"]
@@ -406,7 +406,9 @@ def prove_one(row):
     (work / "gold.f").write_text("\n".join(gold) + "\n")
     (work / "gate.f").write_text("\n".join(gate) + "\n")
 
-    log = work / "equiv.log"
+    # the configuration names its scripts from the repository root
+    log = work / "eqy.log"
+    output = work / "eqy"
     environment = dict(
         os.environ,
         EQUIV_TOP=top,
@@ -414,18 +416,22 @@ def prove_one(row):
         EQUIV_GATE=str(work / "gate.f"),
         TMPDIR=os.environ.get("TMPDIR", "/tmp"),
     )
-    command = ["yosys", "-q", "-l", str(log), "-c", str(EQUIV_SCRIPT)]
-    start = time.monotonic()
+    command = ["eqy", "-f", "-j", "1", "-d", str(output), str(EQUIV_CONFIG)]
     try:
-        result = subprocess.run(command, capture_output=True, timeout=PROOF_TIMEOUT, env=environment)
-    except subprocess.TimeoutExpired:
-        return False, f"undecided after {PROOF_TIMEOUT} s"
+        outcome = execute(command, PROOF_TIMEOUT, log, cwd=ROOT, environment=environment)
     except FileNotFoundError:
-        return False, "failed, yosys not found"
-    seconds = round(time.monotonic() - start)
-    if result.returncode == 0 and "Equivalence successfully proven!" in log.read_text(errors="replace"):
+        return False, "failed, eqy not found"
+    seconds = round(outcome["wall"])
+    if outcome["expired"]:
+        return False, f"undecided after {PROOF_TIMEOUT} s"
+
+    # eqy leaves a file named after its verdict, and only PASS with exit code 0 is a proof
+    verdicts = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT") if (output / name).exists()]
+    verdict = verdicts[0] if len(verdicts) == 1 else "no verdict"
+    done = "DONE (PASS, rc=0)" in log.read_text(errors="replace")
+    if outcome["code"] == 0 and verdict == "PASS" and done:
         return True, f"proved equivalent in {seconds} s"
-    return False, f"failed after {seconds} s, see {log.relative_to(ROOT)}"
+    return False, f"not proved, eqy {verdict} after {seconds} s, see {log.relative_to(ROOT)}"
 
 
 def prove(ids, jobs):
