@@ -453,6 +453,11 @@ def prove(ids, jobs):
             row = futures[future]
             proved, detail = future.result()
             print(f"{row['id']:6} {row['file']:34} {detail}", flush=True)
+            # A killed row that proves equivalent keeps its kill, since its test saw a difference that
+            # the module proof does not, such as a signal that only an assertion reads.
+            if proved and row["status"] == "killed":
+                print(f"{row['id']} is killed by its test, and its proof is not recorded", flush=True)
+                continue
             if proved:
                 row["status"], row["note"] = "equivalent", PROVED
                 record(row)

@@ -16,6 +16,9 @@ use sat
 depth 5
 timeout 30
 
+# x modelling stays off. A flop with no reset then starts from a free value on each side, so
+# its partition can fail here although it is equivalent, but with x modelling PDR had not
+# decided the o_prep partition of M180 after two minutes.
 [strategy pdr]
 use sby
 engine abc pdr
