@@ -8,18 +8,17 @@ tcl dv/mutants/equiv/prepare.tcl gate
 [collect *]
 join *
 
-# Yosys SAT induction first, as in equiv_simple and equiv_induct. A partition that it leaves
-# undecided within the time limit goes to PDR in ABC, whose structural hashing merges the
-# logic that the two copies share.
-[strategy sat]
-use sat
-depth 5
-timeout 30
-
-# x modelling stays off. A flop with no reset then starts from a free value on each side, so
-# its partition can fail here although it is equivalent, but with x modelling PDR had not
-# decided the o_prep partition of M180 after two minutes.
+# PDR in ABC, whose structural hashing merges the logic that the two copies share, with an
+# unknown value of the original taken as a match, so that a flop with no reset may start from
+# anything. The sat strategy is not used, because it passed a flop whose two copies differ.
 [strategy pdr]
+use sby
+engine abc pdr
+timeout 60
+
+# Without x modelling the two copies of a flop with no reset start from values of their own,
+# so its partition can fail here although it is equivalent.
+[strategy pdr_defined]
 use sby
 engine abc pdr
 xprop off
