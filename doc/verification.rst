@@ -2200,114 +2200,142 @@ A survivor is killed by a new or stronger test, proved equivalent, or waived
 as equivalent with the argument in the row's note. At most two rows may be
 waived, and ``scripts/mutants.py run`` fails past that.
 
-The equivalence proof runs in Yosys on the module that contains the row's
-line, named by its file, read twice from the RTL rows of the unit's ``tb.f``:
-once as it is, and once with the row applied to a copy of the file under
-``build/mutants/equiv/ID``, made when the proof starts. The modules below it
-are flattened into it, except the ``dfh_ram_*`` and ``dfh_clk_gate`` wrappers,
-which are cut alike on both sides. Their inputs become outputs that must
-match, and their outputs become inputs that both copies share. Other memories
-are mapped to flops. ``equiv_make`` matches the registers and other named
-signals of the two copies by name. ``opt_merge`` then merges the cells of the
-two copies that read the same signals, and ``opt_clean`` removes the
-equivalence cells that drive nothing, so that ``equiv_simple`` and
-``equiv_induct`` make SAT calls only for the logic that the fault changed.
-``equiv_status -assert`` (``dv/mutants/equiv/equiv.tcl``) must leave no
-unproven bit. The proof therefore holds for two copies that start in the same
-state. A proof that fails, or that is not decided within 1,800 s, leaves the
-row a survivor. ``equiv_struct`` is not used, because its merges take every
-equivalence cell as already proved. A copy of the script with ``equiv_struct
--icells`` in place of ``opt_merge`` proved M107, M108 and M112, which are not
-equivalent in their module.
+The equivalence proof runs in eqy (``dv/mutants/equiv/mutant.eqy``) on the
+module that contains the row's line, named by its file, read twice from the RTL
+rows of the unit's ``tb.f``: once as it is, and once with the row applied to a
+copy of the file under ``build/mutants/equiv/ID``, made when the proof starts.
+``dv/mutants/equiv/prepare.tcl`` reads each side with ``SYNTHESIS`` defined and
+flattens the modules below it into it, except the ``dfh_ram_*`` and
+``dfh_clk_gate`` wrappers, which are cut alike on both sides. Their inputs
+become outputs that must match, and their outputs become inputs that both
+copies share. Other memories are mapped to flops. eqy matches the nets of the
+two copies by name and cuts the module at every matched net into partitions,
+one per net (``join *``). Each partition must give the same value on both
+sides when its matched inputs are shared, so the proof holds for two copies
+that start in the same state. Every flop steps in every cycle of the proof, on
+both sides alike, and a gated clock counts only through its enable, which is
+compared.
+
+eqy has no strategy that runs the Yosys passes ``equiv_simple`` and
+``equiv_induct``, with which the former script (``equiv.tcl``, now removed)
+proved the rows. Its ``sat`` strategy, which proves a partition by temporal
+induction with the SAT solver of Yosys as those passes do, is not used either.
+It passed M086, whose fault changes the next value of the flop ``match_d_r``,
+because with the options that eqy gives the solver (``-set-init-undef`` and
+``-set-def-formal``) the problem had no solution even for inputs that set the
+two copies of the flop apart, so the partition held vacuously.
+
+Each partition goes instead to the ``sby`` strategy with PDR in ABC, whose
+structural hashing merges the logic that the two copies share, as the
+``opt_merge`` step of the former script did. It models unknown values, so a
+flop without reset starts unknown in the original, and an unknown value of the
+original matches any value of the mutant. A partition that PDR does not decide
+within 60 s goes to PDR again without x modelling. There the two copies of a
+flop without reset start from values of their own, so such a partition can fail
+although it is equivalent. A partition that either step finds different is not
+tried again. eqy counts a partition that neither step proves as a failure, and
+a row is proved only when eqy ends with the verdict PASS and exit code 0. FAIL,
+UNKNOWN or ERROR, no verdict, no ``eqy`` on the path and a run past 1,800 s of
+wall time all leave the row a survivor. A copy of the configuration with a 1 s
+limit and without the second step stopped at the first partition that ran out
+of time, and eqy ended with an error and exit code 1. sby fails in this way
+whenever its limit falls before it has read the design, and eqy then ends
+without trying the second step, so such a row is not proved.
+
+Joining the bits of each net keeps the partitions few. Without it, eqy cut
+``dfh_gap_cmd`` into 11,904 partitions, one per bit, and had proved about 9,000
+of M041 with the ``sat`` strategy when the run was stopped after 11 minutes.
 
 ``scripts/mutants.py run`` tries the proof on every row that survives its
 test. ``make mutants-equiv`` proves every row marked equivalent again and
 turns a row whose proof fails back into a survivor, and ``scripts/mutants.py
-prove`` followed by row numbers proves those rows. Because only the module is
-compared, a mutant whose difference reaches the module's outputs but is hidden
-by the rest of the unit cannot be proved this way. The script fails, as it
-must, on rows of the same modules that are not equivalent:
+prove`` followed by row numbers proves those rows. It never records a proof of
+a row that its test kills. Because only the module is compared, a mutant whose
+difference reaches the module's outputs but is hidden by the rest of the unit
+cannot be proved this way. The proof fails, as it must, on rows that are known
+not to be equivalent in their module:
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Module
-     - Unproven bits
-   * - M039
-     - ``dfh_gap_cmd``
-     - 261, among them ``move_run``, ``seg_wr_data`` and ``o_link_wr_data``
-   * - M136
-     - ``dfh_gap_cmd``
-     - 1, ``first_cycle``
-   * - M138
-     - ``dfh_gap_cmd``
-     - 8, ``pend_valid_nxt``
-   * - M145
-     - ``dfh_gap_cmd``
-     - 1, ``seg_wr``
+     - Partitions found different
+     - Processor time
+     - Wall time
    * - M183
      - ``dfh_gap_cmd``
-     - 1, ``o_node_take``
+     - ``o_node_take``
+     - 156 s
+     - 173 s
+   * - M136
+     - ``dfh_gap_cmd``
+     - ``first_cycle``
+     - 154 s
+     - 184 s
+   * - M138
+     - ``dfh_gap_cmd``
+     - ``pend_valid_nxt``
+     - 159 s
+     - 188 s
+   * - M145
+     - ``dfh_gap_cmd``
+     - ``seg_wr``
+     - 156 s
+     - 168 s
+   * - M039
+     - ``dfh_gap_cmd``
+     - 18, among them ``move_run``, ``seg_wr_data`` and ``o_link_wr_data``
+     - 158 s
+     - 186 s
    * - M086
      - ``dfh_seq_prep``
-     - 1, ``match_d_r``
+     - ``match_d_r``
+     - 270 s
+     - 322 s
    * - M107
      - ``dfh_seq_prep``
-     - 32, ``cand_frontier``
+     - ``g_cand[14].u_compare.bound_hi``
+     - 265 s
+     - 363 s
    * - M108
      - ``dfh_seq_prep``
-     - 32, ``cand_frontier``
+     - ``g_cand[16].u_compare.bound_hi``
+     - 266 s
+     - 362 s
    * - M112
      - ``dfh_seq_prep``
-     - 1, ``o_prep``
+     - ``o_prep``
+     - 204 s
+     - 258 s
 
-M107, M108 and M183 were run by ``scripts/mutants.py prove``, the others by
-the same script with the same file lists from a separate driver. They failed
-after 4.5 s (M107) to 170.5 s (M039) of processor time.
-
-The same driver ran the script on two killed rows of every file in the table,
-83 rows, one at a time under a 3 GB address-space limit and a 150 s time
-limit:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Outcome
-     - Rows
-   * - Failed with unproven bits
-     - 63
-   * - Stopped on a failed allocation at the memory limit (``dfh_hdr``,
-       ``dfh_hdr_extract``, ``dfh_dma``, ``dfh_seq_event``, ``dfh_out``,
-       ``dfh_gap``, ``dfh_gap_rel_queue``)
-     - 11
-   * - Not decided within 150 s (``dfh_seq_decide``, ``dfh_out_track``,
-       ``dfh_rcv_build``)
-     - 4
-   * - Not run, because the row's file is a package (M040, M085, M154)
-     - 3
-   * - Not run, because the line is gone (M117)
-     - 1
-   * - Proved equivalent (M123)
-     - 1
+The first step, PDR with x modelling, found every difference in the table. The
+rows were run by ``scripts/mutants.py prove`` with their numbers, two or three
+at a time, at a load average of 8 to 13 on the shared eight-core machine, and
+the times are those that eqy reports.
 
 M123 swaps the arms that select ``source_last`` in ``dfh_out_rows``, a signal
 that only ``a_last_matches`` reads, under ```ifndef SYNTHESIS``. The module
-that the proof reads is therefore unchanged, and the script before the merge
-step proved it as well, in 189 s of processor time. The row is killed by that
-assertion.
+that the proof reads is therefore unchanged, and the former Yosys script
+proved it. eqy does not. PDR with x modelling did not decide the partition of
+``window_r``, the row store of 4,096 flops without reset, within 60 s, and PDR
+without x modelling failed it at the first step, because each copy starts from
+a value of its own. The proof ended with FAIL after 144 s of wall time and 134 s
+of processor time. The row is killed by that assertion. An equivalent survivor
+whose module holds such a store can therefore be refused by eqy, and it then
+needs a stronger test or a waiver.
 
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time, and ``make ci``
 runs it in full.
 
-The table holds 190 rows. On the RTL of this build 165 of them are live: 161
+The table holds 199 rows. On the RTL of this build 174 of them are live: 170
 killed, three proved equivalent, one waived and no survivor. The other 25 are
 dropped because their lines are gone. Five of them were dropped in this build:
 M137 and M144, whose lines the single place for moving a run onto the release
 queue in ``dfh_gap_cmd`` removed, M182, whose line the carry-save request
 checksums of ``dfh_rcv_build`` removed, and M117 and M118, whose lines in
-``dfh_seq_view`` now read ``prep``, a local copy of ``i_prep``. M117 and M118
-come back as new rows (see below).
+``dfh_seq_view`` now read ``prep``, a local copy of ``i_prep``. All of them
+except M182 come back as new rows (see below).
 
 In the history of the table no row was ever removed, redrawn or rewritten.
 The file, line, old text, new text, class and test of every row are as drawn,
@@ -2369,9 +2397,77 @@ line that now does its job, and all five are killed:
      - M141
      - ``dfh_gap_rel_queue``, the first fetch stage of the head pipeline
 
-The other 19 dropped rows were checked against the RTL by their old text only.
-None of their lines stands anywhere in the RTL of this build, and whether the
-same job is now done by a line of another form was not examined.
+Thirteen of the other 19 dropped rows were traced through the history of
+their files, from the change that removed each line to the line that does its
+job in this build. Nine of them come back the same way, and all nine are
+killed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Back from
+     - Line that now does the job
+   * - M191
+     - M005
+     - ``dfh_rx_input``, the input register of each port, which took over the
+       masking of the beat data from ``dfh_rx_parse``
+   * - M192
+     - M036
+     - ``dfh_rcv_wheel_lists``, the back link of the next record at an unlink
+   * - M193
+     - M038
+     - ``dfh_rcv_wheel``, the want flag of the record that the walker decides
+       on (``walk_record`` in place of ``walk_record_r``)
+   * - M194, M195, M196
+     - M045, M046, M080
+     - ``dfh_pmu``, the port, group and unit bits of the status word, each now
+       a register of its own that is cleared in test mode
+   * - M197
+     - M137
+     - ``dfh_gap_cmd``, the count of the list's tail segment, in the single
+       place where a run joins it
+   * - M198
+     - M144
+     - ``dfh_gap_cmd``, the append count of the release queue, in the same
+       place
+   * - M199
+     - M176
+     - ``dfh_pmu_idle``, the clock enable
+
+In M197 and M198 the run is one element or a whole segment
+(``move_run.count``), so the fault subtracts the length of the run where it
+used to subtract one. The flop of ``dfh_pmu_idle`` now holds the enable itself
+instead of the gated state, so M199 inverts ``enable_r`` where M176 removed the
+inversion of ``gated_r``. This is the one row whose fault is not an operator of
+the list above, since the same fault on the new line adds an inversion.
+
+The lines of the other four went together with their logic, and no line of
+another form can take the same fault:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Where the logic went
+   * - M035
+     - The count field is placed through ``rotate`` and ``window``, and no line
+       bounds its offset (see above).
+   * - M042
+     - Since the release queues moved into RAMs, the anchor travels in the
+       queue head, and the freed node is ``pop_head.anchor``. No line picks an
+       anchor from a table by queue index.
+   * - M165
+     - The request is built one 16-byte beat at a time, and the byte position
+       of ``beat_keep`` is the concatenation ``{data_beat_r, index}``, which
+       has no addition.
+   * - M182
+     - The request checksums are kept as carry-save pairs, and the UDP words
+       are summed through ``compress`` and ``merge``, which have no addition.
+
+The note of every dropped row names the row that brought it back or the change
+that removed its logic. The six dropped rows of ``dfh_seq`` (M015, M017, M018,
+M094, M115 and M116) were not examined.
 
 The whole table was run on the RTL of this build by ``make mutants``, in two
 parts on the shared eight-core machine at a load average of about 12, with
@@ -2447,8 +2543,16 @@ The runs include one run with no row selected on each seed that a unit's rows
 use. Those of ``dfh_rcv`` take about 130 s each, because its testbench runs
 5 ms of traffic. The ten units other than ``dfh_buf`` took 9 min 49 s of wall
 time and 2,182 s of processor time, the equivalence proofs of M041, M143 and
-M180 included (about 4 s each), and ``dfh_buf`` took 59 s and 106 s. Every
-live row ran in its unit's schema, and no row needed a copy of its own.
+M180 by the former Yosys script included (about 4 s each), and ``dfh_buf``
+took 59 s and 106 s. Every live row ran in its unit's schema, and no row
+needed a copy of its own.
+
+After M191 to M199 were added and the proofs moved to eqy, ``make mutants
+MUTANT_UNITS="rx rcv pmu gap" MUTANT_JOBS=2`` ran the four units that hold the
+new rows, at a load average of about 10. Their 57 live rows took 394 s of wall
+time and 734 s of processor time, of which the eqy proofs of M041 and M143
+took 318 s. The nine new rows were killed, and every other row of the four
+units kept its outcome. The other seven units were not run again.
 
 The first run of the table stopped the rows of seed 3 of ``dfh_buf`` (M033,
 M156 and M159), because the run with no row selected failed on that seed. The
@@ -2471,8 +2575,8 @@ only, which is why the failure had not been seen.
      - Survived
      - Dropped
    * - ``dfh_rx``
+     - 14
      - 13
-     - 12
      - 0
      - 0
      - 0
@@ -2499,8 +2603,8 @@ only, which is why the failure had not been seen.
      - 0
      - 9
    * - ``dfh_gap``
-     - 19
-     - 11
+     - 21
+     - 13
      - 2
      - 0
      - 0
@@ -2534,22 +2638,22 @@ only, which is why the failure had not been seen.
      - 0
      - 0
    * - ``dfh_rcv``
-     - 20
-     - 15
+     - 22
+     - 17
      - 0
      - 0
      - 0
      - 5
    * - ``dfh_pmu``
+     - 16
      - 12
-     - 8
      - 0
      - 0
      - 0
      - 4
    * - All units
-     - 190
-     - 161
+     - 199
+     - 170
      - 3
      - 1
      - 0
@@ -2625,43 +2729,46 @@ both forms select ``WATERMARK_CAP``.
 
    * - Row
      - Module
-     - Matched bits
-     - Bits left after merging, all proved
+     - Partitions
+     - Proved without x modelling
      - Processor time
+     - Wall time
    * - M041
      - ``dfh_gap_cmd``
-     - 21,825
-     - 10,338
-     - 4.1 s
+     - 144
+     - none
+     - 163 s
+     - 221 s
    * - M143
      - ``dfh_gap_cmd``
-     - 21,825
-     - 10,338
-     - 4.0 s
+     - 144
+     - none
+     - 169 s
+     - 225 s
    * - M180
      - ``dfh_seq_prep``
-     - 18,600
-     - 6,129
-     - 5.0 s
+     - 499
+     - ``o_prep``
+     - 269 s
+     - 370 s
 
-Each proof was run on the RTL of this build by ``scripts/mutants.py prove``
-with its row number, at a load average of about 12 on the shared eight-core
-machine. The times are those of the whole command. ``scripts/mutants.py prove
-M041 M143 M180`` then took 10.6 s of processor time and 12.9 s of wall time
-for the three, and ``make mutants-equiv`` 10.7 s and 10.1 s. Without the
-merge step the proof of M041 took 337 s of processor time and 472 s of wall
-time on this RTL, nearly all of it in ``equiv_simple``, which then made one SAT
-call for each matched bit.
+The times are those that eqy reports for each row in one run of ``make
+mutants-equiv MUTANT_JOBS=3`` on the RTL of this build, at a load average of
+about 12 on the shared eight-core machine. The whole command took 604 s of
+processor time and 380 s of wall time. The former Yosys script proved the
+three rows in about 11 s of processor time, because ``opt_merge`` left it only
+the logic that the fault changed, where eqy starts sby once for every
+partition of the module.
 
 M107 is the only waived row, within the two that the table may keep.
 It changes ``hi_cand[HI_DEC]`` in ``dfh_seq_prep``, the high word one below the
 frontier that the packet one stage ahead met, and it survives the case added
 for it, in which 4-byte packets start one high word below the frontier and a
 packet of the same channel follows each of them on the next cycle. The module
-proof fails for M107, as it must, because the candidate differs at the outputs
-of ``dfh_seq_prep``. ``scripts/mutants.py`` proves a row only against its own
-module, so the row stays waived, and its note names the proof over the whole
-of ``dfh_seq`` that ``make mutants-m107`` runs instead.
+proof in eqy fails for M107, as it must, because the candidate differs at the
+outputs of ``dfh_seq_prep``. ``scripts/mutants.py`` proves a row only against
+its own module, so the row stays waived, and its note names the proof over the
+whole of ``dfh_seq`` that ``make mutants-m107`` runs instead.
 
 The candidate reaches the state of ``dfh_seq`` only through ``dfh_seq_view``,
 and only for a bound that the packet ahead took from its first or end sequence
@@ -2799,6 +2906,12 @@ the instrumented top-level runs about 1,500 s, the instrumented unit builds
 about 1,150 s, the mutant schema builds about 1,070 s and the runs of the
 ``dfh_rcv`` schema about 440 s, of which the three runs with no row selected
 took about 390 s in an earlier run of the table.
+
+That run predates rows M191 to M199 and the move of the equivalence proofs to
+eqy, and ``.ci/run`` was not repeated after them. The nine rows add one run
+each to four schemata that are built anyway. ``make mutants`` tries the proof
+on every row that survives its test, so the proofs of M041, M143 and M180 now
+take about 600 s of processor time in place of about 11 s.
 
 ``make elab`` reads the whole design with read_slang into one flat module,
 lowers the processes and keeps the memories whole. It fails on a latch outside
