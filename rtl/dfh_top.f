@@ -25,6 +25,8 @@ rtl/seq/dfh_seq_event.sv
 rtl/seq/dfh_seq_admit.sv
 rtl/seq/dfh_seq_result.sv
 rtl/seq/dfh_seq_decide.sv
+rtl/seq/dfh_seq_loop.sv
+rtl/seq/dfh_seq_output.sv
 rtl/seq/dfh_seq_read.sv
 rtl/seq/dfh_seq_prep.sv
 rtl/seq/dfh_seq_write.sv

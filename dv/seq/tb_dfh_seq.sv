@@ -1221,7 +1221,7 @@ module tb_dfh_seq;
             pkt_valid,
             dut.s1_valid,
             dut.s2_valid,
-            dut.s3_valid_r,
+            dut.s3_valid,
             dut.u_write.dec_valid_r,
             dec_valid
         );

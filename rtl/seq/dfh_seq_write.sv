@@ -58,6 +58,8 @@ module dfh_seq_write
 
   localparam int NUM_TERMS = 2 * GAP_CMD_UOPS + 3;
   localparam int NUM_NODES = 3 * NUM_TERMS - 4;
+  localparam int FIRST_STEPS = NUM_TERMS / 3;
+  localparam int FIRST_WORDS = 2 * FIRST_STEPS;
 
   // stage 4, skew sample and row assembly
   event_kind_e                    kind_r;
@@ -92,10 +94,12 @@ module dfh_seq_write
   cnt_event_t                     cnt;
   logic           [  COUNT_W-1:0] kept_count;
 
-  // lost count in carry-save form
+  // lost count in carry-save form, its terms and first level in stage 4
   logic                           lost_entry;
-  logic           [    SEQ_W-1:0] lost_term      [NUM_TERMS];
-  logic           [    SEQ_W-1:0] lost_tree      [NUM_NODES];
+  logic           [    SEQ_W-1:0] lost_term      [              NUM_TERMS];
+  logic           [    SEQ_W-1:0] lost_first     [NUM_TERMS + FIRST_WORDS];
+  logic           [    SEQ_W-1:0] lost_level_r   [            FIRST_WORDS];
+  logic           [    SEQ_W-1:0] lost_tree      [              NUM_NODES];
 
   // rows on their way into the ram
   logic                           h1_valid_r;
@@ -224,40 +228,62 @@ module dfh_seq_write
     end
   end
 
-  // The lost count sums up to seven ranges. Each range adds its end and the
-  // complement of its start, and the terms are reduced in carry-save form, so only
-  // one carry chain follows the subtractions.
+  // The lost count sums up to seven ranges. Each range adds its end and the complement of its
+  // start, and the terms are reduced in carry-save form, so only one carry chain follows the
+  // subtractions. The terms are taken from the output copy in stage 4 and reduced by one level
+  // there, because the whole sum does not fit the cycle of stage 5.
   always_comb begin
     for (int index = 0; index < GAP_CMD_UOPS; index++) begin
       lost_term[2*index+1] = '0;
       lost_term[2*index+2] = '0;
-      if (gap_r.cmd_range[index]) begin
-        lost_term[2*index+1] = gap_r.cmd.uops[index].content.count;
-        lost_term[2*index+2] = ~gap_r.cmd.uops[index].content.seq;
+      if (i_gap.cmd_range[index]) begin
+        lost_term[2*index+1] = i_gap.cmd.uops[index].content.count;
+        lost_term[2*index+2] = ~i_gap.cmd.uops[index].content.seq;
       end
     end
 
     lost_entry = 1'b1;
     lost_term[NUM_TERMS-2] = '0;
     lost_term[NUM_TERMS-1] = '0;
-    if (dlv_valid_r && (dlv_r.kind == ITEM_MARKER)) begin
-      lost_term[NUM_TERMS-2] = dlv_r.count;
-      lost_term[NUM_TERMS-1] = ~dlv_r.seq;
-    end else if (dlv_valid_r && (dlv_r.kind == ITEM_PACKET) && gap_r.dlv_lost) begin
-      lost_term[NUM_TERMS-2] = dlv_r.seq;
-      lost_term[NUM_TERMS-1] = ~dlv_r.lost_before;
+    if (i_dlv_valid && (i_dlv.kind == ITEM_MARKER)) begin
+      lost_term[NUM_TERMS-2] = i_dlv.count;
+      lost_term[NUM_TERMS-1] = ~i_dlv.seq;
+    end else if (i_dlv_valid && (i_dlv.kind == ITEM_PACKET) && i_gap.dlv_lost) begin
+      lost_term[NUM_TERMS-2] = i_dlv.seq;
+      lost_term[NUM_TERMS-1] = ~i_dlv.lost_before;
     end else begin
       lost_entry = 1'b0;
     end
 
     // the ones that complete the negated starts
-    lost_term[0] = SEQ_W'($countones({lost_entry, gap_r.cmd_range}));
+    lost_term[0] = SEQ_W'($countones({lost_entry, i_gap.cmd_range}));
 
     // each step replaces three terms by their sum and carry words
     for (int index = 0; index < NUM_TERMS; index++) begin
-      lost_tree[index] = lost_term[index];
+      lost_first[index] = lost_term[index];
     end
-    for (int step = 0; step < NUM_TERMS - 2; step++) begin
+    for (int step = 0; step < FIRST_STEPS; step++) begin
+      lost_first[NUM_TERMS+2*step] =
+          lost_first[3*step] ^ lost_first[3*step+1] ^ lost_first[3*step+2];
+      lost_first[NUM_TERMS+2*step+1] = ((lost_first[3*step] & lost_first[3*step+1]) |
+          (lost_first[3*step] & lost_first[3*step+2]) |
+          (lost_first[3*step+1] & lost_first[3*step+2])) << 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int word = 0; word < FIRST_WORDS; word++) begin
+      lost_level_r[word] <= lost_first[NUM_TERMS+word];
+    end
+  end
+
+  // stage 5, the rest of the tree and the carry chain
+  always_comb begin
+    lost_tree = '{default: '0};
+    for (int word = 0; word < FIRST_WORDS; word++) begin
+      lost_tree[NUM_TERMS+word] = lost_level_r[word];
+    end
+    for (int step = FIRST_STEPS; step < NUM_TERMS - 2; step++) begin
       lost_tree[NUM_TERMS+2*step] = lost_tree[3*step] ^ lost_tree[3*step+1] ^ lost_tree[3*step+2];
       lost_tree[NUM_TERMS+2*step+1] = ((lost_tree[3*step] & lost_tree[3*step+1]) |
           (lost_tree[3*step] & lost_tree[3*step+2]) |

@@ -13,7 +13,7 @@ reader: skip_prep on
 smtbmc bitwuzla
 
 [script]
-unit: read_slang -D SYNTHESIS --top m107_miter dfh_pkg.sv dfh_seq_pkg.sv m107_pkg.sv ram_cut.sv decide_cut.sv dfh_seq_compare.sv dfh_seq_view.sv dfh_seq_read.sv dfh_seq_prep.sv dfh_seq_write.sv dfh_seq.sv dfh_seq_prep_gate.sv dfh_seq_gate.sv m107_miter.sv
+unit: read_slang -D SYNTHESIS --top m107_miter dfh_pkg.sv dfh_seq_pkg.sv m107_pkg.sv ram_cut.sv decide_cut.sv dfh_seq_compare.sv dfh_seq_view.sv dfh_seq_read.sv dfh_seq_prep.sv dfh_seq_write.sv dfh_seq_loop.sv dfh_seq_output.sv dfh_seq.sv dfh_seq_prep_gate.sv dfh_seq_gate.sv m107_miter.sv
 unit: hierarchy -top m107_miter
 reader: read_slang -D SYNTHESIS --top m107_reader dfh_pkg.sv dfh_seq_pkg.sv m107_pkg.sv dfh_seq_view.sv dfh_seq_event.sv dfh_seq_admit.sv dfh_seq_result.sv dfh_seq_decide.sv m107_reader.sv
 reader: hierarchy -top m107_reader
@@ -34,6 +34,8 @@ dfh_seq_event.sv
 dfh_seq_admit.sv
 dfh_seq_result.sv
 dfh_seq_decide.sv
+dfh_seq_loop.sv
+dfh_seq_output.sv
 dfh_seq_read.sv
 dfh_seq_prep.sv
 dfh_seq_write.sv
