@@ -39,78 +39,84 @@ module dfh_seq_decide
 
   localparam logic [OPEN_GAPS_W-1:0] MAX_OPEN = OPEN_GAPS_W'(GAPS_PER_CHANNEL);
 
-  seq_prep_t                           prep;
-  logic                                is_packet;
-  logic                                is_reset;
-  logic                                is_quiesce;
-  logic                                is_timer;
-  logic                                is_snapshot;
-  seq_core_t                           view;
-  seq_cmp_t                            view_e_cmp;
-  seq_cmp_t                            view_h_cmp;
-  logic                                id_current;
-  logic                                id_previous;
-  logic                                fresh;
-  logic                                queue_empty;
-  logic                                quota_ok;
-  logic                                room_ok;
-  logic                                view_relevant;
-  logic                                view_above_high;
-  logic                                view_end_above_high;
-  logic         [GAPS_PER_CHANNEL-1:0] overlap;
-  logic                                in_gap;
-  logic         [                 1:0] target;
-  seq_fill_e                           fill;
+  seq_prep_t                                         prep;
+  logic                                              is_packet;
+  logic                                              is_reset;
+  logic                                              is_quiesce;
+  logic                                              is_timer;
+  logic                                              is_snapshot;
+  seq_core_t                                         view;
+  seq_cmp_t                                          view_e_cmp;
+  seq_cmp_t                                          view_h_cmp;
+  logic                                              id_current;
+  logic                                              id_previous;
+  logic                                              fresh;
+  logic                                              queue_empty;
+  logic                                              quota_ok;
+  logic                                              room_ok;
+  logic                                              view_relevant;
+  logic                                              view_above_high;
+  logic                                              view_end_above_high;
+  logic         [GAPS_PER_CHANNEL-1:0]               overlap;
+  logic                                              in_gap;
+  logic         [                 1:0]               target;
+  seq_fill_e                                         fill;
 
   // quiesce, timer, reset-state and snapshot steps
-  seq_steps_t                          event_steps;
-  logic                                event_take_ctrl;
-  logic                                event_quiesce_direct;
-  logic                                event_deliver;
-  logic                                event_hold;
-  drop_reason_e                        event_reason;
-  logic                                event_snap_active;
-  logic         [           SEQ_W-1:0] event_snap_cover;
-  logic                                event_cover_set;
-  logic         [      NUM_BOUNDS-1:0] cover_le;
-  logic         [      NUM_BOUNDS-1:0] cover_lt;
-  logic                                cover_stale;
+  seq_steps_t                                        event_steps;
+  logic                                              event_take_ctrl;
+  logic                                              event_quiesce_direct;
+  logic                                              event_deliver;
+  logic                                              event_hold;
+  drop_reason_e                                      event_reason;
+  logic                                              event_snap_active;
+  logic         [           SEQ_W-1:0]               event_snap_cover;
+  logic                                              event_cover_set;
+  logic         [      NUM_BOUNDS-1:0]               cover_le;
+  logic         [      NUM_BOUNDS-1:0]               cover_lt;
+  logic                                              cover_stale;
 
   // checks before sequencing and the widened range
-  logic                                disabled;
-  logic                                reached;
-  logic                                line_drop;
-  logic                                live;
-  logic                                stale;
-  logic                                halt;
-  logic                                restart;
-  logic                                start;
-  logic                                join_first;
-  logic                                start_queued;
-  logic         [     OPEN_GAPS_W-1:0] closed;
-  logic                                wide;
-  logic         [           SEQ_W-1:0] first_seq;
-  logic         [           SEQ_W-1:0] end_seq;
-  seq_hi_e                             first_hi_sel;
-  seq_hi_e                             end_hi_sel;
-  logic                                relevant;
-  logic                                above_high;
-  logic                                end_above_high;
-  logic         [           SEQ_W-1:0] start_seq;
+  logic                                              disabled;
+  logic                                              reached;
+  logic                                              line_drop;
+  logic                                              live;
+  logic                                              stale;
+  logic                                              halt;
+  logic                                              restart;
+  logic                                              start;
+  logic                                              join_first;
+  logic                                              start_queued;
+  logic         [     OPEN_GAPS_W-1:0]               closed;
+  logic                                              wide;
+  logic         [           SEQ_W-1:0]               first_seq;
+  logic         [           SEQ_W-1:0]               end_seq;
+  seq_hi_e                                           first_hi_sel;
+  seq_hi_e                                           end_hi_sel;
+  logic                                              relevant;
+  logic                                              above_high;
+  logic                                              end_above_high;
+  logic         [           SEQ_W-1:0]               start_seq;
 
   // decision
-  seq_steps_t                          steps;
-  seq_verdict_t                        verdict;
-  logic         [     OPEN_GAPS_W-1:0] behind;
-  logic                                take_rec;
-  logic                                take_ctrl;
-  logic                                extended;
-  logic                                can_hold;
-  logic                                rec_ok;
-  logic                                ctrl_left;
-  logic                                queue_empty_work;
-  logic         [           SEQ_W-1:0] s_point;
-  logic         [           SEQ_W-1:0] e_point;
+  seq_steps_t                                        steps;
+  seq_verdict_t                                      verdict;
+  logic         [     OPEN_GAPS_W-1:0]               behind;
+  logic                                              take_rec;
+  logic                                              take_ctrl;
+  logic                                              extended;
+  logic                                              can_hold;
+  logic                                              rec_ok;
+  logic                                              ctrl_left;
+  logic                                              queue_empty_work;
+  logic         [           SEQ_W-1:0]               s_point;
+  logic         [           SEQ_W-1:0]               e_point;
+
+  // segment sums of the row as read
+  logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_one;
+  logic         [GAPS_PER_CHANNEL-2:0][APPEND_W-1:0] segment_merge;
+  logic         [        APPEND_W-1:0]               last_one;
+  logic         [        APPEND_W-1:0]               last_two;
 
   assign prep = i_prep;
 
@@ -170,6 +176,27 @@ module dfh_seq_decide
     cover_le            = i_look.cover_le;
     cover_lt            = i_look.cover_lt;
     cover_stale         = i_look.cover_stale;
+  end
+
+  // A held element behind a gap adds to its segment. The sums are taken from the row as
+  // read, in parallel with the decision, because a carry chain after the choice of the gap
+  // does not fit the decision loop. Elements are appended behind the last gap only while no
+  // session starts, and then the last gap is the row's own.
+  always_comb begin
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      segment_one[gap] = view.gaps[gap].segment + 1'b1;
+    end
+    for (int gap = 0; gap < GAPS_PER_CHANNEL - 1; gap++) begin
+      segment_merge[gap] = view.gaps[gap].segment + 1'b1 + view.gaps[gap+1].segment;
+    end
+    last_one = '0;
+    last_two = '0;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (OPEN_GAPS_W'(gap + 1) == view.open_gaps) begin
+        last_one = segment_one[gap];
+        last_two = view.gaps[gap].segment + APPEND_W'(2);
+      end
+    end
   end
 
   assign in_gap   = (overlap != '0) && !i_pkt.heartbeat;
@@ -270,7 +297,8 @@ module dfh_seq_decide
               make_record(
                 ITEM_MARKER, 1'b1, '0, i_pkt.line, i_pkt.port, i_pkt.timestamp, start_seq, start_seq
               ),
-              1'b1
+              1'b1,
+              '0
             );
             take_ctrl = 1'b1;
           end else begin
@@ -309,7 +337,8 @@ module dfh_seq_decide
               steps.source[BOUND_E] = CAND_W'(CAND_S);
               steps.source[BOUND_H] = CAND_W'(CAND_S);
             end else if (ctrl_left) begin
-              steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point);
+              steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
+                                  last_one);
               take_ctrl = 1'b1;
               if (steps.open == '0) begin
                 steps.frontier = s_point;
@@ -372,12 +401,12 @@ module dfh_seq_decide
                   steps.appends  = steps.appends + 1'b1 + steps.gaps[0].segment;
                   steps.appended = 1'b1;
                 end else begin
-                  steps.gaps[target-1].segment =
-                      steps.gaps[target-1].segment + 1'b1 + steps.gaps[target].segment;
+                  steps.gaps[target-1].segment = segment_merge[target-1];
                 end
               end
               FILL_FRONT: begin
-                steps = append_elem(steps, behind, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0);
+                steps = append_elem(steps, behind, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0,
+                                    segment_one[target-1]);
               end
               FILL_BACK: begin
                 steps = add_step(
@@ -394,7 +423,7 @@ module dfh_seq_decide
                   ),
                   1'b0
                 );
-                steps.gaps[target].segment = steps.gaps[target].segment + 1'b1;
+                steps.gaps[target].segment = segment_one[target];
               end
               default: begin
                 steps = add_step(
@@ -496,7 +525,7 @@ module dfh_seq_decide
             verdict.kept   = 1'b0;
           end else begin
             verdict.hold = 1'b1;
-            steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0);
+            steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0, last_one);
           end
           if (verdict.deliver || verdict.hold) begin
             steps.high_mark = e_point;
@@ -557,8 +586,9 @@ module dfh_seq_decide
           end else if (ctrl_left && can_hold) begin
             verdict.hold = 1'b1;
             take_ctrl = 1'b1;
-            steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point);
-            steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0);
+            steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
+                                last_one);
+            steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0, last_two);
           end
           if (verdict.deliver || verdict.hold) begin
             if (steps.open == '0) begin

@@ -106,7 +106,8 @@ module dfh_seq_event
           make_record(
             ITEM_QUIESCE, 1'b0, '0, i_pkt.line, i_pkt.port, i_pkt.timestamp, '0, '0
           ),
-          1'b0
+          1'b0,
+          '0
         );
         take_ctrl = 1'b1;
       end

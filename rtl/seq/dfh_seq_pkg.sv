@@ -405,10 +405,13 @@ package dfh_seq_pkg;
     return steps;
   endfunction
 
-  // one element at the queue tail when no gap lies ahead, else behind gap ahead - 1
+  // One element at the queue tail when no gap lies ahead, else behind gap ahead - 1, whose
+  // segment becomes grown. The caller adds to the segment from the row as read, so that no
+  // carry chain follows the choice of the gap.
   function automatic seq_steps_t append_elem(
       input seq_steps_t steps, input logic [OPEN_GAPS_W-1:0] ahead, input elem_kind_e kind,
-      input logic [ELEM_W-1:0] elem, input elem_record_t content, input logic range);
+      input logic [ELEM_W-1:0] elem, input elem_record_t content, input logic range,
+      input logic [APPEND_W-1:0] grown);
     steps = add_step(
         steps,
         make_uop(
@@ -427,7 +430,7 @@ package dfh_seq_pkg;
       steps.appends  = steps.appends + 1'b1;
       steps.appended = 1'b1;
     end else begin
-      steps.gaps[ahead-1].segment = steps.gaps[ahead-1].segment + 1'b1;
+      steps.gaps[ahead-1].segment = grown;
     end
     return steps;
   endfunction
@@ -435,7 +438,8 @@ package dfh_seq_pkg;
   // a lost range from the high mark up to upto, as a marker in a control element behind the last gap
   function automatic seq_steps_t append_lost(
       input seq_steps_t steps, input logic [CTRL_W-1:0] ctrl, input line_e line,
-      input logic [PORT_W-1:0] port, input logic [TIME_W-1:0] stamp, input logic [SEQ_W-1:0] upto);
+      input logic [PORT_W-1:0] port, input logic [TIME_W-1:0] stamp, input logic [SEQ_W-1:0] upto,
+      input logic [APPEND_W-1:0] grown);
     return append_elem(
         steps,
         steps.open,
@@ -444,7 +448,8 @@ package dfh_seq_pkg;
         make_record(
             ITEM_MARKER, 1'b0, '0, line, port, stamp, steps.high_mark, upto
         ),
-        1'b1
+        1'b1,
+        grown
     );
   endfunction
 

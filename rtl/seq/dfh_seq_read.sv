@@ -129,7 +129,7 @@ module dfh_seq_read
   always_ff @(posedge i_clk) begin
     o_pkt <= i_pkt;
     o_narrow <= !i_pkt.seq_64;
-    o_end <= wide_add(i_pkt.seq, i_pkt.heartbeat ? SEQ_W'(0) : SEQ_W'(i_pkt.count));
+    o_end <= i_pkt.heartbeat ? i_pkt.seq : wide_add(i_pkt.seq, SEQ_W'(i_pkt.count));
     o_need <= NEED_W'((LEN_W'(ITEM_HEADER_BYTES + CELL_BYTES - 1) + i_pkt.payload_len) >> 8);
     last_plus_r <= wide_add(i_pkt.last_applied, SEQ_W'(1));
     last_carry_r <= &i_pkt.last_applied[HALF_W-1:0];
