@@ -62,49 +62,49 @@ module dfh_seq_write
   localparam int FIRST_WORDS = 2 * FIRST_STEPS;
 
   // stage 4, skew sample and row assembly
-  event_kind_e                    kind_r;
-  line_e                          pkt_line_r;
-  seq_line_t                      line_r;
-  logic                           match_t_r;
-  logic                           match_h1_r;
-  logic                           match_h2_r;
-  logic           [    SEQ_W-1:0] first_seq_r;
-  logic                           line_update_r;
-  seq_line_t                      line;
-  seq_line_t                      line_nxt;
-  seq_row_t                       row;
-  chan_status_t                   status;
+  event_kind_e                                 kind_r;
+  line_e                                       pkt_line_r;
+  seq_line_t                                   line_r;
+  logic                                        match_t_r;
+  logic                                        match_h1_r;
+  logic                                        match_h2_r;
+  logic           [      SEQ_W-1:0]            first_seq_r;
+  logic                                        line_update_r;
+  seq_line_t                                   line;
+  seq_line_t                                   line_nxt;
+  seq_row_t                                    row;
+  chan_status_t                                status;
 
   // stage 5, outputs from the output copy of the decision
-  line_e                          out_line_r;
-  logic                           status_valid_r;
-  chan_status_t                   status_r;
-  logic           [CHANNEL_W-1:0] halt_channel_r;
-  logic                           dec_valid_r;
-  port_decision_t                 dec_r;
-  logic                           dlv_valid_r;
-  dlv_entry_t                     dlv_r;
-  logic                           cnt_valid_r;
-  cnt_event_t                     cnt_r;
-  logic                           halt_r;
-  seq_gap_out_t                   gap_r;
-  gap_cmd_t                       cmd;
-  hold_entry_t                    hold;
-  dlv_entry_t                     dlv;
-  cnt_event_t                     cnt;
-  logic           [  COUNT_W-1:0] kept_count;
+  line_e                                       out_line_r;
+  logic                                        status_valid_r;
+  chan_status_t                                status_r;
+  logic           [  CHANNEL_W-1:0]            halt_channel_r;
+  logic                                        dec_valid_r;
+  port_decision_t                              dec_r;
+  logic                                        dlv_valid_r;
+  dlv_entry_t                                  dlv_r;
+  logic                                        cnt_valid_r;
+  cnt_event_t                                  cnt_r;
+  logic                                        halt_r;
+  seq_gap_out_t                                gap_r;
+  gap_cmd_t                                    cmd;
+  hold_entry_t                                 hold;
+  dlv_entry_t                                  dlv;
+  cnt_event_t                                  cnt;
+  logic           [    COUNT_W-1:0]            kept_count;
 
   // lost count in carry-save form, its terms and first level in stage 4
-  logic                           lost_entry;
-  logic           [    SEQ_W-1:0] lost_term      [              NUM_TERMS];
-  logic           [    SEQ_W-1:0] lost_first     [NUM_TERMS + FIRST_WORDS];
-  logic           [    SEQ_W-1:0] lost_level_r   [            FIRST_WORDS];
-  logic           [    SEQ_W-1:0] lost_tree      [              NUM_NODES];
+  logic                                        lost_entry;
+  logic           [      SEQ_W-1:0]            lost_term      [              NUM_TERMS];
+  logic           [      SEQ_W-1:0]            lost_first     [NUM_TERMS + FIRST_WORDS];
+  logic           [FIRST_WORDS-1:0][SEQ_W-1:0] lost_level_r;
+  logic           [      SEQ_W-1:0]            lost_tree      [              NUM_NODES];
 
   // rows on their way into the ram
-  logic                           h1_valid_r;
-  logic           [CHANNEL_W-1:0] h1_channel_r;
-  seq_line_t                      h2_line_r;
+  logic                                        h1_valid_r;
+  logic           [  CHANNEL_W-1:0]            h1_channel_r;
+  seq_line_t                                   h2_line_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -189,55 +189,55 @@ module m107_miter
 
   // prep copies, outside the two candidates
   assign copies_related = (common(
-      u_gold.s3_prep_r
+      u_gold.u_loop.prep_r
   ) == common(
-      u_gate.s3_prep_r
+      u_gate.u_loop.prep_r
   )) && (common(
-      u_gold.take_prep_r
+      u_gold.u_loop.take_prep_r
   ) == common(
-      u_gate.take_prep_r
+      u_gate.u_loop.take_prep_r
   )) && (common(
-      u_gold.out_prep_r
+      u_gold.u_output.out_prep_r
   ) == common(
-      u_gate.out_prep_r
+      u_gate.u_output.out_prep_r
   )) && (common(
-      u_gold.late_prep_r
+      u_gold.u_output.late_prep_r
   ) == common(
-      u_gate.late_prep_r
+      u_gate.u_output.late_prep_r
   ));
 
   // decision stage
   assign decide_related =
-      (u_gold.s3_valid_r == u_gate.s3_valid_r) &&
-      (u_gold.s3_pkt_r == u_gate.s3_pkt_r) &&
-      (u_gold.s3_line_r == u_gate.s3_line_r) &&
-      (u_gold.s3_view_r == u_gate.s3_view_r) &&
-      (u_gold.s3_outcome_r == u_gate.s3_outcome_r) &&
-      (u_gold.s3_held_r == u_gate.s3_held_r) &&
-      (u_gold.take_pkt_r == u_gate.take_pkt_r) &&
-      (u_gold.take_view_r == u_gate.take_view_r) &&
-      (u_gold.take_outcome_r == u_gate.take_outcome_r) &&
-      (u_gold.take_held_r == u_gate.take_held_r);
+      (u_gold.u_loop.valid_r == u_gate.u_loop.valid_r) &&
+      (u_gold.u_loop.pkt_r == u_gate.u_loop.pkt_r) &&
+      (u_gold.u_loop.line_r == u_gate.u_loop.line_r) &&
+      (u_gold.u_loop.view_r == u_gate.u_loop.view_r) &&
+      (u_gold.u_loop.outcome_r == u_gate.u_loop.outcome_r) &&
+      (u_gold.u_loop.held_r == u_gate.u_loop.held_r) &&
+      (u_gold.u_loop.take_pkt_r == u_gate.u_loop.take_pkt_r) &&
+      (u_gold.u_loop.take_view_r == u_gate.u_loop.take_view_r) &&
+      (u_gold.u_loop.take_outcome_r == u_gate.u_loop.take_outcome_r) &&
+      (u_gold.u_loop.take_held_r == u_gate.u_loop.take_held_r);
 
   // output stage
   assign output_related =
-      (u_gold.out_pkt_r == u_gate.out_pkt_r) &&
-      (u_gold.out_outcome_r == u_gate.out_outcome_r) &&
-      (u_gold.out_held_r == u_gate.out_held_r) &&
-      (u_gold.late_valid_r == u_gate.late_valid_r) &&
-      (u_gold.late_pkt_r == u_gate.late_pkt_r) &&
-      (u_gold.late_look_r == u_gate.late_look_r) &&
-      (u_gold.late_cell_valid_r == u_gate.late_cell_valid_r) &&
-      (u_gold.late_cell_r == u_gate.late_cell_r) &&
-      (u_gold.late_rec_valid_r == u_gate.late_rec_valid_r) &&
-      (u_gold.late_rec_r == u_gate.late_rec_r) &&
-      (u_gold.late_rec_tag_r == u_gate.late_rec_tag_r) &&
-      (u_gold.late_ctrl_valid_r == u_gate.late_ctrl_valid_r) &&
-      (u_gold.late_ctrl_r == u_gate.late_ctrl_r) &&
-      (u_gold.d_valid_r == u_gate.d_valid_r) &&
-      (u_gold.d_hit_r == u_gate.d_hit_r) &&
-      (u_gold.d_channel_r == u_gate.d_channel_r) &&
-      (u_gold.d_core_r == u_gate.d_core_r);
+      (u_gold.u_output.out_pkt_r == u_gate.u_output.out_pkt_r) &&
+      (u_gold.u_output.out_outcome_r == u_gate.u_output.out_outcome_r) &&
+      (u_gold.u_output.out_held_r == u_gate.u_output.out_held_r) &&
+      (u_gold.u_output.late_valid_r == u_gate.u_output.late_valid_r) &&
+      (u_gold.u_output.late_pkt_r == u_gate.u_output.late_pkt_r) &&
+      (u_gold.u_output.late_look_r == u_gate.u_output.late_look_r) &&
+      (u_gold.u_output.late_cell_valid_r == u_gate.u_output.late_cell_valid_r) &&
+      (u_gold.u_output.late_cell_r == u_gate.u_output.late_cell_r) &&
+      (u_gold.u_output.late_rec_valid_r == u_gate.u_output.late_rec_valid_r) &&
+      (u_gold.u_output.late_rec_r == u_gate.u_output.late_rec_r) &&
+      (u_gold.u_output.late_rec_tag_r == u_gate.u_output.late_rec_tag_r) &&
+      (u_gold.u_output.late_ctrl_valid_r == u_gate.u_output.late_ctrl_valid_r) &&
+      (u_gold.u_output.late_ctrl_r == u_gate.u_output.late_ctrl_r) &&
+      (u_gold.u_loop.o_decided_valid == u_gate.u_loop.o_decided_valid) &&
+      (u_gold.u_loop.o_decided_hit == u_gate.u_loop.o_decided_hit) &&
+      (u_gold.u_loop.o_decided_channel == u_gate.u_loop.o_decided_channel) &&
+      (u_gold.u_loop.o_decided_core == u_gate.u_loop.o_decided_core);
 
   // row write
   assign write_related =
@@ -257,6 +257,7 @@ module m107_miter
       (u_gold.u_write.kind_r == u_gate.u_write.kind_r) &&
       (u_gold.u_write.line_r == u_gate.u_write.line_r) &&
       (u_gold.u_write.line_update_r == u_gate.u_write.line_update_r) &&
+      (u_gold.u_write.lost_level_r == u_gate.u_write.lost_level_r) &&
       (u_gold.u_write.match_h1_r == u_gate.u_write.match_h1_r) &&
       (u_gold.u_write.match_h2_r == u_gate.u_write.match_h2_r) &&
       (u_gold.u_write.match_t_r == u_gate.u_write.match_t_r) &&
@@ -290,11 +291,11 @@ module m107_miter
 
   // no outcome flop selects either candidate
   assign outcome_clear = !reads_dec(
-      u_gold.s3_outcome_r
+      u_gold.u_loop.outcome_r
   ) && !reads_dec(
-      u_gold.take_outcome_r
+      u_gold.u_loop.take_outcome_r
   ) && !reads_dec(
-      u_gold.out_outcome_r
+      u_gold.u_output.out_outcome_r
   );
 
   assign related = read_related && prep_related && copies_related && decide_related &&
@@ -319,17 +320,17 @@ module m107_miter
   // Each decision is cut. Two copies of one decision that read the same inputs outside the
   // two candidates decide alike, and a decision behind a view leaves an outcome that reads
   // neither candidate. Both are proved on the real decision by m107_reader.
-  assign u_gold.u_decide.free = i_gold_decide;
-  assign u_gold.u_decide_take.free = i_gold_take;
-  assign u_gold.u_decide_out.free = i_gold_out;
-  assign u_gate.u_decide.free = i_gate_decide;
-  assign u_gate.u_decide_take.free = i_gate_take;
-  assign u_gate.u_decide_out.free = i_gate_out;
+  assign u_gold.u_loop.u_decide.free = i_gold_decide;
+  assign u_gold.u_loop.u_decide_take.free = i_gold_take;
+  assign u_gold.u_output.u_decide_out.free = i_gold_out;
+  assign u_gate.u_loop.u_decide.free = i_gate_decide;
+  assign u_gate.u_loop.u_decide_take.free = i_gate_take;
+  assign u_gate.u_output.u_decide_out.free = i_gate_out;
 
   always_comb begin
-    assume ((u_gold.u_decide.seen != u_gate.u_decide.seen) || (i_gold_decide == i_gate_decide));
-    assume ((u_gold.u_decide_take.seen != u_gate.u_decide_take.seen) || (i_gold_take == i_gate_take));
-    assume ((u_gold.u_decide_out.seen != u_gate.u_decide_out.seen) || (i_gold_out == i_gate_out));
+    assume ((u_gold.u_loop.u_decide.seen != u_gate.u_loop.u_decide.seen) || (i_gold_decide == i_gate_decide));
+    assume ((u_gold.u_loop.u_decide_take.seen != u_gate.u_loop.u_decide_take.seen) || (i_gold_take == i_gate_take));
+    assume ((u_gold.u_output.u_decide_out.seen != u_gate.u_output.u_decide_out.seen) || (i_gold_out == i_gate_out));
     assume (!reads_dec(i_gold_decide.outcome));
     assume (!reads_dec(i_gold_take.outcome));
     assume (!reads_dec(i_gate_decide.outcome));
