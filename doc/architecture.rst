@@ -406,14 +406,22 @@ start. The C of a snapshot packet is compared with the same set. The high word
 of every bound is also matched with the high word of E. For the row that the
 packet ahead has just written, that match is taken from its flops at the start
 of stage 3. Stage 3 then only selects among these results by the bound sources
-that the decision ahead reports. The widened sequence and the counts of the new
-row are still added in stage 3, but no decision waits for them. The output copy
-of the decision finishes in stage 4, and stage 5 turns range ends into counts.
+that the decision ahead reports. The widened sequence is still added in stage 3,
+but no decision waits for it. The segment counts of the new row are sums of the
+row as read (each segment plus one or two, and each segment joined with the one
+behind it), taken beside the decision, which only picks one of them. The output
+copy of the decision finishes in stage 4, and stage 5 turns range ends into
+counts.
 
 The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
 walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and
 ``dfh_seq_write`` holds the row assembly of stage 4, stage 5 and the output
-registers. Stages 3 and 4 stay in ``dfh_seq``. Each copy of the decision has a
+registers. ``dfh_seq_loop`` holds stage 3, the decision loop, with its flops,
+the row and take copies of the view and the decision, the forwarding select and
+the registers of the decided row, so that the loop can be laid out alone
+(``PNR_TOP=dfh_seq_loop``). ``dfh_seq_output`` holds the output copy of the
+decision, its stage-3 flops and view and its stage-4 decision. ``dfh_seq`` only
+connects the stages. Each copy of the decision has a
 ``dfh_seq_view`` of its own, which gives the row as the decision ahead leaves it
 and the compares of its bounds in one ``seq_look_t``. ``dfh_seq_decide`` takes
 that, the session checks and the widened range from
@@ -447,10 +455,13 @@ with it. The take copies are reset to zeros and the output copies to ones,
 which keeps synthesis from merging the three sets.
 
 The 64-bit sums and compares are split into two words, with the high word
-selected by the low word's carry. This holds for the end sequence and L + 1 in
-stage 0, the widening of L in stage 1, the compares of stage 2 and the range
-lengths of stage 5. The lost count of a decision adds up to seven
-ranges in carry-save form before its one carry chain.
+selected by the low word's carry. This holds for L + 1 in stage 0, the end
+sequence in stage 1 (from the registered packet, clear of the port delay), the
+widening of L in stage 1, the compares of stage 2 and the range
+lengths of stage 5. The lost
+count of a decision adds up to seven ranges in carry-save form. Stage 4 takes
+the terms from the output copy and reduces them by one level, and stage 5
+finishes the sum and its one carry chain.
 
 Timer wheel
 -----------

@@ -2700,7 +2700,8 @@ side by side.
 
 Two copies are related when every register is equal, except the compare
 results against the two ``HI_DEC`` candidates in the four stage-3 copies of the
-prep (``s3_prep_r``, ``take_prep_r``, ``out_prep_r`` and ``late_prep_r``), and
+prep (``u_loop.prep_r``, ``u_loop.take_prep_r``, ``u_output.out_prep_r`` and
+``u_output.late_prep_r``), and
 when no outcome flop makes a view select such a candidate. Two copies that are
 in the same state after the first clock edge are related, because every
 outcome flop is then loaded from the decision behind ``u_view_take``, from

@@ -66,15 +66,6 @@ module dfh_seq_read
   logic     [   HALF_W-1:0] frontier_hi;
   logic     [   HALF_W-1:0] cover_hi;
 
-  // stage-0 sums
-  localparam int MID_W = HALF_W - COUNT_W;
-  logic [ COUNT_W:0] end_low;
-  logic [ MID_W-1:0] end_mid;
-  logic [HALF_W-1:0] end_high;
-  logic              end_carry;
-  logic [ SEQ_W-1:0] end_sum;
-  logic [ SEQ_W-1:0] last_plus;
-
   // initialization walk
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,32 +126,18 @@ module dfh_seq_read
     o_same     <= o_valid && o_pkt.hit && (o_pkt.channel == i_pkt.channel);
   end
 
-  // The count is added to the low 16 bits only, and the words above take their increment by
-  // select, because a carry chain over the whole low word does not fit behind the port delay.
-  always_comb begin
-    end_low = {1'b0, i_pkt.seq[COUNT_W-1:0]} + {1'b0, i_pkt.count};
-    end_carry = end_low[COUNT_W] && (&i_pkt.seq[HALF_W-1:COUNT_W]);
-    end_mid = ({MID_W{end_low[COUNT_W]}} & (i_pkt.seq[HALF_W-1:COUNT_W] + 1'b1)) |
-        ({MID_W{!end_low[COUNT_W]}} & i_pkt.seq[HALF_W-1:COUNT_W]);
-    end_high = ({HALF_W{end_carry}} & (i_pkt.seq[SEQ_W-1:HALF_W] + 1'b1)) |
-        ({HALF_W{!end_carry}} & i_pkt.seq[SEQ_W-1:HALF_W]);
-    end_sum = {end_high, end_mid, end_low[COUNT_W-1:0]};
-  end
-
-  // L + 1, the high word selected by the low word's carry
-  always_comb begin
-    last_plus[HALF_W-1:0] = i_pkt.last_applied[HALF_W-1:0] + 1'b1;
-    last_plus[SEQ_W-1:HALF_W] = (&i_pkt.last_applied[HALF_W-1:0]) ?
-        i_pkt.last_applied[SEQ_W-1:HALF_W] + 1'b1 : i_pkt.last_applied[SEQ_W-1:HALF_W];
-  end
-
   always_ff @(posedge i_clk) begin
     o_pkt <= i_pkt;
     o_narrow <= !i_pkt.seq_64;
-    o_end <= i_pkt.heartbeat ? i_pkt.seq : end_sum;
     o_need <= NEED_W'((LEN_W'(ITEM_HEADER_BYTES + CELL_BYTES - 1) + i_pkt.payload_len) >> 8);
-    last_plus_r <= last_plus;
+    last_plus_r <= wide_add(i_pkt.last_applied, SEQ_W'(1));
     last_carry_r <= &i_pkt.last_applied[HALF_W-1:0];
+  end
+
+  // The end sequence is added in stage 1 from the registered packet, because its carry chain
+  // does not fit behind the delay of the packet port.
+  always_comb begin
+    o_end = o_pkt.heartbeat ? o_pkt.seq : wide_add(o_pkt.seq, SEQ_W'(o_pkt.count));
   end
 
   // stage 1, forward rows that the read missed
