@@ -437,16 +437,21 @@ reads are selected into its stage-3 flops as the decision ahead ends: the new ro
 and outcome of that decision when the packet behind it is of the same channel,
 and otherwise the row from stage 2 with an outcome that names every bound as
 read. From these flops one cycle holds the selects among the stage-2 compares,
-the admission checks, the choice of gap, the list steps and the new row, and no
-select by channel. The unit has six stages (0 to 5), and a decision leaves it
-six cycles after its packet enters.
+the admission checks, the choice of gap, the list steps and the new row. It
+holds no select by channel, and no carry chain follows the choice of gap,
+because the segment sums come from the row as read. In ``make synth-seq`` the
+longest path of the loop runs from the outcome flops of the row copy
+(``u_loop.outcome_r``) through the choice of gap into the append count of its
+row flops, 36 logic levels with +142.7 ps. The unit has six stages (0 to 5), and
+a decision leaves it six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
 is built three times, each copy from its own copies of the stage-3 flops. The
 first copy makes the new row. The second makes the offer takes, which leave the
 unit in the decision cycle, and the outcome that the next decision reads. Only
-these two copies are in the loop. The third makes the decision, entry, command
-and updates for the outputs. No decision reads them, so only its
+these two copies are in the loop, in ``dfh_seq_loop``. The third, in
+``dfh_seq_output``, makes the decision, entry, command and updates for the
+outputs. No decision reads them, so only its
 ``dfh_seq_view`` runs in stage 3, on the row flops of the first copy and its own
 outcome flops. Its result is registered with the offers of the decision cycle,
 and the rest of that copy runs in stage 4 and ends in the stage-4 registers of
@@ -1039,14 +1044,14 @@ AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
 cells now in ``make synth``).
 
-One unit fails. In ``dfh_seq`` the worst paths (-43.8 ps) run from the stage-5
-delivery entry (``u_write.dlv_r``) through the carry-save sum of the lost count
-and its carry chain into ``o_cnt``, 44 logic levels. The decision loop fails by
--30.3 ps, from the outcome flops of the row copy (``s3_outcome_r``, the source
-of E) through the choice of gap and the new row into its row flops
-(``s3_view_r``), 42 levels. The reports name these flops by their output nets,
-``u_write.dlv`` and ``out_look``. The total negative slack is -370.9 ps. The
-output copy of the decision has at least +371.8 ps into ``u_write.gap_r``.
+No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
+L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
+input delay. The decision loop has +142.7 ps (see Sequencing stages). The lost
+count has +161.6 ps into its stage-4 level (``u_write.lost_level_r``) and more
+from there into ``o_cnt``. The end sequence, added in stage 1 since the port
+delay left its carry chain at -118.2 ps, no longer appears among the worst
+paths. The reports name flops by their output nets, so the row flops of the
+loop appear as ``s3_view`` and ``u_loop.take_look``.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
 the pending data of the command queue (``pend_data_r``), 30 logic levels.
@@ -1095,11 +1100,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,217.5
      - +1,669.6
    * - ``dfh_seq``
-     - 116,899
-     - -43.8
+     - 117,447
+     - +21.8
      - no gate
      - +1,774.0
-     - +314.1
+     - +670.2
    * - ``dfh_gap``
      - 114,951
      - +152.8
@@ -1143,16 +1148,17 @@ wheel nor the builder changed with the register, and their worst paths had
      - no RAM
      - no RAM
 
-``make synth`` times the whole block of this build as one netlist in the same
-flow. It gives 1,338,251 cells before buffering, 180,519 buffers added by
-``repair_design``, -43.8 ps of worst and -354.8 ps of total negative slack.
+``make synth`` times the whole block as one netlist in the same flow. Its last
+run predates the change of ``dfh_seq`` above and was not repeated. It gave
+1,338,251 cells before buffering, 180,519 buffers added by ``repair_design``,
+-43.8 ps of worst and -354.8 ps of total negative slack.
 Each unit's row below is taken in place, with its neighbours instead of port
 delays, so a path between units counts for the unit that holds its endpoint.
 
-Only ``dfh_seq`` fails, on the same paths as alone: the ten worst paths run
-from the stage-5 delivery entry into ``o_cnt`` (-43.8 ps to -27.7 ps, 44
-levels) and through the decision loop into the row flops (-30.3 ps to
--18.2 ps). Every path between units passes. The run before the last changes
+Only ``dfh_seq`` failed, on the paths that then failed alone: the ten worst
+paths ran from the stage-5 delivery entry into ``o_cnt`` (-43.8 ps to
+-27.7 ps, 44 levels) and through the decision loop into the row flops
+(-30.3 ps to -18.2 ps). Every path between units passed. The run before the last changes
 to ``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` gave -316.1 ps in the earlier write
 stage of ``dfh_seq`` and -84.8 ps on a path into ``dfh_gap``, which started at
 the registered leave (``leave_channel_r``) in the per-channel counts of

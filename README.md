@@ -191,8 +191,8 @@ Figures from this build. Each names the make target that measured it.
 | Mutants killed by their unit tests | every live row killed, proved equivalent or waived, at most two waived | 190 drawn, 165 live: 161 killed, 3 proved equivalent by the runner's module proof (M041, M143, M180, about 4 s each), 1 waived (M107, proved equivalent over `dfh_seq` by `make mutants-m107` but not by the runner's module proof), none survived, 25 dropped because their lines are gone. Six rows came back for rows dropped while their logic stayed: M185 for the survivor M146, M186 to M190 for the killed M016, M117, M118, M140 and M141. No row was ever redrawn or rewritten. The whole table ran on this build in 2,288 s of processor time at three jobs (`doc/verification.rst`) | `make mutants`, `make mutants-equiv`, `make mutants-m107` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth: FIFOs, buffer free-list counts, cell accounting and allocation, port arbiter, gap command queue, release queue, timer-wheel lists, timer-wheel single expiry and no expiry before the deadline | `make formal` |
 | Cells, `dfh_out` and `dfh_rcv` | at most 150,000 each | `dfh_out` 195,167, not met; `dfh_rcv` 153,953, not met after two attempts (152,702 in the `make synth` run after the last change to the timer-wheel walk; 187,142 at the start of this build, before the timer-wheel lists took one write port per changed link, and 152,181 before its update port was registered) | `make synth-out`, `make synth-rcv` |
-| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps; every clock-gate enable +981.5 ps. Not met: `dfh_seq` -43.8 ps (see known issues) | `make synth`, `make synth-<unit>` |
-| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met: -43.8 ps worst and -354.8 ps total, only in the `dfh_seq` paths that fail alone; every other unit and every path between units passes in place (`dfh_out` +63.0 ps lowest). 1,338,251 cells before buffering, 180,519 buffers added, 7.2 GB peak. From no netlists, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20; not measured on two cores | `make synth` |
+| Worst setup slack at 384 MHz, ASAP7 slow corner, before placement, 260 ps setup uncertainty, RAM paths timed | at least 0 ps | each unit alone with 520 ps on its ports: `dfh_rx` +981.5 ps (its gate enables, flops +1,019.9 ps), `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (on its RTL before the last change to its busy line), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps); every clock-gate enable +981.5 ps | `make synth`, `make synth-<unit>` |
+| Whole block, synthesized and timed as one netlist | slack at least 0 ps, within 60 minutes on two cores and 24 GB | not met on the last run, which predates the last change to `dfh_seq` and was not repeated: -43.8 ps worst and -354.8 ps total, only in the `dfh_seq` paths that failed alone then; every other unit and every path between units passes in place (`dfh_out` +63.0 ps lowest). 1,338,251 cells before buffering, 180,519 buffers added, 7.2 GB peak. From no netlists, 79 minutes of unit synthesis and 36 minutes of timing on eight cores at a load average of about 20; not measured on two cores | `make synth` |
 | Layout, stock OpenROAD flow, routed | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes: setup +681.1 ps (WC), hold +0.8 ps (BC), no DRC violation, 8,311 cells and 8 macros, 4.0 GB, 150 min. `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr`, `dfh_dma_admit` and `dfh_rx` failed twice in detailed routing. No other unit or sub-module has a routed layout (see known issues) | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test, Verilator | every unit passes | 11 of 11 pass, each log equal line for line to that of the RTL run of its test. On the unit netlists of the `make synth` run above: `dfh_pmu` (4,031 cells, 264 s build at 0.7 GB, 38 s run), `dfh_hdr` (18,254 cells, 169 s at 0.8 GB, 31 s), `dfh_lkp` (41,581 cells, 382 s at 1.1 GB, 45 s), `dfh_csr` (51,867 cells, 338 s at 1.3 GB, 17 s), `dfh_rx` (50,805 cells per port, 919 s at 4.7 GB, 94 s), `dfh_seq` (116,899 cells, 813 s at 2.6 GB, 78 s), `dfh_gap` (114,951 cells, 894 s at 3.8 GB, 125 s), `dfh_buf` (117,626 cells, 982 s at 2.5 GB, 170 s), `dfh_dma` (118,309 cells, 752 s at 2.5 GB, 94 s), `dfh_rcv` (152,702 cells, 2,238 s at 3.3 GB, 390 s) and `dfh_out` (195,167 cells, 3,454 s at 3.9 GB, 114 s) | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset and through the initialization walk | passes: 1,338,165 cells, every control output known and idle in all 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles; build 616 s at 13.5 GB, run 844 s at 4.8 GB, on the netlist of `make synth` before the last change to `dfh_top` (see known issues) | `make gls-reset` |
@@ -202,18 +202,6 @@ Figures from this build. Each names the make target that measured it.
 
 ## Known issues
 
-- `dfh_seq` fails timing: -43.8 ps of setup slack with the 260 ps
-  uncertainty and -370.9 ps in total (`make synth-seq`, 116,899 cells). The
-  worst paths run from the stage-5 delivery entry through the carry-save sum
-  of the lost count and its carry chain into `o_cnt` (44 levels). The
-  decision loop fails by -30.3 ps, from the outcome flops of the row copy into
-  its row flops (42 levels). The output copy of the decision runs a stage
-  later, which removed the earlier -316.1 ps paths at one more cycle of
-  `o_out` latency. This is the best of two attempts (the first built the
-  decision in three copies and gave -316.1 ps). Two changes were not tried:
-  selecting the terms of the lost count in stage 4, which has +371.8 ps, and
-  checking the high words of the ten bounds for each of the three carries of
-  E in parallel.
 - `dfh_rcv` is 153,953 cells against at most 150,000 (`make synth-rcv`),
   after two attempts at its area (the request builder one beat at a time, the
   timer-wheel lists with one write port per changed link). The input register
@@ -228,10 +216,12 @@ Figures from this build. Each names the make target that measured it.
   port was larger still, because the 512-to-1 reads cost more than the
   adders. The counts stay in flops because three updates can meet in one
   cycle.
-- The whole block fails timing (`make synth`) by -43.8 ps worst and
-  -354.8 ps total, only on the `dfh_seq` paths it also fails alone. Every
-  path between units passes. The run was not measured on two cores, where
-  it would take at least 70 minutes from no netlists.
+- The whole block failed timing (`make synth`) by -43.8 ps worst and
+  -354.8 ps total, only on the `dfh_seq` paths that then failed alone. Every
+  path between units passed. That run predates the last change to `dfh_seq`,
+  which now passes alone (`make synth-seq`), and it was not repeated. It was
+  not measured on two cores, where it would take at least 70 minutes from no
+  netlists.
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts. A target for `&nf` and
   the sizing commands was not tried.
