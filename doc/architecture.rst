@@ -421,26 +421,25 @@ the row and take copies of the view and the decision, the forwarding select and
 the registers of the decided row, so that the loop can be laid out alone
 (``PNR_TOP=dfh_seq_loop``). ``dfh_seq_output`` holds the output copy of the
 decision, its stage-3 flops and view and its stage-4 decision. ``dfh_seq`` only
-connects the stages. Each copy of the decision has a
-``dfh_seq_view`` of its own, which gives the row as the decision ahead leaves it
-and the compares of its bounds in one ``seq_look_t``. ``dfh_seq_decide`` takes
-that, the session checks and the widened range from
-``dfh_seq_admit``, and the list steps of events and snapshot packets from
-``dfh_seq_event``, and builds its outputs in ``dfh_seq_result``. A decision
-collects its list steps, updates and new bounds in one ``seq_steps_t``. The
-steps themselves are functions of ``dfh_seq_pkg`` that the decision and the
-event unit share, so closing every open gap as a marker at a session start, a
-quiesce or a channel reset is written once.
+connects the stages. Each copy of the decision has a ``dfh_seq_view`` of its
+own, which gives the row as the decision ahead leaves it and the compares of its
+bounds in one ``seq_look_t``. ``dfh_seq_decide`` takes that, the session checks
+and the widened range from ``dfh_seq_admit``, and the list steps of events and
+snapshot packets from ``dfh_seq_event``, and builds its outputs in
+``dfh_seq_result``. A decision collects its list steps, updates and new bounds
+in one ``seq_steps_t``. The steps themselves are functions of ``dfh_seq_pkg``
+that the decision and the event unit share, so closing every open gap as a
+marker at a session start, a quiesce or a channel reset is written once.
 
 The decision loop holds only stage 3. The row and the outcome that a decision
-reads are selected into its stage-3 flops as the decision ahead ends: the new row
-and outcome of that decision when the packet behind it is of the same channel,
-and otherwise the row from stage 2 with an outcome that names every bound as
-read. From these flops one cycle holds the selects among the stage-2 compares,
-the admission checks, the choice of gap, the list steps and the new row. It
-holds no select by channel, and no carry chain follows the choice of gap,
-because the segment sums come from the row as read. In ``make synth-seq`` the
-longest path of the loop runs from the outcome flops of the row copy
+reads are selected into its stage-3 flops as the decision ahead ends: the new
+row and outcome of that decision when the packet behind it is of the same
+channel, and otherwise the row from stage 2 with an outcome that names every
+bound as read. From these flops one cycle holds the selects among the stage-2
+compares, the admission checks, the choice of gap, the list steps and the new
+row. It holds no select by channel, and no carry chain follows the choice of
+gap, because the segment sums come from the row as read. In ``make synth-seq``
+the longest path of the loop runs from the outcome flops of the row copy
 (``u_loop.outcome_r``) through the choice of gap into the append count of its
 row flops, 36 logic levels with +142.7 ps. The unit has six stages (0 to 5), and
 a decision leaves it six cycles after its packet enters.
@@ -451,22 +450,21 @@ first copy makes the new row. The second makes the offer takes, which leave the
 unit in the decision cycle, and the outcome that the next decision reads. Only
 these two copies are in the loop, in ``dfh_seq_loop``. The third, in
 ``dfh_seq_output``, makes the decision, entry, command and updates for the
-outputs. No decision reads them, so only its
-``dfh_seq_view`` runs in stage 3, on the row flops of the first copy and its own
-outcome flops. Its result is registered with the offers of the decision cycle,
-and the rest of that copy runs in stage 4 and ends in the stage-4 registers of
-``dfh_seq_write``. The status of a decided row is registered once more to leave
-with it. The take copies are reset to zeros and the output copies to ones,
-which keeps synthesis from merging the three sets.
+outputs. No decision reads them, so only its ``dfh_seq_view`` runs in stage 3,
+on the row flops of the first copy and its own outcome flops. Its result is
+registered with the offers of the decision cycle, and the rest of that copy runs
+in stage 4 and ends in the stage-4 registers of ``dfh_seq_write``. The status of
+a decided row is registered once more to leave with it. The take copies are
+reset to zeros and the output copies to ones, which keeps synthesis from merging
+the three sets.
 
 The 64-bit sums and compares are split into two words, with the high word
 selected by the low word's carry. This holds for L + 1 in stage 0, the end
 sequence in stage 1 (from the registered packet, clear of the port delay), the
-widening of L in stage 1, the compares of stage 2 and the range
-lengths of stage 5. The lost
-count of a decision adds up to seven ranges in carry-save form. Stage 4 takes
-the terms from the output copy and reduces them by one level, and stage 5
-finishes the sum and its one carry chain.
+widening of L in stage 1, the compares of stage 2 and the range lengths of
+stage 5. The lost count of a decision adds up to seven ranges in carry-save
+form. Stage 4 takes the terms from the output copy and reduces them by one
+level, and stage 5 finishes the sum and its one carry chain.
 
 Timer wheel
 -----------
@@ -1046,12 +1044,12 @@ cells now in ``make synth``).
 
 No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
 L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
-input delay. The decision loop has +142.7 ps (see Sequencing stages). The lost
-count has +161.6 ps into its stage-4 level (``u_write.lost_level_r``) and more
-from there into ``o_cnt``. The end sequence, added in stage 1 since the port
-delay left its carry chain at -118.2 ps, no longer appears among the worst
-paths. The reports name flops by their output nets, so the row flops of the
-loop appear as ``s3_view`` and ``u_loop.take_look``.
+input delay. The decision loop has +142.7 ps (see Sequencing stages). The lost count
+has +161.6 ps into its stage-4 level (``u_write.lost_level_r``) and more from
+there into ``o_cnt``. The end sequence is added in stage 1, because its carry
+chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
+reports name flops by their output nets, so the row flops of the loop appear as
+``s3_view`` and ``u_loop.take_look``.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
 the pending data of the command queue (``pend_data_r``), 30 logic levels.
@@ -1151,19 +1149,19 @@ wheel nor the builder changed with the register, and their worst paths had
 ``make synth`` times the whole block as one netlist in the same flow. Its last
 run predates the change of ``dfh_seq`` above and was not repeated. It gave
 1,338,251 cells before buffering, 180,519 buffers added by ``repair_design``,
--43.8 ps of worst and -354.8 ps of total negative slack.
-Each unit's row below is taken in place, with its neighbours instead of port
-delays, so a path between units counts for the unit that holds its endpoint.
+-43.8 ps of worst and -354.8 ps of total negative slack. Each unit's row below
+is taken in place, with its neighbours instead of port delays, so a path between
+units counts for the unit that holds its endpoint.
 
 Only ``dfh_seq`` failed, on the paths that then failed alone: the ten worst
-paths ran from the stage-5 delivery entry into ``o_cnt`` (-43.8 ps to
--27.7 ps, 44 levels) and through the decision loop into the row flops
-(-30.3 ps to -18.2 ps). Every path between units passed. The run before the last changes
-to ``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` gave -316.1 ps in the earlier write
+paths ran from the stage-5 delivery entry into ``o_cnt`` (-43.8 ps to -27.7 ps,
+44 levels) and through the decision loop into the row flops (-30.3 ps to
+-18.2 ps). Every path between units passed. The run before the last changes to
+``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` gave -316.1 ps in the earlier write
 stage of ``dfh_seq`` and -84.8 ps on a path into ``dfh_gap``, which started at
 the registered leave (``leave_channel_r``) in the per-channel counts of
-``dfh_out``, decoded the channel and stepped its direct-busy flag on the way
-to ``o_direct_busy``. In ``dfh_gap`` alone the 520 ps input delay hid it. The
+``dfh_out``, decoded the channel and stepped its direct-busy flag on the way to
+``o_direct_busy``. In ``dfh_gap`` alone the 520 ps input delay hid it. The
 direct-busy flags now take each arrival and leave in its own cycle (see Gap
 path), so the port leaves the flops without logic.
 
