@@ -148,7 +148,7 @@ Every figure is from this build, with the make target that measured it.
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 190 drawn, 25 dropped because their lines are gone, 165 live: 161 killed, 3 proved equivalent (M041, M143, M180), 1 waived (M107), none surviving. 2,288 s of processor time at three jobs | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 116,899, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
-| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, every clock-gate enable +981.5 ps. Not met by `dfh_seq`, -43.8 ps | `make synth-<unit>` |
+| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | not met, -43.8 ps worst and -354.8 ps total, only on the `dfh_seq` paths that fail alone. Every path between units passes. 1,338,251 cells before buffering and 180,519 buffers, 7.2 GB peak, 79 minutes of unit synthesis and 36 of timing on eight cores | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes with +681.1 ps setup and +0.8 ps hold (8,311 cells, 8 macros, 4.0 GB, 150 min). `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr`, `dfh_rx` and `dfh_dma_admit` failed in detailed routing. Nothing else was laid out | `make pnr UNIT=<unit>` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11, each log equal line for line to that of the RTL run. Builds of 169 s (`dfh_hdr`) to 3,454 s (`dfh_out`) at up to 4.7 GB, runs of 17 s to 390 s | `make gls-<unit>` |
@@ -159,12 +159,9 @@ Every figure is from this build, with the make target that measured it.
 
 ## Known issues
 
-- `dfh_seq` fails timing by -43.8 ps (-370.9 ps total, `make synth-seq`) on
-  the carry chain of the lost count into `o_cnt` (44 levels) and by -30.3 ps
-  on the decision loop. Two attempts did not close it, and selecting the
-  lost-count terms in stage 4 was not tried.
-- The whole block fails timing by -43.8 ps (`make synth`), only on those
-  `dfh_seq` paths.
+- The whole block failed timing by -43.8 ps (`make synth`), only on the
+  `dfh_seq` paths that then failed alone. That run predates the last change
+  to `dfh_seq`, which now meets timing alone (`make synth-seq`).
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts.
 - Only `dfh_buf_alloc` and `dfh_pmu` (on the previous build's RTL) have a
