@@ -1,6 +1,0 @@
-rtl/buf/dfh_buf_pkg.sv
-rtl/buf/dfh_buf_fifo.sv
-rtl/buf/dfh_buf_alloc.sv
-rtl/buf/dfh_buf_enq.sv
-rtl/buf/dfh_buf_deq.sv
-rtl/buf/dfh_buf.sv
