@@ -349,4 +349,12 @@ module dfh_seq_write
     o_status       <= status_r;
   end
 
+`ifndef SYNTHESIS
+  // the stage-4 level must take every term, or the rest of the tree would read zeros
+  initial begin
+    assert (NUM_TERMS % 3 == 0)
+    else $fatal(1, "dfh_seq_write: the lost-count terms must split into threes");
+  end
+`endif
+
 endmodule
