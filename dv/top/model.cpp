@@ -591,11 +591,13 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
   // which changes records only when both are new and one of them reveals a missing range
   bool fresh = !heartbeat && end > st.frontier;
   bool reveals = first > st.high_mark;
-  if (st.last_port >= 0 && st.last_port != packet.port && now_ns_ < st.last_ns + 40 &&
-      st.last_first != first && fresh && st.last_fresh) {
+  if (!order_known && st.last_port >= 0 && st.last_port != packet.port &&
+      now_ns_ < st.last_ns + 40 && st.last_first != first && fresh && st.last_fresh) {
     port_counters_inexact = true;
-    if (reveals || st.last_reveals)
+    if (reveals || st.last_reveals || !st.gaps.empty() || !st.held.empty())
       set_inexact(channel, "two packets on two ports within 16 cycles", DUPLICATE_ONE | GAP_ONE);
+    else
+      same_records_slack[channel]++;
   }
   st.last_port = packet.port;
   st.last_first = first;
@@ -604,7 +606,7 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
   st.last_reveals = reveals;
   if (!desc.seq_64 && first >> 32) cover["widened_above_2^32"]++;
   if (!desc.seq_64 && (first >> 32) != (st.frontier >> 32)) cover["wrap"]++;
-  if (!heartbeat) {
+  if (!heartbeat && keep_sources) {
     for (uint64_t seq = first; seq < end && seq - first < 4096; seq++)
       copies[{channel, seq}].push_back({uint8_t(packet.line | (packet.port << 2)), packet.timestamp});
     record_source(packet, desc, first, end - first);

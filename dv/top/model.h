@@ -272,6 +272,19 @@ class Model {
   std::set<int> gaps_unbounded;
   std::map<int, uint64_t> never_duplicate;
 
+  // two overlapping packets taken in either order give the same ranges from other copies, and
+  // DUPLICATES may then differ by one for each such pair
+  std::map<int, uint64_t> same_records_slack;
+
+  // the order of packets on two ports is given by the caller, as in the replay of a search
+  bool order_known = false;
+
+  // copies and sources are left out of the many copies that a search makes
+  bool keep_sources = true;
+
+  // offsets from channel_counter that another allowed order of the packets gives, by channel
+  std::map<int, std::set<std::array<int64_t, NUM_CHANNEL_COUNTERS>>> counter_choices;
+
   // every missing range opened, for the request and bound checks
   struct Opened {
     int channel;
