@@ -355,6 +355,82 @@ struct Observed {
   std::map<int, std::map<int, std::vector<Record>>> ring;
 };
 
+// model input in the order the harness gave it, replayed by the order search
+struct ModelInput {
+  enum Kind { WRITE, FRAME, ADVANCE } kind;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  int port = 0;
+  uint64_t last_cycle = 0;
+  uint64_t timestamp = 0;
+  std::vector<uint8_t> bytes;
+  bool fcs_bad = false;
+  bool init_done = false;
+};
+
+void merge_counters(Model& kept, const Model& other);
+bool counters_allowed(const Model& model, int channel, const uint64_t* values);
+
+// a record of the model and one seen agree, copy and timestamp included
+bool same_record(const Record& want, const Record& got) {
+  bool snapshot = want.type == REC_MESSAGE && (want.flags & FLAG_SNAPSHOT);
+  if (got.type != want.type || (got.flags & ~want.flags_free) != (want.flags & ~want.flags_free) ||
+      got.channel != want.channel || got.length != want.length || got.count != want.count ||
+      got.message != want.message || (got.seq != want.seq && !snapshot))
+    return false;
+  if (want.type == REC_MESSAGE) return got.line_port == want.line_port && got.timestamp == want.timestamp;
+  if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free)
+    return got.timestamp == want.timestamp;
+  return true;
+}
+
+// orders of a run of one channel's frames that keep each port's order, in which a frame passes
+// only frames that ended at most window cycles before it, the arrival order first
+std::vector<std::vector<size_t>> interleavings(const std::vector<size_t>& run,
+                                               const std::vector<ModelInput>& inputs,
+                                               uint64_t window) {
+  std::vector<std::vector<size_t>> result;
+  std::vector<size_t> order;
+  std::vector<bool> used(run.size());
+  std::function<void()> extend = [&]() {
+    if (order.size() == run.size()) {
+      result.push_back(order);
+      return;
+    }
+    for (size_t a = 0; a < run.size(); a++) {
+      if (used[a]) continue;
+      bool allowed = true;
+      for (size_t b = 0; b < a; b++)
+        if (!used[b] && (inputs[run[b]].port == inputs[run[a]].port ||
+                         inputs[run[a]].last_cycle - inputs[run[b]].last_cycle > window))
+          allowed = false;
+      if (!allowed) continue;
+      used[a] = true;
+      order.push_back(run[a]);
+      extend();
+      order.pop_back();
+      used[a] = false;
+    }
+  };
+  extend();
+  return result;
+}
+
+// what the rest of a search depends on for one channel, its counters left out because no
+// decision reads them
+std::string branch_signature(const Model& model, int channel) {
+  std::ostringstream text;
+  const ChannelState& st = model.state[channel];
+  text << st.session << st.halted << st.current_id.size() << ' ' << st.frontier << ' '
+       << st.high_mark << ' ' << st.last_a_ns << ' ' << st.last_b_ns << ' ' << st.skew_valid
+       << st.skew_ns << ' ' << st.a_first_seq << ' ' << st.b_first_seq << ' ' << st.held_cells;
+  for (auto& gap : st.gaps) text << " g" << gap.start << '-' << gap.end;
+  for (auto& [start, item] : st.held) text << " h" << start << '-' << item.end << item.lost;
+  auto stream = model.stream.find(channel);
+  text << " s" << (stream == model.stream.end() ? 0 : stream->second.size());
+  return text.str();
+}
+
 class Bench {
  public:
   Bench(const std::string& test, uint64_t seed, const std::string& case_dir, int argc,
@@ -558,6 +634,25 @@ class Bench {
   bool exact(const Model& model, int channel) const;
   void check_invariants(const std::string& where, const Model& model,
                         const std::vector<Record>& records);
+
+  // packets of one channel on two ports close together reach the pipeline in an order that
+  // the arbiter chooses, so the search replays the run in every such order
+  bool order_search_ = false;
+  std::vector<ModelInput> inputs_;
+  std::unique_ptr<Model> search_seed_;
+  void order_search();
+
+  // counters and status read as soon as a record of a followed channel is seen
+  struct Follow {
+    bool due = false;
+    uint64_t lost = 0;
+    uint64_t ranges = 0;
+    uint64_t end = 0;
+    std::set<std::pair<uint8_t, uint64_t>> copies;
+  };
+  std::map<int, Follow> follow_;
+  uint64_t follow_reads_ = 0;
+  void follow_reads();
 };
 
 Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir, int argc,
@@ -581,6 +676,10 @@ Bench::Bench(const std::string& test, uint64_t seed, const std::string& case_dir
   resume_at_ = uint64_t(std::max(scenario_.param_int("resume_at", 0), 0l));
   gating_from_ = uint64_t(std::max(scenario_.param_int("gating_from", 0), 0l));
   pool_interval_ = uint64_t(std::max(scenario_.param_int("pool_poll", 2000), 16l));
+  order_search_ = scenario_.param_int("order_search", 0) != 0;
+  std::istringstream followed(scenario_.param("follow", ""));
+  int followed_channel;
+  while (followed >> followed_channel) follow_[followed_channel] = Follow{};
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg == "+trace_axi") trace_axi_ = true;
@@ -940,6 +1039,11 @@ void Bench::tick() {
   process_pending();
   if (model_ && model_->gap_records() && pending_.empty() && cycle_ - last_advance_ >= 32) {
     model_->advance(ptp_time(cycle_));
+    if (order_search_) {
+      ModelInput input{ModelInput::ADVANCE};
+      input.last_cycle = cycle_;
+      inputs_.push_back(std::move(input));
+    }
     last_advance_ = cycle_;
   }
 }
@@ -1049,6 +1153,7 @@ void Bench::process_pending() {
   while (!pending_.empty() && model_) {
     PendingEvent& event = pending_.front();
     if (event.kind == PendingEvent::WRITE) {
+      if (order_search_) inputs_.push_back({ModelInput::WRITE, event.addr, event.data});
       model_->csr_write(event.addr, event.data);
       pending_.pop_front();
       continue;
@@ -1060,6 +1165,16 @@ void Bench::process_pending() {
       init_done = true;
     else
       return;
+    if (order_search_) {
+      ModelInput input{ModelInput::FRAME};
+      input.port = event.port;
+      input.last_cycle = event.last_cycle;
+      input.timestamp = event.timestamp;
+      input.bytes = event.bytes;
+      input.fcs_bad = event.fcs_bad;
+      input.init_done = init_done;
+      inputs_.push_back(std::move(input));
+    }
     model_->advance(ptp_time(event.last_cycle));
     auto counters_before = model_->port_counter[event.port][CNT_DELIVERED];
     int outcome = model_->frame(event.port, event.bytes, event.fcs_bad, init_done, event.timestamp);
@@ -1083,6 +1198,18 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
           record.str().c_str());
   if (record.channel >= NUM_CHANNELS) error("record of channel %u", record.channel);
   observed_[epoch_].stream[record.channel].push_back(record);
+  auto followed = follow_.find(record.channel);
+  if (followed != follow_.end() && record.type != REC_SESSION_START) {
+    Follow& follow = followed->second;
+    follow.due = true;
+    follow.end = std::max(follow.end, record.end());
+    if (record.type == REC_LOST && !(record.flags & (FLAG_MALFORMED | FLAG_RING_OVERFLOW))) {
+      follow.lost += record.count;
+      follow.ranges++;
+    }
+    if (record.type == REC_MESSAGE && (record.line_port & 3) <= LINE_B)
+      follow.copies.insert({record.line_port, record.timestamp});
+  }
   if (record.type == REC_LOST) lost_left_[record.channel].push_back({record, cycle});
   auto quiesced = quiesced_at_.find(record.channel);
   if (quiesced != quiesced_at_.end() && model_) {
@@ -1293,6 +1420,7 @@ void Bench::program() {
     model_->retry[index] = {backoff * ((2ull << limit) - 1), backoff << limit};
   }
   for (auto& reason : model_->unsupported) error("%s", reason.c_str());
+  if (order_search_ && !search_seed_) search_seed_.reset(new Model(*model_));
 
   csr_write(0x18, 0x3);
   for (auto& [index, words] : scenario_.descriptors)
@@ -1506,6 +1634,7 @@ void Bench::run_event(const std::vector<std::string>& args) {
     ring_[r].error_seen = false;
     ring_[r].error_burst = 0;
   } else if (op == "reset") {
+    if (order_search_) error("the order search replays a run without resets");
     // with hold, frames due during the reset wait and leave back to back after programming
     traffic_paused_ = true;
     skip_due_ = args.size() < 3 || args.at(2) != "hold";
@@ -1554,6 +1683,7 @@ void Bench::run_traffic() {
           held_at_[port] = csr_read(0x1000 + 0x40 * port + 4 * CNT_HELD);
     }
     if (next_event == scenario_.events.size() && quiet()) break;
+    follow_reads();
     tick();
   }
 }
@@ -1718,9 +1848,15 @@ void Bench::check_counters() {
     static const char* names[] = {"PACKETS_A", "PACKETS_B", "PACKETS_RETRANS", "PACKETS_SNAPSHOT",
                                   "DUPLICATES", "GAPS", "RECOVERED", "LOST"};
     bool exact_channel = exact(*model_, index);
-    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
+    bool chosen = model_->counter_choices.count(index) && counters_allowed(*model_, index, values);
+    if (chosen) cover_["counters_by_order"]++;
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS && !chosen; k++) {
       uint64_t want = model_->channel_counter[index][k];
       if (!exact_channel && k >= CH_DUPLICATES) continue;
+      auto slack = model_->same_records_slack.find(index);
+      if (k == CH_DUPLICATES && slack != model_->same_records_slack.end() &&
+          values[k] + slack->second >= want && values[k] <= want + slack->second)
+        continue;
       if (values[k] != want)
         error("channel %d counter %s is %" PRIu64 ", expected %" PRIu64, index, names[k],
               values[k], want);
@@ -1951,6 +2087,258 @@ void Bench::counters_live(int first, int second) {
 
   for (auto& [key, value] : next_floor) counter_floor_[key] = value;
   for (auto& [channel, value] : next_frontier_floor) frontier_floor_[channel] = value;
+}
+
+// A read accepted after a record has been seen must count the decision that made the record,
+// because the record leaves only after it. The block decides after the model, so the model's
+// count at the read is a ceiling for a channel that it follows exactly.
+void Bench::follow_reads() {
+  for (auto& [channel, follow] : follow_) {
+    if (!follow.due) continue;
+    follow.due = false;
+    uint32_t base = 0x40000 + 0x40 * channel;
+    auto read_counter = [&](int k, uint64_t floor, const char* name) {
+      uint64_t low = csr_read(base + 8 * k);
+      uint64_t high = csr_read(base + 8 * k + 4);
+      uint64_t value = low | high << 32;
+      if (value < floor)
+        error("channel %d %s read %" PRIu64 " after records that need at least %" PRIu64, channel,
+              name, value, floor);
+      if (exact(*model_, channel) && value > model_->channel_counter[channel][k])
+        error("channel %d %s read %" PRIu64 ", above the model's %" PRIu64, channel, name, value,
+              model_->channel_counter[channel][k]);
+      return value;
+    };
+    read_counter(CH_LOST, follow.lost, "LOST");
+    ChannelConfig config = ChannelConfig::decode(model_->channel_words[channel]);
+    read_counter(CH_GAPS, config.max_gap == 0 ? follow.ranges : 0, "GAPS");
+    uint64_t packets = follow.copies.size();
+    uint64_t a = read_counter(CH_PACKETS_A, 0, "PACKETS_A");
+    uint64_t b = read_counter(CH_PACKETS_B, 0, "PACKETS_B");
+    if (a + b < packets)
+      error("channel %d PACKETS_A and PACKETS_B read %" PRIu64 " after messages of %" PRIu64
+            " packets", channel, a + b, packets);
+    read_counter(CH_DUPLICATES, 0, "DUPLICATES");
+
+    // the release frontier passes every record that has left
+    uint64_t end = follow.end;
+    uint64_t frontier = csr_read(0x20000 + 0x20 * channel);
+    frontier |= uint64_t(csr_read(0x20000 + 0x20 * channel + 4)) << 32;
+    if (frontier < end)
+      error("channel %d status E %" PRIu64 " after a record that ends at %" PRIu64, channel,
+            frontier, end);
+    follow_reads_++;
+  }
+}
+
+// two orders that leave a channel in one state are kept as one model, with the counters of
+// the other as an offset, and the ports' DELIVERED, HELD and DROPPED then only as a sum
+void merge_counters(Model& kept, const Model& other) {
+  std::set<int> channels;
+  for (auto& [channel, choices] : kept.counter_choices) channels.insert(channel);
+  for (auto& [channel, choices] : other.counter_choices) channels.insert(channel);
+  for (int channel = 0; channel < NUM_CHANNELS; channel++)
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++)
+      if (kept.channel_counter[channel][k] != other.channel_counter[channel][k])
+        channels.insert(channel);
+  for (int channel : channels) {
+    auto& choices = kept.counter_choices[channel];
+    if (choices.empty()) choices.insert({});
+    std::set<std::array<int64_t, NUM_CHANNEL_COUNTERS>> theirs{{}};
+    auto found = other.counter_choices.find(channel);
+    if (found != other.counter_choices.end() && !found->second.empty()) theirs = found->second;
+    for (auto offset : theirs) {
+      for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++)
+        offset[k] += int64_t(other.channel_counter[channel][k]) -
+                     int64_t(kept.channel_counter[channel][k]);
+      choices.insert(offset);
+    }
+  }
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int k = CNT_DELIVERED; k <= CNT_DROPPED; k++)
+      if (kept.port_counter[p][k] != other.port_counter[p][k]) kept.port_counters_inexact = true;
+}
+
+bool counters_allowed(const Model& model, int channel, const uint64_t* values) {
+  auto found = model.counter_choices.find(channel);
+  std::set<std::array<int64_t, NUM_CHANNEL_COUNTERS>> choices{{}};
+  if (found != model.counter_choices.end() && !found->second.empty()) choices = found->second;
+  for (auto& offset : choices) {
+    bool match = true;
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++)
+      if (int64_t(values[k]) != int64_t(model.channel_counter[channel][k]) + offset[k]) match = false;
+    if (match) return true;
+  }
+  return false;
+}
+
+void Bench::order_search() {
+  if (epoch_ || !search_seed_) {
+    error("the order search needs one run from its start");
+    return;
+  }
+  const uint64_t window = uint64_t(scenario_.param_int("order_window", 16));
+  const size_t largest = 10;
+
+  // channel of every sequenced frame, by the lookup table of the run
+  std::vector<int> channel_of(inputs_.size(), -1);
+  std::map<int, std::vector<size_t>> frames_of;
+  for (size_t i = 0; i < inputs_.size(); i++) {
+    const ModelInput& input = inputs_[i];
+    if (input.kind != ModelInput::FRAME || !input.init_done) continue;
+    ParsedFrame parsed = parse_frame(input.bytes, input.fcs_bad);
+    if (parsed.cause >= 0) continue;
+    auto found = model_->lookup.find(
+        LookupKey{parsed.src_ip, parsed.dst_ip, parsed.dst_port, uint8_t(input.port)});
+    if (found == model_->lookup.end()) continue;
+    channel_of[i] = int(found->second & 0x1FF);
+    frames_of[channel_of[i]].push_back(i);
+  }
+
+  // runs of one channel's frames, each within the window of the one before, on two ports or more
+  std::map<size_t, std::vector<size_t>> run_at;
+  std::set<size_t> in_run;
+  for (auto& [channel, list] : frames_of) {
+    size_t i = 0;
+    while (i < list.size()) {
+      std::vector<size_t> run{list[i]};
+      while (i + run.size() < list.size() && run.size() < largest &&
+             inputs_[list[i + run.size()]].last_cycle - inputs_[run.back()].last_cycle <= window)
+        run.push_back(list[i + run.size()]);
+      std::set<int> ports;
+      for (size_t k : run) ports.insert(inputs_[k].port);
+      if (ports.size() > 1) {
+        run_at[run.front()] = run;
+        in_run.insert(run.begin(), run.end());
+      }
+      i += run.size();
+    }
+  }
+
+  std::vector<std::unique_ptr<Model>> beam;
+  beam.emplace_back(new Model(*search_seed_));
+  beam[0]->order_known = true;
+  beam[0]->keep_sources = false;
+  const auto& observed = observed_[0].stream;
+  auto consistent = [&](const Model& model, int channel, size_t from) {
+    auto list = model.stream.find(channel);
+    if (list == model.stream.end()) return true;
+    auto seen = observed.find(channel);
+    size_t have = seen == observed.end() ? 0 : seen->second.size();
+    for (size_t k = from; k < list->second.size(); k++)
+      if (k >= have || !same_record(list->second[k], seen->second[k])) return false;
+    return true;
+  };
+  auto run_frame = [&](Model& model, const ModelInput& input) {
+    model.advance(ptp_time(input.last_cycle));
+    model.frame(input.port, input.bytes, input.fcs_bad, input.init_done, input.timestamp);
+  };
+  uint64_t runs = 0, tried = 0;
+  size_t widest = 1;
+  std::set<int> diverged;
+  for (size_t i = 0; i < inputs_.size(); i++) {
+    const ModelInput& input = inputs_[i];
+    if (input.kind == ModelInput::WRITE) {
+      for (auto& model : beam) model->csr_write(input.addr, input.data);
+      continue;
+    }
+    if (input.kind == ModelInput::ADVANCE) {
+      for (auto& model : beam) model->advance(ptp_time(input.last_cycle));
+      continue;
+    }
+    auto run = run_at.find(i);
+    if (run == run_at.end()) {
+      if (in_run.count(i)) continue;
+      for (auto& model : beam) run_frame(*model, input);
+      continue;
+    }
+    int channel = channel_of[i];
+    runs++;
+    if (diverged.count(channel)) {
+      for (auto& model : beam)
+        for (size_t k : run->second) run_frame(*model, inputs_[k]);
+      continue;
+    }
+    auto orders = interleavings(run->second, inputs_, window);
+    std::vector<std::unique_ptr<Model>> next;
+    std::map<std::string, size_t> signatures;
+    for (auto& model : beam) {
+      auto list = model->stream.find(channel);
+      size_t from = list == model->stream.end() ? 0 : list->second.size();
+      for (auto& order : orders) {
+        std::unique_ptr<Model> branch(new Model(*model));
+        for (size_t k : order) run_frame(*branch, inputs_[k]);
+        tried++;
+        if (!consistent(*branch, channel, from)) continue;
+        auto same = signatures.find(branch_signature(*branch, channel));
+        if (same == signatures.end()) {
+          signatures[branch_signature(*branch, channel)] = next.size();
+          next.push_back(std::move(branch));
+          continue;
+        }
+        merge_counters(*next[same->second], *branch);
+      }
+    }
+    if (next.empty()) {
+      error("order search: no order of %zu packets of channel %d gives the records seen",
+            run->second.size(), channel);
+      for (size_t k : run->second) {
+        uint64_t first = 0, end = 0;
+        bool begin = false, finish = false;
+        ParsedFrame parsed = parse_frame(inputs_[k].bytes, inputs_[k].fcs_bad);
+        auto found = model_->lookup.find(
+            LookupKey{parsed.src_ip, parsed.dst_ip, parsed.dst_port, uint8_t(inputs_[k].port)});
+        int line = found == model_->lookup.end() ? -1 : int((found->second >> 16) & 3);
+        beam[0]->packet_range(channel, line, parsed.payload, &first, &end, &begin, &finish);
+        printf("  port %d line %d last beat @%" PRIu64 " timestamp %" PRIu64 " [%" PRIu64
+               ", %" PRIu64 ")\n", inputs_[k].port, line, inputs_[k].last_cycle,
+               inputs_[k].timestamp, first, end);
+      }
+      diverged.insert(channel);
+      for (auto& model : beam)
+        for (size_t k : run->second) run_frame(*model, inputs_[k]);
+      continue;
+    }
+    if (next.size() > 16) next.resize(16);
+    beam = std::move(next);
+    widest = std::max(widest, beam.size());
+  }
+
+  // of the orders left, the one whose records and counters match the block
+  std::map<std::pair<int, int>, uint64_t> counters;
+  for (auto& [index, words] : scenario_.channels)
+    for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
+      uint32_t addr = 0x40000 + 0x40 * index + 8 * k;
+      uint64_t low = csr_read(addr);
+      counters[{index, k}] = low | uint64_t(csr_read(addr + 4)) << 32;
+    }
+  size_t best = 0, best_score = ~size_t(0);
+  for (size_t b = 0; b < beam.size(); b++) {
+    Model& model = *beam[b];
+    size_t score = 0;
+    for (auto& [index, words] : scenario_.channels) {
+      auto list = model.stream.find(index);
+      auto seen = observed.find(index);
+      size_t want = list == model.stream.end() ? 0 : list->second.size();
+      size_t have = seen == observed.end() ? 0 : seen->second.size();
+      if (want != have) score += 100;
+      std::array<uint64_t, NUM_CHANNEL_COUNTERS> read;
+      for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) read[k] = counters[{index, k}];
+      score += !counters_allowed(model, index, read.data());
+    }
+    if (score < best_score) {
+      best = b;
+      best_score = score;
+    }
+  }
+  printf("measure order search: %" PRIu64 " runs of one channel on two ports, %" PRIu64
+         " orders replayed, at most %zu kept\n", runs, tried, widest);
+  std::unique_ptr<Model> chosen = std::move(beam[best]);
+  chosen->copies = model_->copies;
+  chosen->sources = model_->sources;
+  chosen->keep_sources = true;
+  model_ = std::move(chosen);
+  cover_["order_search"] += runs;
 }
 
 void Bench::share_check() {
@@ -2657,6 +3045,7 @@ void Bench::csr_checks() {
 void Bench::final_checks() {
   if (!pending_.empty()) error("%zu model events unresolved", pending_.size());
   for (int r = 0; r < NUM_RINGS; r++) consume_ring(r, true);
+  if (order_search_) order_search();
   std::vector<Model*> models;
   for (auto& m : finished_models_) models.push_back(m.get());
   models.push_back(model_.get());
