@@ -360,6 +360,12 @@ class Case:
 
     def packet(self, port, cycle, channel, line, seq, count=1, session=b"", heartbeat=False,
                sizes=None, **frame_opts):
+        frame = self.packet_frame(port, channel, line, seq, count, session, heartbeat, sizes,
+                                  **frame_opts)
+        self.add_frame(port, cycle, frame)
+
+    def packet_frame(self, port, channel, line, seq, count=1, session=b"", heartbeat=False,
+                     sizes=None, **frame_opts):
         fmt = self.formats[channel]
         sizes = sizes or self.sizes
         if heartbeat:
@@ -375,10 +381,8 @@ class Case:
         self.sent.setdefault((channel, session), set()).update(range(seq, seq + count))
         payload = fmt.payload(seq, messages, session=session, heartbeat=heartbeat)
         if frame_opts:
-            frame = self.udp_frame(channel, line, port, payload, **frame_opts)
-        else:
-            frame = self.fast_frame(channel, line, port, payload)
-        self.add_frame(port, cycle, frame)
+            return self.udp_frame(channel, line, port, payload, **frame_opts)
+        return self.fast_frame(channel, line, port, payload)
 
     def separate(self, gap=16):
         # copies of one channel on different ports end at least gap cycles apart, so the
@@ -3175,6 +3179,183 @@ def t_pmu_idle_ring(case):
         case.event(300 + 3000 * k + 2900, "ring_status", 3)
 
 
+class BurstChannel:
+    def __init__(self, case, channel, fmt, desc, arb, lost_at_once, ports, first=1, session=b"",
+                 join=0, staleness=2000):
+        self.channel = channel
+        self.fmt = fmt
+        self.per_message = bool(format_fields(fmt).get("per_message"))
+        self.heartbeats = bool(format_fields(fmt).get("hb_match") or
+                               format_fields(fmt).get("hb_count_zero"))
+        self.arb = arb
+        self.lost_at_once = lost_at_once
+        self.a_ports, self.b_ports = ports[:2], ports[2:]
+        self.next = first
+        self.session = session
+        self.sent = []
+        self.outages = []
+        gap_fields = {} if lost_at_once else dict(line_wait=200, gap_bound=400, quota=256)
+        case.channel(channel, fmt, desc, arb=arb, join=join, first_seq=first & 0xFFFFFFFF,
+                     staleness=staleness, max_gap=LOST_AT_ONCE if lost_at_once else 4096,
+                     **gap_fields)
+        for port in self.a_ports:
+            case.key(channel, LINE_A, port)
+        for port in self.b_ports:
+            case.key(channel, LINE_B, port)
+
+    def size(self, rng):
+        return rng.randint(1, 3) if self.per_message else 1
+
+    def fill_lines(self):
+        # lines that a gap of the channel accepts, in the order they are tried
+        if self.arb == ARB_SINGLE:
+            return [(LINE_A, self.a_ports[1])]
+        if self.arb == ARB_A_PRIMARY:
+            return [(LINE_B, self.b_ports[0]), (LINE_A, self.a_ports[1])]
+        return [(LINE_B, self.b_ports[0]), (LINE_A, self.a_ports[1]), (LINE_B, self.b_ports[1])]
+
+    def burst(self, rng):
+        # items (line, port, first, count, heartbeat) that end on consecutive cycles
+        a1, a2 = self.a_ports
+        b1, b2 = self.b_ports
+        nxt = self.next
+        n = self.size(rng)
+        kinds = ["copies", "dup", "fill", "fill"]
+        if self.per_message:
+            kinds += ["overlap", "overlap"]
+        if self.lost_at_once:
+            kinds += ["lost"]
+        if self.heartbeats:
+            kinds += ["heartbeat"]
+        kind = rng.choice(kinds)
+        items = []
+        if kind == "copies":
+            items = [(LINE_A, a1, nxt, n), (LINE_B, b1, nxt, n)]
+            if rng.random() < 0.3:
+                items.append((LINE_A, a2, nxt, n))
+            rng.shuffle(items)
+            self.next = nxt + n
+        elif kind == "dup":
+            old = rng.choice(self.sent[-6:]) if self.sent else (nxt, n)
+            items = [(LINE_A, a1, nxt, n), (rng.choice([LINE_A, LINE_B]), None, old[0], old[1])]
+            items[1] = (items[1][0], a2 if items[1][0] == LINE_A else b1) + items[1][2:]
+            if rng.random() < 0.5:
+                items.reverse()
+            self.next = nxt + n
+        elif kind == "overlap":
+            back = rng.randint(0, min(3, nxt - self.sent[0][0])) if self.sent else 0
+            ahead = rng.randint(0, 3)
+            # a line that the mode may refuse carries nothing that no other line carries
+            line, port = rng.choice([(LINE_B, b1), (LINE_A, a2)])
+            if self.arb != ARB_FIRST and not self.lost_at_once:
+                line, port = LINE_A, a2
+            items = [(LINE_A, a1, nxt, n), (line, port, nxt - back, back + n + ahead)]
+            if rng.random() < 0.5:
+                items.reverse()
+            self.next = nxt + n + ahead
+        elif kind in ("fill", "lost", "heartbeat"):
+            width = rng.randint(1, 3)
+            if self.arb != ARB_FIRST and not self.per_message:
+                width = 1
+            head = [(LINE_A, a1, nxt + width, n)]
+            if kind == "heartbeat":
+                head = [(LINE_A, a1, nxt + width, 0)]
+            if kind == "lost":
+                head.append((LINE_B, b1, nxt + width, n))
+                items = head
+            else:
+                fills = self.fill_lines()
+                if self.per_message or self.arb != ARB_FIRST:
+                    items = head + [(line, port, nxt, width) for line, port in fills[:2]]
+                else:
+                    items = head + [(line, port, nxt + k, 1)
+                                    for k, (line, port) in zip(range(width), fills)]
+            self.next = nxt + width + (n if kind != "heartbeat" else 0)
+        for line, port, first, count in items:
+            if count and first >= nxt:
+                self.sent.append((first, count))
+        return [(line, port, first, count, count == 0) for line, port, first, count in items]
+
+
+class BurstSchedule:
+    # every frame of the run ends on a cycle of its own
+    def __init__(self, case, start=200):
+        self.case = case
+        self.free = {p: 0 for p in range(8)}
+        self.ends = set()
+        self.cursor = start
+
+    def place(self, channel, items, at=None):
+        case = self.case
+        frames = []
+        for line, port, first, count, heartbeat in items:
+            raw = case.packet_frame(port, channel.channel, line, first, count or 1,
+                                    session=channel.session, heartbeat=heartbeat)
+            frames.append((port, max(len(raw), MIN_FRAME), raw))
+        end = self.cursor if at is None else at
+        while True:
+            fits = all(end + k not in self.ends and
+                       end + k - (length + 15) // 16 + 1 >= self.free[port]
+                       for k, (port, length, raw) in enumerate(frames))
+            if fits:
+                break
+            end += 1
+        for k, (port, length, raw) in enumerate(frames):
+            last = end + k
+            self.ends.add(last)
+            self.free[port] = last + 1
+            case.add_frame(port, last - (length + 15) // 16 + 1, raw)
+        return end + len(frames) - 1
+
+
+def burst_run(case, channels, bursts, spacing=(4, 14)):
+    rng = case.rng
+    schedule = BurstSchedule(case)
+    for _ in range(bursts):
+        channel = rng.choice(channels)
+        items = channel.burst(rng)
+        if channel.arb == ARB_A_PRIMARY and any(lo <= schedule.cursor < hi for lo, hi in channel.outages):
+            items = [(LINE_B, channel.b_ports[k % 2] if line == LINE_A else port, first, count, hb)
+                     for k, (line, port, first, count, hb) in enumerate(items)]
+            ports = [item[1] for item in items]
+            if len(set(ports)) < len(ports):
+                items = items[:1] + [item for item in items[1:] if item[1] != items[0][1]][:1]
+        schedule.place(channel, items)
+        schedule.cursor += rng.randint(*spacing)
+    return schedule
+
+
+BURST_FORMATS = (("pp32le", b""), ("mold", b"BURST"), ("pm32be", b"BRST"), ("pp64le", b"BU"))
+
+
+def burst_descriptors(case):
+    for d, (fmt, session) in enumerate(BURST_FORMATS):
+        case.descriptor(d, fmt)
+
+
+def t_seq_burst(case):
+    # one channel's packets on consecutive cycles across four ports, in every arbitration mode
+    case.param("order_search", 1)
+    case.param("cover", "duplicate trim lost gap_open gap_fill_direct line_policy failover "
+               "heartbeat order_search")
+    case.close_copies = True
+    case.sizes = (4, 24)
+    burst_descriptors(case)
+    channels = []
+    index = 0
+    for arb in (ARB_FIRST, ARB_A_PRIMARY, ARB_SINGLE):
+        for d, (fmt, session) in enumerate(BURST_FORMATS):
+            ch = 60 + index
+            ports = [(index + k) % 8 for k in (0, 2, 1, 3)]
+            channel = BurstChannel(case, ch, fmt, d, arb, index % 2 == 0, ports,
+                                   session=session)
+            if arb == ARB_A_PRIMARY and channel.lost_at_once:
+                channel.outages = [(6000 + 1000 * d, 9000 + 1000 * d)]
+            channels.append(channel)
+            index += 1
+    burst_run(case, channels, 1400)
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3224,6 +3405,7 @@ TESTS = {
     "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
     "pmu_idle_ring": t_pmu_idle_ring,
+    "seq_burst": t_seq_burst,
 }
 
 
