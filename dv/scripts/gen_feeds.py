@@ -3288,9 +3288,10 @@ class BurstSchedule:
     def place(self, channel, items, at=None):
         case = self.case
         frames = []
-        for line, port, first, count, heartbeat in items:
+        for line, port, first, count, heartbeat, *session in items:
             raw = case.packet_frame(port, channel.channel, line, first, count or 1,
-                                    session=channel.session, heartbeat=heartbeat)
+                                    session=session[0] if session else channel.session,
+                                    heartbeat=heartbeat)
             frames.append((port, max(len(raw), MIN_FRAME), raw))
         end = self.cursor if at is None else at
         while True:
@@ -3356,6 +3357,111 @@ def t_seq_burst(case):
     burst_run(case, channels, 1400)
 
 
+def t_seq_boundary(case):
+    # consecutive packets of one channel across the 32-bit wrap, across carries into the high
+    # word of a 64-bit sequence, and across session changes
+    case.param("order_search", 1)
+    case.param("cover", "wrap widened_above_2^32 restart lost gap_open order_search stale")
+    case.close_copies = True
+    case.sizes = (4, 24)
+    burst_descriptors(case)
+    wrap = 1 << 32
+    ports = lambda i: [(i + k) % 8 for k in (0, 2, 1, 3)]
+    plain = [
+        BurstChannel(case, 80, "pp32le", 0, ARB_FIRST, True, ports(0), first=wrap - 96),
+        BurstChannel(case, 81, "pm32be", 2, ARB_FIRST, False, ports(1), first=wrap - 160,
+                     session=b"WRAP"),
+        BurstChannel(case, 82, "mold", 1, ARB_A_PRIMARY, False, ports(2), first=wrap - 160,
+                     session=b"CARRY", join=1),
+        BurstChannel(case, 83, "pp64le", 3, ARB_SINGLE, True, ports(3), first=3 * wrap - 64,
+                     session=b"HI", join=1),
+        BurstChannel(case, 84, "pm32be", 2, ARB_A_PRIMARY, True, ports(4), first=wrap - 160,
+                     session=b"PRIM"),
+    ]
+    jump = BurstChannel(case, 85, "pp32le", 0, ARB_FIRST, True, ports(5), first=1)
+    restart = [
+        BurstChannel(case, 86, "mold", 1, ARB_FIRST, False, ports(6), session=b"S0"),
+        BurstChannel(case, 87, "pm32be", 2, ARB_FIRST, True, ports(7), first=wrap - 40,
+                     session=b"S0", join=1),
+        BurstChannel(case, 88, "pp64le", 3, ARB_A_PRIMARY, False, ports(0), first=wrap - 40,
+                     session=b"S0", join=1),
+    ]
+    rng = case.rng
+    schedule = BurstSchedule(case)
+    sessions = {}
+    for number in range(900):
+        if number % 150 == 75:
+            # E moves by 2^31 - 2, and the packet on the next cycle widens to the next 2^32
+            e = jump.next
+            a1, a2 = jump.a_ports
+            b1, b2 = jump.b_ports
+            far = e + 0x7FFFFFFE
+            beyond = e + wrap - 3
+            schedule.place(jump, [(LINE_A, a1, far, 1, False), (LINE_B, b1, beyond, 1, False),
+                                  (LINE_A, a2, beyond + 1, 1, False)])
+            jump.next = beyond + 2
+            jump.sent = []
+        elif number % 50 == 25:
+            # a new session one cycle behind a packet that opened a gap or a lost range
+            channel = restart[(number // 50) % 3]
+            count = sessions[channel.channel] = sessions.get(channel.channel, 0) + 1
+            new = b"S%d" % count
+            old = channel.next
+            first = 1 if channel.channel == 86 else wrap - 6 - 3 * count
+            n = channel.size(rng)
+            m = channel.size(rng)
+            a1, a2 = channel.a_ports
+            b1, b2 = channel.b_ports
+            line, port = (LINE_A, a2) if channel.arb == ARB_A_PRIMARY else (LINE_B, b1)
+            other = (LINE_B, b1) if channel.arb == ARB_A_PRIMARY else (LINE_A, a2)
+            schedule.place(channel, [(LINE_A, a1, old + 2, n, False),
+                                     (line, port, first, m, False, new),
+                                     other + (first, m, False, new),
+                                     (LINE_B, b2, old + 2 + n, 1, False)])
+            channel.session = new
+            channel.next = first + m
+            channel.sent = []
+        else:
+            channel = rng.choice(plain + restart + [jump])
+            schedule.place(channel, channel.burst(rng))
+        schedule.cursor += rng.randint(6, 16)
+
+
+def t_seq_counters(case):
+    # counters and frontier read right after each record, with losses on both lines
+    case.param("cover", "duplicate lost heartbeat_gap gap_open gap_marker line_policy failover")
+    burst_descriptors(case)
+    case.channel(100, "pp32le", 0, max_gap=LOST_AT_ONCE)
+    case.channel(101, "mold", 1, max_gap=LOST_AT_ONCE)
+    case.channel(102, "pm32be", 2, arb=ARB_A_PRIMARY, staleness=3000, max_gap=LOST_AT_ONCE)
+    case.channel(103, "pp64le", 3, max_gap=4096, line_wait=4, gap_bound=40, quota=256)
+    case.channel(104, "pp32le", 0, arb=ARB_SINGLE, max_gap=LOST_AT_ONCE)
+    for ch, port in ((100, 0), (101, 2), (102, 4), (103, 6)):
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port + 1)
+    case.key(104, LINE_A, 1)
+    case.param("follow", "100 101 102 103 104")
+    ab_feed(case, 100, (0, 1), 300, 100, 60, 200, loss=(0.08, 0.08), reorder=0.03,
+            duplicate=0.05)
+    ab_feed(case, 101, (2, 3), 250, 130, 72, 300, loss=(0.08, 0.08), reorder=0.03,
+            duplicate=0.05, msgs=(1, 4), session=b"COUNT")
+    ab_feed(case, 102, (4, 5), 250, 150, 72, 150, loss=(0.06, 0.1), duplicate=0.04,
+            msgs=(1, 3), session=b"PRIM", pauses=((6000, 0),))
+    ab_feed(case, 103, (6, 7), 300, 170, 60, 400, loss=(0.1, 0.1), reorder=0.02,
+            session=b"LW")
+    # a stretch in which A of channel 102 is silent, so B fails over
+    case.frames[4] = [f for f in case.frames[4] if not 7000 <= f[0] < 11000]
+    rng = case.rng
+    seq = 1
+    for i in range(200):
+        if rng.random() < 0.2:
+            seq += rng.randint(1, 4)
+            case.packet(1, 140 + 90 * i, 104, LINE_A, seq, heartbeat=True)
+        else:
+            case.packet(1, 140 + 90 * i, 104, LINE_A, seq)
+            seq += 1
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3405,7 +3511,8 @@ TESTS = {
     "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
     "pmu_idle_ring": t_pmu_idle_ring,
-    "seq_burst": t_seq_burst,
+    "seq_burst": t_seq_burst, "seq_boundary": t_seq_boundary,
+    "seq_counters": t_seq_counters,
 }
 
 

@@ -649,9 +649,15 @@ class Bench {
     uint64_t ranges = 0;
     uint64_t end = 0;
     std::set<std::pair<uint8_t, uint64_t>> copies;
+    struct Seen {
+      uint64_t cycle, lost, ranges, end, packets;
+    };
+    std::vector<Seen> history;
+    Seen before(uint64_t cycle) const;
   };
   std::map<int, Follow> follow_;
   uint64_t follow_reads_ = 0;
+  uint64_t read_accepted_ = 0;
   void follow_reads();
 };
 
@@ -1092,6 +1098,7 @@ uint32_t Bench::csr_read(uint32_t addr, unsigned* resp) {
     if (!csr_read_op_.addr_done) issued = cycle_;
     tick();
   }
+  read_accepted_ = issued;
   if (addr == 0x10) {
     if (csr_read_op_.rdata & 1) {
       init_done_cycle_ = std::min(init_done_cycle_, cycle_);
@@ -1209,6 +1216,8 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
     }
     if (record.type == REC_MESSAGE && (record.line_port & 3) <= LINE_B)
       follow.copies.insert({record.line_port, record.timestamp});
+    follow.history.push_back(
+        {cycle_, follow.lost, follow.ranges, follow.end, uint64_t(follow.copies.size())});
   }
   if (record.type == REC_LOST) lost_left_[record.channel].push_back({record, cycle});
   auto quiesced = quiesced_at_.find(record.channel);
@@ -2091,42 +2100,54 @@ void Bench::counters_live(int first, int second) {
 
 // A read accepted after a record has been seen must count the decision that made the record,
 // because the record leaves only after it. The block decides after the model, so the model's
-// count at the read is a ceiling for a channel that it follows exactly.
+// count at the read is a ceiling for a channel that it follows exactly, except for what a gap
+// timer adds, because the block's timer may fire up to 1 us ahead of the model's.
+Bench::Follow::Seen Bench::Follow::before(uint64_t cycle) const {
+  Seen seen{0, 0, 0, 0, 0};
+  for (auto it = history.rbegin(); it != history.rend(); ++it)
+    if (it->cycle < cycle) return *it;
+  return seen;
+}
+
 void Bench::follow_reads() {
   for (auto& [channel, follow] : follow_) {
     if (!follow.due) continue;
     follow.due = false;
     uint32_t base = 0x40000 + 0x40 * channel;
-    auto read_counter = [&](int k, uint64_t floor, const char* name) {
+    ChannelConfig config = ChannelConfig::decode(model_->channel_words[channel]);
+    auto read_counter = [&](int k, const char* name) {
       uint64_t low = csr_read(base + 8 * k);
+      Follow::Seen seen = follow.before(read_accepted_);
       uint64_t high = csr_read(base + 8 * k + 4);
       uint64_t value = low | high << 32;
+      uint64_t floor = k == CH_LOST                       ? seen.lost
+                       : k == CH_GAPS && !config.max_gap ? seen.ranges
+                                                         : 0;
       if (value < floor)
         error("channel %d %s read %" PRIu64 " after records that need at least %" PRIu64, channel,
               name, value, floor);
-      if (exact(*model_, channel) && value > model_->channel_counter[channel][k])
+      bool timed = config.max_gap && (k == CH_LOST || k == CH_DUPLICATES);
+      if (exact(*model_, channel) && !timed && value > model_->channel_counter[channel][k])
         error("channel %d %s read %" PRIu64 ", above the model's %" PRIu64, channel, name, value,
               model_->channel_counter[channel][k]);
-      return value;
+      return std::make_pair(value, seen);
     };
-    read_counter(CH_LOST, follow.lost, "LOST");
-    ChannelConfig config = ChannelConfig::decode(model_->channel_words[channel]);
-    read_counter(CH_GAPS, config.max_gap == 0 ? follow.ranges : 0, "GAPS");
-    uint64_t packets = follow.copies.size();
-    uint64_t a = read_counter(CH_PACKETS_A, 0, "PACKETS_A");
-    uint64_t b = read_counter(CH_PACKETS_B, 0, "PACKETS_B");
-    if (a + b < packets)
+    read_counter(CH_LOST, "LOST");
+    read_counter(CH_GAPS, "GAPS");
+    uint64_t a = read_counter(CH_PACKETS_A, "PACKETS_A").first;
+    auto [b, seen] = read_counter(CH_PACKETS_B, "PACKETS_B");
+    if (a + b < seen.packets)
       error("channel %d PACKETS_A and PACKETS_B read %" PRIu64 " after messages of %" PRIu64
-            " packets", channel, a + b, packets);
-    read_counter(CH_DUPLICATES, 0, "DUPLICATES");
+            " packets", channel, a + b, seen.packets);
+    read_counter(CH_DUPLICATES, "DUPLICATES");
 
     // the release frontier passes every record that has left
-    uint64_t end = follow.end;
     uint64_t frontier = csr_read(0x20000 + 0x20 * channel);
+    Follow::Seen before = follow.before(read_accepted_);
     frontier |= uint64_t(csr_read(0x20000 + 0x20 * channel + 4)) << 32;
-    if (frontier < end)
+    if (frontier < before.end)
       error("channel %d status E %" PRIu64 " after a record that ends at %" PRIu64, channel,
-            frontier, end);
+            frontier, before.end);
     follow_reads_++;
   }
 }
@@ -3046,6 +3067,10 @@ void Bench::final_checks() {
   if (!pending_.empty()) error("%zu model events unresolved", pending_.size());
   for (int r = 0; r < NUM_RINGS; r++) consume_ring(r, true);
   if (order_search_) order_search();
+  if (!follow_.empty()) {
+    printf("measure follow reads: %" PRIu64 " rounds of counter and frontier reads\n", follow_reads_);
+    if (!follow_reads_) error("no counter was read after a record");
+  }
   std::vector<Model*> models;
   for (auto& m : finished_models_) models.push_back(m.get());
   models.push_back(model_.get());

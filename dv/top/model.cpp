@@ -470,7 +470,8 @@ void Model::start_session(int channel, const ChannelConfig& config, const Descri
     st.prev_valid = true;
 
     // the old session's gaps end as lost ranges ahead of the new session
-    while (!st.gaps.empty()) gap_to_marker(channel, 0, FLAG_SESSION_END, 0);
+    // the pipeline makes these ranges for the packet, so they carry its line, port and time
+    while (!st.gaps.empty()) gap_to_marker(channel, 0, FLAG_SESSION_END, 0, &packet);
     release(channel);
     st.snapshot_active = false;
     expired_.erase(channel);
@@ -917,15 +918,16 @@ void Model::close_gap(int channel, size_t index) {
   records_used_--;
 }
 
-void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free) {
+void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,
+                          const Packet* cause) {
   ChannelState& st = state[channel];
   Gap gap = st.gaps[index];
   Packet origin;
   origin.channel = channel;
-  origin.port = 0;
-  origin.line = 0;
-  origin.timestamp = 0;
-  queue_lost(origin, gap.start, gap.end, flags, false, true, flags_free);
+  origin.port = cause ? cause->port : 0;
+  origin.line = cause ? cause->line : 0;
+  origin.timestamp = cause ? cause->timestamp : 0;
+  queue_lost(origin, gap.start, gap.end, flags, false, cause == nullptr, flags_free);
   st.gaps.erase(st.gaps.begin() + index);
   open_gaps_--;
   channel_counter[channel][CH_LOST] += gap.end - gap.start;

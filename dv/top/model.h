@@ -335,7 +335,8 @@ class Model {
             uint64_t first, uint64_t count, uint64_t skip);
   void queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags, bool control,
                   bool origin_free, uint8_t flags_free);
-  void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free);
+  void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,
+                     const Packet* cause = nullptr);
   void close_gap(int channel, size_t index);
   void release(int channel);
   void discard_behind(int channel, uint64_t from);
