@@ -379,8 +379,9 @@ bool same_record(const Record& want, const Record& got) {
       got.message != want.message || (got.seq != want.seq && !snapshot))
     return false;
   if (want.type == REC_MESSAGE) return got.line_port == want.line_port && got.timestamp == want.timestamp;
-  if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free)
-    return got.timestamp == want.timestamp;
+  if ((want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free) ||
+      want.type == REC_SESSION_START)
+    return got.line_port == want.line_port && got.timestamp == want.timestamp;
   return true;
 }
 
@@ -1736,7 +1737,10 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
         hard = true;
     }
     if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free &&
-        got.timestamp != want.timestamp)
+        (got.line_port != want.line_port || got.timestamp != want.timestamp))
+      hard = true;
+    if (want.type == REC_SESSION_START &&
+        (got.line_port != want.line_port || got.timestamp != want.timestamp))
       hard = true;
     if (hard) {
       error("%s: record %zu\n  expected %s\n  observed %s%s", where.c_str(), o, want.str().c_str(),
