@@ -153,7 +153,7 @@ dependent when one of these happens:
      - 2 us
    * - A packet refused for room, because the timer of the gap that takes its range is not fixed
      - none
-   * - Two packets of the channel with different first sequences on two ports within 16 cycles, both new, one revealing a missing range
+   * - Two packets of the channel with different first sequences on two ports within 16 cycles, both new, one revealing a missing range or the channel holding a gap or data
      - 16 cycles
    * - A snapshot begin flag while the channel's only gaps are within 1 us before to 8 us after their line wait
      - 1.5 us
@@ -164,8 +164,11 @@ compared. Its counters are checked at the end as the table below gives, and
 not during traffic. A direct delivery or a snapshot packet within 2 us of a
 release, or two new packets on two ports within 16 cycles, also makes the port
 counters ``DELIVERED``, ``HELD`` and ``DROPPED`` free, and then only their sum
-is compared per port. A test can list channels that must stay exact
-(``param exact``), and it fails when one becomes timing dependent.
+is compared per port. Two such packets that reveal nothing on a channel with
+nothing open leave the same ranges in either order, from other copies, so the
+channel stays exact and only its ``DUPLICATES`` may differ by one per pair. A
+test can list channels that must stay exact (``param exact``), and it fails
+when one becomes timing dependent.
 
 .. list-table::
    :header-rows: 1
@@ -225,6 +228,8 @@ which gives the fewest free records since the previous poll. A power test sets
 a longer interval (``param pool_poll``), so that no register is read during
 its idle stretches.
 Lost ranges made by a timer carry no fixed line, port and timestamp. The
+session-end ranges of a restart carry those of the packet that changed the
+session, as every range that the pipeline makes for a packet. The
 gap-bound flag of a marker made at the end of a retry schedule is free, and so
 is the quiesce flag (bit 7) of a marker made by a quiesce. The sequence of a
 snapshot message is not compared, only its bytes and place.
@@ -294,14 +299,37 @@ copies is not specified. Tests that send copies on consecutive cycles on
 purpose accept either copy as the winner, and then compare the sum of
 ``DELIVERED`` and ``DROPPED`` over the ports instead of each port.
 
+Order search
+~~~~~~~~~~~~
+
+A test with ``param order_search 1`` compares exactly even where packets of
+one channel on two ports end within 16 cycles (``param order_window``). The
+testbench logs every register write, frame and timer step that it gives the
+model. At the end it replays the log from the model as programmed, and for
+each run of such packets (at most ten, each within the window of the one
+before) it tries every order that keeps each port's own order and in which a
+packet passes only packets that ended at most the window before it. An order
+survives when the records it adds to the channel equal, in sequence, the
+records seen on the stream, line, port and timestamp of every message and
+pipeline lost range included. Surviving orders that leave the channel in the
+same state are kept as one, with the other order's counters as an allowed
+offset, and the ports' ``DELIVERED``, ``HELD`` and ``DROPPED`` are then
+compared only as a sum. At most 16 states are kept. The test fails when no
+order gives the records seen, and the replay then goes on in arrival order for
+that channel. Of the states left at the end, the one whose counters match the
+block is compared as usual. The replay moves the packets of a run ahead of
+other channels' frames that ended between them, which matters only for the
+shared gap pool, cells and control elements, and these tests keep them far
+from full.
+
 Checks
 ------
 
 Each test compares, per channel, the records on the stream and in every ring
 with the model: type, flags, channel, length, sequence, count and message
-bytes always, and line, port and timestamp for messages and pipeline lost
-ranges. For session starts and ring-overflow markers, whose line, port and
-timestamp the specification does not fix, a difference is logged as a note.
+bytes always, and line, port and timestamp for messages, session starts and
+pipeline lost ranges. For ring-overflow markers and lost ranges made by a
+timer a difference is logged as a note.
 After a reset, the records seen before it must be a prefix of what the model
 expected, and the records after it must match a fresh model exactly. A reset
 can hold the frames that fall due during it, which then leave back to back in
@@ -344,6 +372,19 @@ rings) and testbench events (stream stalls, bursts ending at a ring end or a
 4 KiB boundary, ring-overflow markers, error responses, copies that won
 against the model's order). They are printed on the ``cover:`` line of the log. A test fails
 when a cover point listed in its scenario was not reached.
+
+A test can follow channels (``param follow``). As soon as a record of a
+followed channel has left the stream, ``LOST``, ``GAPS``, ``PACKETS_A``,
+``PACKETS_B`` and ``DUPLICATES`` of the channel are read, then status words 0
+and 1. A read must count every decision whose record had left before the
+read was accepted: ``LOST`` at least the sequences of the channel's pipeline
+lost ranges seen, ``GAPS`` at least their number on a channel with
+``max_gap`` 0, where each range is one detection, ``PACKETS_A`` plus
+``PACKETS_B`` at least the live packets whose messages were seen, and E at
+least the end of every record seen. The model decides a packet at its last
+beat and so ahead of the block, and its count is the ceiling of an exact
+channel, except for ``LOST`` and ``DUPLICATES`` of a channel with gap
+records, because the block's timer may expire 1 us before the model's.
 
 A test can read a register at a chosen cycle and fail when the read takes
 longer than the first timed read of the same address (``read_timed``), and it
@@ -961,6 +1002,43 @@ Tests
        ``o_irq[16]`` while the register file is idle.
      - interrupt timing and moderation across idle stretches
      - power: ring writes while gated
+   * - seq_burst
+     - Twelve channels, each keyed on two ports for A and two for B, in
+       first-arrival, A-primary and single-line mode with pp32le, mold,
+       pm32be and pp64le, half with ``max_gap`` 0 and half with gap records
+       and a 200 us line wait. Every frame ends on a cycle of its own, and a
+       burst puts two to four packets of one channel on consecutive cycles
+       across its ports: A and B copies in either order, a new packet beside
+       a duplicate, an overlapping repack, a packet that opens a gap and one
+       to three packets that fill it on the next cycles, a packet that skips
+       ahead on both lines, and a heartbeat that reveals a gap filled on the
+       next cycle. A-primary channels with ``max_gap`` 0 lose A for 3,000
+       cycles. Exact comparison with the order search.
+     - trims, duplicates, lost ranges, gaps opened and filled directly, held
+       packets, heartbeat gaps, line-policy drops, failover
+     - forwarding between adjacent pipeline slots of one channel
+   * - seq_boundary
+     - The bursts of seq_burst on channels whose sequence crosses 2^32
+       (pp32le and pm32be widened from 32 bits, mold from a joined session)
+       and 3 x 2^32 (pp64le), so that the low word rolls over between
+       adjacent slots. A pp32le channel twice moves E by 2^31 - 2 with one
+       packet and gets, on the next cycle, a packet that widens to the next
+       2^32 only against the new E. Three channels (mold, pm32be joining near
+       2^32, pp64le A-primary) change session one cycle behind a packet that
+       opened a gap or a lost range, with a copy of the new session's first
+       packet and an old-session packet on the next two cycles. Exact
+       comparison with the order search.
+     - widening above 2^32, restarts, session-end ranges, stale packets
+     - 32-bit wrap, 64-bit carries and session changes on adjacent slots
+   * - seq_counters
+     - Four A/B channels with loss on both lines, reordering and duplicates
+       (pp32le and mold with ``max_gap`` 0, pm32be A-primary with 4,000
+       cycles without A, pp64le with gap records marked lost at a 4 us line
+       wait) and a single-line pp32le channel with heartbeats that reveal
+       gaps. Every channel is followed: its counters and E are read right
+       after each of its records.
+     - lost ranges at once and at the line wait, heartbeat gaps, failover
+     - counter reads against the records that have left
 
 Review findings
 ~~~~~~~~~~~~~~~
@@ -1415,8 +1493,8 @@ Not yet tested
 * A ring whose consumer is written while it is nearly full is not compared
   exactly, because the model and the block reserve slots at different times.
   The ring-full test fills the ring with the consumer held.
-* The line, port and timestamp of session-start, ring-overflow and
-  timer-made lost records are logged, not checked.
+* The line, port and timestamp of ring-overflow and timer-made lost records
+  are logged, not checked.
 * The sequence field of a snapshot message is not compared.
 * The model does not time the release engine, so a channel that appends to a
   busy release queue at its quota may be marked timing dependent and checked
@@ -1433,6 +1511,13 @@ Not yet tested
 * ``DUPLICATES`` of a channel after a room decision near the quota or a
   snapshot near a line wait, and ``GAPS`` after such a snapshot, are only
   bounded, as the counter table under Timing gives.
+* A followed counter read can only start after a record has left, so a
+  counter update that comes later than the decision but before the record
+  leaves and the read is accepted is not found. The specification ties a read
+  to the decisions before it, which the ports do not show.
+* The order search keeps the counters of merged orders as offsets per
+  channel, so a counter combination across two channels that no single order
+  gives would pass.
 
 Formal proofs and coverage
 --------------------------
