@@ -327,9 +327,9 @@ Checks
 
 Each test compares, per channel, the records on the stream and in every ring
 with the model: type, flags, channel, length, sequence, count and message
-bytes always, and line, port and timestamp for messages, session starts and
-pipeline lost ranges. For ring-overflow markers and lost ranges made by a
-timer a difference is logged as a note.
+bytes always, and line, port and timestamp for messages, session starts,
+pipeline lost ranges and ring-overflow markers (zero). For lost ranges made by
+a timer a difference is logged as a note.
 After a reset, the records seen before it must be a prefix of what the model
 expected, and the records after it must match a fresh model exactly. A reset
 can hold the frames that fall due during it, which then leave back to back in
@@ -1493,8 +1493,8 @@ Not yet tested
 * A ring whose consumer is written while it is nearly full is not compared
   exactly, because the model and the block reserve slots at different times.
   The ring-full test fills the ring with the consumer held.
-* The line, port and timestamp of ring-overflow and timer-made lost records
-  are logged, not checked.
+* The line, port and timestamp of timer-made lost records are logged, not
+  checked.
 * The sequence field of a snapshot message is not compared.
 * The model does not time the release engine, so a channel that appends to a
   busy release queue at its quota may be marked timing dependent and checked

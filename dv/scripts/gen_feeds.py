@@ -3362,6 +3362,8 @@ def t_seq_boundary(case):
     # word of a 64-bit sequence, and across session changes
     case.param("order_search", 1)
     case.param("cover", "wrap widened_above_2^32 restart lost gap_open order_search stale")
+    # LOST of channel 85 carries into its high word with every jump
+    case.param("follow", "85 87")
     case.close_copies = True
     case.sizes = (4, 24)
     burst_descriptors(case)

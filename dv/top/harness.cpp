@@ -379,8 +379,7 @@ bool same_record(const Record& want, const Record& got) {
       got.message != want.message || (got.seq != want.seq && !snapshot))
     return false;
   if (want.type == REC_MESSAGE) return got.line_port == want.line_port && got.timestamp == want.timestamp;
-  if ((want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free) ||
-      want.type == REC_SESSION_START)
+  if ((want.type == REC_LOST && !want.origin_free) || want.type == REC_SESSION_START)
     return got.line_port == want.line_port && got.timestamp == want.timestamp;
   return true;
 }
@@ -1739,7 +1738,7 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
     if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free &&
         (got.line_port != want.line_port || got.timestamp != want.timestamp))
       hard = true;
-    if (want.type == REC_SESSION_START &&
+    if ((want.type == REC_SESSION_START || (want.flags & FLAG_RING_OVERFLOW)) &&
         (got.line_port != want.line_port || got.timestamp != want.timestamp))
       hard = true;
     if (hard) {

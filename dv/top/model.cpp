@@ -759,8 +759,6 @@ void Model::ring_accept(int ring_index, const Record& record) {
   if (!pending.valid) {
     pending.valid = true;
     pending.first = record.seq;
-    pending.timestamp = record.timestamp;
-    pending.line_port = record.line_port;
   }
   pending.end = record.end();
   ring_flush(ring_index);
@@ -775,9 +773,7 @@ void Model::ring_flush(int ring_index) {
     marker.type = REC_LOST;
     marker.flags = FLAG_RING_OVERFLOW;
     marker.channel = uint16_t(channel);
-    marker.line_port = pending.line_port;
     marker.seq = pending.first;
-    marker.timestamp = pending.timestamp;
     marker.count = pending.end - pending.first;
     ring_records[ring_index][channel].push_back(marker);
     ring.reserved += 1;

@@ -212,8 +212,6 @@ struct RingState {
     bool valid = false;
     uint64_t first = 0;
     uint64_t end = 0;
-    uint64_t timestamp = 0;
-    uint8_t line_port = 0;
   };
   std::map<int, Pending> pending;
 };
