@@ -1037,6 +1037,17 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
     return true;
   }
 
+  // a gap whose timer is near may be gone in the block, which then opens where the model
+  // merges, or the other way round
+  if (st.gaps.size() >= 3)
+    for (const Gap& other : st.gaps)
+      if (other.due_ns < now_ns_ + timer_margin_ns + other.margin_ns + 1000 &&
+          other.due_ns + timer_margin_ns + 8000 > now_ns_) {
+        set_inexact(channel, "a gap opened or merged near another gap's timer",
+                    DUPLICATES_ANY | GAPS_ANY);
+        break;
+      }
+
   if (records_used_ < gap_records_ && st.gaps.size() < 4) {
     Gap gap;
     gap.start = first;
