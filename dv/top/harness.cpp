@@ -2103,8 +2103,9 @@ void Bench::counters_live(int first, int second) {
 
 // A read accepted after a record has been seen must count the decision that made the record,
 // because the record leaves only after it. The block decides after the model, so the model's
-// count at the read is a ceiling for a channel that it follows exactly, except for what a gap
-// timer adds, because the block's timer may fire up to 1 us ahead of the model's.
+// count at the read is a ceiling for a channel that it follows exactly and in the block's
+// order, except for what a gap timer adds, because the block's timer may fire up to 1 us ahead
+// of the model's.
 Bench::Follow::Seen Bench::Follow::before(uint64_t cycle) const {
   Seen seen{0, 0, 0, 0, 0};
   for (auto it = history.rbegin(); it != history.rend(); ++it)
@@ -2130,7 +2131,9 @@ void Bench::follow_reads() {
         error("channel %d %s read %" PRIu64 " after records that need at least %" PRIu64, channel,
               name, value, floor);
       bool timed = config.max_gap && (k == CH_LOST || k == CH_DUPLICATES);
-      if (exact(*model_, channel) && !timed && value > model_->channel_counter[channel][k])
+      bool ordered = !order_search_ && !model_->same_records_slack.count(channel);
+      if (exact(*model_, channel) && ordered && !timed &&
+          value > model_->channel_counter[channel][k])
         error("channel %d %s read %" PRIu64 ", above the model's %" PRIu64, channel, name, value,
               model_->channel_counter[channel][k]);
       return std::make_pair(value, seen);
@@ -2244,7 +2247,9 @@ void Bench::order_search() {
   beam[0]->order_known = true;
   beam[0]->keep_sources = false;
   const auto& observed = observed_[0].stream;
+  // a channel whose records hang on timing is left to the invariants, in any order
   auto consistent = [&](const Model& model, int channel, size_t from) {
+    if (model.inexact.count(channel)) return true;
     auto list = model.stream.find(channel);
     if (list == model.stream.end()) return true;
     auto seen = observed.find(channel);
@@ -2318,12 +2323,23 @@ void Bench::order_search() {
                ", %" PRIu64 ")\n", inputs_[k].port, line, inputs_[k].last_cycle,
                inputs_[k].timestamp, first, end);
       }
+      // the arrival order's records beside those seen, from where they part
+      auto list = beam[0]->stream.find(channel);
+      size_t from = list == beam[0]->stream.end() ? 0 : list->second.size();
+      for (size_t k : run->second) run_frame(*beam[0], inputs_[k]);
+      const std::vector<Record>& expected = beam[0]->stream[channel];
+      auto seen = observed.find(channel);
+      for (size_t k = from; k < std::max(expected.size(), from + 2) && k < from + 8; k++) {
+        printf("  record %zu expected %s\n", k, k < expected.size() ? expected[k].str().c_str() : "none");
+        printf("  record %zu observed %s\n", k,
+               seen != observed.end() && k < seen->second.size() ? seen->second[k].str().c_str() : "none");
+      }
       diverged.insert(channel);
-      for (auto& model : beam)
-        for (size_t k : run->second) run_frame(*model, inputs_[k]);
+      for (size_t b = 1; b < beam.size(); b++)
+        for (size_t k : run->second) run_frame(*beam[b], inputs_[k]);
       continue;
     }
-    if (next.size() > 16) next.resize(16);
+    if (next.size() > 64) next.resize(64);
     beam = std::move(next);
     widest = std::max(widest, beam.size());
   }
