@@ -3181,7 +3181,7 @@ def t_pmu_idle_ring(case):
 
 class BurstChannel:
     def __init__(self, case, channel, fmt, desc, arb, lost_at_once, ports, first=1, session=b"",
-                 join=0, staleness=2000):
+                 join=0, staleness=2000, line_wait=200, crowded=False):
         self.channel = channel
         self.fmt = fmt
         self.per_message = bool(format_fields(fmt).get("per_message"))
@@ -3194,7 +3194,12 @@ class BurstChannel:
         self.session = session
         self.sent = []
         self.outages = []
-        gap_fields = {} if lost_at_once else dict(line_wait=200, gap_bound=400, quota=256)
+        # gaps of a channel with a short line wait may be left to expire
+        self.expires = not lost_at_once and line_wait < 100
+        self.quiet_cycles = 0 if crowded else (line_wait + 12) * US
+        self.last_lost = None
+        gap_fields = {} if lost_at_once else dict(line_wait=line_wait, gap_bound=2 * line_wait,
+                                                  quota=256)
         case.channel(channel, fmt, desc, arb=arb, join=join, first_seq=first & 0xFFFFFFFF,
                      staleness=staleness, max_gap=LOST_AT_ONCE if lost_at_once else 4096,
                      **gap_fields)
@@ -3214,17 +3219,19 @@ class BurstChannel:
             return [(LINE_B, self.b_ports[0]), (LINE_A, self.a_ports[1])]
         return [(LINE_B, self.b_ports[0]), (LINE_A, self.a_ports[1]), (LINE_B, self.b_ports[1])]
 
-    def burst(self, rng):
+    def burst(self, rng, now=0):
         # items (line, port, first, count, heartbeat) that end on consecutive cycles
         a1, a2 = self.a_ports
         b1, b2 = self.b_ports
         nxt = self.next
         n = self.size(rng)
-        kinds = ["copies", "dup", "fill", "fill"]
+        kinds = ["copies", "dup", "fill", "fill", "again"]
         if self.per_message:
             kinds += ["overlap", "overlap"]
-        if self.lost_at_once:
-            kinds += ["lost"]
+        # one gap at a time is left to expire, well clear of the next one's timer
+        if self.lost_at_once or (self.expires and (self.last_lost is None or
+                                                   now - self.last_lost > self.quiet_cycles)):
+            kinds += ["lost"] * (4 if self.expires else 1)
         if self.heartbeats:
             kinds += ["heartbeat"]
         kind = rng.choice(kinds)
@@ -3242,6 +3249,12 @@ class BurstChannel:
             if rng.random() < 0.5:
                 items.reverse()
             self.next = nxt + n
+        elif kind == "again":
+            # a recent packet once more on the port that sent it first
+            old = rng.choice(self.sent[-4:]) if self.sent else (nxt, n)
+            items = [(LINE_A, a1, old[0], old[1])]
+            if not self.sent:
+                self.next = nxt + n
         elif kind == "overlap":
             back = rng.randint(0, min(3, nxt - self.sent[0][0])) if self.sent else 0
             ahead = rng.randint(0, 3)
@@ -3263,6 +3276,7 @@ class BurstChannel:
             if kind == "lost":
                 head.append((LINE_B, b1, nxt + width, n))
                 items = head
+                self.last_lost = now
             else:
                 fills = self.fill_lines()
                 if self.per_message or self.arb != ARB_FIRST:
@@ -3314,7 +3328,7 @@ def burst_run(case, channels, bursts, spacing=(4, 14)):
     schedule = BurstSchedule(case)
     for _ in range(bursts):
         channel = rng.choice(channels)
-        items = channel.burst(rng)
+        items = channel.burst(rng, schedule.cursor)
         if channel.arb == ARB_A_PRIMARY and any(lo <= schedule.cursor < hi for lo, hi in channel.outages):
             items = [(LINE_B, channel.b_ports[k % 2] if line == LINE_A else port, first, count, hb)
                      for k, (line, port, first, count, hb) in enumerate(items)]
@@ -3338,9 +3352,11 @@ def t_seq_burst(case):
     # one channel's packets on consecutive cycles across four ports, in every arbitration mode
     case.param("order_search", 1)
     case.param("cover", "duplicate trim lost gap_open gap_fill_direct line_policy failover "
-               "heartbeat order_search")
+               "heartbeat order_search gap_marker gap_merge discard")
     case.close_copies = True
     case.sizes = (4, 24)
+    # status snapshots and counter reads take pipeline slots between the bursts
+    case.param("follow", "60 61 66 67 70")
     burst_descriptors(case)
     channels = []
     index = 0
@@ -3354,7 +3370,23 @@ def t_seq_burst(case):
                 channel.outages = [(6000 + 1000 * d, 9000 + 1000 * d)]
             channels.append(channel)
             index += 1
-    burst_run(case, channels, 1400)
+    # gaps left open until the line wait marks them lost, between bursts of the channel
+    for ch, fmt, d, arb, first_port in ((72, "pp32le", 0, ARB_FIRST, 4),
+                                        (73, "pp64le", 3, ARB_SINGLE, 5),
+                                        (74, "pp32le", 0, ARB_A_PRIMARY, 6),
+                                        (75, "pp64le", 3, ARB_FIRST, 7)):
+        channels.append(BurstChannel(case, ch, fmt, d, arb, False,
+                                     [(first_port + k) % 8 for k in (0, 2, 1, 3)],
+                                     session=dict(BURST_FORMATS)[fmt], line_wait=3))
+    # up to four gaps open with merges and discards, mostly checked by invariants, because the
+    # block's timers may fire up to 1 us ahead of the model's
+    for ch, fmt, d, arb, first_port in ((76, "pp32le", 0, ARB_FIRST, 0),
+                                        (77, "pp64le", 3, ARB_SINGLE, 1)):
+        channels.append(BurstChannel(case, ch, fmt, d, arb, False,
+                                     [(first_port + k) % 8 for k in (0, 2, 1, 3)],
+                                     session=dict(BURST_FORMATS)[fmt], line_wait=3,
+                                     crowded=True))
+    burst_run(case, channels, 1500)
 
 
 def t_seq_boundary(case):
