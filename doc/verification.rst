@@ -157,6 +157,8 @@ dependent when one of these happens:
      - 16 cycles
    * - A snapshot begin flag while the channel's only gaps are within 1 us before to 8 us after their line wait
      - 1.5 us
+   * - A gap opened or merged with three or four gaps open while another gap is within 1 us before to 8 us after its due time, because the block may already have closed that gap and then opens where the model merges
+     - 1.5 us
 
 A test can also fix a channel's due time (``param deadline_us CHANNEL US``). A
 timing-dependent channel is checked by invariants only, and its E is not
@@ -183,12 +185,14 @@ when one becomes timing dependent.
      - Model
      - Model, within one per packet that met a gap near its timer or came
        within 16 cycles of another on a second port. After a hold or direct
-       delivery near the quota, a refusal for room, or a snapshot near a line
-       wait, only the upper bound below.
+       delivery near the quota, a refusal for room, a snapshot near a line
+       wait, or a gap opened or merged near another gap's timer, only the
+       upper bound below.
    * - ``GAPS``
      - Model
      - Model, within one per such packet or room decision. After a snapshot
-       near a line wait, at most the channel's packet count.
+       near a line wait or a gap opened or merged near another gap's timer,
+       at most the channel's packet count.
    * - ``RECOVERED``
      - Model
      - Messages of the channel's records that carry the recovered or
@@ -314,7 +318,8 @@ records seen on the stream, line, port and timestamp of every message and
 pipeline lost range included. Surviving orders that leave the channel in the
 same state are kept as one, with the other order's counters as an allowed
 offset, and the ports' ``DELIVERED``, ``HELD`` and ``DROPPED`` are then
-compared only as a sum. At most 16 states are kept. The test fails when no
+compared only as a sum. At most 64 states are kept. A channel that the replay
+marks timing dependent takes every order and is checked by the invariants. The test fails when no
 order gives the records seen, and the replay then goes on in arrival order for
 that channel. Of the states left at the end, the one whose counters match the
 block is compared as usual. The replay moves the packets of a run ahead of
@@ -383,8 +388,10 @@ lost ranges seen, ``GAPS`` at least their number on a channel with
 ``PACKETS_B`` at least the live packets whose messages were seen, and E at
 least the end of every record seen. The model decides a packet at its last
 beat and so ahead of the block, and its count is the ceiling of an exact
-channel, except for ``LOST`` and ``DUPLICATES`` of a channel with gap
-records, because the block's timer may expire 1 us before the model's.
+channel whose packets never met another of the channel on a second port
+within 16 cycles, in a test without the order search. ``LOST`` and
+``DUPLICATES`` of a channel with gap records have no ceiling, because the
+block's timer may expire 1 us before the model's.
 
 A test can read a register at a chosen cycle and fail when the read takes
 longer than the first timed read of the same address (``read_timed``), and it
@@ -1012,10 +1019,15 @@ Tests
        a duplicate, an overlapping repack, a packet that opens a gap and one
        to three packets that fill it on the next cycles, a packet that skips
        ahead on both lines, and a heartbeat that reveals a gap filled on the
-       next cycle. A-primary channels with ``max_gap`` 0 lose A for 3,000
-       cycles. Exact comparison with the order search.
+       next cycle, a packet sent again on its own port. A-primary channels
+       with ``max_gap`` 0 lose A for 3,000 cycles. Four more channels leave
+       a gap to expire at a 3 us line wait, one at a time and far from the
+       next, and two leave up to four open, with merges and discarded
+       segments, and are mostly checked by the invariants. Five channels are
+       followed. Exact comparison with the order search.
      - trims, duplicates, lost ranges, gaps opened and filled directly, held
-       packets, heartbeat gaps, line-policy drops, failover
+       packets, heartbeat gaps, line-policy drops, failover, lost ranges at
+       the line wait, merges, discards
      - forwarding between adjacent pipeline slots of one channel
    * - seq_boundary
      - The bursts of seq_burst on channels whose sequence crosses 2^32
@@ -1026,8 +1038,9 @@ Tests
        2^32 only against the new E. Three channels (mold, pm32be joining near
        2^32, pp64le A-primary) change session one cycle behind a packet that
        opened a gap or a lost range, with a copy of the new session's first
-       packet and an old-session packet on the next two cycles. Exact
-       comparison with the order search.
+       packet and an old-session packet on the next two cycles. Channels 85
+       and 87 are followed, so ``LOST`` is read as it carries into its high
+       word. Exact comparison with the order search.
      - widening above 2^32, restarts, session-end ranges, stale packets
      - 32-bit wrap, 64-bit carries and session changes on adjacent slots
    * - seq_counters
