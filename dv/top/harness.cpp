@@ -1897,7 +1897,7 @@ void Bench::check_counters() {
         error("channel %d skew %d ns, expected %" PRId64, index, int32_t(csr_read(base + 16)),
               st.skew_ns);
       if (st.a_seen && csr_read(base + 20) != uint32_t(st.last_a_ns))
-        error("channel %d last A arrival differs", index);
+        error("channel %d last A arrival 0x%08x, expected 0x%08x", index, csr_read(base + 20), uint32_t(st.last_a_ns));
       if (st.b_seen && csr_read(base + 24) != uint32_t(st.last_b_ns))
         error("channel %d last B arrival differs", index);
     }
@@ -2283,7 +2283,7 @@ void Bench::order_search() {
     }
     int channel = channel_of[i];
     runs++;
-    if (diverged.count(channel)) {
+    if (diverged.count(channel) || beam[0]->inexact.count(channel)) {
       for (auto& model : beam)
         for (size_t k : run->second) run_frame(*model, inputs_[k]);
       continue;
@@ -2299,9 +2299,10 @@ void Bench::order_search() {
         for (size_t k : order) run_frame(*branch, inputs_[k]);
         tried++;
         if (!consistent(*branch, channel, from)) continue;
-        auto same = signatures.find(branch_signature(*branch, channel));
+        std::string signature = branch_signature(*branch, channel);
+        auto same = signatures.find(signature);
         if (same == signatures.end()) {
-          signatures[branch_signature(*branch, channel)] = next.size();
+          signatures[signature] = next.size();
           next.push_back(std::move(branch));
           continue;
         }
@@ -2344,19 +2345,25 @@ void Bench::order_search() {
     widest = std::max(widest, beam.size());
   }
 
-  // of the orders left, the one whose records and counters match the block
+  // of the orders left, the one whose records, counters and arrival status match the block
   std::map<std::pair<int, int>, uint64_t> counters;
-  for (auto& [index, words] : scenario_.channels)
+  std::map<int, std::array<uint32_t, 3>> arrivals;
+  for (auto& [index, words] : scenario_.channels) {
     for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) {
       uint32_t addr = 0x40000 + 0x40 * index + 8 * k;
       uint64_t low = csr_read(addr);
       counters[{index, k}] = low | uint64_t(csr_read(addr + 4)) << 32;
     }
+    uint32_t base = 0x20000 + 0x20 * index;
+    csr_read(base);
+    arrivals[index] = {csr_read(base + 16), csr_read(base + 20), csr_read(base + 24)};
+  }
   size_t best = 0, best_score = ~size_t(0);
   for (size_t b = 0; b < beam.size(); b++) {
     Model& model = *beam[b];
     size_t score = 0;
     for (auto& [index, words] : scenario_.channels) {
+      if (!exact(model, index)) continue;
       auto list = model.stream.find(index);
       auto seen = observed.find(index);
       size_t want = list == model.stream.end() ? 0 : list->second.size();
@@ -2365,6 +2372,11 @@ void Bench::order_search() {
       std::array<uint64_t, NUM_CHANNEL_COUNTERS> read;
       for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) read[k] = counters[{index, k}];
       score += !counters_allowed(model, index, read.data());
+      const ChannelState& st = model.state[index];
+      const auto& status = arrivals[index];
+      score += (st.skew_valid && status[0] != uint32_t(st.skew_ns)) +
+               (st.a_seen && status[1] != uint32_t(st.last_a_ns)) +
+               (st.b_seen && status[2] != uint32_t(st.last_b_ns));
     }
     if (score < best_score) {
       best = b;
@@ -2372,7 +2384,8 @@ void Bench::order_search() {
     }
   }
   printf("measure order search: %" PRIu64 " runs of one channel on two ports, %" PRIu64
-         " orders replayed, at most %zu kept\n", runs, tried, widest);
+         " orders replayed, at most %zu kept, %zu at the end, %zu differences in the closest\n",
+         runs, tried, widest, beam.size(), best_score);
   std::unique_ptr<Model> chosen = std::move(beam[best]);
   chosen->copies = model_->copies;
   chosen->sources = model_->sources;
