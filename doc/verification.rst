@@ -319,10 +319,15 @@ pipeline lost range included. Surviving orders that leave the channel in the
 same state are kept as one, with the other order's counters as an allowed
 offset, and the ports' ``DELIVERED``, ``HELD`` and ``DROPPED`` are then
 compared only as a sum. At most 64 states are kept. A channel that the replay
-marks timing dependent takes every order and is checked by the invariants. The test fails when no
+marks timing dependent is replayed in arrival order from then on and checked
+by the invariants. The test fails when no
 order gives the records seen, and the replay then goes on in arrival order for
 that channel. Of the states left at the end, the one whose counters match the
-block is compared as usual. The replay moves the packets of a run ahead of
+block, and then whose skew and last arrivals match it, is compared as usual.
+Skew and last arrivals are not compared in these tests, because the search
+merges orders by the state of the run's own channel, and so can drop the
+order of another channel's earlier run that only these words tell apart. The
+replay moves the packets of a run ahead of
 other channels' frames that ended between them, which matters only for the
 shared gap pool, cells and control elements, and these tests keep them far
 from full.
