@@ -1037,16 +1037,19 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
     return true;
   }
 
-  // a gap whose timer is near may be gone in the block, which then opens where the model
-  // merges, or the other way round
-  if (st.gaps.size() >= 3)
+  // the block's timer fires from 1 us before to 8 us after the model's, so with four gaps open
+  // one may already be gone there and the block opens where the model merges, and with three
+  // open one that the model closed may still be open there and the block merges
+  bool near = false;
+  if (st.gaps.size() == 4)
     for (const Gap& other : st.gaps)
-      if (other.due_ns < now_ns_ + timer_margin_ns + other.margin_ns + 1000 &&
-          other.due_ns + timer_margin_ns + 8000 > now_ns_) {
-        set_inexact(channel, "a gap opened or merged near another gap's timer",
-                    DUPLICATES_ANY | GAPS_ANY);
-        break;
-      }
+      if (other.due_ns < now_ns_ + timer_margin_ns + other.margin_ns + 1000) near = true;
+  if (st.gaps.size() == 3)
+    for (auto& [other, when] : expired_[channel])
+      if (when + timer_margin_ns + other.margin_ns + 8000 > now_ns_) near = true;
+  if (near)
+    set_inexact(channel, "a gap opened or merged near another gap's timer",
+                DUPLICATES_ANY | GAPS_ANY);
 
   if (records_used_ < gap_records_ && st.gaps.size() < 4) {
     Gap gap;
