@@ -157,7 +157,7 @@ dependent when one of these happens:
      - 16 cycles
    * - A snapshot begin flag while the channel's only gaps are within 1 us before to 8 us after their line wait
      - 1.5 us
-   * - A gap opened or merged with three or four gaps open while another gap is within 1 us before to 8 us after its due time, because the block may already have closed that gap and then opens where the model merges
+   * - A missing range with four gaps open while one of them is due within 1 us, or with three open within 8 us after the model closed a fourth at its timer, because the block may then open a gap where the model merges, or merge where it opens
      - 1.5 us
 
 A test can also fix a channel's due time (``param deadline_us CHANNEL US``). A
