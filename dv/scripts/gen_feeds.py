@@ -360,6 +360,12 @@ class Case:
 
     def packet(self, port, cycle, channel, line, seq, count=1, session=b"", heartbeat=False,
                sizes=None, **frame_opts):
+        frame = self.packet_frame(port, channel, line, seq, count, session, heartbeat, sizes,
+                                  **frame_opts)
+        self.add_frame(port, cycle, frame)
+
+    def packet_frame(self, port, channel, line, seq, count=1, session=b"", heartbeat=False,
+                     sizes=None, **frame_opts):
         fmt = self.formats[channel]
         sizes = sizes or self.sizes
         if heartbeat:
@@ -375,10 +381,8 @@ class Case:
         self.sent.setdefault((channel, session), set()).update(range(seq, seq + count))
         payload = fmt.payload(seq, messages, session=session, heartbeat=heartbeat)
         if frame_opts:
-            frame = self.udp_frame(channel, line, port, payload, **frame_opts)
-        else:
-            frame = self.fast_frame(channel, line, port, payload)
-        self.add_frame(port, cycle, frame)
+            return self.udp_frame(channel, line, port, payload, **frame_opts)
+        return self.fast_frame(channel, line, port, payload)
 
     def separate(self, gap=16):
         # copies of one channel on different ports end at least gap cycles apart, so the
@@ -3175,6 +3179,323 @@ def t_pmu_idle_ring(case):
         case.event(300 + 3000 * k + 2900, "ring_status", 3)
 
 
+class BurstChannel:
+    def __init__(self, case, channel, fmt, desc, arb, lost_at_once, ports, first=1, session=b"",
+                 join=0, staleness=2000, line_wait=200, crowded=False):
+        self.channel = channel
+        self.fmt = fmt
+        self.per_message = bool(format_fields(fmt).get("per_message"))
+        self.heartbeats = bool(format_fields(fmt).get("hb_match") or
+                               format_fields(fmt).get("hb_count_zero"))
+        self.arb = arb
+        self.lost_at_once = lost_at_once
+        self.a_ports, self.b_ports = ports[:2], ports[2:]
+        self.next = first
+        self.session = session
+        self.sent = []
+        self.outages = []
+        # gaps of a channel with a short line wait may be left to expire
+        self.expires = not lost_at_once and line_wait < 100
+        self.quiet_cycles = 0 if crowded else (line_wait + 12) * US
+        self.last_lost = None
+        gap_fields = {} if lost_at_once else dict(line_wait=line_wait, gap_bound=2 * line_wait,
+                                                  quota=256)
+        case.channel(channel, fmt, desc, arb=arb, join=join, first_seq=first & 0xFFFFFFFF,
+                     staleness=staleness, max_gap=LOST_AT_ONCE if lost_at_once else 4096,
+                     **gap_fields)
+        for port in self.a_ports:
+            case.key(channel, LINE_A, port)
+        for port in self.b_ports:
+            case.key(channel, LINE_B, port)
+
+    def size(self, rng):
+        return rng.randint(1, 3) if self.per_message else 1
+
+    def fill_lines(self):
+        # lines that a gap of the channel accepts, in the order they are tried
+        if self.arb == ARB_SINGLE:
+            return [(LINE_A, self.a_ports[1])]
+        if self.arb == ARB_A_PRIMARY:
+            return [(LINE_B, self.b_ports[0]), (LINE_A, self.a_ports[1])]
+        return [(LINE_B, self.b_ports[0]), (LINE_A, self.a_ports[1]), (LINE_B, self.b_ports[1])]
+
+    def burst(self, rng, now=0):
+        # items (line, port, first, count, heartbeat) that end on consecutive cycles
+        a1, a2 = self.a_ports
+        b1, b2 = self.b_ports
+        nxt = self.next
+        n = self.size(rng)
+        kinds = ["copies", "dup", "fill", "fill", "again"]
+        if self.per_message:
+            kinds += ["overlap", "overlap"]
+        # one gap at a time is left to expire, well clear of the next one's timer
+        if self.lost_at_once or (self.expires and (self.last_lost is None or
+                                                   now - self.last_lost > self.quiet_cycles)):
+            kinds += ["lost"] * (4 if self.expires else 1)
+        if self.heartbeats:
+            kinds += ["heartbeat"]
+        kind = rng.choice(kinds)
+        items = []
+        if kind == "copies":
+            items = [(LINE_A, a1, nxt, n), (LINE_B, b1, nxt, n)]
+            if rng.random() < 0.3:
+                items.append((LINE_A, a2, nxt, n))
+            rng.shuffle(items)
+            self.next = nxt + n
+        elif kind == "dup":
+            old = rng.choice(self.sent[-6:]) if self.sent else (nxt, n)
+            items = [(LINE_A, a1, nxt, n), (rng.choice([LINE_A, LINE_B]), None, old[0], old[1])]
+            items[1] = (items[1][0], a2 if items[1][0] == LINE_A else b1) + items[1][2:]
+            if rng.random() < 0.5:
+                items.reverse()
+            self.next = nxt + n
+        elif kind == "again":
+            # a recent packet once more on the port that sent it first
+            old = rng.choice(self.sent[-4:]) if self.sent else (nxt, n)
+            items = [(LINE_A, a1, old[0], old[1])]
+            if not self.sent:
+                self.next = nxt + n
+        elif kind == "overlap":
+            back = rng.randint(0, min(3, nxt - self.sent[0][0])) if self.sent else 0
+            ahead = rng.randint(0, 3)
+            # a line that the mode may refuse carries nothing that no other line carries
+            line, port = rng.choice([(LINE_B, b1), (LINE_A, a2)])
+            if self.arb != ARB_FIRST and not self.lost_at_once:
+                line, port = LINE_A, a2
+            items = [(LINE_A, a1, nxt, n), (line, port, nxt - back, back + n + ahead)]
+            if rng.random() < 0.5:
+                items.reverse()
+            self.next = nxt + n + ahead
+        elif kind in ("fill", "lost", "heartbeat"):
+            width = rng.randint(1, 3)
+            if self.arb != ARB_FIRST and not self.per_message:
+                width = 1
+            head = [(LINE_A, a1, nxt + width, n)]
+            if kind == "heartbeat":
+                head = [(LINE_A, a1, nxt + width, 0)]
+            if kind == "lost":
+                head.append((LINE_B, b1, nxt + width, n))
+                items = head
+                self.last_lost = now
+            else:
+                fills = self.fill_lines()
+                if self.per_message or self.arb != ARB_FIRST:
+                    items = head + [(line, port, nxt, width) for line, port in fills[:2]]
+                else:
+                    items = head + [(line, port, nxt + k, 1)
+                                    for k, (line, port) in zip(range(width), fills)]
+            self.next = nxt + width + (n if kind != "heartbeat" else 0)
+        for line, port, first, count in items:
+            if count and first >= nxt:
+                self.sent.append((first, count))
+        return [(line, port, first, count, count == 0) for line, port, first, count in items]
+
+
+class BurstSchedule:
+    # every frame of the run ends on a cycle of its own
+    def __init__(self, case, start=200):
+        self.case = case
+        self.free = {p: 0 for p in range(8)}
+        self.ends = set()
+        self.cursor = start
+
+    def place(self, channel, items, at=None):
+        case = self.case
+        frames = []
+        for line, port, first, count, heartbeat, *session in items:
+            raw = case.packet_frame(port, channel.channel, line, first, count or 1,
+                                    session=session[0] if session else channel.session,
+                                    heartbeat=heartbeat)
+            frames.append((port, max(len(raw), MIN_FRAME), raw))
+        end = self.cursor if at is None else at
+        while True:
+            fits = all(end + k not in self.ends and
+                       end + k - (length + 15) // 16 + 1 >= self.free[port]
+                       for k, (port, length, raw) in enumerate(frames))
+            if fits:
+                break
+            end += 1
+        for k, (port, length, raw) in enumerate(frames):
+            last = end + k
+            self.ends.add(last)
+            self.free[port] = last + 1
+            case.add_frame(port, last - (length + 15) // 16 + 1, raw)
+        return end + len(frames) - 1
+
+
+def burst_run(case, channels, bursts, spacing=(4, 14)):
+    rng = case.rng
+    schedule = BurstSchedule(case)
+    for _ in range(bursts):
+        channel = rng.choice(channels)
+        items = channel.burst(rng, schedule.cursor)
+        if channel.arb == ARB_A_PRIMARY and any(lo <= schedule.cursor < hi for lo, hi in channel.outages):
+            items = [(LINE_B, channel.b_ports[k % 2] if line == LINE_A else port, first, count, hb)
+                     for k, (line, port, first, count, hb) in enumerate(items)]
+            ports = [item[1] for item in items]
+            if len(set(ports)) < len(ports):
+                items = items[:1] + [item for item in items[1:] if item[1] != items[0][1]][:1]
+        schedule.place(channel, items)
+        schedule.cursor += rng.randint(*spacing)
+    return schedule
+
+
+BURST_FORMATS = (("pp32le", b""), ("mold", b"BURST"), ("pm32be", b"BRST"), ("pp64le", b"BU"))
+
+
+def burst_descriptors(case):
+    for d, (fmt, session) in enumerate(BURST_FORMATS):
+        case.descriptor(d, fmt)
+
+
+def t_seq_burst(case):
+    # one channel's packets on consecutive cycles across four ports, in every arbitration mode
+    case.param("order_search", 1)
+    case.param("cover", "duplicate trim lost gap_open gap_fill_direct line_policy failover "
+               "heartbeat order_search gap_marker gap_merge discard")
+    case.close_copies = True
+    case.sizes = (4, 24)
+    # status snapshots and counter reads take pipeline slots between the bursts
+    case.param("follow", "60 61 66 67 70")
+    burst_descriptors(case)
+    channels = []
+    index = 0
+    for arb in (ARB_FIRST, ARB_A_PRIMARY, ARB_SINGLE):
+        for d, (fmt, session) in enumerate(BURST_FORMATS):
+            ch = 60 + index
+            ports = [(index + k) % 8 for k in (0, 2, 1, 3)]
+            channel = BurstChannel(case, ch, fmt, d, arb, index % 2 == 0, ports,
+                                   session=session)
+            if arb == ARB_A_PRIMARY and channel.lost_at_once:
+                channel.outages = [(6000 + 1000 * d, 9000 + 1000 * d)]
+            channels.append(channel)
+            index += 1
+    # gaps left open until the line wait marks them lost, between bursts of the channel
+    for ch, fmt, d, arb, first_port in ((72, "pp32le", 0, ARB_FIRST, 4),
+                                        (73, "pp64le", 3, ARB_SINGLE, 5),
+                                        (74, "pp32le", 0, ARB_A_PRIMARY, 6),
+                                        (75, "pp64le", 3, ARB_FIRST, 7)):
+        channels.append(BurstChannel(case, ch, fmt, d, arb, False,
+                                     [(first_port + k) % 8 for k in (0, 2, 1, 3)],
+                                     session=dict(BURST_FORMATS)[fmt], line_wait=3))
+    # up to four gaps open with merges and discards, mostly checked by invariants, because the
+    # block's timers may fire up to 1 us ahead of the model's
+    for ch, fmt, d, arb, first_port in ((76, "pp32le", 0, ARB_FIRST, 0),
+                                        (77, "pp64le", 3, ARB_SINGLE, 1)):
+        channels.append(BurstChannel(case, ch, fmt, d, arb, False,
+                                     [(first_port + k) % 8 for k in (0, 2, 1, 3)],
+                                     session=dict(BURST_FORMATS)[fmt], line_wait=3,
+                                     crowded=True))
+    burst_run(case, channels, 1500)
+
+
+def t_seq_boundary(case):
+    # consecutive packets of one channel across the 32-bit wrap, across carries into the high
+    # word of a 64-bit sequence, and across session changes
+    case.param("order_search", 1)
+    case.param("cover", "wrap widened_above_2^32 restart lost gap_open order_search stale")
+    # LOST of channel 85 carries into its high word with every jump
+    case.param("follow", "85 87")
+    case.close_copies = True
+    case.sizes = (4, 24)
+    burst_descriptors(case)
+    wrap = 1 << 32
+    ports = lambda i: [(i + k) % 8 for k in (0, 2, 1, 3)]
+    plain = [
+        BurstChannel(case, 80, "pp32le", 0, ARB_FIRST, True, ports(0), first=wrap - 96),
+        BurstChannel(case, 81, "pm32be", 2, ARB_FIRST, False, ports(1), first=wrap - 160,
+                     session=b"WRAP"),
+        BurstChannel(case, 82, "mold", 1, ARB_A_PRIMARY, False, ports(2), first=wrap - 160,
+                     session=b"CARRY", join=1),
+        BurstChannel(case, 83, "pp64le", 3, ARB_SINGLE, True, ports(3), first=3 * wrap - 64,
+                     session=b"HI", join=1),
+        BurstChannel(case, 84, "pm32be", 2, ARB_A_PRIMARY, True, ports(4), first=wrap - 160,
+                     session=b"PRIM"),
+    ]
+    jump = BurstChannel(case, 85, "pp32le", 0, ARB_FIRST, True, ports(5), first=1)
+    restart = [
+        BurstChannel(case, 86, "mold", 1, ARB_FIRST, False, ports(6), session=b"S0"),
+        BurstChannel(case, 87, "pm32be", 2, ARB_FIRST, True, ports(7), first=wrap - 40,
+                     session=b"S0", join=1),
+        BurstChannel(case, 88, "pp64le", 3, ARB_A_PRIMARY, False, ports(0), first=wrap - 40,
+                     session=b"S0", join=1),
+    ]
+    rng = case.rng
+    schedule = BurstSchedule(case)
+    sessions = {}
+    for number in range(900):
+        if number % 150 == 75:
+            # E moves by 2^31 - 2, and the packet on the next cycle widens to the next 2^32
+            e = jump.next
+            a1, a2 = jump.a_ports
+            b1, b2 = jump.b_ports
+            far = e + 0x7FFFFFFE
+            beyond = e + wrap - 3
+            schedule.place(jump, [(LINE_A, a1, far, 1, False), (LINE_B, b1, beyond, 1, False),
+                                  (LINE_A, a2, beyond + 1, 1, False)])
+            jump.next = beyond + 2
+            jump.sent = []
+        elif number % 50 == 25:
+            # a new session one cycle behind a packet that opened a gap or a lost range
+            channel = restart[(number // 50) % 3]
+            count = sessions[channel.channel] = sessions.get(channel.channel, 0) + 1
+            new = b"S%d" % count
+            old = channel.next
+            first = 1 if channel.channel == 86 else wrap - 6 - 3 * count
+            n = channel.size(rng)
+            m = channel.size(rng)
+            a1, a2 = channel.a_ports
+            b1, b2 = channel.b_ports
+            line, port = (LINE_A, a2) if channel.arb == ARB_A_PRIMARY else (LINE_B, b1)
+            other = (LINE_B, b1) if channel.arb == ARB_A_PRIMARY else (LINE_A, a2)
+            schedule.place(channel, [(LINE_A, a1, old + 2, n, False),
+                                     (line, port, first, m, False, new),
+                                     other + (first, m, False, new),
+                                     (LINE_B, b2, old + 2 + n, 1, False)])
+            channel.session = new
+            channel.next = first + m
+            channel.sent = []
+        else:
+            channel = rng.choice(plain + restart + [jump])
+            schedule.place(channel, channel.burst(rng))
+        schedule.cursor += rng.randint(6, 16)
+
+
+def t_seq_counters(case):
+    # counters and frontier read right after each record, with losses on both lines
+    case.param("cover", "duplicate lost heartbeat_gap gap_open gap_marker line_policy failover")
+    burst_descriptors(case)
+    case.channel(100, "pp32le", 0, max_gap=LOST_AT_ONCE)
+    case.channel(101, "mold", 1, max_gap=LOST_AT_ONCE)
+    case.channel(102, "pm32be", 2, arb=ARB_A_PRIMARY, staleness=3000, max_gap=LOST_AT_ONCE)
+    case.channel(103, "pp64le", 3, max_gap=4096, line_wait=4, gap_bound=40, quota=256)
+    case.channel(104, "pp32le", 0, arb=ARB_SINGLE, max_gap=LOST_AT_ONCE)
+    for ch, port in ((100, 0), (101, 2), (102, 4), (103, 6)):
+        case.key(ch, LINE_A, port)
+        case.key(ch, LINE_B, port + 1)
+    case.key(104, LINE_A, 1)
+    case.param("follow", "100 101 102 103 104")
+    ab_feed(case, 100, (0, 1), 300, 100, 60, 200, loss=(0.08, 0.08), reorder=0.03,
+            duplicate=0.05)
+    ab_feed(case, 101, (2, 3), 250, 130, 72, 300, loss=(0.08, 0.08), reorder=0.03,
+            duplicate=0.05, msgs=(1, 4), session=b"COUNT")
+    ab_feed(case, 102, (4, 5), 250, 150, 72, 150, loss=(0.06, 0.1), duplicate=0.04,
+            msgs=(1, 3), session=b"PRIM", pauses=((6000, 0),))
+    ab_feed(case, 103, (6, 7), 300, 170, 60, 400, loss=(0.1, 0.1), reorder=0.02,
+            session=b"LW")
+    # a stretch in which A of channel 102 is silent, so B fails over
+    case.frames[4] = [f for f in case.frames[4] if not 7000 <= f[0] < 11000]
+    rng = case.rng
+    seq = 1
+    for i in range(200):
+        if rng.random() < 0.2:
+            seq += rng.randint(1, 4)
+            case.packet(1, 140 + 90 * i, 104, LINE_A, seq, heartbeat=True)
+        else:
+            case.packet(1, 140 + 90 * i, 104, LINE_A, seq)
+            seq += 1
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3224,6 +3545,8 @@ TESTS = {
     "pmu_idle_csr": t_pmu_idle_csr,
     "pmu_idle_gap": t_pmu_idle_gap, "pmu_idle_tokens": t_pmu_idle_tokens,
     "pmu_idle_ring": t_pmu_idle_ring,
+    "seq_burst": t_seq_burst, "seq_boundary": t_seq_boundary,
+    "seq_counters": t_seq_counters,
 }
 
 

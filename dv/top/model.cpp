@@ -470,7 +470,8 @@ void Model::start_session(int channel, const ChannelConfig& config, const Descri
     st.prev_valid = true;
 
     // the old session's gaps end as lost ranges ahead of the new session
-    while (!st.gaps.empty()) gap_to_marker(channel, 0, FLAG_SESSION_END, 0);
+    // the pipeline makes these ranges for the packet, so they carry its line, port and time
+    while (!st.gaps.empty()) gap_to_marker(channel, 0, FLAG_SESSION_END, 0, &packet);
     release(channel);
     st.snapshot_active = false;
     expired_.erase(channel);
@@ -591,11 +592,13 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
   // which changes records only when both are new and one of them reveals a missing range
   bool fresh = !heartbeat && end > st.frontier;
   bool reveals = first > st.high_mark;
-  if (st.last_port >= 0 && st.last_port != packet.port && now_ns_ < st.last_ns + 40 &&
-      st.last_first != first && fresh && st.last_fresh) {
+  if (!order_known && st.last_port >= 0 && st.last_port != packet.port &&
+      now_ns_ < st.last_ns + 40 && st.last_first != first && fresh && st.last_fresh) {
     port_counters_inexact = true;
-    if (reveals || st.last_reveals)
+    if (reveals || st.last_reveals || !st.gaps.empty() || !st.held.empty())
       set_inexact(channel, "two packets on two ports within 16 cycles", DUPLICATE_ONE | GAP_ONE);
+    else
+      same_records_slack[channel]++;
   }
   st.last_port = packet.port;
   st.last_first = first;
@@ -604,7 +607,7 @@ int Model::sequence(const Packet& packet, const ChannelConfig& config, const Des
   st.last_reveals = reveals;
   if (!desc.seq_64 && first >> 32) cover["widened_above_2^32"]++;
   if (!desc.seq_64 && (first >> 32) != (st.frontier >> 32)) cover["wrap"]++;
-  if (!heartbeat) {
+  if (!heartbeat && keep_sources) {
     for (uint64_t seq = first; seq < end && seq - first < 4096; seq++)
       copies[{channel, seq}].push_back({uint8_t(packet.line | (packet.port << 2)), packet.timestamp});
     record_source(packet, desc, first, end - first);
@@ -756,8 +759,6 @@ void Model::ring_accept(int ring_index, const Record& record) {
   if (!pending.valid) {
     pending.valid = true;
     pending.first = record.seq;
-    pending.timestamp = record.timestamp;
-    pending.line_port = record.line_port;
   }
   pending.end = record.end();
   ring_flush(ring_index);
@@ -772,9 +773,7 @@ void Model::ring_flush(int ring_index) {
     marker.type = REC_LOST;
     marker.flags = FLAG_RING_OVERFLOW;
     marker.channel = uint16_t(channel);
-    marker.line_port = pending.line_port;
     marker.seq = pending.first;
-    marker.timestamp = pending.timestamp;
     marker.count = pending.end - pending.first;
     ring_records[ring_index][channel].push_back(marker);
     ring.reserved += 1;
@@ -915,15 +914,16 @@ void Model::close_gap(int channel, size_t index) {
   records_used_--;
 }
 
-void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free) {
+void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,
+                          const Packet* cause) {
   ChannelState& st = state[channel];
   Gap gap = st.gaps[index];
   Packet origin;
   origin.channel = channel;
-  origin.port = 0;
-  origin.line = 0;
-  origin.timestamp = 0;
-  queue_lost(origin, gap.start, gap.end, flags, false, true, flags_free);
+  origin.port = cause ? cause->port : 0;
+  origin.line = cause ? cause->line : 0;
+  origin.timestamp = cause ? cause->timestamp : 0;
+  queue_lost(origin, gap.start, gap.end, flags, false, cause == nullptr, flags_free);
   st.gaps.erase(st.gaps.begin() + index);
   open_gaps_--;
   channel_counter[channel][CH_LOST] += gap.end - gap.start;
@@ -1036,6 +1036,20 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
     cover["lost_behind_gap"]++;
     return true;
   }
+
+  // the block's timer fires from 1 us before to 8 us after the model's, so with four gaps open
+  // one may already be gone there and the block opens where the model merges, and with three
+  // open one that the model closed may still be open there and the block merges
+  bool near = false;
+  if (st.gaps.size() == 4)
+    for (const Gap& other : st.gaps)
+      if (other.due_ns < now_ns_ + timer_margin_ns + other.margin_ns + 1000) near = true;
+  if (st.gaps.size() == 3)
+    for (auto& [other, when] : expired_[channel])
+      if (when + timer_margin_ns + other.margin_ns + 8000 > now_ns_) near = true;
+  if (near)
+    set_inexact(channel, "a gap opened or merged near another gap's timer",
+                DUPLICATES_ANY | GAPS_ANY);
 
   if (records_used_ < gap_records_ && st.gaps.size() < 4) {
     Gap gap;

@@ -212,8 +212,6 @@ struct RingState {
     bool valid = false;
     uint64_t first = 0;
     uint64_t end = 0;
-    uint64_t timestamp = 0;
-    uint8_t line_port = 0;
   };
   std::map<int, Pending> pending;
 };
@@ -272,6 +270,19 @@ class Model {
   std::set<int> gaps_unbounded;
   std::map<int, uint64_t> never_duplicate;
 
+  // two overlapping packets taken in either order give the same ranges from other copies, and
+  // DUPLICATES may then differ by one for each such pair
+  std::map<int, uint64_t> same_records_slack;
+
+  // the order of packets on two ports is given by the caller, as in the replay of a search
+  bool order_known = false;
+
+  // copies and sources are left out of the many copies that a search makes
+  bool keep_sources = true;
+
+  // offsets from channel_counter that another allowed order of the packets gives, by channel
+  std::map<int, std::set<std::array<int64_t, NUM_CHANNEL_COUNTERS>>> counter_choices;
+
   // every missing range opened, for the request and bound checks
   struct Opened {
     int channel;
@@ -322,7 +333,8 @@ class Model {
             uint64_t first, uint64_t count, uint64_t skip);
   void queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags, bool control,
                   bool origin_free, uint8_t flags_free);
-  void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free);
+  void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,
+                     const Packet* cause = nullptr);
   void close_gap(int channel, size_t index);
   void release(int channel);
   void discard_behind(int channel, uint64_t from);
