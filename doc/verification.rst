@@ -2351,13 +2351,16 @@ needs a stronger test or a waiver.
 ``make mutants`` runs every row, ``MUTANT_JOBS`` at a time, and ``make ci``
 runs it in full.
 
-The table holds 199 rows. On the RTL of this build 174 of them are live: 170
-killed, three proved equivalent, one waived and no survivor. The other 25 are
-dropped because their lines are gone. Five of them were dropped in this build:
+The table holds 205 rows. On the RTL of this build 178 of them are live: 174
+killed, three proved equivalent, one waived and no survivor. The other 27 are
+dropped because their lines are gone. Two of them were dropped in this build.
+The line of M099 went when the lost-count terms of ``dfh_seq_write`` moved into
+stage 4, and the line of M102 went when ``dfh_seq_decide`` began to take its
+segment sums from the row as read. Five were dropped in the build before:
 M137 and M144, whose lines the single place for moving a run onto the release
 queue in ``dfh_gap_cmd`` removed, M182, whose line the carry-save request
 checksums of ``dfh_rcv_build`` removed, and M117 and M118, whose lines in
-``dfh_seq_view`` now read ``prep``, a local copy of ``i_prep``. All of them
+``dfh_seq_view`` now read ``prep``, a local copy of ``i_prep``. All of these
 except M182 come back as new rows (see below).
 
 In the history of the table no row was ever removed, redrawn or rewritten.
@@ -2488,9 +2491,81 @@ another form can take the same fault:
      - The request checksums are kept as carry-save pairs, and the UDP words
        are summed through ``compress`` and ``merge``, which have no addition.
 
+The retiming of ``dfh_seq`` moved the decision loop into ``dfh_seq_loop`` and
+the output copy of the decision into ``dfh_seq_output``. The rows whose lines
+moved with the same text are found by that text. Where the text stands more
+than once in its file (M081, M093 and M104), the line found is the same
+occurrence as when the row was drawn. The text of M097
+(``gap_r.cmd_range[index]``) stands only in the conversion of range ends to
+counts. The lost-count loop, which held a line of the same text when the row
+was drawn, now reads ``i_gap.cmd_range`` in stage 4 and carries no row. The
+lines of M099 and M102 were rewritten, and the six dropped rows of
+``dfh_seq`` that had not been examined (M015, M017, M018, M094, M115 and M116)
+were traced through the history of their files. Six rows come back, and all
+six are killed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Back from
+     - Line that now does the job
+   * - M200
+     - M099
+     - ``dfh_seq_write``, the lost-count terms of a packet with a lost range
+       ahead of it, now chosen in stage 4 from the output copy (``i_dlv`` and
+       ``i_gap`` in place of ``dlv_r`` and ``gap_r``)
+   * - M201
+     - M102
+     - ``dfh_seq_decide``, the segment of the gap in front of which a held
+       element is placed (``FILL_BACK``), now the sum ``segment_one`` of the
+       row as read
+   * - M202
+     - M017
+     - ``dfh_seq_compare``, the duplicate flag of a 4-byte sequence, which the
+       change to four open gaps (aaf1563) qualified with ``!ahead_low``
+   * - M203
+     - M018
+     - ``dfh_seq_admit``, the session change, which the split of
+       ``dfh_seq_decide`` (be2c4c9) moved there
+   * - M204
+     - M115
+     - ``dfh_seq_loop``, the select of the row that a decision reads, which
+       963f42c moved ahead of the view
+   * - M205
+     - M116
+     - ``dfh_seq_view``, the compare set of the first sequence of the packet
+       ahead at its high word, now picked by ``i_view_outcome``
+
+M201 reads ``segment_one[target + 1]``, the segment of the next gap plus one,
+which is the value that M102 computed, because the decision changes no segment
+before this step. M204 and M205 are killed by ``a_gaps_in_order`` in
+``dfh_seq_loop``. Copies of the two mutants with that assertion removed fail
+``make test-seq`` on their own seeds as well. The testbench's decision check
+stops M204, and its check of the cell, record and control takes stops M205, a
+few cycles after the assertion.
+
+The lines of M015 and M094 went together with their logic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Where the logic went
+   * - M015
+     - Since the change to four open gaps (aaf1563), every delivered packet is
+       trimmed to its kept range from the high mark, and a start that joins on
+       the first packet sets the high mark to that packet's own first sequence.
+       No line chooses between a trimmed and a whole delivery by
+       ``join_first``. The source of the frontier after such a start carries
+       M100.
+   * - M094
+     - Since 963f42c the outcome of the packet ahead is selected before the
+       view, by ``same_ahead`` in ``dfh_seq_loop``, and the view tests
+       ``session_change`` alone. No line joins the two by an operator.
+
 The note of every dropped row names the row that brought it back or the change
-that removed its logic. The six dropped rows of ``dfh_seq`` (M015, M017, M018,
-M094, M115 and M116) were not examined.
+that removed its logic.
 
 The whole table was run on the RTL of this build by ``make mutants``, in two
 parts on the shared eight-core machine at a load average of about 12, with
@@ -2577,6 +2652,18 @@ time and 734 s of processor time, of which the eqy proofs of M041 and M143
 took 318 s. The nine new rows were killed, and every other row of the four
 units kept its outcome. The other seven units were not run again.
 
+After the retiming of ``dfh_seq``, ``make mutants MUTANT_UNITS=seq`` ran the 40
+live rows of ``dfh_seq``, M200 and M201 among them, at a load average of 5 to
+9. The run took 390 s of wall time and 449 s of processor time, of which the
+eqy proof of M180 took 313 s of wall time. The schema built in 59 s (101 s of
+processor time), and its 43 runs took 84 s of processor time. M200 and M201
+were killed, M180 was proved equivalent again, M107 kept its waiver, and every
+other row was killed. ``scripts/mutants.py run M202 M203 M204 M205`` then ran
+the four rows added after that run in their own schema, in 76 s of wall time
+and 118 s of processor time, and all four were killed. ``make mutants-m107``
+passed on the same RTL, the ``reader`` task in 33 s and the ``unit`` task in
+34 s of wall time, at about 1.5 GB. The other ten units were not run again.
+
 The first run of the table stopped the rows of seed 3 of ``dfh_buf`` (M033,
 M156 and M159), because the run with no row selected failed on that seed. The
 ``dfh_buf`` testbench found fewer than two awake banks with free cells for nine
@@ -2619,12 +2706,12 @@ only, which is why the failure had not been seen.
      - 0
      - 0
    * - ``dfh_seq``
-     - 49
-     - 38
+     - 55
+     - 42
      - 1
      - 1
      - 0
-     - 9
+     - 11
    * - ``dfh_gap``
      - 21
      - 13
@@ -2675,12 +2762,12 @@ only, which is why the failure had not been seen.
      - 0
      - 4
    * - All units
-     - 199
-     - 170
+     - 205
+     - 174
      - 3
      - 1
      - 0
-     - 25
+     - 27
 
 Two rows of ``dfh_dma`` survived their first run and are killed by cases
 added for them. In the flush-bound case the ring after the full ring is left
@@ -2931,9 +3018,9 @@ about 1,150 s, the mutant schema builds about 1,070 s and the runs of the
 ``dfh_rcv`` schema about 440 s, of which the three runs with no row selected
 took about 390 s in an earlier run of the table.
 
-That run predates rows M191 to M199 and the move of the equivalence proofs to
-eqy, and ``.ci/run`` was not repeated after them. The nine rows add one run
-each to four schemata that are built anyway. ``make mutants`` tries the proof
+That run predates rows M191 to M205 and the move of the equivalence proofs to
+eqy, and ``.ci/run`` was not repeated after them. The 15 rows add one run
+each to five schemata that are built anyway. ``make mutants`` tries the proof
 on every row that survives its test, so the proofs of M041, M143 and M180 now
 take about 600 s of processor time in place of about 11 s.
 
