@@ -65,12 +65,16 @@ if [ ${#files[@]} -gt 0 ]; then
     verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" ||
     fail "verilator_coverage could not merge the data"
 fi
+[ -s "$out/merged.dat" ] || : > "$out/merged.dat"
 [ -s "$out/merged.info" ] || : > "$out/merged.info"
 
-# Lines and branches per unit. A line or branch counts once however many instances or parameter
-# sets contain it, and a statement block is a line, not a branch. The rtl folders other than common
-# are units, rtl/common is a row of its own, and the files directly under rtl/ are the top. A top-file
-# entry is counted in its unit and again in a row of its own below the total.
+# Lines and branches per unit, read from merged.dat. merged.info is not counted, because it repeats
+# an arm on every line of its statement once two hierarchies hold it, and it leaves out an arm that
+# is alone on its line. A branch is a point other than a statement block, named by file, line, column
+# and kind, and a line is the first line or a ranged line of any point. Each counts once however
+# many instances, parameter sets or runs contain it. The rtl folders other than common are units,
+# rtl/common is a row of its own, and the files directly under rtl/ are the top. A top-file entry is
+# counted in its unit and again in a row of its own below the total.
 grep -v -e '^[[:space:]]*$' -e '^[[:space:]]*//' "$top_list" | sed 's|^\./||' > "$out/sources.txt"
 : > "$out/uncovered.txt"
 awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sources="$out/sources.txt" '
@@ -114,26 +118,48 @@ awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sou
                         }
                         next }
   FILENAME == sources { if (unit_of($0) != "") expect[unit_of($0)] = 1; next }
-  /^SF:/ { file = substr($0, 4); sub(/^\.\//, "", file); unit = unit_of(file)
-           if (unit != "" && !(file in loaded)) { loaded[file] = 1; load(file) }
-           next }
-  unit == "" { next }
-  /^DA:/ { split(substr($0, 4), f, ",")
-           key = file SUBSEP f[1]
-           if (key in line_seen) { if (f[2] > 0) line_hit[key] = 1; next }
-           line_seen[key] = unit
-           if ((file, f[1]) in skip) { line_out[key] = 1; excluded_lines[unit]++; next }
-           if (f[2] > 0) line_hit[key] = 1
-           next }
-  /^BRDA:/ { split(substr($0, 6), f, ",")
-             if (f[3] == "block") next
-             key = file SUBSEP f[1] SUBSEP f[3]
-             if (!(key in branch_seen)) {
-               branch_seen[key] = unit
-               if ((file, f[1]) in skip) { branch_out[key] = 1; excluded_branches[unit]++ }
-             }
-             if (f[4] != "-" && f[4] > 0) branch_hit[key] = 1
-             next }
+  function cover_line(file, number, unit, count,    key) {
+    key = file SUBSEP number
+    if (!(key in line_seen)) {
+      line_seen[key] = unit
+      if ((file, number) in skip) { line_out[key] = 1; excluded_lines[unit]++ }
+    }
+    if (count ~ /[1-9]/) line_hit[key] = 1
+  }
+  /^#/ { next }
+  !/^C \047.*\047 [0-9]+$/ { print "error: merged.dat line " FNR " does not parse: " $0; bad = 1; next }
+  { count = $NF
+    name = substr($0, 4, length($0) - length(count) - 5)
+    split("", point)
+    n = split(name, fields, "\001")
+    for (i = 2; i <= n; i++) { split(fields[i], pair, "\002"); point[pair[1]] = pair[2] }
+    if (point["page"] ~ /^v_user/) next
+    file = point["f"]; sub(/^\.\//, "", file); unit = unit_of(file)
+    if (unit == "") next
+    if ((point["t"] != "line" && point["t"] != "branch") || point["l"] !~ /^[0-9]+$/ ||
+        point["n"] !~ /^[0-9]+$/ || point["o"] == "") {
+      print "error: merged.dat line " FNR " is not a line or branch point: " $0; bad = 1; next
+    }
+    if (!(file in loaded)) { loaded[file] = 1; load(file) }
+
+    cover_line(file, point["l"], unit, count)
+    m = split(point["S"], ranges, ",")
+    for (i = 1; i <= m; i++) {
+      if (ranges[i] !~ /^[0-9]+(-[0-9]+)?$/) {
+        print "error: merged.dat line " FNR " has an unparsed line range: " ranges[i]; bad = 1; continue
+      }
+      last = split(ranges[i], ends, "-")
+      for (number = ends[1]; number <= ends[last]; number++) cover_line(file, number, unit, count)
+    }
+    if (point["o"] == "block") next
+
+    key = file SUBSEP point["l"] SUBSEP point["n"] SUBSEP point["o"]
+    if (!(key in branch_seen)) {
+      branch_seen[key] = unit
+      if ((file, point["l"]) in skip) { branch_out[key] = 1; excluded_branches[unit]++ }
+    }
+    if (count ~ /[1-9]/) branch_hit[key] = 1
+  }
   function pct(a, b) { return b ? 100 * a / b : 0 }
   function row(u, note) {
     printf "%-12s %6d/%-5d %5.1f%% %6d/%-5d %5.1f%% %5d/%-4d%s\n", u, hit[u], lines[u],
@@ -162,7 +188,7 @@ awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sou
       u = branch_seen[key]; branches[u]++
       if (k[1] in apart) branches[apart[k[1]]]++
       if (key in branch_hit) { taken[u]++; if (k[1] in apart) taken[apart[k[1]]]++ }
-      else print k[1] ":" k[2] ": " k[3] " not taken" > uncovered
+      else print k[1] ":" k[2] ": " k[4] " at column " k[3] " not taken" > uncovered
     }
     close(uncovered)
 
@@ -191,7 +217,7 @@ awk -v target=$target -v units="$units" -v uncovered="$out/uncovered.txt" -v sou
         bad = 1
       }
     exit bad
-  }' "$out/exclusions.tsv" "$out/sources.txt" "$out/merged.info" > "$out/summary.txt" ||
+  }' "$out/exclusions.tsv" "$out/sources.txt" "$out/merged.dat" > "$out/summary.txt" ||
   fail "line or branch coverage below $target%, a unit or top-file without data or a stale exclusion"
 sort -o "$out/uncovered.txt" "$out/uncovered.txt"
 cat "$out/summary.txt"
