@@ -1750,13 +1750,26 @@ builds without instrumentation, after which ``make coverage`` fails for want
 of data. The mutant copies build with the same flags as ``make test``, so their
 compiles still come from ccache.
 
-A line is a source line that carries a coverage point. A branch is one arm of
-an ``if`` or ``else``, a ``case`` item (``default`` included) or one side of a
-conditional operator. Verilator's line coverage puts a point on each of these,
-so branch coverage needs no other option. A statement block counts as a line
-only. A line or branch counts once however many instances or parameter sets
-contain it, and it is reached when any of them reaches it. Files are
-attributed to rows as follows.
+A branch is one arm of an ``if`` or ``else``, a ``case`` item (``default``
+included) or one side of a conditional operator. Verilator's line coverage
+puts a point on each of these, so branch coverage needs no other option. Each
+point gives its file, first line, column and kind, and the range of lines that
+its statement covers. Every point but a statement block counts as a branch,
+named by its file, first line, column and kind. A line is the first line of a
+point or a line in its range, so a statement block counts as lines only. A
+line or branch counts once however many instances, parameter sets or runs
+contain it, and it is reached when any of them reaches it.
+
+The counts are read from ``merged.dat``. The branch records of ``merged.info``
+(``verilator_coverage --write-info``) cannot be counted, because they name an
+arm only by its line and kind, list it on every line of its range where two or
+more points meet, and leave out an arm that is alone on its line. Once a
+statement is held by two hierarchies (the top level and a unit testbench, or
+two instances in one testbench), each arm is listed on every line of its
+range. Counted by line and kind, the data of the results below gave
+``dfh_gap`` 562 branches instead of 274.
+
+Files are attributed to rows as follows.
 
 .. list-table::
    :header-rows: 1
@@ -1794,12 +1807,14 @@ attributed to rows as follows.
      - Per row, the lines reached and counted, the branches taken and counted,
        and the lines and branches excluded
    * - ``uncovered.txt``
-     - Every line not reached, with its text, and every branch not taken
+     - Every line not reached, with its text, and every branch not taken,
+       with its column and kind
    * - ``cover_points.txt``
      - Every cover point of the test plan with its count summed over the
        top-level tests and the number of tests that reached it
    * - ``merged.dat``, ``merged.info``
-     - The merged counts, and the same in lcov format for a viewer
+     - The merged counts, which are counted, and the same in lcov format for
+       a viewer, which is not
 
 Exclusions
 ^^^^^^^^^^
@@ -1993,10 +2008,9 @@ and does not fail the check.
 Results
 ^^^^^^^
 
-The figures below are those of ``.ci/run`` in a fresh clone of this build,
-run on two cores (``make test`` and ``make coverage`` inside ``make ci``). All
-104 top-level tests and the eleven unit testbenches passed, and the check
-passed.
+The figures below come from ``make coverage`` after ``make -j4 test`` of this
+RTL. All 104 top-level tests and the eleven unit testbenches passed on seed 1,
+and the check passed.
 
 .. list-table::
    :header-rows: 1
@@ -2007,73 +2021,71 @@ passed.
      - Excluded lines and branches
    * - ``dfh_rx``
      - 462 of 466 (99.1%)
-     - 388 of 395 (98.2%)
-     - 68, 5
+     - 196 of 199 (98.5%)
+     - 68, 3
    * - ``dfh_lkp``
      - 452 of 456 (99.1%)
-     - 337 of 344 (98.0%)
+     - 127 of 131 (96.9%)
      - 25, 1
    * - ``dfh_hdr``
      - 230 of 230 (100%)
-     - 201 of 201 (100%)
+     - 84 of 84 (100%)
      - 15, 0
    * - ``dfh_seq``
-     - 1,237 of 1,237 (100%)
-     - 949 of 950 (99.9%)
-     - 100, 28
+     - 1,305 of 1,305 (100%)
+     - 334 of 335 (99.7%)
+     - 98, 14
    * - ``dfh_gap``
-     - 574 of 576 (99.7%)
-     - 545 of 549 (99.3%)
-     - 215, 49
+     - 589 of 591 (99.7%)
+     - 270 of 274 (98.5%)
+     - 215, 29
    * - ``dfh_out``
-     - 676 of 676 (100%)
-     - 594 of 597 (99.5%)
-     - 114, 18
+     - 687 of 687 (100%)
+     - 277 of 280 (98.9%)
+     - 114, 10
    * - ``dfh_dma``
      - 513 of 514 (99.8%)
-     - 495 of 497 (99.6%)
-     - 80, 8
+     - 216 of 217 (99.5%)
+     - 80, 6
    * - ``dfh_csr``
      - 497 of 500 (99.4%)
-     - 481 of 484 (99.4%)
+     - 278 of 281 (98.9%)
      - 51, 3
    * - ``dfh_buf``
      - 374 of 374 (100%)
-     - 345 of 346 (99.7%)
+     - 145 of 146 (99.3%)
      - 83, 0
    * - ``dfh_rcv``
-     - 717 of 719 (99.7%)
-     - 623 of 630 (98.9%)
-     - 105, 18
+     - 731 of 734 (99.6%)
+     - 320 of 328 (97.6%)
+     - 105, 14
    * - ``dfh_pmu``
      - 38 of 38 (100%)
-     - 35 of 35 (100%)
+     - 15 of 15 (100%)
      - 26, 0
    * - ``common``
      - 36 of 36 (100%)
-     - 37 of 37 (100%)
+     - 23 of 23 (100%)
      - 16, 0
    * - ``top``
-     - 43 of 43 (100%)
-     - 6 of 6 (100%)
+     - 51 of 51 (100%)
+     - 9 of 9 (100%)
      - 8, 0
    * - All
-     - 5,849 of 5,865 (99.7%)
-     - 5,036 of 5,071 (99.3%)
-     - 906, 130
+     - 5,965 of 5,982 (99.7%)
+     - 2,294 of 2,322 (98.8%)
+     - 904, 80
+   * - ``dfh_gap_pick``
+     - 15 of 15 (100%)
+     - 6 of 6 (100%)
+     - 0, 0
 
-Most of the excluded lines are assertion code, and the 16 lines not reached
-are listed in ``build/coverage/uncovered.txt``. Every one of the 46 cover
-points of the test plan was reached. ``walk_overrun``, ``snapshot_early`` and
-``snapshot_stale`` were reached by one test each, and ``gap_merge``,
-``discard`` and ``control_pool_empty`` by two. The model also counts
-``duplicate_held``, ``duplicate_queued_lost`` and ``gaps_bounds``, which are
-not in the test plan.
-
-The table predates the measurement of ``dfh_gap_pick`` in the unit runs.
-``make coverage`` after ``make -j2 test`` with the picker measured gave
-``dfh_gap`` 589 of 591 lines (99.7%) and 558 of 562 branches (99.3%), and the
-``dfh_gap_pick`` row 15 of 15 lines and 13 of 13 branches.
+Most of the excluded lines are assertion code, and the 17 lines and 28
+branches not reached are listed in ``build/coverage/uncovered.txt``. Every one
+of the 46 cover points of the test plan was reached. ``walk_overrun``,
+``snapshot_early`` and ``snapshot_stale`` were reached by one test each, and
+13 others by two. The model also counts ``duplicate_held``,
+``duplicate_queued_lost`` and ``gaps_bounds``, which are not in the test plan.
 
 Cost of the instrumentation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
