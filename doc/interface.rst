@@ -902,10 +902,36 @@ keys are moved during an insert.
 Sequencing
 ----------
 
-Every packet that reaches the channel pipeline is decided in its channel's
-order of arrival at the pipeline, which is each port's arrival order merged by
-a round-robin arbiter. A decision delivers, holds or drops the packet, and it
+Every packet that reaches the channel pipeline is decided in the order in which
+the pipeline takes it. A decision delivers, holds or drops the packet, and it
 can put a session start and one lost range ahead of the packet.
+
+Port order
+~~~~~~~~~~
+
+The pipeline takes each port's packets in the order of their last beats and
+merges the ports with a round-robin arbiter. A port offers its packets one at
+a time. A packet is offered 6 cycles after its last beat when no earlier packet
+of its port is waiting, and otherwise a few cycles after that packet is taken.
+An offered packet is passed by at most seven packets of other ports, and one
+cycle in eight carries no packet, so the arbiter takes it within 9 cycles.
+
+The due cycle of a packet is 15 cycles after its last beat, or 16 cycles after
+the due cycle of the port's previous packet when that is later. The pipeline
+takes every packet no later than its due cycle and no earlier than 6 cycles
+after its last beat. A packet can therefore be taken ahead of a packet of
+another port whose last beat came first only when its own last beat came at
+least 7 cycles before that packet's due cycle. For a port whose packets end at
+least 16 cycles apart, the due cycle is 15 cycles after the last beat, so a
+packet of that port can be passed only by packets of other ports whose last
+beats came at most 8 cycles after its own.
+
+Cycles in which the block holds back new packets are not counted in these
+bounds. It holds them back while its delivery-order queues, its gap command
+queue or its recovery update queue are nearly full, which happens when records
+are made faster than the stream and the rings take them or when many gap
+updates come together. Under such load the order between ports is free, and
+only each port's own order is kept.
 
 Checks before sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~
