@@ -863,8 +863,23 @@ Channel c's counter k is 64 bits at ``0x40000 + 0x40 c + 8 k`` (low word) and
 ``+ 4`` (high word). Reading a low word returns it and latches the high word of
 the same counter in the block's one high-word latch, which the next read of
 that high word returns and releases. Reading a high word that is not latched
-returns the current high word. A read sees every counter update of the packets
-decided before the read was accepted. The counters reset to zero during initialization.
+returns the current high word. The counters reset to zero during initialization.
+
+Each decision updates the counters of its channel in the cycle in which it
+hands its records to the output, so the update always comes before any of its
+records can leave. A read accepted in or after the cycle in which the first
+beat of a record is offered on ``o_out`` or written to a ring sees every
+counter update of the decision that made the record and of every earlier
+decision of that channel. The updates of a packet whose decision makes no
+record, such as a duplicate or a drop, and of a packet still held behind a gap,
+are seen by every read accepted 11 cycles or more after the packet's due cycle
+(see Port order). A read can also see an update whose records have not yet left, so
+between these bounds the order of a read and an update is free.
+
+A lost range made by a timer expiry, a quiesce or a session change is counted
+in ``LOST`` by the decision that makes its record, so the rule above holds for
+it as for a range that a packet revealed. Once ``CH_COMMAND_STATUS`` shows a
+quiesce done, every read sees the ``LOST`` of the ranges that the quiesce made.
 
 .. list-table::
    :header-rows: 1
