@@ -838,6 +838,20 @@ word 0 takes a snapshot of the channel's state through the channel pipeline,
 and words 1 to 7 then return that snapshot. A read of words 1 to 7 of a channel
 other than the last snapshot's takes a new snapshot.
 
+The snapshot is the channel state after every decision taken by the pipeline
+ahead of the read's own slot, which comes at least 4 cycles after the read was
+accepted. E in the snapshot is therefore at least the end (sequence + count) of
+every message and lost-range record of the channel, snapshot messages aside,
+whose first beat was offered on ``o_out`` or written to a ring before the read
+was accepted. This
+holds when the channel receives no packet of a new session and no reset-state
+command between that record and the read. The snapshot also includes the
+decision of every packet of the channel whose due cycle (see Port order) came
+before the read was accepted, and it never includes a packet whose last beat
+came after the read's data was returned. Which of the packets in between it
+includes is free, and so is its order with timer expiries, which the ports do
+not show until their records leave.
+
 .. list-table::
    :header-rows: 1
 
@@ -1439,7 +1453,7 @@ Where requests meet
    * - Quiesce during recovery
      - The open gaps become lost ranges at once. Later replies for them are dropped as duplicates or disabled.
    * - Status read during traffic
-     - The snapshot is the channel state between two pipeline slots.
+     - The snapshot is the channel state between two pipeline slots, bounded by the records and due cycles that Channel status gives.
    * - Lookup command and channel command at once
      - Independent; they complete in any order.
    * - ``PMU_CONTROL`` or ``PMU_IDLE`` write while blocks are gated
