@@ -843,14 +843,13 @@ ahead of the read's own slot, which comes at least 4 cycles after the read was
 accepted. E in the snapshot is therefore at least the end (sequence + count) of
 every message and lost-range record of the channel, snapshot messages aside,
 whose first beat was offered on ``o_out`` or written to a ring before the read
-was accepted. This
-holds when the channel receives no packet of a new session and no reset-state
-command between that record and the read. The snapshot also includes the
-decision of every packet of the channel whose due cycle (see Port order) came
-before the read was accepted, and it never includes a packet whose last beat
-came after the read's data was returned. Which of the packets in between it
-includes is free, and so is its order with timer expiries, which the ports do
-not show until their records leave.
+was accepted. This holds when the channel receives no packet of a new session
+and no reset-state command between that record and the read. The snapshot also
+includes the decision of every packet of the channel whose due cycle (see Port
+order) came before the read was accepted, and it never includes a packet whose
+last beat came after the read's data was returned. Which of the packets in
+between it includes is free, and so is its order with timer expiries, which the
+ports do not show until their records leave.
 
 .. list-table::
    :header-rows: 1
