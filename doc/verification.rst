@@ -298,8 +298,9 @@ Framing descriptors used by the tests:
        at byte 17, messages with a 2-byte length from byte 19.
 
 Copies of one channel on different ports are placed at least 16 cycles apart
-at their last beat, because the order in which the port arbiter merges closer
-copies is not specified. Tests that send copies on consecutive cycles on
+at their last beat, because the port arbiter can take a packet ahead of a
+packet of another port that ended up to 8 cycles before it, as the port order
+rule of the interface specification gives. Tests that send copies on consecutive cycles on
 purpose accept either copy as the winner, and then compare the sum of
 ``DELIVERED`` and ``DROPPED`` over the ports instead of each port.
 
@@ -320,8 +321,11 @@ same state are kept as one, with the other order's counters as an allowed
 offset, and the ports' ``DELIVERED``, ``HELD`` and ``DROPPED`` are then
 compared only as a sum. At most 64 states are kept. A channel that the replay
 marks timing dependent is replayed in arrival order from then on and checked
-by the invariants. The test fails when no
-order gives the records seen, and the replay then goes on in arrival order for
+by the invariants. The window covers the 8 cycles that the port order rule
+allows for a packet whose port ended no other packet in the 16 cycles before
+it. A packet queued behind an earlier packet of its own port can be passed by
+packets that ended up to its due cycle less 7, which the window does not always
+cover. The test fails when no order gives the records seen, and the replay then goes on in arrival order for
 that channel. Of the states left at the end, the one whose counters match the
 block, and then whose skew and last arrivals match it, is compared as usual.
 Skew and last arrivals are not compared in these tests, because the search
