@@ -945,7 +945,9 @@ An offered packet is passed by at most seven packets of other ports, and one
 cycle in eight carries no packet, so the arbiter takes it within 9 cycles.
 
 The due cycle of a packet is 15 cycles after its last beat, or 16 cycles after
-the due cycle of the port's previous packet when that is later. The pipeline
+the due cycle of the port's previous packet when that is later. Frames that the
+port drops (see MAC receive) have no due cycle and are not counted as previous
+packets. The pipeline
 takes every packet no later than its due cycle and no earlier than 6 cycles
 after its last beat. A packet can therefore be taken ahead of a packet of
 another port whose last beat came first only when its own last beat came at
