@@ -947,14 +947,13 @@ cycle in eight carries no packet, so the arbiter takes it within 9 cycles.
 The due cycle of a packet is 15 cycles after its last beat, or 16 cycles after
 the due cycle of the port's previous packet when that is later. Frames that the
 port drops (see MAC receive) have no due cycle and are not counted as previous
-packets. The pipeline
-takes every packet no later than its due cycle and no earlier than 6 cycles
-after its last beat. A packet can therefore be taken ahead of a packet of
-another port whose last beat came first only when its own last beat came at
-least 7 cycles before that packet's due cycle. For a port whose packets end at
-least 16 cycles apart, the due cycle is 15 cycles after the last beat, so a
-packet of that port can be passed only by packets of other ports whose last
-beats came at most 8 cycles after its own.
+packets. The pipeline takes every packet no later than its due cycle and no
+earlier than 6 cycles after its last beat. A packet can therefore be taken
+ahead of a packet of another port whose last beat came first only when its own
+last beat came at least 7 cycles before that packet's due cycle. For a port
+whose packets end at least 16 cycles apart, the due cycle is 15 cycles after
+the last beat, so a packet of that port can be passed only by packets of other
+ports whose last beats came at most 8 cycles after its own.
 
 Cycles in which the block holds back new packets are not counted in these
 bounds. It holds them back while its delivery-order queues, its gap command
