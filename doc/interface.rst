@@ -838,6 +838,19 @@ word 0 takes a snapshot of the channel's state through the channel pipeline,
 and words 1 to 7 then return that snapshot. A read of words 1 to 7 of a channel
 other than the last snapshot's takes a new snapshot.
 
+The snapshot is the channel state after every decision taken by the pipeline
+ahead of the read's own slot, which comes at least 4 cycles after the read was
+accepted. E in the snapshot is therefore at least the end (sequence + count) of
+every message and lost-range record of the channel, snapshot messages aside,
+whose first beat was offered on ``o_out`` or written to a ring before the read
+was accepted. This holds when the channel receives no packet of a new session
+and no reset-state command between that record and the read. The snapshot also
+includes the decision of every packet of the channel whose due cycle (see Port
+order) came before the read was accepted, and it never includes a packet whose
+last beat came after the read's data was returned. Which of the packets in
+between it includes is free, and so is its order with timer expiries, which the
+ports do not show until their records leave.
+
 .. list-table::
    :header-rows: 1
 
@@ -863,8 +876,23 @@ Channel c's counter k is 64 bits at ``0x40000 + 0x40 c + 8 k`` (low word) and
 ``+ 4`` (high word). Reading a low word returns it and latches the high word of
 the same counter in the block's one high-word latch, which the next read of
 that high word returns and releases. Reading a high word that is not latched
-returns the current high word. A read sees every counter update of the packets
-decided before the read was accepted. The counters reset to zero during initialization.
+returns the current high word. The counters reset to zero during initialization.
+
+Each decision updates the counters of its channel in the cycle in which it
+hands its records to the output, so the update always comes before any of its
+records can leave. A read accepted in or after the cycle in which the first
+beat of a record is offered on ``o_out`` or written to a ring sees every
+counter update of the decision that made the record and of every earlier
+decision of that channel. The updates of a packet whose decision makes no
+record, such as a duplicate or a drop, and of a packet still held behind a gap,
+are seen by every read accepted 11 cycles or more after the packet's due cycle
+(see Port order). A read can also see an update whose records have not yet left, so
+between these bounds the order of a read and an update is free.
+
+A lost range made by a timer expiry, a quiesce or a session change is counted
+in ``LOST`` by the decision that makes its record, so the rule above holds for
+it as for a range that a packet revealed. Once ``CH_COMMAND_STATUS`` shows a
+quiesce done, every read sees the ``LOST`` of the ranges that the quiesce made.
 
 .. list-table::
    :header-rows: 1
@@ -902,10 +930,37 @@ keys are moved during an insert.
 Sequencing
 ----------
 
-Every packet that reaches the channel pipeline is decided in its channel's
-order of arrival at the pipeline, which is each port's arrival order merged by
-a round-robin arbiter. A decision delivers, holds or drops the packet, and it
+Every packet that reaches the channel pipeline is decided in the order in which
+the pipeline takes it. A decision delivers, holds or drops the packet, and it
 can put a session start and one lost range ahead of the packet.
+
+Port order
+~~~~~~~~~~
+
+The pipeline takes each port's packets in the order of their last beats and
+merges the ports with a round-robin arbiter. A port offers its packets one at
+a time. A packet is offered 6 cycles after its last beat when no earlier packet
+of its port is waiting, and otherwise a few cycles after that packet is taken.
+An offered packet is passed by at most seven packets of other ports, and one
+cycle in eight carries no packet, so the arbiter takes it within 9 cycles.
+
+The due cycle of a packet is 15 cycles after its last beat, or 16 cycles after
+the due cycle of the port's previous packet when that is later. Frames that the
+port drops (see MAC receive) have no due cycle and are not counted as previous
+packets. The pipeline takes every packet no later than its due cycle and no
+earlier than 6 cycles after its last beat. A packet can therefore be taken
+ahead of a packet of another port whose last beat came first only when its own
+last beat came at least 7 cycles before that packet's due cycle. For a port
+whose packets end at least 16 cycles apart, the due cycle is 15 cycles after
+the last beat, so a packet of that port can be passed only by packets of other
+ports whose last beats came at most 8 cycles after its own.
+
+Cycles in which the block holds back new packets are not counted in these
+bounds. It holds them back while its delivery-order queues, its gap command
+queue or its recovery update queue are nearly full, which happens when records
+are made faster than the stream and the rings take them or when many gap
+updates come together. Under such load the order between ports is free, and
+only each port's own order is kept.
 
 Checks before sequencing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1398,7 +1453,7 @@ Where requests meet
    * - Quiesce during recovery
      - The open gaps become lost ranges at once. Later replies for them are dropped as duplicates or disabled.
    * - Status read during traffic
-     - The snapshot is the channel state between two pipeline slots.
+     - The snapshot is the channel state between two pipeline slots, bounded by the records and due cycles that Channel status gives.
    * - Lookup command and channel command at once
      - Independent; they complete in any order.
    * - ``PMU_CONTROL`` or ``PMU_IDLE`` write while blocks are gated
