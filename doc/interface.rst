@@ -202,8 +202,9 @@ Record format
 
 A lost range made at a gap's bound carries the gap-bound flag. A lost range
 made at the line wait in mark-lost mode, at the retry limit, or for a range
-wider than ``max_gap`` carries no flag, and one made by a session change or a
-quiesce carries the session-end or quiesce flag. The lost range written at the
+wider than ``max_gap`` carries no flag. One made by a session change or a
+reset-state command carries the session-end flag, and one made by a quiesce the
+quiesce flag. The lost range written at the
 end of a snapshot carries the snapshot-covered flag.
 
 A message from a snapshot packet carries the snapshot flag and the snapshot
@@ -1172,9 +1173,12 @@ writes the quiesce command, and waits for ``CH_COMMAND_STATUS`` done. The
 quiesce turns the channel's open gaps into lost ranges, releases what it
 holds, and completes once every record of the channel decided before it has
 left the block. The modes can then be changed, and setting ``enable`` resumes
-the channel with its sequence state. The reset-state command clears the
-channel's sequence state, including a halt, so that its next packet starts a
-session. Packets of the channel that reach the pipeline while ``enable`` is
+the channel with its sequence state. The reset-state command ends the
+session first, as a session change does: every open gap becomes a lost range
+with the session-end flag, in order, with line, port and timestamp zero, and
+the held data behind the gaps is released. It then clears the channel's
+sequence state, including a halt, so that its next packet starts a session
+with a session-start record. Packets of the channel that reach the pipeline while ``enable`` is
 clear are dropped as disabled, and a reset-state command of an enabled channel
 takes effect between two of its packets.
 
