@@ -1285,8 +1285,17 @@ void Model::quiesce(int channel) {
 
 void Model::reset_channel(int channel) {
   ChannelState& st = state[channel];
-  while (!st.gaps.empty()) close_gap(channel, 0);
-  discard_behind(channel, 0);
+
+  // the session ends as at a session change, but no packet is behind these ranges
+  Packet none{};
+  none.channel = channel;
+  while (!st.gaps.empty()) gap_to_marker(channel, 0, FLAG_SESSION_END, 0, &none);
+  release(channel);
+  if (!st.held.empty()) {
+    unsupported.push_back("model: channel " + std::to_string(channel) +
+                          " holds data after its reset-state release");
+    discard_behind(channel, 0);
+  }
   expired_.erase(channel);
 }
 
