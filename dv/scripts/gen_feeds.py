@@ -2128,6 +2128,65 @@ def t_gap_session_recovery(case):
     case.check("requests_valid")
 
 
+def t_reset_state_gaps(case):
+    # reset-state with gaps open and data held behind them, then a new session
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=60)
+    lost_mode = dict(arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=300, gap_bound=600)
+    recovery_channel(case, 400, "pp32le", 0, (0, None), **lost_mode)
+    recovery_channel(case, 401, "pp32le", 0, (1, None), join=1, **lost_mode)
+    recovery_channel(case, 402, "pp32le", 0, (2, None), arb=ARB_SINGLE, line_wait=2,
+                     gap_bound=300)
+    recovery_channel(case, 403, "mold", 1, (3, None), halt=1, **lost_mode)
+
+    # old session, one gap on 400 and 402, two on 401, and 403 halted by a new session ID
+    send(case, 400, 0, LINE_A, packetize(case, 400, 1, 30), 100, 40, drop={11})
+    send(case, 401, 1, LINE_A, packetize(case, 401, 1, 40), 120, 40, drop={11, 21, 22})
+    send(case, 402, 2, LINE_A, packetize(case, 402, 1, 30), 140, 40, drop={11})
+    send(case, 403, 3, LINE_A, packetize(case, 403, 1, 30), 160, 40, drop={11}, session=b"ONE")
+    send(case, 403, 3, LINE_A, packetize(case, 403, 1, 3), 2000, 40, session=b"TWO")
+
+    # 400 and 402 are disabled first, 401 and 403 are reset while enabled
+    words = {400: channel_words(**lost_mode)[0],
+             402: channel_words(arb=ARB_SINGLE, recovery=RECOVERY_RETRANS)[0]}
+    for channel, word0 in words.items():
+        case.event(3900, "write", "0x%x" % (0x10000 + 0x20 * channel), "0x%x" % (word0 & ~1))
+    case.event(3950, "status_bit", 403, 5, 1)
+    for channel in (400, 401, 402, 403):
+        case.event(4000, "chcmd", channel, 2)
+    for channel, word0 in words.items():
+        case.event(4500, "write", "0x%x" % (0x10000 + 0x20 * channel), "0x%x" % word0)
+
+    # counters and status once the released records have left
+    for port, channel in enumerate((400, 401, 402, 403)):
+        case.event(5000, "counters_exact", channel, port)
+        for bit in (0, 1, 2, 3, 5):
+            case.event(5000, "status_bit", channel, bit, 0)
+
+    # new sessions, 401 joining at its first packet, all ahead of the reply to 402
+    send(case, 400, 0, LINE_A, packetize(case, 400, 1, 20), 12000, 40)
+    send(case, 401, 1, LINE_A, packetize(case, 401, 1000, 20), 12020, 40)
+    send(case, 402, 2, LINE_A, packetize(case, 402, 1, 60), 12040, 40)
+    send(case, 403, 3, LINE_A, packetize(case, 403, 1, 20), 12060, 40, session=b"TWO")
+    case.serve(402, 0, 11, 12)
+    for port, channel in enumerate((400, 401, 402, 403)):
+        case.event(16000, "counters_exact", channel, port)
+        case.event(16000, "status_bit", channel, 3, 1)
+
+    for channel in (400, 402, 403):
+        case.check("marker", channel, 11, 1, FLAG_SESSION_END)
+        case.check("lost", channel, 1)
+    case.check("marker", 401, 11, 1, FLAG_SESSION_END)
+    case.check("marker", 401, 21, 2, FLAG_SESSION_END)
+    case.check("lost", 401, 3)
+    case.check("retries", 402, 11, 1)
+    case.check("requests", 0, 1, 1)
+    case.check("counter", 402, 6, 0, 0)
+    case.check("requests_valid")
+
+
 def t_gap_wrap32_recovered(case):
     # a gap across the 32-bit wrap recovered from 32-bit replies
     case.descriptor(0, "pp32le")
@@ -3524,7 +3583,7 @@ TESTS = {
     "gap_sustained": t_gap_sustained, "gap_snapshot_bounds": t_gap_snapshot_bounds,
     "gap_snapshot_end": t_gap_snapshot_end, "gap_quiesce_recovery": t_gap_quiesce_recovery,
     "gap_session_recovery": t_gap_session_recovery,
-    "gap_wrap32_recovered": t_gap_wrap32_recovered,
+    "gap_wrap32_recovered": t_gap_wrap32_recovered, "reset_state_gaps": t_reset_state_gaps,
     "cx_forward": t_cx_forward, "cx_anchor_pool": t_cx_anchor_pool,
     "cx_new_marker": t_cx_new_marker, "cx_lost_behind_gap": t_cx_lost_behind_gap,
     "cx_snapshot_recheck": t_cx_snapshot_recheck, "cx_expiry_tag": t_cx_expiry_tag,
