@@ -108,8 +108,9 @@ they completed. It covers:
   gap when no record or a fifth gap is needed, splits,
 * the channel quota and the global watermark, in cells of
   ``ceil((32 + payload) / 256)``,
-* line-wait, bound and retry-limit expiry, session restart and quiesce with
-  gaps open, the reset-state command,
+* line-wait, bound and retry-limit expiry, session restart, quiesce and
+  reset-state with gaps open (a reset-state command ends the session as a
+  restart does, with line, port and timestamp zero in its ranges),
 * snapshot recovery (begin, skip when L + 1 is at or below E, snapshot
   messages, the check again at the end flag, the snapshot-covered range).
   A begin flag is taken only while a gap of the channel is past its line
@@ -750,6 +751,16 @@ Tests
      - The session changes while a reply of the old session is on its way.
      - stale replies dropped
      - session change during recovery
+   * - reset_state_gaps
+     - Reset-state commands on four channels with data held behind open gaps:
+       mark-lost channels with one gap (disabled first) and with two (left
+       enabled), a retransmission channel with its request out, and a channel
+       halted by a new session ID. New sessions follow, and the reply comes
+       back after the new session has passed its range.
+     - session-end ranges in order with line, port and timestamp zero, the
+       held data released, counters and status read after the command, no
+       retry, the reply dropped as duplicate
+     - reset-state with gaps open
    * - gap_wrap32_recovered
      - A gap across 2^32 recovered from 32-bit replies.
      - recovered across the wrap
