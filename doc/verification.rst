@@ -752,11 +752,13 @@ Tests
      - stale replies dropped
      - session change during recovery
    * - reset_state_gaps
-     - Reset-state commands on four channels with data held behind open gaps:
+     - Reset-state commands on five channels with data held behind open gaps:
        mark-lost channels with one gap (disabled first) and with two (left
-       enabled), a retransmission channel with its request out, and a channel
-       halted by a new session ID. New sessions follow, and the reply comes
-       back after the new session has passed its range.
+       enabled), a retransmission channel with its request out, a channel
+       halted by a new session ID, and a channel to the stream and a ring with
+       a range wider than ``max_gap`` queued behind its gap. New sessions
+       follow, and the reply comes back after the new session has passed its
+       range.
      - session-end ranges in order with line, port and timestamp zero, the
        held data released, counters and status read after the command, no
        retry, the reply dropped as duplicate

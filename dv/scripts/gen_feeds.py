@@ -2140,27 +2140,33 @@ def t_reset_state_gaps(case):
     recovery_channel(case, 402, "pp32le", 0, (2, None), arb=ARB_SINGLE, line_wait=2,
                      gap_bound=300)
     recovery_channel(case, 403, "mold", 1, (3, None), halt=1, **lost_mode)
+    recovery_channel(case, 404, "pp32le", 0, (4, None), max_gap=4, to_ring=1, ring=6,
+                     **lost_mode)
+    case.ring(6, 0x700000000, 14, 0x70001C0)
 
-    # old session, one gap on 400 and 402, two on 401, and 403 halted by a new session ID
+    # old session, one gap on 400 and 402, two on 401, 403 halted by a new session ID, and on
+    # 404 a range wider than max_gap queued behind the gap's held data
     send(case, 400, 0, LINE_A, packetize(case, 400, 1, 30), 100, 40, drop={11})
     send(case, 401, 1, LINE_A, packetize(case, 401, 1, 40), 120, 40, drop={11, 21, 22})
     send(case, 402, 2, LINE_A, packetize(case, 402, 1, 30), 140, 40, drop={11})
     send(case, 403, 3, LINE_A, packetize(case, 403, 1, 30), 160, 40, drop={11}, session=b"ONE")
     send(case, 403, 3, LINE_A, packetize(case, 403, 1, 3), 2000, 40, session=b"TWO")
+    send(case, 404, 4, LINE_A, packetize(case, 404, 1, 40), 180, 40,
+         drop={11} | set(range(21, 31)))
 
-    # 400 and 402 are disabled first, 401 and 403 are reset while enabled
+    # 400 and 402 are disabled first, the others are reset while enabled
     words = {400: channel_words(**lost_mode)[0],
              402: channel_words(arb=ARB_SINGLE, recovery=RECOVERY_RETRANS)[0]}
     for channel, word0 in words.items():
         case.event(3900, "write", "0x%x" % (0x10000 + 0x20 * channel), "0x%x" % (word0 & ~1))
     case.event(3950, "status_bit", 403, 5, 1)
-    for channel in (400, 401, 402, 403):
+    for channel in (400, 401, 402, 403, 404):
         case.event(4000, "chcmd", channel, 2)
     for channel, word0 in words.items():
         case.event(4500, "write", "0x%x" % (0x10000 + 0x20 * channel), "0x%x" % word0)
 
     # counters and status once the released records have left
-    for port, channel in enumerate((400, 401, 402, 403)):
+    for port, channel in enumerate((400, 401, 402, 403, 404)):
         case.event(5000, "counters_exact", channel, port)
         for bit in (0, 1, 2, 3, 5):
             case.event(5000, "status_bit", channel, bit, 0)
@@ -2170,8 +2176,9 @@ def t_reset_state_gaps(case):
     send(case, 401, 1, LINE_A, packetize(case, 401, 1000, 20), 12020, 40)
     send(case, 402, 2, LINE_A, packetize(case, 402, 1, 60), 12040, 40)
     send(case, 403, 3, LINE_A, packetize(case, 403, 1, 20), 12060, 40, session=b"TWO")
+    send(case, 404, 4, LINE_A, packetize(case, 404, 1, 20), 12080, 40)
     case.serve(402, 0, 11, 12)
-    for port, channel in enumerate((400, 401, 402, 403)):
+    for port, channel in enumerate((400, 401, 402, 403, 404)):
         case.event(16000, "counters_exact", channel, port)
         case.event(16000, "status_bit", channel, 3, 1)
 
@@ -2181,6 +2188,9 @@ def t_reset_state_gaps(case):
     case.check("marker", 401, 11, 1, FLAG_SESSION_END)
     case.check("marker", 401, 21, 2, FLAG_SESSION_END)
     case.check("lost", 401, 3)
+    case.check("marker", 404, 11, 1, FLAG_SESSION_END)
+    case.check("marker", 404, 21, 10, 0)
+    case.check("lost", 404, 11)
     case.check("retries", 402, 11, 1)
     case.check("requests", 0, 1, 1)
     case.check("counter", 402, 6, 0, 0)
