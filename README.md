@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 104 top-level tests, with assertions and coverage on |
+| `make test` | every unit testbench on seed 1 and the 108 top-level tests, with assertions and coverage on |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -142,12 +142,12 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | 104 of 104 | `make test` |
-| Unit testbenches | every case passes | 11 of 11 on seed 1. Seeds 2 and 3 passed only in the runs of `make mutants` with no row selected, without coverage | `make test`, `make mutants` |
-| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 98.0% of branches in every unit, 99.7% and 99.3% over the block, 46 of 46 cover points. `rtl/gap/dfh_gap_pick.sv` is not instrumented | `make coverage` |
-| Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 190 drawn, 25 dropped because their lines are gone, 165 live: 161 killed, 3 proved equivalent (M041, M143, M180), 1 waived (M107), none surviving. 2,288 s of processor time at three jobs | `make mutants`, `make mutants-equiv` |
+| Top-level tests | every test passes | 108 of 108 | `make test` |
+| Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. The seeds 2 and 3 run of `dfh_seq` predates its retiming, after which its testbench passed seeds 1 to 3 (`make test-seq SEEDS="1 2 3"`) | `make test`, `make regress` |
+| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
+| Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
-| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 116,899, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
+| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | not met, -43.8 ps worst and -354.8 ps total, only on the `dfh_seq` paths that fail alone. Every path between units passes. 1,338,251 cells before buffering and 180,519 buffers, 7.2 GB peak, 79 minutes of unit synthesis and 36 of timing on eight cores | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes with +681.1 ps setup and +0.8 ps hold (8,311 cells, 8 macros, 4.0 GB, 150 min). `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr`, `dfh_rx` and `dfh_dma_admit` failed in detailed routing. Nothing else was laid out | `make pnr UNIT=<unit>` |
@@ -192,20 +192,30 @@ Every figure is from this build, with the make target that measured it.
   because Verilator gets the platform's cells wrong on gated clocks.
 - The netlist runs of `dfh_lkp` and `dfh_gap` leave out the properties bound
   into those units, because the netlist lacks their internal signals.
-- `make regress` and `make gls-replay` were not run on this build.
+- `make gls-replay` was not run on this build.
 - M107 is waived, because the runner proves a row only against its own module.
   `make mutants-m107` proves it equivalent over the whole of `dfh_seq`.
-- The mutant equivalence proofs call Yosys's `equiv_*` passes and, for M107,
-  SymbiYosys directly, not the eqy or mcy front ends that the requirements name.
-- 19 of the 25 dropped mutant rows were checked only by their old text, so a
-  line of another form doing the same job was not looked for.
+- The eqy proofs of mutant rows run PDR in ABC on each partition, because eqy
+  has no strategy that runs Yosys's `equiv_simple` or `equiv_induct`, and its
+  `sat` strategy passed the non-equivalent M086. They take 160 s to 270 s a
+  row, and an equivalent row whose flops have no reset (such as M123's
+  `window_r`) would be refused.
+- Six dropped mutant rows did not come back, because no line can take the same
+  fault (M015, M035, M042, M094, M165, M182, each with the change that removed
+  its logic in the table). Two lines that took over part of the logic of M015
+  and M094 (the join-first start in `dfh_seq_admit` and the forwarded outcome
+  select in `dfh_seq_loop`) have no row of their own.
 - The release-queue proof runs at three queues and six nodes, so a run moved
   onto a queue holds at most three elements.
 - The gap-recovery model checks one full channel and a second that only takes
   and returns gap records, because two full channels pass 30 million states
   within the five-minute limit.
-- `rtl/gap/dfh_gap_pick.sv` is built without coverage points, because they
-  doubled the run time of the instrumented top-level suite.
+- `rtl/gap/dfh_gap_pick.sv` is measured only in the `dfh_gap` unit runs,
+  because its coverage points doubled the run time of the instrumented
+  top-level suite.
+- Coverage is counted from Verilator 5.052's point keys (file, line, column,
+  kind), so another Verilator version may need `scripts/coverage.sh` changed.
+  It fails on a point it cannot parse.
 - `GAPS` is only bounded, not compared, in the `overflow` and `class_share`
   tests and on a channel whose snapshot began near a line wait, because the
   model cannot know which frames a full port FIFO dropped.
@@ -230,6 +240,15 @@ Every figure is from this build, with the make target that measured it.
   that unit's clock was stopped, because every enable is set a cycle ahead.
 - The wake of `dfh_rcv` relies on `dfh_seq` sending a gap update at most three
   cycles after it takes a gap record, which only `a_unit_work_clocked` checks.
+- The top-level harness searches the orders in which the port arbiter may
+  take one channel's packets from two ports within 16 cycles. The port-order
+  rule of `doc/interface.rst` allows 8 cycles plus up to 16 for each packet
+  waiting on the same port, and its 16 per waiting packet is a margin over the
+  10 cycles seen, not a proven bound. Channels whose records depend on timer
+  firing are checked by invariants only.
+- The reset-state command is tested on quiet channels only (test
+  `reset_state_gaps`), not between two packets of a channel under traffic, nor
+  during a snapshot.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
