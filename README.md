@@ -90,7 +90,7 @@ result line in `build/ci/`.
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
-| `make mutants` | every row of the mutant table against its unit testbench, each row in a copy of the repository |
+| `make mutants` | every row of the mutant table against its unit testbench, the rows of a unit behind a selector in one copy of the repository, and an eqy proof for each row that survives |
 
 These targets run outside CI, because each takes from half an hour to several
 hours or needs the OpenROAD flow.
