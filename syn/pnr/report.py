@@ -20,6 +20,27 @@ reached = [stage for stage in STAGES if any(key.startswith(stage + "__") for key
 stage = reached[-1] if reached else "none"
 problems = []
 
+# A folder that was laid out before keeps the later files of that run, and a step that fails
+# leaves its .tmp.log. The final results count only when they are newer than every log of the
+# steps before them.
+results = os.path.join(pnr_dir, "results", "asap7", top, "base")
+final_odb = os.path.join(results, "6_final.odb")
+step_logs = [name for name in glob.glob(os.path.join(logs, "*.log")) if re.match(r"[1-5]_", os.path.basename(name))]
+if stage == "finish":
+    newest = max((os.path.getmtime(name) for name in step_logs), default=0)
+    if not os.path.exists(final_odb) or os.path.getmtime(final_odb) < newest:
+        problems.append("final results older than the step logs")
+        stage = "detailedroute"
+
+# A step that is stopped leaves a log without its closing time line, and a running step has only
+# its .tmp.log.
+for name in sorted(glob.glob(os.path.join(logs, "[1-6]_*.log"))):
+    step = os.path.basename(name)
+    if step.endswith(".tmp.log"):
+        problems.append("%s running or stopped" % step[: -len(".tmp.log")])
+    elif "Elapsed time:" not in open(name, errors="replace").read():
+        problems.append("%s stopped" % step[: -len(".log")])
+
 
 def metric(key):
     value = metrics.get(key)
@@ -32,9 +53,11 @@ def metric(key):
 # corner slacks from the flow's own timer on the routed design, written by syn/pnr/corners.tcl
 slack = {}
 corners_file = os.path.join(reports, "dfh_corners.txt")
-if stage == "finish" and os.path.exists(corners_file):
+if stage == "finish" and os.path.exists(corners_file) and os.path.getmtime(corners_file) >= os.path.getmtime(final_odb):
     corner = None
     for line in open(corners_file):
+        if line.startswith("parasitics") and line.split()[1] != "spef":
+            problems.append("slack without extracted parasitics")
         found = re.match(r"corner (\w+) (\w+)", line)
         if found:
             corner = found.groups()
