@@ -24,3 +24,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+
+# router threads
+# The detailed router's time falls with its thread count while its memory hardly changes, so a
+# layout takes up to six cores.
+export NUM_CORES ?= $(shell cores=$$(nproc); echo $$((cores < 6 ? cores : 6)))
