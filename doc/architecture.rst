@@ -1338,26 +1338,160 @@ corner and hold slack at the fast corner after routing (from
 the router's DRC count, area, utilization and cell count. A layout passes with
 every slack at or above zero and no DRC violation.
 
-Every layout below was run with ``make pnr``, one at a time, with three
-router threads (``NUM_CORES=3``). A unit above about 60,000 cells is laid out
-as the sub-module that holds its worst setup path. ``dfh_pmu`` and the free
-lists of ``dfh_buf`` (``dfh_buf_alloc``, which drives the bank cell counts
-at the end of the unit's worst path) pass: every net routed, no DRC
-violation, and positive setup slack at the slow corner and hold slack at the
-fast corner with the extracted parasitics. ``dfh_hdr`` reached detailed
-routing on two attempts and was stopped there, once for time and once after
-the router's first pass had left 3,912 violations at 9.7 GB, so its figures
-are the flow's own after global routing. ``dfh_rx`` reached detailed routing
-once, on an earlier build, and was stopped when its router was killed at
-10.4 GB beside other jobs. The admission stage of ``dfh_dma``
-(``dfh_dma_admit``, 37,951 cells) was started twice and stopped twice in
-detailed routing, once by a restart of the machine and once for time, when
-the router's first pass had reached 60% with 3,810 violations after 2 h 40 min
-and 10.5 GB, so its figures are the flow's own after global routing.
-``dfh_lkp``,
-``dfh_csr`` and the critical sub-modules of ``dfh_seq``, ``dfh_gap``,
-``dfh_out`` and ``dfh_rcv`` were not laid out, because each layout takes from
-two hours up and only one runs at a time.
+Detailed routing sets the time and the memory of every layout. Its first
+pass is the longest and largest step, and the router's memory grows with the
+placed instances at about 0.4 MB each, almost independently of its thread
+count. This puts a unit of about 35,000 instances at the 14 GB that a layout
+may take on the shared machine. The RAM macros are not the cause, because
+``dfh_pmu``, which holds none, needs as much router memory and processor time
+per placed instance as the blocks with macros (table below). In ``dfh_hdr`` (26,104 placed instances and two macros of 512 and 64 rows of 256
+bits, each with about 540 pins on one 63 um edge) the router's first pass ends
+with 7,197 violations and its second with 925. Of these 925, 81 lie within
+5 um of a macro pin edge, mostly V3 and V4 cut spacing between the fan-out
+vias of neighbouring pins, and 840 are spread over the standard cells, mostly
+M2 end-of-line keep-out. The 3,912 violations recorded for
+``dfh_hdr`` before were the count at 80% of the first pass, not its result, and
+the two earlier attempts were stopped while the router was still converging.
+
+The macro views were varied with everything else kept the same, as the table
+below gives, on ``dfh_hdr`` and on the packet summary stage of ``dfh_rx``
+(``dfh_rx_sum``, 10,450 placed instances and one macro of 256 rows of 166
+bits). The router leaves the unblocked M4 strip along the pin edge alone, as
+the platform's fakeregfile views intend, and no wire runs in it beyond the
+pin. An obstruction over the whole macro changed neither the memory nor the
+violations. A wider pin pitch makes the macro taller. At 0.192 um the macro of
+``dfh_rx_sum`` (78.4 um) no longer fits its core of 80.7 um with the halo, and
+at 0.144 um it fits but changed neither the memory nor the router's processor
+time. The views are therefore left as they are, and the unit netlists of
+``make synth`` stay valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block and macro view
+     - Placed instances
+     - Router memory at 20% and 30% of the first pass
+     - Violations at 30% and at the end of the first pass
+     - First pass, processor time and peak memory
+   * - ``dfh_hdr``, views as written, three threads
+     - 26,106
+     - 5.1 GB, 7.0 GB
+     - 1,221, 7,197
+     - 25.2 min, 9.4 GB
+   * - ``dfh_hdr``, same placement, M4 obstruction over the whole macro
+     - 26,106
+     - 5.1 GB, 7.0 GB
+     - 1,191, stopped at 40%
+     - not measured
+   * - ``dfh_rx_sum``, views as written (44.8 um tall, 0.096 um pitch)
+     - 10,450
+     - 2.4 GB, 3.3 GB
+     - 494, 2,143
+     - 9.7 min, 4.2 GB
+   * - ``dfh_rx_sum``, 0.144 um pitch (61.6 um tall), placed again
+     - 10,521
+     - 3.4 GB, 3.5 GB
+     - 404, 1,946
+     - 9.0 min, 4.2 GB
+   * - ``dfh_pmu``, no macro, six threads
+     - 6,770
+     - 2.2 GB, 2.3 GB
+     - 298, 1,646
+     - 7.1 min, 3.3 GB
+
+The thread count was measured on the global route of ``dfh_hdr`` with the
+router alone. The first pass takes 25 minutes of processor time at every
+thread count, so its wall time is that work over the cores it gets. Note that
+the three-thread run shared the machine at a load average of about 10 and got
+2.2 cores. ``syn/pnr/config.mk`` therefore runs the flow at up to six threads
+(``NUM_CORES``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Router threads
+     - Pin access
+     - First pass
+     - Memory at 20% of the first pass, peak of the first pass
+     - Load average
+   * - 1
+     - 6.6 min
+     - stopped at 20% after 2.9 min
+     - 4.7 GB, not measured
+     - 4
+   * - 3
+     - 4.0 min
+     - 11.2 min
+     - 5.1 GB, 9.4 GB
+     - 10
+   * - 6
+     - 1.1 min
+     - 4.4 min
+     - 5.7 GB, 10.2 GB
+     - 7
+
+The table below gives each step of ``make pnr UNIT=hdr`` before and after
+the change of thread count. The earlier figures come from the flow at three
+threads up to global routing and from the router alone on that global route,
+because the flow's router writes no report of its first passes. The machine
+was shared with other jobs in both runs, at the load averages given, so the
+steps that hardly use threads (placement, macro placement) vary with the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step of ``dfh_hdr``
+     - Three threads, load average 9 to 20
+     - Six threads, load average 3 to 15
+   * - Floorplan
+     - 14.5 s, 0.41 GB
+     - 11.6 s, 0.41 GB
+   * - Macro placement
+     - 3.9 min, 0.39 GB
+     - 4.1 min, 0.39 GB
+   * - Tap cells and power grid
+     - 9.1 s, 0.33 GB
+     - 9.1 s, 0.33 GB
+   * - Placement, five steps
+     - 3.1 min, 0.80 GB
+     - 4.3 min, 0.80 GB
+   * - Clock tree
+     - 33 s, 0.65 GB
+     - 28 s, 0.65 GB
+   * - Global routing, no overflow
+     - 4.1 min, 0.98 GB
+     - 1.9 min, 0.98 GB
+   * - Pin access
+     - 4.0 min
+     - 1.1 min
+   * - Router pass 0
+     - 11.2 min, 9.4 GB, 7,197 violations
+     - 4.2 min, 10.4 GB, 7,197 violations
+   * - Router pass 1
+     - 10.3 min, 10.2 GB, 925 violations
+     - 5.6 min, 11.3 GB, 925 violations
+   * - Router passes 2 to 6
+     - not run
+     - 4.8 min, 11.3 GB, 510, 10, 6, 6 and 0 violations
+   * - Detailed routing step
+     - stopped
+     - 16.3 min, 11.3 GB
+   * - Fill, merge and final report
+     - not run
+     - 2.2 min, 1.24 GB
+
+Every layout below was run with ``make pnr``, one at a time, at six router
+threads, except ``dfh_buf_alloc``, which comes from an earlier run at three.
+The wall time is the sum of the flow's step times, and the peak memory is that
+of its largest step. A unit above about 60,000 cells is laid out as the
+sub-module that holds its worst setup path. ``dfh_pmu`` and ``dfh_hdr`` pass
+on this build: every net routed, no DRC violation, and positive setup slack at
+the slow corner and hold slack at the fast corner with the extracted
+parasitics. ``dfh_lkp``, ``dfh_csr``, ``dfh_rx`` and ``dfh_dma_admit`` have
+no layout figures on this build. At about 0.4 MB of router memory per placed
+instance, ``dfh_rx`` (57,492 cells) and ``dfh_dma_admit`` (37,951 cells) are
+expected to need more than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
+``dfh_out`` and ``dfh_rcv`` were not laid out.
 
 .. list-table::
    :header-rows: 1
@@ -1368,70 +1502,32 @@ two hours up and only one runs at a time.
      - Hold slack (ps)
      - DRC
      - Cells
-     - Area (um\ :sup:`2`)
-     - Utilization
      - Peak memory, wall time
      - Target
-   * - ``dfh_pmu``, RTL of the previous build
+   * - ``dfh_pmu``
      - routed, passes
-     - +11.3 (WC)
-     - +10.1 (BC)
+     - +276.2 (WC)
+     - +4.3 (BC)
      - 0
-     - 6,788
-     - 805
-     - 42%
-     - not recorded
+     - 6,770
+     - 4.4 GB, 11.2 min
      - ``make pnr UNIT=pmu``
-   * - ``dfh_buf_alloc``
+   * - ``dfh_hdr``
+     - routed, passes
+     - +1,021.6 (WC)
+     - +4.3 (BC)
+     - 0
+     - 26,104 and 2 macros
+     - 11.3 GB, 29.9 min
+     - ``make pnr UNIT=hdr``
+   * - ``dfh_buf_alloc``, earlier run at three threads
      - routed, passes
      - +681.1 (WC)
      - +0.8 (BC)
      - 0
      - 8,311 and 8 macros
-     - 3,819
-     - 41%
      - 4.0 GB, 150 min
      - ``make pnr UNIT=buf PNR_TOP=dfh_buf_alloc``
-   * - ``dfh_hdr``
-     - global routing, failed twice
-     - +1,004.2
-     - +2.4
-     - 3,912 after the first pass
-     - 26,104 placed
-     - not reported
-     - not reported
-     - 9.7 GB
-     - ``make pnr UNIT=hdr``
-   * - ``dfh_dma_admit``
-     - detailed routing, failed twice
-     - +312.2 (after global routing)
-     - not reported
-     - 3,810 at 60% of the first pass
-     - 37,951
-     - 7,442
-     - 41%
-     - 10.5 GB, stopped after 2 h 40 min
-     - ``make pnr UNIT=dma PNR_TOP=dfh_dma_admit``
-   * - ``dfh_rx``, earlier build
-     - global routing, one attempt
-     - +575.3
-     - +0.04
-     - not routed
-     - 68,851
-     - 14,957
-     - 43%
-     - 10.4 GB
-     - ``make pnr UNIT=rx``
-   * - ``dfh_rx``
-     - detailed routing, failed twice
-     - +581.1 (after global routing)
-     - not reported
-     - none reported at 20% of the first pass
-     - 57,492
-     - 15,020
-     - 43%
-     - 16.1 GB, stopped for memory after 2 h 17 min
-     - ``make pnr UNIT=rx``
 
 Reset
 -----
