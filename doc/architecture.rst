@@ -1489,8 +1489,9 @@ on this build: every net routed, no DRC violation, and positive setup slack at
 the slow corner and hold slack at the fast corner with the extracted
 parasitics. ``dfh_lkp``, ``dfh_csr``, ``dfh_rx`` and ``dfh_dma_admit`` have
 no layout figures on this build. At about 0.4 MB of router memory per placed
-instance, ``dfh_rx`` (57,492 cells) and ``dfh_dma_admit`` (37,951 cells) are
-expected to need more than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
+instance, ``dfh_lkp`` (46,260 cells after synthesis in the flow), ``dfh_rx``
+(57,492 cells) and ``dfh_dma_admit`` (37,951 cells) are expected to need more
+than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
 ``dfh_out`` and ``dfh_rcv`` were not laid out.
 
 .. list-table::
