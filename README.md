@@ -150,7 +150,7 @@ Every figure is from this build, with the make target that measured it.
 | Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | not met, -43.8 ps worst and -354.8 ps total, only on the `dfh_seq` paths that fail alone. Every path between units passes. 1,338,251 cells before buffering and 180,519 buffers, 7.2 GB peak, 79 minutes of unit synthesis and 36 of timing on eight cores | `make synth` |
-| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_buf_alloc` passes with +681.1 ps setup and +0.8 ps hold (8,311 cells, 8 macros, 4.0 GB, 150 min). `dfh_pmu` passes on the RTL of the previous build. `dfh_hdr`, `dfh_rx` and `dfh_dma_admit` failed in detailed routing. Nothing else was laid out | `make pnr UNIT=<unit>` |
+| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11, each log equal line for line to that of the RTL run. Builds of 169 s (`dfh_hdr`) to 3,454 s (`dfh_out`) at up to 4.7 GB, runs of 17 s to 390 s | `make gls-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles. Build 616 s at 13.5 GB, run 844 s | `make gls-reset` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.326 mW over 172.58 mW, 39.2% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
@@ -164,10 +164,17 @@ Every figure is from this build, with the make target that measured it.
   to `dfh_seq`, which now meets timing alone (`make synth-seq`).
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts.
-- Only `dfh_buf_alloc` and `dfh_pmu` (on the previous build's RTL) have a
-  passing layout. `dfh_hdr`, `dfh_rx` and `dfh_dma_admit` each failed twice in
-  detailed routing (violations, memory, time), and no other unit was laid out,
-  because a layout takes two hours or more and only one runs at a time.
+- Only `dfh_pmu` and `dfh_hdr` have a layout of this build. The detailed
+  router needs about 0.4 MB and one processor-minute per thousand placed
+  instances, with or without RAM macros, so `dfh_lkp` (46,260 cells), `dfh_rx`
+  (57,492) and `dfh_dma_admit` (37,951) need more than the 14 GB a layout may
+  take beside other jobs and must be laid out as sub-modules of fewer than
+  about 35,000 instances. `dfh_csr`, and the sub-modules of `dfh_seq`
+  (`dfh_seq_loop`), `dfh_gap`, `dfh_out` and `dfh_rcv` that hold their worst
+  paths, were not laid out. The earlier failures of `dfh_hdr` were runs
+  stopped while the router still converged (`doc/architecture.rst`). Why
+  `dfh_dma_admit` and `dfh_buf_alloc` once routed several times slower than
+  that rate was not found.
 - The whole-block runs (`make synth`, `make power`, `make gls-reset`) and the
   unit netlist runs used `dfh_top` before its last change, which keeps the
   clock of `dfh_buf` open for two cycles after a bank falls asleep. The tests
