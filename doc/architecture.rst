@@ -1146,24 +1146,31 @@ wheel nor the builder changed with the register, and their worst paths had
      - no RAM
      - no RAM
 
-``make synth`` times the whole block as one netlist in the same flow. Its last
-run predates the change of ``dfh_seq`` above and was not repeated. It gave
-1,338,251 cells before buffering, 180,519 buffers added by ``repair_design``,
--43.8 ps of worst and -354.8 ps of total negative slack. Each unit's row below
-is taken in place, with its neighbours instead of port delays, so a path between
-units counts for the unit that holds its endpoint.
+``make synth`` times the whole block as one netlist in the same flow. On
+this RTL it gave 1,338,831 cells before buffering and 179,426 buffers added by
+``repair_design``, with +63.0 ps of worst slack and no negative slack, so the
+block meets timing. Each unit's row below is taken in place, with its
+neighbours instead of port delays, so a path between units counts for the unit
+that holds its endpoint.
 
-Only ``dfh_seq`` failed, on the paths that then failed alone: the ten worst
-paths ran from the stage-5 delivery entry into ``o_cnt`` (-43.8 ps to -27.7 ps,
-44 levels) and through the decision loop into the row flops (-30.3 ps to
--18.2 ps). Every path between units passed. The run before the last changes to
-``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` gave -316.1 ps in the earlier write
-stage of ``dfh_seq`` and -84.8 ps on a path into ``dfh_gap``, which started at
-the registered leave (``leave_channel_r``) in the per-channel counts of
-``dfh_out``, decoded the channel and stepped its direct-busy flag on the way to
-``o_direct_busy``. In ``dfh_gap`` alone the 520 ps input delay hid it. The
-direct-busy flags now take each arrival and leave in its own cycle (see Gap
-path), so the port leaves the flops without logic.
+The ten worst paths all run between units. Eight run from the release read
+pointer of ``dfh_buf`` (``u_deq.rel_rd_r``) into the release row slots of
+``dfh_out`` (``u_relrow.slot_r``), +63.0 ps to +112.6 ps at 33 to 35 levels.
+The other two run from ``take_outcome_r`` of the ``dfh_seq`` decision loop
+into the record tag read of ``dfh_gap`` (+121.9 ps and +123.3 ps, 36 and 35
+levels). In place, ``dfh_seq`` has +142.7 ps, on the decision loop from
+``u_loop.outcome_r`` into ``s3_view``.
+
+The run before the last change of ``dfh_seq`` failed in that unit only, by
+-43.8 ps worst and -354.8 ps total. Its ten worst paths ran from the stage-5
+delivery entry into ``o_cnt`` (-43.8 ps to -27.7 ps, 44 levels) and through
+the decision loop into the row flops (-30.3 ps to -18.2 ps). A run before that
+gave -84.8 ps on a path into ``dfh_gap``, which started at the registered leave
+(``leave_channel_r``) in the per-channel counts of ``dfh_out``, decoded the
+channel and stepped its direct-busy flag on the way to ``o_direct_busy``. In
+``dfh_gap`` alone the 520 ps input delay hid it. The direct-busy flags now take
+each arrival and leave in its own cycle (see Gap path), so the port leaves the
+flops without logic.
 
 Every clock-gate enable of the block has +981.5 ps, and the worst output port
 +1,503.5 ps. A run from no netlists took 79 minutes for the units and 36
@@ -1171,9 +1178,10 @@ minutes for the timing of the block (7.2 GB at its peak), on eight cores at a
 load average of about 20 with two units side by side. The units took about
 4,400 s of processor time and the timing about 2,000 s in one thread, so on
 two cores the run would take at least 70 minutes. It was not measured there.
-The run of this build resynthesized
-``dfh_seq``, ``dfh_rcv`` and ``dfh_out`` and kept the other netlists, and took
-76 minutes with 28 minutes of timing.
+The run of this build resynthesized ``dfh_seq`` (8 minutes at 3.2 GB) and the
+glue and kept the netlists of the other units, whose elaborated RTL had not
+changed. It took 22 minutes, 13.5 of them for the timing of the block at
+7.2 GB, beside a layout on the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -1199,20 +1207,20 @@ The run of this build resynthesized
      - +1,669.6
      - ``u_csr`` table bridge to ``s1_r``
    * - ``u_seq``
-     - -43.8
+     - +142.7
      - +1,893.1
-     - +314.1
-     - ``u_write.dlv`` to ``o_cnt``
+     - +670.2
+     - ``u_loop.outcome_r`` to ``s3_view``
    * - ``u_gap``
-     - +109.8
+     - +121.9
      - +357.7
      - +461.1
      - ``u_seq`` ``take_outcome_r`` to the record tag read
    * - ``u_buf``
-     - +138.7
+     - +167.9
      - +1,094.1
      - +1,724.7
-     - ``u_seq`` ``take_outcome_r`` to ``u_alloc`` list count
+     - ``u_seq`` ``take_outcome_r`` to the ``u_alloc`` bank counts
    * - ``u_rcv``
      - +148.8
      - +172.9
@@ -1234,12 +1242,12 @@ The run of this build resynthesized
      - +378.6
      - channel-counter row read to ``p2_row``
    * - ``u_pmu``
-     - +502.6
+     - +413.3
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to a unit enable
    * - top glue
-     - +783.4
+     - +809.8
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
