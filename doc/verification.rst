@@ -3082,10 +3082,10 @@ A unit without a result line counts as failed.
      - passed
    * - ``dfh_seq``
      - ``inorder``
-     - 116,899
-     - 813 s
+     - 117,447
+     - 256 s
      - 2.6 GB
-     - 78 s
+     - 21 s
      - passed
    * - ``dfh_dma``
      - ``dma``
@@ -3129,15 +3129,17 @@ average of 10 to 20 on eight cores. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-Every netlist came from the units folder of the ``make synth`` run that gives
-the whole-block timing of this build's RTL. That run synthesized ``dfh_rcv``,
-``dfh_out`` and ``dfh_seq`` and kept the netlists of the other units from an
-earlier run, because their elaborated RTL had not changed. Every unit was run
-after it.
+Every netlist came from the units folder of ``make synth``. The run that
+gives the whole-block timing of this build synthesized only ``dfh_seq`` and
+kept the netlists of the other units, because their elaborated RTL had not
+changed. ``dfh_seq`` was run on its new netlist after that run. The other
+units were run earlier on the same netlists, with ``dfh_top`` before the
+change that keeps the clock of ``dfh_buf`` open after a bank sleep, and were
+not run again.
 
 The Verilator front end, which is single-threaded, took 3,135 s of the
-3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 601 s of
-813 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 841 s of 982 s for
+3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 189 s of
+256 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 841 s of 982 s for
 ``dfh_buf``, 355 s of 894 s for ``dfh_gap`` and 548 s of 752 s for
 ``dfh_dma``. The rest is the C++ compile at ``-O0`` (297 s for ``dfh_out``,
 643 s for ``dfh_rcv`` and 521 s for ``dfh_gap``). Runs at ``-O0`` and under
@@ -3148,12 +3150,15 @@ an earlier ``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
 Each of these runs printed the same log as the RTL run of its test, line for
 line, with the same cycle counts and request times, apart from the folder
 named for the request capture. The request frames that the runs of
-``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. Verilator
+``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. The log of
+the new ``dfh_seq`` run (17,303 cycles, 500 frames, 1,111 stream beats, no
+error) was not compared with an RTL run, because no RTL run of ``inorder`` was
+made on this build. Verilator
 reports UNOPTFLAT warnings (circular logic) in four builds: one on the
 ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
 the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
-``dfh_dma`` netlist, and 343 in the ``dfh_seq`` netlist, on buses between its
-stages (``s2_prep``, ``late_gap``, ``o_dlv`` and others). None was analysed
+``dfh_dma`` netlist, and 359 in the ``dfh_seq`` netlist, on buses between its
+stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others). None was analysed
 further.
 
 Whole block from unknown state
