@@ -1213,8 +1213,9 @@ Power results
 The figures below come from
 ``make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"`` on the
 unit netlists of ``make synth`` of this RTL and the glue synthesized by the
-run. The run took 36 minutes, with two OpenSTA runs side by side and at most
-3.6 GB each (the part with the eight ports). Figures are in mW at the ASAP7
+run. The run took 15 minutes, the build of the workload driver and both
+simulations included, with two OpenSTA runs side by side and at most 3.6 GB
+each (the part with the eight ports). Figures are in mW at the ASAP7
 slow corner. The switching of a net between units is counted with its driver,
 so the glue holds the clock gates of the central units with their clock nets,
 the recovery time base and the request and wake logic between the units. The
@@ -1237,11 +1238,11 @@ less the sleeping banks.
      - 0.56
      - 61.4%
    * - ``dfh_seq``
-     - 29.27
-     - 0.0563
+     - 29.43
+     - 0.0579
      - 1.49
      - 1.50
-     - 70.0%
+     - 69.7%
    * - ``dfh_out``
      - 14.54
      - 0.0159
@@ -1249,8 +1250,8 @@ less the sleeping banks.
      - 0.72
      - 1.5%
    * - Glue
-     - 8.85
-     - 0.0508
+     - 8.89
+     - 0.0544
      - 0.00
      - 0.00
      - 0
@@ -1309,11 +1310,11 @@ less the sleeping banks.
      - 0.01
      - 0
    * - Block
-     - 172.58
-     - 0.326
+     - 172.79
+     - 0.332
      - 17.01
      - 17.29
-     - 39.2%
+     - 39.1%
 
 Dynamic power with the session closed is 0.19% of full-load dynamic power,
 against the limit of 10%. Most of what remains is the work of the heartbeats
@@ -1321,18 +1322,16 @@ in ports 0 and 1, ``dfh_seq`` and ``dfh_gap``, the clock gate latches and the
 time base in the glue, and the power manager.
 
 Every register and macro output took its activity from the trace. Of the
-232,811 register outputs, 5,088 bits of unpacked arrays took the mean of their
-array (508 of ``u_store.row_r`` in each port, 1,024 of ``u_intake.side_r`` in
-``dfh_rcv``), 827 renumbered bits took the busiest bit of their vector and 18
-one-bit vectors took their one bit. In this run the rule for one-bit vectors
-also caught 160 array bits (4 of ``u_store.row_r`` in each port, 128 of
-``u_intake.side_r``), which took bit 0 of an array row, within 0.0095 toggles
-per cycle of their array's mean. ``syn/power.tcl`` has since been corrected to
-apply that rule only to a name with no index. A run with the corrected rule
-was stopped for memory after three of the seven parts, so the figures were not
-measured again after that change. 185 register outputs with no RTL name (19 in
-each port, 12 in ``dfh_rcv``, 11 in ``dfh_dma``, 8 in ``dfh_out``, 2 in
-``dfh_gap``) took the mean traced activity of their clock net under full load.
+233,407 register outputs, 5,248 bits of unpacked arrays took the mean of their
+array (512 of ``u_store.row_r`` in each port, 1,152 of ``u_intake.side_r`` in
+``dfh_rcv``), and 845 took the busiest bit of their vector, where synthesis
+renumbered the bits, or the one bit of a one-bit vector. The rule for one-bit
+vectors applies only to a name with no index. A run before that correction of
+``syn/power.tcl`` gave 160 of the array bits the activity of bit 0 of their
+row, and gave 172.58 mW under full load and 0.326 mW with the session closed.
+185 register outputs with no RTL name (19 in each port, 12 in ``dfh_rcv``, 11
+in ``dfh_dma``, 8 in ``dfh_out``, 2 in ``dfh_gap``) took the mean traced
+activity of their clock net under full load.
 With the session closed, 137 of them sat on a clock that never ticked and were
 held still, and the 48 in ports 0 and 1, ``dfh_out`` and ``dfh_gap`` took the
 mean of their clock net. No register was left to OpenSTA's default.
@@ -1353,18 +1352,18 @@ read data of its RAM macros, which that flow read as empty modules and so left
 to OpenSTA's default input activity (0.1 toggles per cycle).
 
 A run of the whole netlist in one OpenSTA process was started three times on
-this build and stopped each time, after 10 to 18 minutes at 6.3 to 10.3 GB,
+the netlists before the last change of ``dfh_seq`` and stopped each time, after 10 to 18 minutes at 6.3 to 10.3 GB,
 to keep the machine's available memory above 2 GB while other jobs ran. The
-parts were therefore not compared with a run of the whole netlist. The same
-run with ``dfh_csr`` in a part of its own and ``dfh_lkp`` and ``dfh_pmu`` in
-another gave the same figures to the digits printed.
+parts were therefore not compared with a run of the whole netlist. On those
+netlists, the same run with ``dfh_csr`` in a part of its own and ``dfh_lkp``
+and ``dfh_pmu`` in another gave the same figures to the digits printed.
 
-The units measured alone earlier on this build
+The units measured alone in an earlier run
 (``make power POWER_ALONE="rx lkp hdr seq gap out dma csr buf rcv pmu"``, six
 of them on netlists of ``make synth-<unit>``, before the slew and array changes
-above) gave 145.24 mW under full load and 1.046 mW with the session closed.
+above and the last change of ``dfh_seq``) gave 145.24 mW under full load and 1.046 mW with the session closed.
 They leave out the glue and the input nets of each unit, the gated clock nets
-among them. Of the 27.3 mW of difference under full load, 8.85 mW is the glue
+among them. Of the 27.5 mW of difference under full load, 8.89 mW is the glue
 and about 17.7 mW lies in ``dfh_rx`` and ``dfh_csr``, whose clock nets the
 units alone left out. With the session closed they gave 0.42 mW for each of
 ports 0 and 1, against 0.032 mW here, which was not analysed further.
