@@ -3191,13 +3191,16 @@ The control outputs are ``o_out_tvalid``, ``o_req_tvalid``,
 the 17 bits of ``o_irq``.
 
 ``make gls-reset`` passes on the stitched netlist of the ``make synth`` run of
-this build, taken before the change to ``dfh_top`` that opens the gate of
-``dfh_buf`` after a bank sleep (eight flops, a compare and an OR in the glue).
-The netlist has 1,338,165 cells. Icarus compiled it in 616 s at a peak of
-13.5 GB, and the run took 844 s at 4.8 GB. ``STATUS`` bit 0 rose within 1,040
-cycles after reset, and all 1,240 cycles after reset were checked with no
-unknown or unexpected control output. The run shared the eight-core machine
-with a CI run pinned to two other cores.
+this build, which holds the new ``dfh_seq`` and the glue that opens the gate
+of ``dfh_buf`` after a bank sleep. The netlist has 1,338,745 cells. Icarus
+compiled it in 183 s at a peak of 12.8 GB, and the run took 353 s at 4.8 GB.
+``STATUS`` bit 0 rose within 1,040 cycles after reset, and all 1,240 cycles
+after reset were checked with no unknown or unexpected control output. Icarus
+printed three notes that it does not support ``ifnone`` with an edge-sensitive
+path in the specify blocks of the platform's sequential cells, which a run
+without delays does not use. The run before, on the netlist before those two
+changes, gave the same cycle counts with a build of 616 s at 13.5 GB and a run
+of 844 s.
 
 Replay of ``dfh_seq``
 ~~~~~~~~~~~~~~~~~~~~~
