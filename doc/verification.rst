@@ -3151,8 +3151,7 @@ line, with the same cycle counts and request times, apart from the folder
 named for the request capture. The request frames that the runs of
 ``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. The log of
 the new ``dfh_seq`` run (17,303 cycles, 500 frames, 1,111 stream beats, no
-error) was compared with an RTL run of ``inorder`` on the same RTL in the same
-way. Verilator
+error) equals that of an RTL run of ``inorder`` on the same RTL in the same way. Verilator
 reports UNOPTFLAT warnings (circular logic) in four builds: one on the
 ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
 the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
