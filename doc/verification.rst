@@ -3151,13 +3151,13 @@ line, with the same cycle counts and request times, apart from the folder
 named for the request capture. The request frames that the runs of
 ``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. The log of
 the new ``dfh_seq`` run (17,303 cycles, 500 frames, 1,111 stream beats, no
-error) equals that of an RTL run of ``inorder`` on the same RTL in the same way. Verilator
-reports UNOPTFLAT warnings (circular logic) in four builds: one on the
-``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
-the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
+error) equals that of an RTL run of ``inorder`` on the same RTL in the same
+way. Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one
+on the ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus
+inside the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
 ``dfh_dma`` netlist, and 359 in the ``dfh_seq`` netlist, on buses between its
-stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others). None was analysed
-further.
+stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others). None
+was analysed further.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
