@@ -1326,8 +1326,9 @@ Power results
 The figures below come from
 ``make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"`` on the
 unit netlists of ``make synth`` of this RTL and the glue synthesized by the
-run. The run took 36 minutes, with two OpenSTA runs side by side and at most
-3.6 GB each (the part with the eight ports). Figures are in mW at the ASAP7
+run. The run took 15 minutes, the build of the workload driver and both
+simulations included, with two OpenSTA runs side by side and at most 3.6 GB
+each (the part with the eight ports). Figures are in mW at the ASAP7
 slow corner. The switching of a net between units is counted with its driver,
 so the glue holds the clock gates of the central units with their clock nets,
 the recovery time base and the request and wake logic between the units. The
@@ -1350,11 +1351,11 @@ less the sleeping banks.
      - 0.56
      - 61.4%
    * - ``dfh_seq``
-     - 29.27
-     - 0.0563
+     - 29.43
+     - 0.0579
      - 1.49
      - 1.50
-     - 70.0%
+     - 69.7%
    * - ``dfh_out``
      - 14.54
      - 0.0159
@@ -1362,8 +1363,8 @@ less the sleeping banks.
      - 0.72
      - 1.5%
    * - Glue
-     - 8.85
-     - 0.0508
+     - 8.89
+     - 0.0544
      - 0.00
      - 0.00
      - 0
@@ -1422,11 +1423,11 @@ less the sleeping banks.
      - 0.01
      - 0
    * - Block
-     - 172.58
-     - 0.326
+     - 172.79
+     - 0.332
      - 17.01
      - 17.29
-     - 39.2%
+     - 39.1%
 
 Dynamic power with the session closed is 0.19% of full-load dynamic power,
 against the limit of 10%. Most of what remains is the work of the heartbeats
@@ -1434,18 +1435,16 @@ in ports 0 and 1, ``dfh_seq`` and ``dfh_gap``, the clock gate latches and the
 time base in the glue, and the power manager.
 
 Every register and macro output took its activity from the trace. Of the
-232,811 register outputs, 5,088 bits of unpacked arrays took the mean of their
-array (508 of ``u_store.row_r`` in each port, 1,024 of ``u_intake.side_r`` in
-``dfh_rcv``), 827 renumbered bits took the busiest bit of their vector and 18
-one-bit vectors took their one bit. In this run the rule for one-bit vectors
-also caught 160 array bits (4 of ``u_store.row_r`` in each port, 128 of
-``u_intake.side_r``), which took bit 0 of an array row, within 0.0095 toggles
-per cycle of their array's mean. ``syn/power.tcl`` has since been corrected to
-apply that rule only to a name with no index. A run with the corrected rule
-was stopped for memory after three of the seven parts, so the figures were not
-measured again after that change. 185 register outputs with no RTL name (19 in
-each port, 12 in ``dfh_rcv``, 11 in ``dfh_dma``, 8 in ``dfh_out``, 2 in
-``dfh_gap``) took the mean traced activity of their clock net under full load.
+233,407 register outputs, 5,248 bits of unpacked arrays took the mean of their
+array (512 of ``u_store.row_r`` in each port, 1,152 of ``u_intake.side_r`` in
+``dfh_rcv``), and 845 took the busiest bit of their vector, where synthesis
+renumbered the bits, or the one bit of a one-bit vector. The rule for one-bit
+vectors applies only to a name with no index. A run before that correction of
+``syn/power.tcl`` gave 160 of the array bits the activity of bit 0 of their
+row, and gave 172.58 mW under full load and 0.326 mW with the session closed.
+185 register outputs with no RTL name (19 in each port, 12 in ``dfh_rcv``, 11
+in ``dfh_dma``, 8 in ``dfh_out``, 2 in ``dfh_gap``) took the mean traced
+activity of their clock net under full load.
 With the session closed, 137 of them sat on a clock that never ticked and were
 held still, and the 48 in ports 0 and 1, ``dfh_out`` and ``dfh_gap`` took the
 mean of their clock net. No register was left to OpenSTA's default.
@@ -1466,18 +1465,18 @@ read data of its RAM macros, which that flow read as empty modules and so left
 to OpenSTA's default input activity (0.1 toggles per cycle).
 
 A run of the whole netlist in one OpenSTA process was started three times on
-this build and stopped each time, after 10 to 18 minutes at 6.3 to 10.3 GB,
+the netlists before the last change of ``dfh_seq`` and stopped each time, after 10 to 18 minutes at 6.3 to 10.3 GB,
 to keep the machine's available memory above 2 GB while other jobs ran. The
-parts were therefore not compared with a run of the whole netlist. The same
-run with ``dfh_csr`` in a part of its own and ``dfh_lkp`` and ``dfh_pmu`` in
-another gave the same figures to the digits printed.
+parts were therefore not compared with a run of the whole netlist. On those
+netlists, the same run with ``dfh_csr`` in a part of its own and ``dfh_lkp``
+and ``dfh_pmu`` in another gave the same figures to the digits printed.
 
-The units measured alone earlier on this build
+The units measured alone in an earlier run
 (``make power POWER_ALONE="rx lkp hdr seq gap out dma csr buf rcv pmu"``, six
 of them on netlists of ``make synth-<unit>``, before the slew and array changes
-above) gave 145.24 mW under full load and 1.046 mW with the session closed.
+above and the last change of ``dfh_seq``) gave 145.24 mW under full load and 1.046 mW with the session closed.
 They leave out the glue and the input nets of each unit, the gated clock nets
-among them. Of the 27.3 mW of difference under full load, 8.85 mW is the glue
+among them. Of the 27.5 mW of difference under full load, 8.89 mW is the glue
 and about 17.7 mW lies in ``dfh_rx`` and ``dfh_csr``, whose clock nets the
 units alone left out. With the session closed they gave 0.42 mW for each of
 ports 0 and 1, against 0.032 mW here, which was not analysed further.
@@ -3301,10 +3300,10 @@ A unit without a result line counts as failed.
      - passed
    * - ``dfh_seq``
      - ``inorder``
-     - 116,899
-     - 813 s
+     - 117,447
+     - 256 s
      - 2.6 GB
-     - 78 s
+     - 21 s
      - passed
    * - ``dfh_dma``
      - ``dma``
@@ -3348,15 +3347,17 @@ average of 10 to 20 on eight cores. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-Every netlist came from the units folder of the ``make synth`` run that gives
-the whole-block timing of this build's RTL. That run synthesized ``dfh_rcv``,
-``dfh_out`` and ``dfh_seq`` and kept the netlists of the other units from an
-earlier run, because their elaborated RTL had not changed. Every unit was run
-after it.
+Every netlist came from the units folder of ``make synth``. The run that
+gives the whole-block timing of this build synthesized only ``dfh_seq`` and
+kept the netlists of the other units, because their elaborated RTL had not
+changed. ``dfh_seq`` was run on its new netlist after that run. The other
+units were run earlier on the same netlists, with ``dfh_top`` before the
+change that keeps the clock of ``dfh_buf`` open after a bank sleep, and were
+not run again.
 
 The Verilator front end, which is single-threaded, took 3,135 s of the
-3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 601 s of
-813 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 841 s of 982 s for
+3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 189 s of
+256 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 841 s of 982 s for
 ``dfh_buf``, 355 s of 894 s for ``dfh_gap`` and 548 s of 752 s for
 ``dfh_dma``. The rest is the C++ compile at ``-O0`` (297 s for ``dfh_out``,
 643 s for ``dfh_rcv`` and 521 s for ``dfh_gap``). Runs at ``-O0`` and under
@@ -3367,13 +3368,15 @@ an earlier ``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
 Each of these runs printed the same log as the RTL run of its test, line for
 line, with the same cycle counts and request times, apart from the folder
 named for the request capture. The request frames that the runs of
-``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. Verilator
-reports UNOPTFLAT warnings (circular logic) in four builds: one on the
-``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
-the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
-``dfh_dma`` netlist, and 343 in the ``dfh_seq`` netlist, on buses between its
-stages (``s2_prep``, ``late_gap``, ``o_dlv`` and others). None was analysed
-further.
+``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. The log of
+the new ``dfh_seq`` run (17,303 cycles, 500 frames, 1,111 stream beats, no
+error) equals that of an RTL run of ``inorder`` on the same RTL in the same
+way. Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one
+on the ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus
+inside the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
+``dfh_dma`` netlist, and 359 in the ``dfh_seq`` netlist, on buses between its
+stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others). None
+was analysed further.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3406,13 +3409,16 @@ The control outputs are ``o_out_tvalid``, ``o_req_tvalid``,
 the 17 bits of ``o_irq``.
 
 ``make gls-reset`` passes on the stitched netlist of the ``make synth`` run of
-this build, taken before the change to ``dfh_top`` that opens the gate of
-``dfh_buf`` after a bank sleep (eight flops, a compare and an OR in the glue).
-The netlist has 1,338,165 cells. Icarus compiled it in 616 s at a peak of
-13.5 GB, and the run took 844 s at 4.8 GB. ``STATUS`` bit 0 rose within 1,040
-cycles after reset, and all 1,240 cycles after reset were checked with no
-unknown or unexpected control output. The run shared the eight-core machine
-with a CI run pinned to two other cores.
+this build, which holds the new ``dfh_seq`` and the glue that opens the gate
+of ``dfh_buf`` after a bank sleep. The netlist has 1,338,745 cells. Icarus
+compiled it in 183 s at a peak of 12.8 GB, and the run took 353 s at 4.8 GB.
+``STATUS`` bit 0 rose within 1,040 cycles after reset, and all 1,240 cycles
+after reset were checked with no unknown or unexpected control output. Icarus
+printed three notes that it does not support ``ifnone`` with an edge-sensitive
+path in the specify blocks of the platform's sequential cells, which a run
+without delays does not use. The run before, on the netlist before those two
+changes, gave the same cycle counts with a build of 616 s at 13.5 GB and a run
+of 844 s.
 
 Replay of ``dfh_seq``
 ~~~~~~~~~~~~~~~~~~~~~
