@@ -149,19 +149,16 @@ Every figure is from this build, with the make target that measured it.
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
-| Whole block as one netlist, same corner | at least 0 ps | not met, -43.8 ps worst and -354.8 ps total, only on the `dfh_seq` paths that fail alone. Every path between units passes. 1,338,251 cells before buffering and 180,519 buffers, 7.2 GB peak, 79 minutes of unit synthesis and 36 of timing on eight cores | `make synth` |
+| Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
-| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11, each log equal line for line to that of the RTL run. Builds of 169 s (`dfh_hdr`) to 3,454 s (`dfh_out`) at up to 4.7 GB, runs of 17 s to 390 s | `make gls-<unit>` |
-| Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles. Build 616 s at 13.5 GB, run 844 s | `make gls-reset` |
-| Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.326 mW over 172.58 mW, 39.2% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
+| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11, each log equal line for line to that of the RTL run of its test. `dfh_seq` ran on its netlist of this build (256 s build), the other ten on the same unit netlists with the `dfh_top` glue before its last change. Builds of 169 s (`dfh_hdr`) to 3,454 s (`dfh_out`) at up to 4.7 GB | `make gls-<unit>` |
+| Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
+| Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 | CI in a fresh clone on two cores (`taskset -c 0,1`) | aims at half an hour | 55 min 23 s, 6,504 s of processor time, every target passed (`test` 3,614 s, `mutants` 2,097 s, `formal` 369 s, `elab` 356 s, `lint` 56 s, `coverage` 6 s) | `make ci` in `.ci/run` |
 
 ## Known issues
 
-- The whole block failed timing by -43.8 ps (`make synth`), only on the
-  `dfh_seq` paths that then failed alone. That run predates the last change
-  to `dfh_seq`, which now meets timing alone (`make synth-seq`).
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts.
 - Only `dfh_pmu` and `dfh_hdr` have a layout of this build. The detailed
@@ -175,16 +172,16 @@ Every figure is from this build, with the make target that measured it.
   stopped while the router still converged (`doc/architecture.rst`). Why
   `dfh_dma_admit` and `dfh_buf_alloc` once routed several times slower than
   that rate was not found.
-- The whole-block runs (`make synth`, `make power`, `make gls-reset`) and the
-  unit netlist runs used `dfh_top` before its last change, which keeps the
-  clock of `dfh_buf` open for two cycles after a bank falls asleep. The tests
-  and `make ci` ran on the changed RTL.
+- The netlist runs of the ten units other than `dfh_seq` (`make gls-<unit>`)
+  used `dfh_top` before its last change, which keeps the clock of `dfh_buf`
+  open for two cycles after a bank falls asleep. Their unit netlists are those
+  of this build.
+- Verilator reports circular logic (UNOPTFLAT) in four netlist builds,
+  359 times in the `dfh_seq` netlist on buses between its stages, which was
+  not analysed.
 - The power figure is the sum of parts with stubs, because `make power` on
   the whole netlist passed 10 GB and was stopped three times before its
   report, so the parts were never compared with it.
-- The power figures predate a correction of `syn/power.tcl` that gives 160
-  register bits of unpacked arrays the mean activity of their array instead of
-  that of bit 0 of a row.
 - Before layout, busy nets of high fanout are undercounted in power, because
   OpenSTA caps their toggle rate at one over the slew, and 185 register
   outputs with no RTL name take the mean activity of their clock net.
