@@ -3047,37 +3047,37 @@ A unit without a result line counts as failed.
    * - ``dfh_pmu``
      - ``pmu_resume``
      - 4,031
-     - 264 s
+     - 60 s
      - 0.7 GB
-     - 38 s
+     - 10 s
      - passed
    * - ``dfh_hdr``
      - ``inorder``
      - 18,254
-     - 169 s
+     - 92 s
      - 0.8 GB
-     - 31 s
+     - 18 s
      - passed
    * - ``dfh_lkp``
      - ``inorder``
      - 41,581
-     - 382 s
+     - 131 s
      - 1.1 GB
-     - 45 s
+     - 17 s
      - passed
    * - ``dfh_rx``
      - ``inorder``
      - 50,805 per port
-     - 919 s
+     - 369 s
      - 4.7 GB
-     - 94 s
+     - 28 s
      - passed
    * - ``dfh_csr``
      - ``csr``
      - 51,867
-     - 338 s
+     - 143 s
      - 1.3 GB
-     - 17 s
+     - 7 s
      - passed
    * - ``dfh_seq``
      - ``inorder``
@@ -3089,23 +3089,23 @@ A unit without a result line counts as failed.
    * - ``dfh_dma``
      - ``dma``
      - 118,309
-     - 752 s
+     - 346 s
      - 2.5 GB
-     - 94 s
+     - 31 s
      - passed
    * - ``dfh_buf``
      - ``gap_lossy_fixed``
      - 117,626
-     - 982 s
+     - 342 s
      - 2.5 GB
-     - 170 s
+     - 55 s
      - passed
    * - ``dfh_gap``
      - ``gap_lossy_fixed``
      - 114,951
-     - 894 s
+     - 460 s
      - 3.8 GB
-     - 125 s
+     - 41 s
      - passed
    * - ``dfh_rcv``
      - ``gap_lossy_fixed``
@@ -3123,36 +3123,38 @@ A unit without a result line counts as failed.
      - passed
 
 Build is the wall time of the Verilator build and Peak memory the largest
-resident size of one process in it. Every build shared a machine with a load
-average of 10 to 20 on eight cores. Run includes generating the test's case.
+resident size of one process in it. The builds of ``dfh_rcv`` and ``dfh_out``
+shared a machine with a load average of 10 to 20 on eight cores, and the
+others a load average of about 5 to 8 beside a layout. Run includes
+generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
 Every netlist came from the units folder of ``make synth``. The run that
 gives the whole-block timing of this build synthesized only ``dfh_seq`` and
 kept the netlists of the other units, because their elaborated RTL had not
-changed. ``dfh_seq`` was run on its new netlist after that run. The other
-units were run earlier on the same netlists, with ``dfh_top`` before the
-change that keeps the clock of ``dfh_buf`` open after a bank sleep, and were
-not run again.
+changed. Every unit but ``dfh_rcv`` and ``dfh_out`` was run after it, on the
+current ``dfh_top``. ``dfh_rcv`` and ``dfh_out`` were run earlier on the same
+netlists, with ``dfh_top`` before the change that keeps the clock of
+``dfh_buf`` open after a bank sleep, and were not run again.
 
 The Verilator front end, which is single-threaded, took 3,135 s of the
-3,454 s build of ``dfh_out``, 1,565 s of 2,238 s for ``dfh_rcv``, 189 s of
-256 s for ``dfh_seq``, 628 s of 919 s for ``dfh_rx``, 841 s of 982 s for
-``dfh_buf``, 355 s of 894 s for ``dfh_gap`` and 548 s of 752 s for
-``dfh_dma``. The rest is the C++ compile at ``-O0`` (297 s for ``dfh_out``,
-643 s for ``dfh_rcv`` and 521 s for ``dfh_gap``). Runs at ``-O0`` and under
-load are slower than at ``-O1`` (``gap_lossy_fixed`` took 125 s, 170 s and
-390 s on the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on
-an earlier ``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
+3,454 s build of ``dfh_out`` and 1,565 s of 2,238 s for ``dfh_rcv``, and
+between 189 s and 281 s of the builds of ``dfh_seq``, ``dfh_rx``, ``dfh_buf``,
+``dfh_dma`` and ``dfh_gap``. The rest is the C++ compile at ``-O0`` (297 s for
+``dfh_out``, 643 s for ``dfh_rcv`` and 264 s for ``dfh_gap``). Runs at ``-O0``
+are slower than at ``-O1`` (``gap_lossy_fixed`` took 41 s, 55 s and 390 s on
+the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, the last under a higher
+load, and 30 s on an earlier ``dfh_rcv`` netlist at ``-O1``). No build came
+near 8 GB.
 
 Each of these runs printed the same log as the RTL run of its test, line for
 line, with the same cycle counts and request times, apart from the folder
 named for the request capture. The request frames that the runs of
-``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. The log of
-the new ``dfh_seq`` run (17,303 cycles, 500 frames, 1,111 stream beats, no
-error) equals that of an RTL run of ``inorder`` on the same RTL in the same
-way. Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one
+``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. For the
+runs on the current ``dfh_top`` the RTL runs of ``inorder``,
+``gap_lossy_fixed``, ``pmu_resume``, ``csr`` and ``dma`` were made on the same
+RTL. Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one
 on the ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus
 inside the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
 ``dfh_dma`` netlist, and 359 in the ``dfh_seq`` netlist, on buses between its
