@@ -3110,9 +3110,9 @@ A unit without a result line counts as failed.
    * - ``dfh_rcv``
      - ``gap_lossy_fixed``
      - 152,702
-     - 2,238 s
+     - 465 s
      - 3.3 GB
-     - 390 s
+     - 48 s
      - passed
    * - ``dfh_out``
      - ``inorder``
@@ -3123,9 +3123,9 @@ A unit without a result line counts as failed.
      - passed
 
 Build is the wall time of the Verilator build and Peak memory the largest
-resident size of one process in it. The builds of ``dfh_rcv`` and ``dfh_out``
-shared a machine with a load average of 10 to 20 on eight cores, and the
-others a load average of about 5 to 8 beside a layout. Run includes
+resident size of one process in it. The build of ``dfh_out`` shared a machine
+with a load average of 10 to 20 on eight cores, and the others a load average
+of about 5 to 8 beside a layout. Run includes
 generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
@@ -3133,20 +3133,18 @@ eight times, once per port.
 Every netlist came from the units folder of ``make synth``. The run that
 gives the whole-block timing of this build synthesized only ``dfh_seq`` and
 kept the netlists of the other units, because their elaborated RTL had not
-changed. Every unit but ``dfh_rcv`` and ``dfh_out`` was run after it, on the
-current ``dfh_top``. ``dfh_rcv`` and ``dfh_out`` were run earlier on the same
-netlists, with ``dfh_top`` before the change that keeps the clock of
-``dfh_buf`` open after a bank sleep, and were not run again.
+changed. Every unit but ``dfh_out`` was run after it, on the current
+``dfh_top``. ``dfh_out`` was run earlier on the same netlist, with ``dfh_top``
+before the change that keeps the clock of ``dfh_buf`` open after a bank sleep.
 
 The Verilator front end, which is single-threaded, took 3,135 s of the
-3,454 s build of ``dfh_out`` and 1,565 s of 2,238 s for ``dfh_rcv``, and
-between 189 s and 281 s of the builds of ``dfh_seq``, ``dfh_rx``, ``dfh_buf``,
+3,454 s build of ``dfh_out``, 341 s of 465 s for ``dfh_rcv``, and between
+189 s and 281 s of the builds of ``dfh_seq``, ``dfh_rx``, ``dfh_buf``,
 ``dfh_dma`` and ``dfh_gap``. The rest is the C++ compile at ``-O0`` (297 s for
-``dfh_out``, 643 s for ``dfh_rcv`` and 264 s for ``dfh_gap``). Runs at ``-O0``
-are slower than at ``-O1`` (``gap_lossy_fixed`` took 41 s, 55 s and 390 s on
-the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, the last under a higher
-load, and 30 s on an earlier ``dfh_rcv`` netlist at ``-O1``). No build came
-near 8 GB.
+``dfh_out``, 115 s for ``dfh_rcv`` and 264 s for ``dfh_gap``). Runs at ``-O0``
+are slower than at ``-O1`` (``gap_lossy_fixed`` took 41 s, 55 s and 48 s on
+the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on an earlier
+``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
 
 Each of these runs printed the same log as the RTL run of its test, line for
 line, with the same cycle counts and request times, apart from the folder
