@@ -77,7 +77,7 @@ host DMA rings. One 384 MHz clock drives the whole block.
 
 ## Building and testing
 
-The tools are Verilator 5.052, Yosys 0.69 with read_slang, slang, SymbiYosys
+The tools are Verilator 5.052, Yosys 0.69 with read_slang, slang, eqy, SymbiYosys
 with yices and ABC, OpenROAD, Icarus Verilog, rumur, tshark, ccache, and
 Python 3 with scapy. `.ci/run` installs the packages that are missing and runs
 `make ci`, which runs the targets below side by side, each with its own log and
