@@ -2384,7 +2384,11 @@ structural hashing merges the logic that the two copies share, as the
 ``opt_merge`` step of the former script did. It models unknown values, so a
 flop without reset starts unknown in the original, and an unknown value of the
 original matches any value of the mutant. A partition that PDR does not decide
-within 60 s goes to PDR again without x modelling. There the two copies of a
+within 600 s goes to PDR again without x modelling. The limit is wall-clock
+time, because sby has no other. At 60 s the partitions ``head_r`` and
+``second_r`` of ``dfh_gap_cmd``, which take 34 s and 56 s on an idle machine,
+timed out in a two-core run of ``.ci/run``, and the fallback refused M041 and
+M143. There the two copies of a
 flop without reset start from values of their own, so such a partition can fail
 although it is equivalent. A partition that either step finds different is not
 tried again. eqy counts a partition that neither step proves as a failure, and
@@ -2472,7 +2476,7 @@ M123 swaps the arms that select ``source_last`` in ``dfh_out_rows``, a signal
 that only ``a_last_matches`` reads, under ```ifndef SYNTHESIS``. The module
 that the proof reads is therefore unchanged, and the former Yosys script
 proved it. eqy does not. PDR with x modelling did not decide the partition of
-``window_r``, the row store of 4,096 flops without reset, within 60 s, and PDR
+``window_r``, the row store of 4,096 flops without reset, within 60 s (the limit then), and PDR
 without x modelling failed it at the first step, because each copy starts from
 a value of its own. The proof ended with FAIL after 144 s of wall time and 134 s
 of processor time. The row is killed by that assertion. An equivalent survivor

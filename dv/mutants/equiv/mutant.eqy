@@ -14,7 +14,7 @@ join *
 [strategy pdr]
 use sby
 engine abc pdr
-timeout 60
+timeout 600
 
 # Without x modelling the two copies of a flop with no reset start from values of their own,
 # so its partition can fail here although it is equivalent.
