@@ -166,7 +166,9 @@ Every figure is from this build, with the make target that measured it.
   instances, with or without RAM macros, so `dfh_lkp` (46,260 cells), `dfh_rx`
   (57,492) and `dfh_dma_admit` (37,951) need more than the 14 GB a layout may
   take beside other jobs and must be laid out as sub-modules of fewer than
-  about 35,000 instances. `dfh_csr`, and the sub-modules of `dfh_seq`
+  about 35,000 instances. The first attempt at `dfh_lkp` (`make pnr
+  UNIT=lkp`) stopped in global routing with congestion, 1,727 overflowed
+  edges, most of them on M6. `dfh_csr`, and the sub-modules of `dfh_seq`
   (`dfh_seq_loop`), `dfh_gap`, `dfh_out` and `dfh_rcv` that hold their worst
   paths, were not laid out. The earlier failures of `dfh_hdr` were runs
   stopped while the router still converged (`doc/architecture.rst`). Why
