@@ -1510,8 +1510,10 @@ of its largest step. A unit above about 60,000 cells is laid out as the
 sub-module that holds its worst setup path. ``dfh_pmu`` and ``dfh_hdr`` pass
 on this build: every net routed, no DRC violation, and positive setup slack at
 the slow corner and hold slack at the fast corner with the extracted
-parasitics. ``dfh_lkp``, ``dfh_csr``, ``dfh_rx`` and ``dfh_dma_admit`` have
-no layout figures on this build. At about 0.4 MB of router memory per placed
+parasitics. The first attempt at ``dfh_lkp`` stopped in global routing with
+congestion (1,727 overflowed edges, 1,278 of them on M6, 12 minutes at
+1.7 GB). ``dfh_csr``, ``dfh_rx`` and ``dfh_dma_admit`` have no layout figures
+on this build. At about 0.4 MB of router memory per placed
 instance, ``dfh_lkp`` (46,260 cells after synthesis in the flow), ``dfh_rx``
 (57,492 cells) and ``dfh_dma_admit`` (37,951 cells) are expected to need more
 than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
@@ -1544,6 +1546,14 @@ than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
      - 26,104 and 2 macros
      - 11.3 GB, 29.9 min
      - ``make pnr UNIT=hdr``
+   * - ``dfh_lkp``, first attempt
+     - global routing, congested
+     - not timed
+     - not timed
+     - not routed
+     - 46,260
+     - 1.7 GB, 12.1 min in global routing
+     - ``make pnr UNIT=lkp``
    * - ``dfh_buf_alloc``, earlier run at three threads
      - routed, passes
      - +681.1 (WC)
