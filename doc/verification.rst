@@ -3154,7 +3154,13 @@ about 1,150 s, the mutant schema builds about 1,070 s and the runs of the
 took about 390 s in an earlier run of the table.
 
 That run predates rows M191 to M205 and the move of the equivalence proofs to
-eqy, and ``.ci/run`` was not repeated after them. The 15 rows add one run
+eqy. On this build ``.ci/run`` passed in a fresh clone with ``HOME`` empty on
+all eight cores of the machine, beside a layout at six threads, in 16 min 21 s
+of wall time (``test`` 498 s, ``mutants`` 978 s, ``elab`` 307 s, ``formal``
+263 s, ``lint`` 158 s, ``coverage`` 3 s), with the 108 top-level tests, the
+eleven unit testbenches and the mutant counts of this build. A two-core run of
+this build was stopped in ``mutants`` after the eqy proofs of M041 and M143
+failed there on the former 60 s partition limit, and it was not repeated. The 15 rows add one run
 each to five schemata that are built anyway. ``make mutants`` tries the proof
 on every row that survives its test, so the proofs of M041, M143 and M180 now
 take about 600 s of processor time in place of about 11 s.

@@ -155,7 +155,7 @@ Every figure is from this build, with the make target that measured it.
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI in a fresh clone on two cores (`taskset -c 0,1`) | aims at half an hour | 55 min 23 s, 6,504 s of processor time, every target passed (`test` 3,614 s, `mutants` 2,097 s, `formal` 369 s, `elab` 356 s, `lint` 56 s, `coverage` 6 s) | `make ci` in `.ci/run` |
+| CI in a fresh clone | finishes well inside 120 minutes on two cores, aims at half an hour | on eight cores beside a layout: 16 min 21 s, every target passed (`test` 498 s, `mutants` 978 s, `formal` 263 s, `elab` 307 s, `lint` 158 s, `coverage` 3 s of wall time). Not measured on two cores on this build (the previous build took 55 min 23 s there) | `.ci/run` |
 
 ## Known issues
 
@@ -262,6 +262,8 @@ Every figure is from this build, with the make target that measured it.
   trimmed message adds a cycle.
 - The port FIFO's packet-queue-full drop cannot happen, because the 256 rows
   run out before the 256 queue entries. The check is kept and asserted.
-- `.ci/run` takes 55 min on two cores against the half hour CI aims at, mostly
-  in the instrumented top-level runs (about 1,500 s), the instrumented unit
-  builds (1,150 s) and the mutant schema builds (1,070 s).
+- `.ci/run` was not timed on two cores on this build. The previous build
+  took 55 min there against the half hour CI aims at, mostly in the
+  instrumented top-level runs, the instrumented unit builds and the mutant
+  schema builds, and the three eqy proofs now add about 600 s of processor
+  time.
