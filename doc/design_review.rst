@@ -23,7 +23,7 @@ First review
      - Eight single-line ports at minimum size with every packet held overflow the port FIFOs, because one-port even/odd banks move one held packet per two cycles.
      - High
      - Each bank is a 1R1W RAM with four rows per cell, one beat in and one out per cycle.
-     - ``make test-buf`` rate case (one beat in and one out per cycle with eight ports of one-row packets) and the top-level test ``gap_line_rate``.
+     - ``make test-buf`` rate case (one beat in and one out per cycle with eight ports of one-row packets) and the top-level test ``gap_line_rate``, in which seven of every eight packets on all eight ports, at the spacing of minimum frames, pass through the buffer for 52 us with no drop. Holding every packet for 50 us would need about 14,900 of the 8,192 cells, so each block of eight is held for seven packet slots instead.
    * - DR-2
      - An append in the cycle the release engine pops the last element is stranded.
      - High
@@ -33,7 +33,7 @@ First review
      - The release engine emits a cell whose payload has not yet been copied from a backed-up port FIFO.
      - High
      - Written bit on each first cell; a channel is eligible only when its head is written or is a marker.
-     - ``make test-buf`` (assertion ``a_deq_written`` in ``dfh_buf``) and the top-level test ``gap_backlog_fill``.
+     - ``make test-buf`` (assertion ``a_deq_written`` in ``dfh_buf``), ``make test-gap`` case ``test_waiting_channel`` (a channel whose head is not yet written releases nothing while another releases 40 elements) and the top-level test ``gap_backlog_fill``.
    * - DR-4
      - A low-class channel's popped element waiting behind its own direct deliveries blocks a high-class channel's release.
      - High
@@ -43,7 +43,7 @@ First review
      - A line-rate channel never returns to direct delivery after one reorder.
      - High
      - The release queue is empty when append and pop counts are equal.
-     - ``make model`` (channel pipeline model) and the top-level test ``gap_return_direct``.
+     - The top-level test ``gap_return_direct``, which requires the ``HELD`` count of each port to stay unchanged from 1,000 cycles after the reorder to the end of the run. The channel pipeline model of ``make model`` takes the same empty test but does not check that direct delivery resumes.
    * - DR-6
      - A channel at its quota can never close its first gap, because the filling reply must be held.
      - High
@@ -53,7 +53,7 @@ First review
      - A lost range or session start behind a non-empty release queue has no element to carry it.
      - High
      - A pool of 64 control elements; with none free, the packet is dropped and H kept.
-     - ``make model`` (channel pipeline model), ``make test-seq`` case ``test_gap_limits`` (no control element) and the top-level test ``gap_pool_empty``.
+     - ``make model`` (channel pipeline model), ``make test-seq`` case ``test_gap_limits`` (no control element) and the top-level tests ``gap_pool_empty``, ``gap_control_empty`` (64 control elements taken, the next six channels drop their packet and a later marker covers it) and ``gap_control_reveal``.
    * - DR-8
      - Old-session copies on the lagging line restart the channel again, and a new session started at its first seen packet loses its first sequences without a marker.
      - High
@@ -68,12 +68,12 @@ First review
      - Lazily cancelled timers hold gap records until their bound and empty the pool.
      - High
      - One wheel entry per record, doubly linked slot lists, immediate return of a closed gap's record.
-     - ``make formal`` proofs ``rcv_wheel_lists`` and ``rcv_wheel``, ``make test-rcv`` case ``cancel`` (closed gaps never expire) and the top-level test ``gap_sustained``, which reads ``GAP_STATUS``.
+     - ``make formal`` proofs ``rcv_wheel_lists`` and ``rcv_wheel``, ``make test-rcv`` case ``cancel`` (closed gaps never expire) and the top-level test ``gap_sustained``. It opens 1,290 gaps with a bound of 1 s, which would empty the pool of 256 if records waited for their bound, and requires that no sequence is lost. Run alone on this build (``make -f dv/top/top.mk test-top``), it never saw fewer than 252 free records in ``GAP_STATUS``.
    * - DR-11
      - The single-cycle sequencing decision with 64-bit arithmetic does not fit 2.604 ns.
      - High
      - Arithmetic one stage earlier, also against the same-channel packet one cycle ahead; the decision only selects.
-     - ``make model`` (channel pipeline model, rule ``FORWARD``) and ``make test-seq`` cases ``test_copies`` and ``test_gap_forwarding`` at full rate. ``make synth-seq`` still gives -30.3 ps on the decision loop before placement at the slow corner, so the timing is not met and is listed in the README's known issues.
+     - ``make model`` (channel pipeline model, rule ``FORWARD``) and ``make test-seq`` cases ``test_copies`` and ``test_gap_forwarding`` at full rate. Before placement at the slow corner, ``make synth-seq`` gives +142.7 ps on the decision loop and +21.8 ps for the unit, and ``make synth`` gives +142.7 ps for ``dfh_seq`` in place.
    * - DR-12
      - Channels sharing a retransmission server cannot tell their replies apart, and a one-slot cuckoo table fills to only about half.
      - High
