@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified at the top level by a C++ testbench around the
+The block is tested at the top level by a C++ testbench around the
 Verilator model of ``dfh_top``. Every test replays pcap files of market-data
 feeds into the eight MAC ports, collects what leaves on the message stream and
 in host memory, and compares it with a transaction-level reference model. The
@@ -373,9 +373,9 @@ decode each with valid IPv4 and UDP checksums and lengths.
 
 Every gap that the model opens must have left the block, filled or as a lost
 range, within its bound plus 20 us (``param bound_slack_us``), checked during
-the run and at the end. The gap and recovery tests read ``CAPABILITY`` every
-2,000 cycles and print the lowest count of free gap records, and a test with
-``param pool_floor`` fails when fewer are free. A scenario that
+the run and at the end. The gap and recovery tests print the fewest free gap
+records that the polls of ``GAP_STATUS`` saw, and a test with
+``param pool_floor`` fails when fewer are free. No test sets it. A scenario that
 programs a quota, line wait, gap bound, recovery mode or recovery session
 fails at once on a block whose ``CAPABILITY`` reports no gap records, no
 reorder buffer or, for recovery, no recovery engine.
@@ -786,7 +786,7 @@ Tests
    * - cx_snapshot_recheck
      - Gap [1, 2) past its line wait, snapshot begins with L = 3, packet 1 fills the gap, packet 5 marks [3, 5) lost at once, then the end flag.
      - check again at the end flag
-     - R2-2, gap recovery model
+     - R2-2, channel pipeline model
    * - cx_expiry_tag
      - A restart swept across the expiry of an old-session gap, with a new-session gap filled by B.
      - stale expiry ignored
@@ -1078,57 +1078,8 @@ Tests
 Review findings
 ~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Finding
-     - Tests
-   * - DR-1
-     - gap_line_rate
-   * - DR-2
-     - gap_last_pop
-   * - DR-3
-     - gap_backlog_fill
-   * - DR-4
-     - gap_class_block
-   * - DR-5
-     - gap_return_direct
-   * - DR-6
-     - gap_quota_reply
-   * - DR-7
-     - gap_pool_empty
-   * - DR-8
-     - session, gap_session
-   * - DR-9
-     - gap_snapshot_bounds, gap_snapshot_straddle
-   * - DR-10
-     - gap_sustained
-   * - DR-11
-     - none, a timing run (``make synth-seq``)
-   * - DR-12
-     - gap_shared_session
-   * - R2-1
-     - gap_anchor_reuse, cx_anchor_pool
-   * - R2-2
-     - gap_snapshot_end, cx_snapshot_recheck
-   * - R2-3
-     - gap_marker_pop, cx_new_marker
-   * - R2-4
-     - ring_full, ring_hold_stream
-   * - R2-5
-     - gap_wide_behind
-   * - R2-6
-     - session_review
-   * - R3-1
-     - gap_return_direct, gap_direct_leave
-   * - R3-2
-     - gap_swap_rate, gap_fill_pair
-   * - R3-3
-     - gap_pool_deadline, gap_pool_cascade, gap_pairwise, gap_record_reuse
-   * - R3-4
-     - gap_direct_leave
-   * - R3-5
-     - gap_class_change, gap_split_packet, gap_split_expiry
+The unit cases, proofs, runs and top-level tests that cover each review
+finding are listed in the review table (``doc/design_review.rst``).
 
 Measured results
 ----------------
