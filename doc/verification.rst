@@ -2078,9 +2078,12 @@ and does not fail the check.
 Results
 ^^^^^^^
 
-The figures below come from ``make coverage`` after ``make -j4 test`` of this
-RTL. All 104 top-level tests and the eleven unit testbenches passed on seed 1,
-and the check passed.
+The figures below come from ``make coverage`` after ``make -j4 test``, run
+before ``seq_burst``, ``seq_boundary``, ``seq_counters`` and
+``reset_state_gaps`` joined the suite and before a parameter check was added
+to ``dfh_seq_write``. Its 104 top-level tests and the eleven unit testbenches
+passed on seed 1, and the check passed. ``make ci`` on this build, with all 108
+top-level tests, passed the same check, but its figures are not given here.
 
 .. list-table::
    :header-rows: 1
@@ -3072,7 +3075,7 @@ machine.
      - Contents
      - Processor time
    * - ``test``
-     - The eleven unit testbenches with seed 1, each built once, and the 104
+     - The eleven unit testbenches with seed 1, each built once, and the
        top-level tests from one build, all with coverage instrumentation
      - 3,614 s
    * - ``elab``
@@ -3088,7 +3091,7 @@ machine.
      - Lines, branches and cover points of the ``test`` runs
      - 6 s
    * - ``mutants``
-     - The whole mutant table, 165 live rows in eleven schema builds
+     - The whole mutant table in eleven schema builds
      - 2,097 s
 
 The processor times are the result lines of one run of ``taskset -c 0,1 bash
