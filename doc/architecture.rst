@@ -1040,7 +1040,8 @@ clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
-cells now in ``make synth``).
+cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
+last change of its timer-wheel walk (152,702 cells now in ``make synth``).
 
 No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
 L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
