@@ -154,7 +154,7 @@ Third review
      - A direct arrival, a release arrival and a leave can update the counts of three channels in one cycle. With the counts in a RAM, the read for a leave is issued before the write of a same-channel direct arrival, the leave clears direct-busy, a popped element overtakes the direct delivery, and the delivery is dropped below the next sequence.
      - High
      - ``dfh_out`` keeps its per-channel counts in flops.
-     - ``make test-out`` (a direct arrival followed one cycle later by a leave of the same channel while a popped element of the channel waits, counted and required by the testbench) and the top-level tests ``inorder``, ``gap_last_pop``, ``gap_return_direct`` and ``gap_direct_leave``.
+     - ``make test-out`` (a direct arrival followed one cycle later by a leave of the same channel while a popped element of the channel waits, counted and required by the testbench) and the top-level tests ``gap_last_pop``, ``gap_return_direct`` and ``gap_direct_leave``, in which direct deliveries meet popped elements of their own channel.
    * - R3-5
      - One command step reads two segments, a split writes two records and a close re-reads the segment it has just written.
      - Medium
