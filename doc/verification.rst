@@ -732,8 +732,10 @@ Tests
      - replies reach their own channel
      - DR-12
    * - gap_sustained
-     - 32 A/B channels, 2 % loss on A filled by B, a 1 s bound.
-     - gap pool never empty
+     - 32 A/B channels, 2 % loss on A filled by B, a 1 s bound. No sequence
+       may be lost, and a gap that found the pool empty on a channel with no
+       other gap open would be marked lost at once.
+     - gap fills by B, fewest free records
      - DR-10
    * - gap_snapshot_bounds
      - A stale snapshot (L below E) and one whose L lies above H.
