@@ -150,6 +150,8 @@ Every figure is from this build, with the make target that measured it.
 | Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both. These figures are from the suite of 104 top-level tests. With all 108, `make ci` passed the check but its figures were not recorded | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
+| Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
+| Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
 | Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
