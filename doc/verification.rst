@@ -1505,6 +1505,13 @@ Not yet tested
 * The order search keeps the counters of merged orders as offsets per
   channel, so a counter combination across two channels that no single order
   gives would pass.
+* The global watermark is reached only in the ``dfh_seq`` testbench
+  (``test_gap_limits``). No top-level test writes ``WATERMARK`` or is made to
+  reach the 7,936 cells of its reset value.
+* No test measures the latency of an in-order channel while another channel
+  recovers beside it. The latency tests run one uncontended channel.
+* No assertion or check compares a channel's held cells with its quota. A hold
+  beyond the quota is found only where it changes a record against the model.
 
 Formal proofs and coverage
 --------------------------
