@@ -3,9 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was worked through as a concrete
-case, and the plan was changed. The test column names the test or run that
-covers the finding in this repository. A named test that does not pass on
-this build is listed in ``dv/known_failures.txt`` with its reason.
+case, and the plan was changed. The last column names the unit cases, proofs,
+model runs and top-level tests that cover the finding. All of them passed on
+this build in ``make test`` and ``make formal``, and ``make model`` found no
+error in either model. A named test that fails is listed in
+``dv/known_failures.txt`` with its reason, and none is listed now.
 
 First review
 ------------
