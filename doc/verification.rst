@@ -1086,7 +1086,8 @@ finding are listed in the review table (``doc/design_review.rst``).
 Measured results
 ----------------
 
-The measurements are printed by the tests as lines starting with ``measure``.
+The figures below come from the top-level tests of ``make test``, which print
+them as lines starting with ``measure``.
 
 .. list-table::
    :header-rows: 1
