@@ -1572,5 +1572,5 @@ register in one cycle. Each unit that owns a table clears it afterwards in an
 initialization walk, and ``dfh_csr`` combines the units' done signals into
 ``STATUS`` bit 0. The walks run side by side. The longest is the fill of the
 free lists of ``dfh_buf_alloc`` (1,024 cells per bank), which takes 1,025
-cycles, so bit 0 rises well inside the 8,200 cycles of the specification. Until then ``dfh_rx`` discards frames and
-``dfh_csr`` holds off table accesses.
+cycles, so bit 0 rises well inside the 8,200 cycles of the specification. Until
+then ``dfh_rx`` discards frames and ``dfh_csr`` holds off table accesses.
