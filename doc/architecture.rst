@@ -1040,7 +1040,8 @@ clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
-cells now in ``make synth``).
+cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
+last change of its timer-wheel walk (152,702 cells now in ``make synth``).
 
 No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
 L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
@@ -1568,6 +1569,8 @@ Reset
 
 The block has one clock domain and one reset. Reset clears every control
 register in one cycle. Each unit that owns a table clears it afterwards in an
-initialization walk of at most 512 cycles, and ``dfh_csr`` combines the units'
-done signals into ``STATUS`` bit 0. Until then ``dfh_rx`` discards frames and
-``dfh_csr`` holds off table accesses.
+initialization walk, and ``dfh_csr`` combines the units' done signals into
+``STATUS`` bit 0. The walks run side by side. The longest is the fill of the
+free lists of ``dfh_buf_alloc`` (1,024 cells per bank), which takes 1,025
+cycles, so bit 0 rises well inside the 8,200 cycles of the specification. Until
+then ``dfh_rx`` discards frames and ``dfh_csr`` holds off table accesses.

@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified at the top level by a C++ testbench around the
+The block is tested at the top level by a C++ testbench around the
 Verilator model of ``dfh_top``. Every test replays pcap files of market-data
 feeds into the eight MAC ports, collects what leaves on the message stream and
 in host memory, and compares it with a transaction-level reference model. The
@@ -373,9 +373,9 @@ decode each with valid IPv4 and UDP checksums and lengths.
 
 Every gap that the model opens must have left the block, filled or as a lost
 range, within its bound plus 20 us (``param bound_slack_us``), checked during
-the run and at the end. The gap and recovery tests read ``CAPABILITY`` every
-2,000 cycles and print the lowest count of free gap records, and a test with
-``param pool_floor`` fails when fewer are free. A scenario that
+the run and at the end. The gap and recovery tests print the fewest free gap
+records that the polls of ``GAP_STATUS`` saw, and a test with
+``param pool_floor`` fails when fewer are free. No test sets it. A scenario that
 programs a quota, line wait, gap bound, recovery mode or recovery session
 fails at once on a block whose ``CAPABILITY`` reports no gap records, no
 reorder buffer or, for recovery, no recovery engine.
@@ -732,8 +732,10 @@ Tests
      - replies reach their own channel
      - DR-12
    * - gap_sustained
-     - 32 A/B channels, 2 % loss on A filled by B, a 1 s bound.
-     - gap pool never empty
+     - 32 A/B channels, 2 % loss on A filled by B, a 1 s bound. No sequence
+       may be lost, and a gap that found the pool empty on a channel with no
+       other gap open would be marked lost at once.
+     - gap fills by B, fewest free records
      - DR-10
    * - gap_snapshot_bounds
      - A stale snapshot (L below E) and one whose L lies above H.
@@ -786,7 +788,7 @@ Tests
    * - cx_snapshot_recheck
      - Gap [1, 2) past its line wait, snapshot begins with L = 3, packet 1 fills the gap, packet 5 marks [3, 5) lost at once, then the end flag.
      - check again at the end flag
-     - R2-2, gap recovery model
+     - R2-2, channel pipeline model
    * - cx_expiry_tag
      - A restart swept across the expiry of an old-session gap, with a new-session gap filled by B.
      - stale expiry ignored
@@ -1078,62 +1080,14 @@ Tests
 Review findings
 ~~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Finding
-     - Tests
-   * - DR-1
-     - gap_line_rate
-   * - DR-2
-     - gap_last_pop
-   * - DR-3
-     - gap_backlog_fill
-   * - DR-4
-     - gap_class_block
-   * - DR-5
-     - gap_return_direct
-   * - DR-6
-     - gap_quota_reply
-   * - DR-7
-     - gap_pool_empty
-   * - DR-8
-     - session, gap_session
-   * - DR-9
-     - gap_snapshot_bounds, gap_snapshot_straddle
-   * - DR-10
-     - gap_sustained
-   * - DR-11
-     - none, a timing run (``make synth-seq``)
-   * - DR-12
-     - gap_shared_session
-   * - R2-1
-     - gap_anchor_reuse, cx_anchor_pool
-   * - R2-2
-     - gap_snapshot_end, cx_snapshot_recheck
-   * - R2-3
-     - gap_marker_pop, cx_new_marker
-   * - R2-4
-     - ring_full, ring_hold_stream
-   * - R2-5
-     - gap_wide_behind
-   * - R2-6
-     - session_review
-   * - R3-1
-     - gap_return_direct, gap_direct_leave
-   * - R3-2
-     - gap_swap_rate, gap_fill_pair
-   * - R3-3
-     - gap_pool_deadline, gap_pool_cascade, gap_pairwise, gap_record_reuse
-   * - R3-4
-     - gap_direct_leave
-   * - R3-5
-     - gap_class_change, gap_split_packet, gap_split_expiry
+The unit cases, proofs, runs and top-level tests that cover each review
+finding are listed in the review table (``doc/design_review.rst``).
 
 Measured results
 ----------------
 
-The measurements are printed by the tests as lines starting with ``measure``.
+The figures below come from the top-level tests of ``make test``, which print
+them as lines starting with ``measure``.
 
 .. list-table::
    :header-rows: 1
@@ -1552,6 +1506,13 @@ Not yet tested
 * The order search keeps the counters of merged orders as offsets per
   channel, so a counter combination across two channels that no single order
   gives would pass.
+* The global watermark is reached only in the ``dfh_seq`` testbench
+  (``test_gap_limits``). No top-level test writes ``WATERMARK`` or is made to
+  reach the 7,936 cells of its reset value.
+* No test measures the latency of an in-order channel while another channel
+  recovers beside it. The latency tests run one uncontended channel.
+* No assertion or check compares a channel's held cells with its quota. A hold
+  beyond the quota is found only where it changes a record against the model.
 
 Formal proofs and coverage
 --------------------------
@@ -2127,9 +2088,12 @@ and does not fail the check.
 Results
 ^^^^^^^
 
-The figures below come from ``make coverage`` after ``make -j4 test`` of this
-RTL. All 104 top-level tests and the eleven unit testbenches passed on seed 1,
-and the check passed.
+The figures below come from ``make coverage`` after ``make -j4 test``, run
+before ``seq_burst``, ``seq_boundary``, ``seq_counters`` and
+``reset_state_gaps`` joined the suite and before a parameter check was added
+to ``dfh_seq_write``. Its 104 top-level tests and the eleven unit testbenches
+passed on seed 1, and the check passed. ``make ci`` on this build, with all 108
+top-level tests, passed the same check, but its figures are not given here.
 
 .. list-table::
    :header-rows: 1
@@ -3121,7 +3085,7 @@ machine.
      - Contents
      - Processor time
    * - ``test``
-     - The eleven unit testbenches with seed 1, each built once, and the 104
+     - The eleven unit testbenches with seed 1, each built once, and the
        top-level tests from one build, all with coverage instrumentation
      - 3,614 s
    * - ``elab``
@@ -3137,7 +3101,7 @@ machine.
      - Lines, branches and cover points of the ``test`` runs
      - 6 s
    * - ``mutants``
-     - The whole mutant table, 165 live rows in eleven schema builds
+     - The whole mutant table in eleven schema builds
      - 2,097 s
 
 The processor times are the result lines of one run of ``taskset -c 0,1 bash
