@@ -14,3 +14,5 @@ rtl/seq/dfh_seq_prep.sv
 rtl/seq/dfh_seq_write.sv
 rtl/seq/dfh_seq.sv
 dv/seq/tb_dfh_seq.sv
+dv/formal/dfh_seq_quota_props.sv
+dv/formal/seq_quota_bind.sv

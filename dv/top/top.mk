@@ -24,7 +24,8 @@ HARNESS_SOURCES = $(abspath dv/top/harness.cpp dv/top/model.cpp)
 HARNESS_HEADERS = dv/top/model.h dv/top/pcap.h
 TOP_LIST ?= rtl/dfh_top.f
 RTL_SOURCES = $(shell cat $(TOP_LIST))
-# properties proved by make formal, bound into the design so that every test checks them too
+# property modules, bound into the design so that every test checks them. make formal proves those
+# that a .sby file names.
 PROPERTY_SOURCES = $(wildcard dv/formal/dfh_*_props.sv) $(wildcard dv/formal/*_bind.sv)
 
 # with COVERAGE=1 a bound module writes the counts of each test to its own file in COVERAGE_DIR
