@@ -17,6 +17,7 @@
 #define DFH_CLASS_SHARE       0x0001Cu
 #define DFH_WATERMARK         0x00020u
 #define DFH_HALTED_CHANNEL    0x00024u
+#define DFH_GAP_STATUS        0x00028u
 #define DFH_LKP_KEY_SRC       0x00040u
 #define DFH_LKP_KEY_DST       0x00044u
 #define DFH_LKP_KEY_PORT      0x00048u
@@ -75,6 +76,12 @@
 #define DFH_HALTED_CHANNEL_CHANNEL_MASK  0x000001FFu
 #define DFH_HALTED_CHANNEL_VALID_SHIFT   31
 #define DFH_HALTED_CHANNEL_VALID_MASK    0x80000000u
+
+/* GAP_STATUS, the fewest free records since the last read of this register */
+#define DFH_GAP_STATUS_FREE_SHIFT   0
+#define DFH_GAP_STATUS_FREE_MASK    0x000001FFu
+#define DFH_GAP_STATUS_FEWEST_SHIFT 16
+#define DFH_GAP_STATUS_FEWEST_MASK  0x01FF0000u
 
 /* LKP_KEY_PORT */
 #define DFH_LKP_KEY_PORT_UDP_SHIFT     0
