@@ -50,7 +50,7 @@ First review
      - A channel at its quota can never close its first gap, because the filling reply must be held.
      - High
      - A packet at the frontier is delivered directly whenever the release queue is empty.
-     - ``make test-seq`` case ``test_gap_limits`` (quota reached) and the top-level test ``gap_quota_reply``.
+     - ``make test-seq`` case ``test_gap_limits`` (quota reached) and the top-level test ``gap_quota_reply``. The assertion ``a_quota_held`` (``dfh_seq_quota_props``, simulation only) is bound to ``dfh_seq`` in both and fails when a reservation takes a channel past its quota.
    * - DR-7
      - A lost range or session start behind a non-empty release queue has no element to carry it.
      - High

@@ -1511,8 +1511,6 @@ Not yet tested
   reach the 7,936 cells of its reset value.
 * No test measures the latency of an in-order channel while another channel
   recovers beside it. The latency tests run one uncontended channel.
-* No assertion or check compares a channel's held cells with its quota. A hold
-  beyond the quota is found only where it changes a record against the model.
 
 Formal proofs and coverage
 --------------------------
@@ -1521,13 +1519,14 @@ Formal proofs
 ~~~~~~~~~~~~~
 
 ``make formal`` runs one SymbiYosys proof for each property group in
-``dv/formal``. A group has a wrapper, which drives the block's inputs freely,
-starts it in reset and assumes what its users guarantee, and a bind file,
-which attaches the properties to every instance of the block. Each property
-is a clocked assertion of one expression, disabled during reset, so Yosys
-proves it and Verilator checks the same assertion in simulation. The design
-is read with ``read_slang`` and ``SYNTHESIS`` defined, which leaves the RTL's
-own assertions to Verilator.
+``dv/formal`` except the quota check of ``dfh_seq`` (below). A group has a
+wrapper, which drives the block's inputs freely, starts it in reset and
+assumes what its users guarantee, and a bind file, which attaches the
+properties to every instance of the block. Each property is a clocked
+assertion of one expression, disabled during reset, so Yosys proves it and
+Verilator checks the same assertion in simulation. The design is read with
+``read_slang`` and ``SYNTHESIS`` defined, which leaves the RTL's own
+assertions to Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1802,8 +1801,37 @@ testbenches of ``dfh_rx``, ``dfh_lkp``, ``dfh_gap``, ``dfh_out``, ``dfh_dma``,
 ``dfh_buf`` and ``dfh_rcv`` (through their ``tb.f``), so every test and the
 coverage run also check them in Verilator.
 
+``dfh_seq_quota_props`` is bound to ``dfh_seq`` in the top-level testbench and
+in the ``dfh_seq`` unit testbench, and is checked in simulation only. Its
+assertion ``a_quota_held`` requires that every cell taken for a held packet
+leaves the channel at or below the ``quota_cells`` that the deciding packet
+carries. The checker counts the reserved cells of each channel itself, from
+the payload length of each held packet, and subtracts the freed count that
+``dfh_gap`` returned on the last read of the channel. That count can trail the
+true one but never lead it (``a_freed_copy`` in ``dfh_gap``), and the held
+figure can therefore only be too high. Held cells grow only at a reservation,
+which makes the check cover every cycle in which the quota stays unchanged.
+
+Two faults were applied to copies of ``dfh_seq`` and run with ``make test-seq
+SEEDS="1 2 3"``. Both let a channel hold more than its quota, and
+``a_quota_held`` failed first in every seed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Fault
+   * - ``dfh_seq_view.sv``
+     - The base quota figure is used behind a held packet of the same channel one stage ahead.
+   * - ``dfh_seq_result.sv``
+     - The reserved count of the channel is not raised by a hold.
+
 These were not proved:
 
+* The quota bound of ``dfh_seq_quota_props``. ``dfh_seq`` keeps its 512
+  channels in a state RAM that its initialization walk clears over 512
+  cycles, and the channel count is a package constant, so a proof needs a
+  reduced-size ``dfh_seq``.
 * The command side of the release queues (``dfh_gap_cmd``), whose tails and
   segments the ``gap_rel_queue`` wrapper replaces.
 * That a cell is never on a free list and held at once. The free lists of
