@@ -1511,6 +1511,11 @@ Not yet tested
   reach the 7,936 cells of its reset value.
 * No test measures the latency of an in-order channel while another channel
   recovers beside it. The latency tests run one uncontended channel.
+* The quota tests at the top level do not hold two packets of one channel in
+  consecutive pipeline slots at the edge of its quota. The
+  ``dfh_seq_view.sv`` fault of the quota check (under Formal proofs) is found
+  by ``make test-seq`` and passed ``gap_quota_reply``, ``gap_hb_quota`` and
+  ``gap_sustained``. The other top-level tests were not run on it.
 
 Formal proofs and coverage
 --------------------------
@@ -1812,19 +1817,26 @@ true one but never lead it (``a_freed_copy`` in ``dfh_gap``), and the held
 figure can therefore only be too high. Held cells grow only at a reservation,
 which makes the check cover every cycle in which the quota stays unchanged.
 
-Two faults were applied to copies of ``dfh_seq`` and run with ``make test-seq
-SEEDS="1 2 3"``. Both let a channel hold more than its quota, and
-``a_quota_held`` failed first in every seed:
+Two faults were applied to copies of ``dfh_seq``. Both let a channel hold
+more than its quota. The unit runs are ``make test-seq SEEDS="1 2 3"`` and the
+top-level runs ``make -f dv/top/top.mk test-top COVERAGE=0`` with the tests
+named.
 
 .. list-table::
    :header-rows: 1
 
    * - File
      - Fault
+     - Unit testbench
+     - Top level
    * - ``dfh_seq_view.sv``
      - The base quota figure is used behind a held packet of the same channel one stage ahead.
+     - ``a_quota_held`` failed first in every seed.
+     - ``gap_quota_reply``, ``gap_hb_quota`` and ``gap_sustained`` passed.
    * - ``dfh_seq_result.sv``
      - The reserved count of the channel is not raised by a hold.
+     - ``a_quota_held`` failed first in every seed.
+     - ``gap_quota_reply`` and ``gap_hb_quota`` failed on ``a_quota_held``.
 
 These were not proved:
 
