@@ -200,8 +200,13 @@ Every figure is from this build, with the make target that measured it.
   was not analysed.
 - The Verilator netlist runs take the sequential cells of `dv/gls/asap7_seq.v`,
   because Verilator gets the platform's cells wrong on gated clocks.
-- The netlist runs of `dfh_lkp` and `dfh_gap` leave out the properties bound
-  into those units, because the netlist lacks their internal signals.
+- The netlist runs of `dfh_lkp`, `dfh_gap` and `dfh_seq` leave out the
+  properties bound into those units, because the netlist lacks their internal
+  signals.
+- The channel quota is checked in simulation only (`a_quota_held`). The
+  top-level tests `gap_quota_reply`, `gap_hb_quota` and `gap_sustained` never
+  hold two packets of one channel in consecutive pipeline slots at the edge of
+  its quota, which `make test-seq` does.
 - `make gls-replay` was not run on this build.
 - M107 is waived, because the runner proves a row only against its own module.
   `make mutants-m107` proves it equivalent over the whole of `dfh_seq`.
