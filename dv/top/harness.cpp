@@ -530,7 +530,8 @@ class Bench {
   uint64_t init_zero_cycle_ = 0;
   bool init_zero_seen_ = false;
   uint64_t init_done_cycle_ = ~0ull;
-  std::vector<std::pair<uint64_t, uint64_t>> latency_;
+  std::vector<std::tuple<int, uint64_t, uint64_t>> latency_;
+  std::vector<std::pair<uint64_t, uint64_t>> beside_out_;
   std::map<int, std::deque<std::pair<uint64_t, uint64_t>>> ingress_cycles_;
   uint32_t gap_records_ = 0;
   std::map<std::pair<int, int>, uint64_t> counter_seen_;
@@ -620,6 +621,8 @@ class Bench {
   void check_gaps_bounds(int channel, const uint64_t* values);
   void csr_checks();
   void latency_check();
+  void latency_beside(const std::map<std::pair<int, uint64_t>, uint64_t>& samples);
+  void state_check(int channel);
   void counters_live(int first, int second);
   void share_check();
   void on_request(const std::vector<uint8_t>& frame, unsigned dest);
@@ -1230,7 +1233,9 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
   }
   long latency_channel = scenario_.param_int("latency_channel", -1);
   if (record.channel == latency_channel && record.type == REC_MESSAGE)
-    latency_.push_back({record.timestamp, cycle});
+    latency_.push_back({record.line_port >> 2, record.timestamp, cycle});
+  if (record.channel == scenario_.param_int("latency_beside", -1) && record.type == REC_MESSAGE)
+    beside_out_.push_back({record.timestamp, cycle});
   if ((resume_at_ || gating_from_) && record.type == REC_MESSAGE)
     out_starts_.push_back({record.line_port >> 2, record.timestamp, cycle});
 
@@ -1625,6 +1630,10 @@ void Bench::run_event(const std::vector<std::string>& args) {
     uint32_t base = 0x2000 + 0x40 * r;
     csr_expect(base + 0x10, ring_[r].last_writeback, ~0u, "ring PRODUCER");
     csr_expect(base + 0x2C, model_->rings[r].dropped, ~0u, "ring DROPPED");
+  } else if (op == "state") {
+    state_check(int(number(1)));
+  } else if (op == "pool_free") {
+    state_check(-1);
   } else if (op == "pool_min") {
     uint32_t available = (csr_read(0x28) >> 16) & 0x1FF;
     if (available < number(1))
@@ -2004,14 +2013,18 @@ void Bench::latency_check() {
   long channel = scenario_.param_int("latency_channel", -1);
   if (channel < 0) return;
   long limit = scenario_.param_int("latency_limit", 40);
-  std::map<uint64_t, uint64_t> ingress;
+
+  // frames on two ports can start in one cycle and share a timestamp
+  std::map<std::pair<int, uint64_t>, uint64_t> ingress;
   for (auto& [port, list] : ingress_cycles_)
-    for (auto& [last, stamp] : list) ingress[stamp] = last;
+    for (auto& [last, stamp] : list) ingress[{port, stamp}] = last;
+  std::map<std::pair<int, uint64_t>, uint64_t> samples;
   uint64_t worst = 0, best = ~0ull, count = 0;
-  for (auto& [stamp, out_cycle] : latency_) {
-    auto it = ingress.find(stamp);
+  for (auto& [port, stamp, out_cycle] : latency_) {
+    auto it = ingress.find({port, stamp});
     if (it == ingress.end()) continue;
     uint64_t latency = out_cycle - it->second;
+    samples[{port, stamp}] = out_cycle;
     worst = std::max(worst, latency);
     best = std::min(best, latency);
     count++;
@@ -2024,6 +2037,63 @@ void Bench::latency_check() {
          " cycles from last ingress beat to first o_out beat (limit %ld)\n",
          count, best, worst, limit);
   if (long(worst) > limit) error("latency %" PRIu64 " cycles exceeds %ld", worst, limit);
+  latency_beside(samples);
+}
+
+// latency of the samples whose first beat left while another channel released held data
+void Bench::latency_beside(const std::map<std::pair<int, uint64_t>, uint64_t>& samples) {
+  if (scenario_.param_int("latency_beside", -1) < 0) return;
+  std::map<std::pair<int, uint64_t>, uint64_t> ingress;
+  for (auto& [port, list] : ingress_cycles_)
+    for (auto& [last, stamp] : list) ingress[{port, stamp}] = last;
+
+  // a record that left more than 200 cycles after its first beat was held, and held records
+  // less than 64 cycles apart belong to one release
+  std::vector<std::pair<uint64_t, uint64_t>> windows;
+  for (auto& [stamp, out_cycle] : beside_out_) {
+    uint64_t first_beat = (stamp - PTP_BASE_NS) * 384 / 1000;
+    if (out_cycle < first_beat + 200) continue;
+    if (!windows.empty() && out_cycle < windows.back().second + 64)
+      windows.back().second = out_cycle;
+    else
+      windows.push_back({out_cycle, out_cycle});
+  }
+  uint64_t worst = 0, best = ~0ull, count = 0;
+  for (auto& [key, out_cycle] : samples) {
+    bool inside = false;
+    for (auto& [from, to] : windows)
+      if (out_cycle + 40 >= from && out_cycle <= to) inside = true;
+    if (!inside) continue;
+    uint64_t latency = out_cycle - ingress.at(key);
+    worst = std::max(worst, latency);
+    best = std::min(best, latency);
+    count++;
+  }
+  if (!count) {
+    error("no latency sample during the %zu releases of channel %ld", windows.size(),
+          scenario_.param_int("latency_beside", -1));
+    return;
+  }
+  printf("measure latency beside releases: %" PRIu64 " packets in %zu releases, %" PRIu64
+         " to %" PRIu64 " cycles\n", count, windows.size(), best, worst);
+}
+
+// channel status and free gap records against the model, read while the block is quiet
+void Bench::state_check(int channel) {
+  if (channel >= 0) {
+    const ChannelState& st = model_->state[channel];
+    uint32_t base = 0x20000 + 0x20 * channel;
+    uint64_t frontier = csr_read(base) | uint64_t(csr_read(base + 4)) << 32;
+    uint64_t high = csr_read(base + 8) | uint64_t(csr_read(base + 12)) << 32;
+    uint32_t open = csr_read(base + 28) & 7;
+    if (frontier != st.frontier || high != st.high_mark || open != st.gaps.size())
+      error("channel %d status E %" PRIu64 " H %" PRIu64 " with %u gaps open, model E %" PRIu64
+            " H %" PRIu64 " with %zu", channel, frontier, high, open, st.frontier, st.high_mark,
+            st.gaps.size());
+  }
+  uint32_t free_records = csr_read(0x28) & 0x1FF;
+  if (free_records != model_->records_free())
+    error("GAP_STATUS shows %u free gap records, model %u", free_records, model_->records_free());
 }
 
 void Bench::counters_live(int first, int second) {

@@ -1137,14 +1137,19 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
       return CNT_HELD;
     }
 
-    // the range of a packet that may not be held stays inside a gap, whose timer the model
-    // cannot tell
-    set_inexact(channel, "a packet refused for room", DUPLICATES_ANY | GAP_ONE);
-    if (!st.gaps.empty() && st.gaps.back().end == st.high_mark &&
-        st.held.lower_bound(st.gaps.back().end) == st.held.end()) {
+    // the range of a packet that may not be held stays inside a gap. Only a last gap that
+    // ends at H with nothing held behind it takes the range in one known way, and otherwise
+    // the model cannot tell which gap and timer the block gives it. A channel that already
+    // depends on timing may have other gaps in the block, so every refusal keeps its slack.
+    bool extends = !st.gaps.empty() && st.gaps.back().end == st.high_mark &&
+                   st.held.lower_bound(st.gaps.back().end) == st.held.end();
+    if (!extends || inexact.count(channel))
+      set_inexact(channel, "a packet refused for room", DUPLICATES_ANY | GAP_ONE);
+    if (extends) {
       missing_history[channel].push_back({st.gaps.back().end, end});
       st.gaps.back().end = end;
       st.high_mark = end;
+      cover["no_room_extend"]++;
     } else {
       open_missing(packet, config, st.high_mark, end);
     }
@@ -1266,7 +1271,14 @@ void Model::advance(uint64_t now_ns) {
     for (size_t i = 0; i < st.gaps.size();) {
       if (st.gaps[i].due_ns <= now_ns_) {
         uint8_t flags = st.gaps[i].due_flags;
-        gap_to_marker(channel, i, flags, flags & FLAG_GAP_BOUND);
+        uint8_t free = flags & FLAG_GAP_BOUND;
+
+        // a bound equal to the line wait fires in the same window, so either flag is right
+        ChannelConfig config = ChannelConfig::decode(channel_words[channel]);
+        if (config.recovery_mode == RECOVERY_MARK_LOST &&
+            config.gap_bound_us == config.line_wait_us)
+          free |= FLAG_GAP_BOUND;
+        gap_to_marker(channel, i, flags, free);
         changed = true;
       } else {
         i++;

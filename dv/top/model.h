@@ -229,6 +229,7 @@ class Model {
   void advance(uint64_t now_ns);
   bool gaps_open() const { return open_gaps_ > 0; }
   unsigned gap_records() const { return gap_records_; }
+  unsigned records_free() const { return gap_records_ - records_used_; }
 
   // a request range lies in what the channel has missed at some point
   bool was_missing(int channel, uint64_t first, uint64_t end) const;
