@@ -2047,6 +2047,10 @@ def t_gap_sustained(case):
         send(case, ch, pb, LINE_B, packets, 300 + 13 * i, 160)
         case.check("lost", ch, 0)
         case.check("counter", ch, 6, 0, 0)
+    # at most four gaps per channel are open, so a pool below 256 - 4 * 32 records holds a
+    # record that a closed gap did not return
+    case.param("pool_floor", 256 - 4 * 32)
+    case.event(340000, "pool_free")
 
 
 def t_gap_snapshot_bounds(case):
@@ -3565,6 +3569,126 @@ def t_seq_counters(case):
             seq += 1
 
 
+def t_latency_recovery(case):
+    # channel 40 runs in order on port 6 while channel 41 holds data behind gaps that both
+    # lines miss and releases it when the replies arrive on port 7
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=6)
+    case.channel(40, "pp32le", 0, arb=ARB_SINGLE)
+    case.key(40, LINE_A, 6)
+    recovery_channel(case, 41, "pp32le", 0, (0, 1), line_wait=2, gap_bound=500, quota=512)
+    packets = packetize(case, 41, 1, 3000)
+    both = {s for s, _ in packets if (s % 150 == 75 or s % 400 in (200, 201)) and s < 2900}
+    a_only = {s for s, _ in packets if case.rng.random() < 0.02} - both
+    send(case, 41, 0, LINE_A, packets, 100, 50, drop=both | a_only)
+    send(case, 41, 1, LINE_B, packets, 400, 50, drop=both)
+    case.serve(41, 0, 1, 3001)
+    for k in range(3600):
+        case.packet(6, 150 + 41 * k, 40, LINE_A, 1 + k)
+    case.param("latency_channel", 40)
+    case.param("latency_limit", 40)
+    case.param("latency_beside", 41)
+    case.param("exact", 40)
+    case.check("lost", 40, 0)
+    case.check("lost", 41, 0)
+    case.check("recovered", 41, len(both))
+    case.check("port_counter", 6, 12, 3600, 3600)
+    case.check("requests_valid")
+
+
+def t_gap_watermark(case):
+    # channels 400 and 401 hold exactly the watermark of 10 cells behind their gaps, and each
+    # packet of 402 to 404 that reveals a gap in that time is refused, far below its quota
+    case.event(0, "write", "0x20", 10)
+    case.event(10, "expect", "0x20", 10)
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "mold")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=6)
+    for ch, port in ((400, 0), (401, 1)):
+        recovery_channel(case, ch, "pp32le", 0, (port, None), arb=ARB_SINGLE,
+                         recovery=RECOVERY_LOST, line_wait=100, gap_bound=1000, quota=64)
+        send(case, ch, port, LINE_A, packetize(case, ch, 1, 10), 200 + 50 * port, 200, drop={5})
+        send(case, ch, port, LINE_A, packetize(case, ch, 11, 10), 50000 + 50 * port, 100)
+        case.check("lost", ch, 1)
+    for ch, port, fmt, desc, quota in ((402, 2, "pp32le", 0, 64), (403, 3, "pp32le", 0, 16),
+                                       (404, 4, "mold", 1, 12)):
+        recovery_channel(case, ch, fmt, desc, (port, None), arb=ARB_SINGLE, line_wait=5,
+                         gap_bound=2000, quota=quota)
+        offset = 30 * (port - 2)
+        send(case, ch, port, LINE_A, packetize(case, ch, 1, 6), 3000 + offset, 100, drop={5})
+        case.packet(port, 12000 + offset, ch, LINE_A, 8)
+        case.check("lost", ch, 0)
+        case.check("counter", ch, 5, 3, 3)
+    send(case, 402, 2, LINE_A, packetize(case, 402, 9, 31), 22000, 100)
+    send(case, 403, 3, LINE_A, packetize(case, 403, 9, 21), 22030, 100)
+    send(case, 404, 4, LINE_A, packetize(case, 404, 9, 51), 22060, 100)
+
+    # with room again, 402 holds four packets behind a gap at 40
+    send(case, 402, 2, LINE_A, packetize(case, 402, 40, 5), 52000, 100, drop={40})
+
+    # a watermark of 2 is held by 403 alone, and 404 is refused behind a new gap at 60
+    case.event(68000, "write", "0x20", 2)
+    send(case, 403, 3, LINE_A, packetize(case, 403, 30, 3), 70000, 100, drop={30})
+    case.packet(4, 71000, 404, LINE_A, 61)
+    case.serve(402, 0, 1, 45)
+    case.serve(403, 0, 1, 33)
+    case.serve(404, 0, 1, 62)
+
+    channels = (400, 401, 402, 403, 404)
+    for ch in channels:
+        case.event(5500, "state", ch)
+        case.event(5500, "counters_exact", ch, ch - 400)
+        for cycle in (12500, 20500, 48000, 73000):
+            case.event(cycle, "state", ch)
+    for ch in (402, 403, 404):
+        case.event(20500, "counters_exact", ch, ch - 400)
+    case.event(73000, "counters_exact", 403, 3)
+    case.event(73000, "counters_exact", 404, 4)
+    case.event(90000, "pool_free")
+    case.check("recovered", 402, 5)
+    case.check("recovered", 403, 5)
+    case.check("recovered", 404, 6)
+    case.check("port_counter", 2, 13, 4, 4)
+    case.check("port_counter", 2, 14, 2, 2)
+    case.check("port_counter", 3, 13, 2, 2)
+    case.check("port_counter", 3, 14, 2, 2)
+    case.check("port_counter", 4, 13, 0, 0)
+    case.check("port_counter", 4, 14, 3, 3)
+    case.check("requests_valid")
+    case.param("exact", " ".join(str(ch) for ch in channels))
+    case.param("cover", "no_room no_room_extend held")
+
+
+def t_gap_watermark_behind(case):
+    # channel 410 holds the whole watermark of 4 cells, and channel 411 opens a gap whose
+    # next three packets, in order behind it, are refused
+    case.event(0, "write", "0x20", 4)
+    case.descriptor(0, "pp32le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=6)
+    recovery_channel(case, 410, "pp32le", 0, (0, None), arb=ARB_SINGLE, recovery=RECOVERY_LOST,
+                     line_wait=100, gap_bound=1000, quota=64)
+    send(case, 410, 0, LINE_A, packetize(case, 410, 1, 9), 200, 200, drop={5})
+    send(case, 410, 0, LINE_A, packetize(case, 410, 10, 10), 50000, 100)
+    recovery_channel(case, 411, "pp32le", 0, (1, None), arb=ARB_SINGLE, line_wait=5,
+                     gap_bound=2000, quota=64)
+    send(case, 411, 1, LINE_A, packetize(case, 411, 1, 9), 3000, 100, drop={5})
+    send(case, 411, 1, LINE_A, packetize(case, 411, 10, 10), 30000, 100)
+    case.serve(411, 0, 1, 20)
+    for ch in (410, 411):
+        case.event(5500, "state", ch)
+        case.event(5500, "counters_exact", ch, ch - 410)
+    case.event(60000, "pool_free")
+    case.check("lost", 410, 1)
+    case.check("lost", 411, 0)
+    case.check("counter", 411, 5, 1, 1)
+    case.check("port_counter", 1, 14, 14, 14)
+    case.check("requests_valid")
+    case.param("exact", "410 411")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3616,6 +3740,8 @@ TESTS = {
     "pmu_idle_ring": t_pmu_idle_ring,
     "seq_burst": t_seq_burst, "seq_boundary": t_seq_boundary,
     "seq_counters": t_seq_counters,
+    "latency_recovery": t_latency_recovery, "gap_watermark": t_gap_watermark,
+    "gap_watermark_behind": t_gap_watermark_behind,
 }
 
 
