@@ -40,7 +40,7 @@ First review
      - A low-class channel's popped element waiting behind its own direct deliveries blocks a high-class channel's release.
      - High
      - Pop only channels without outstanding direct deliveries, and stage release work per class.
-     - ``make test-gap`` case ``test_waiting_channel``, ``make test-out`` (a waiting element of a low class beside the release of a high class) and the top-level test ``gap_class_block``.
+     - ``make test-gap`` case ``test_waiting_channel``, ``make test-out`` (a waiting element of a low class beside the release of a high class) and the top-level tests ``gap_class_block`` and ``latency_recovery``. In ``latency_recovery`` an in-order channel on port 6 keeps its latency within 40 cycles while a channel of the same class on ports 0 and 1 holds data behind gaps that both lines miss and releases it on the replies.
    * - DR-5
      - A line-rate channel never returns to direct delivery after one reorder.
      - High
@@ -50,7 +50,7 @@ First review
      - A channel at its quota can never close its first gap, because the filling reply must be held.
      - High
      - A packet at the frontier is delivered directly whenever the release queue is empty.
-     - ``make test-seq`` case ``test_gap_limits`` (quota reached) and the top-level test ``gap_quota_reply``.
+     - ``make test-seq`` case ``test_gap_limits`` (quota reached) and the top-level tests ``gap_quota_reply`` and ``gap_watermark``. In ``gap_watermark`` the global watermark is full, and the replies at the frontier of three channels far below their quotas are delivered directly.
    * - DR-7
      - A lost range or session start behind a non-empty release queue has no element to carry it.
      - High
@@ -70,7 +70,7 @@ First review
      - Lazily cancelled timers hold gap records until their bound and empty the pool.
      - High
      - One wheel entry per record, doubly linked slot lists, immediate return of a closed gap's record.
-     - ``make formal`` proofs ``rcv_wheel_lists`` and ``rcv_wheel``, ``make test-rcv`` case ``cancel`` (closed gaps never expire) and the top-level test ``gap_sustained``. It opens 1,290 gaps with a bound of 1 s, which would empty the pool of 256 if records waited for their bound, and requires that no sequence is lost. Run alone on this build (``make -f dv/top/top.mk test-top``), it never saw fewer than 252 free records in ``GAP_STATUS``.
+     - ``make formal`` proofs ``rcv_wheel_lists`` and ``rcv_wheel``, ``make test-rcv`` case ``cancel`` (closed gaps never expire) and the top-level test ``gap_sustained``. It opens 1,290 gaps with a bound of 1 s, which would empty the pool of 256 if records waited for their bound, and requires that no sequence is lost. It fails when a poll of ``GAP_STATUS`` finds fewer than 128 free records, because its 32 channels with four gaps each can take no more, and when the pool is not full again after the run. On this build (``make -f dv/top/top.mk test-top``) it never saw fewer than 252.
    * - DR-11
      - The single-cycle sequencing decision with 64-bit arithmetic does not fit 2.604 ns.
      - High

@@ -107,7 +107,9 @@ they completed. It covers:
   queued behind the last gap, control elements (64), merging into the last
   gap when no record or a fifth gap is needed, splits,
 * the channel quota and the global watermark, in cells of
-  ``ceil((32 + payload) / 256)``,
+  ``ceil((32 + payload) / 256)``, with a hold allowed while the channel's
+  held cells stay at or below its quota and all held cells at or below
+  ``WATERMARK``,
 * line-wait, bound and retry-limit expiry, session restart, quiesce and
   reset-state with gaps open (a reset-state command ends the session as a
   restart does, with line, port and timestamp zero in its ranges),
@@ -115,6 +117,14 @@ they completed. It covers:
   messages, the check again at the end flag, the snapshot-covered range).
   A begin flag is taken only while a gap of the channel is past its line
   wait. Before that the snapshot is dropped.
+
+A packet that would pass the quota or the watermark is dropped as
+``DROPPED``. The specification does not say what happens to its range, so the
+model follows the Drabant-FH architecture (Errors and limits), in which the
+range stays inside a gap. When the channel's last gap ends at H with nothing
+held behind it, the gap is extended over the packet and H moves to the
+packet's end. This is not counted in ``GAPS``, and the channel stays exact. A
+packet that reveals a missing range opens its gap first and then extends it.
 
 With a pool of zero records every missing range is lost at once, as the
 specification states, and the model reads the pool size at the start of each
@@ -152,7 +162,7 @@ dependent when one of these happens:
      - 2 us (``param release_margin_ns``)
    * - A direct delivery after a release, when the block could still be popping and the packet would not fit the quota if appended
      - 2 us
-   * - A packet refused for room, because the timer of the gap that takes its range is not fixed
+   * - A packet refused for room while data is held behind the channel's last gap, because the gap that takes its range and its timer are not fixed
      - none
    * - Two packets of the channel with different first sequences on two ports within 16 cycles, both new, one revealing a missing range or the channel holding a gap or data
      - 16 cycles
@@ -229,15 +239,19 @@ range that covers its first sequence, which is the parent's own marker when
 the split came after the parent's expiry.
 
 The gap pool is polled through ``GAP_STATUS`` bits 24:16 every 2,000 cycles,
-which gives the fewest free records since the previous poll. A power test sets
-a longer interval (``param pool_poll``), so that no register is read during
-its idle stretches.
+which gives the fewest free records since the previous poll. A test fails
+when a poll finds fewer records than its floor (``param pool_floor``). A power
+test sets a longer interval (``param pool_poll``), so that no register is read
+during its idle stretches.
+
 Lost ranges made by a timer carry no fixed line, port and timestamp. The
 session-end ranges of a restart carry those of the packet that changed the
 session, as every range that the pipeline makes for a packet. The
-gap-bound flag of a marker made at the end of a retry schedule is free, and so
-is the quiesce flag (bit 7) of a marker made by a quiesce. The sequence of a
-snapshot message is not compared, only its bytes and place.
+gap-bound flag of a marker made at the end of a retry schedule is free, as is
+that of a mark-lost gap whose bound equals its line wait, because the two
+timers then expire in one window. So is the quiesce flag (bit 7) of a marker
+made by a quiesce. The sequence of a snapshot message is not compared, only
+its bytes and place.
 
 The scenario generator and the model classify every bad frame independently,
 and a test fails when they disagree.
@@ -406,7 +420,19 @@ block's timer may expire 1 us before the model's.
 A test can read a register at a chosen cycle and fail when the read takes
 longer than the first timed read of the same address (``read_timed``), and it
 can compare a channel's counters and a port's counters exactly with the model
-once the traffic before the read has been decided (``counters_exact``).
+once the traffic before the read has been decided (``counters_exact``). At a
+quiet point it can also compare a channel's E, H and number of open gaps, and
+the free records of ``GAP_STATUS`` bits 8:0, with the model (``state``), or
+the free records alone (``pool_free``).
+
+The latency of a test's latency channel is taken for every message record
+whose packet the model delivered directly, from the last ingress beat of that
+packet on its port to the record's first ``o_out`` beat. With ``param
+latency_beside`` naming a second channel, the samples whose first beat left
+during a release of that channel, or within 40 cycles before it, are also
+reported. A release is a run of the second channel's records that left more
+than 200 cycles after their first ingress beat and less than 64 cycles apart,
+and the test fails when no sample falls in one.
 
 At the end of a test every port counter, the channel counters and status (E,
 H, session and halt bits) of the configured channels, ring ``PRODUCER`` and
@@ -579,6 +605,17 @@ Tests
        4 to 300 bytes, to the stream and a ring.
      - latency with the deepest headers
      - latency target with a ring-and-stream destination
+   * - latency_recovery
+     - Channel 40 sends one in-order packet every 41 cycles on port 6 while
+       channel 41, in the same class, runs A and B on ports 0 and 1 at one
+       packet per 50 cycles. Its A line loses 2 % filled by B 300 cycles
+       later, and 33 sequences are lost on both lines and recovered by
+       retransmission (line wait 2 us, round trip 6 us), so about 60 packets
+       are held and released per gap. Channel 40 is exact, and its latency is
+       reported for the whole run and during the releases. Neither channel
+       may lose a sequence, and port 6 delivers every frame.
+     - held data released beside direct deliveries of another channel
+     - latency target beside recovery, DR-4
    * - lookup_rate
      - Eight ports at line rate while 60 lookup commands on other keys run,
        searches and repeated inserts of the live keys, and a delete and
@@ -734,9 +771,32 @@ Tests
    * - gap_sustained
      - 32 A/B channels, 2 % loss on A filled by B, a 1 s bound. No sequence
        may be lost, and a gap that found the pool empty on a channel with no
-       other gap open would be marked lost at once.
+       other gap open would be marked lost at once. A poll of ``GAP_STATUS``
+       must find at least 128 free records, because 32 channels with four
+       gaps each can take no more, and the pool must be full after the
+       run.
      - gap fills by B, fewest free records
      - DR-10
+   * - gap_watermark
+     - ``WATERMARK`` is set to 10. Channels 400 and 401 hold five cells
+       each behind a gap in mark-lost mode with a 100 us line wait. Channels
+       402 to 404 (quotas of 64, 16 and 12, one of them mold) then open two
+       gaps each with a packet that is refused, and retransmission fills
+       both from the frontier. Later 402 holds four packets once the fill
+       channels have released theirs, and with ``WATERMARK`` at 2, 403
+       holds two while a packet of 404 is refused. E, H, the open gaps, free
+       gap records and the channel and port counters are compared with the
+       model after each step, and every channel is exact.
+     - refusals for the watermark, gaps extended over the refused packet,
+       holds up to the watermark
+     - global watermark, DR-6
+   * - gap_watermark_behind
+     - ``WATERMARK`` is 4 and channel 410 holds all of it. Channel 411 opens
+       a gap whose packet is refused, and its next three packets, in order
+       behind that gap, are refused too. Ten more packets come while 410
+       still holds. State and counters are compared after the first four.
+     - refusals at H behind the last gap
+     - refused range inside a gap (fails, see ``dv/known_failures.txt``)
    * - gap_snapshot_bounds
      - A stale snapshot (L below E) and one whose L lies above H.
      - snapshot skipped, E moved past H
@@ -1110,6 +1170,10 @@ them as lines starting with ``measure``.
    * - Latency with two VLAN tags and IHL 15, stream and ring
      - at most 40 cycles
      - 29 to 30 cycles
+   * - Latency beside a channel of the same class in recovery
+     - at most 40 cycles
+     - 29 to 32 cycles over 3,600 packets, 29 to 32 for the 168 whose first
+       beat left during one of the 60 releases
    * - Class beats at ``CLASS_SHARE`` 0x0410_30A0, stream ready on 10 %
      - loose
      - 664, 677, 650 and 511 beats for classes 0 to 3
@@ -1506,11 +1570,11 @@ Not yet tested
 * The order search keeps the counters of merged orders as offsets per
   channel, so a counter combination across two channels that no single order
   gives would pass.
-* The global watermark is reached only in the ``dfh_seq`` testbench
-  (``test_gap_limits``). No top-level test writes ``WATERMARK`` or is made to
-  reach the 7,936 cells of its reset value.
-* No test measures the latency of an in-order channel while another channel
-  recovers beside it. The latency tests run one uncontended channel.
+* No top-level test reaches the 7,936 cells of the reset value of
+  ``WATERMARK``. The top-level tests write watermarks of 2 to 10 cells.
+* The specification does not say what a refusal for room does to the
+  packet's range. The model keeps it inside a gap, and
+  ``gap_watermark_behind`` fails on it.
 * No assertion or check compares a channel's held cells with its quota. A hold
   beyond the quota is found only where it changes a record against the model.
 

@@ -136,7 +136,7 @@ Every figure is from this build, with the make target that measured it.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
-| Latency, last ingress beat of an uncontended in-order packet to its first `o_out` beat | at most 40 cycles | 29 to 30 cycles (tests `latency`, `latency_deep`) | `make test` |
+| Latency, last ingress beat of an uncontended in-order packet to its first `o_out` beat | at most 40 cycles | 29 to 30 cycles (tests `latency`, `latency_deep`), 29 to 32 beside a channel of the same class that releases held data (test `latency_recovery`) | `make test` |
 | Eight ports of back-to-back 60-byte frames at 37.2 Mpps each | no drop, no backpressure | no drop, output done 30 cycles after the last frame (test `line_rate`) | `make test` |
 | Eight ports at line rate with held packets passing through the buffer | no drop | no drop (test `gap_line_rate`) | `make test` |
 | Return to full throughput after every port and unit was gated | within 64 cycles, no frame lost | at once, 29 to 31 cycles of latency from the first resumed beat against at most 31 before gating, no frame lost (test `pmu_resume`) | `make test` |
@@ -262,6 +262,14 @@ Every figure is from this build, with the make target that measured it.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
+- A packet refused for room at H behind a gap with nothing held behind it is
+  dropped with H kept, so its sequences lie in no gap until a later packet or
+  heartbeat of the channel reveals them, and no timer bounds them. A refused
+  packet that reveals a missing range is covered by the gap it opens. The
+  model extends the last gap over every refused packet, as the Drabant-FH
+  architecture (Errors and limits) keeps the range inside a gap, and
+  `gap_watermark_behind` fails on it. The specification does not yet say
+  which rule holds.
 - The latency of 29 to 30 cycles holds when the first length field lies in the
   payload's first 64 bytes and no message is trimmed. Each further row or
   trimmed message adds a cycle.
