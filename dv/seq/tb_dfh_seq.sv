@@ -203,6 +203,9 @@ module tb_dfh_seq;
   longint merges;
   longint queued_lost;
   longint no_room;
+  longint refused_extends;
+  longint refused_opens;
+  longint refused_merges;
   longint timer_markers;
   longint stale_timers;
   longint snapshot_waits;
@@ -930,18 +933,58 @@ module tb_dfh_seq;
         kept = 1;
         if ((st.open == 0) && queue_empty) begin
           deliver = 1;
-        end else if (!can_hold) begin
-          d.value.reason = DROP_NO_ROOM;
-          no_room++;
-          kept = 0;
-        end else begin
+        end else if (can_hold) begin
           hold = 1;
           add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
                    ELEM_HELD, o.first_cell);
           if (st.open == 0) st.appends++;
           else st.gaps[st.open-1].segment++;
+        end else if ((st.open != 0) && (st.gaps[st.open-1].stop == st.high) &&
+                     (st.gaps[st.open-1].segment == 0)) begin
+          // a packet that may not be held keeps its range inside a gap (architecture, Errors
+          // and limits), here the last gap extended over it
+          st.gaps[st.open-1].stop = last;
+          add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
+                     st.gaps[st.open-1].start, last);
+          refused_extends++;
+          extended = 1;
+        end else if (rec_ok) begin
+          add_step(GOP_OPEN, 0, 0, o.rec, 0, ELEM_NONE, 0);
+          st.gaps[st.open] = '{
+              start: st.high,
+              stop: last,
+              record: o.rec,
+              tag: o.rec_tag,
+              segment: 0,
+              waiting: 0
+          };
+          add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
+          st.open++;
+          tk.rec = 1;
+          refused_opens++;
+          extended = 1;
+        end else if (st.open != 0) begin
+          add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
+          st.gaps[st.open-1].stop = last;
+          st.gaps[st.open-1].segment = 0;
+          add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
+                     st.gaps[st.open-1].start, last);
+          refused_merges++;
+          extended = 1;
+        end else if (ctrl_left) begin
+          add_step(GOP_APPEND, 1, 0, 0, 0, ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+                   p, ITEM_MARKER, 0, -1, st.high, last));
+          tk.ctrl = 1;
+          queued_lost++;
+          st.appends++;
+          extended = 1;
         end
-        if (deliver || hold) begin
+        if (!deliver && !hold) begin
+          d.value.reason = DROP_NO_ROOM;
+          no_room++;
+          kept = 0;
+        end
+        if (deliver || hold || extended) begin
           st.high = last;
           if (st.open == 0) st.frontier = last;
         end
@@ -2262,7 +2305,11 @@ module tb_dfh_seq;
     cfg[67].join_on_first = 1;
     send(67, LINE_A, 64'h7_0000_0000, 1);
     for (int index = 0; index < 4; index++) send(67, LINE_A, 64'h7_0000_0005 + index, 1);
-    check_state(67, 64'h7_0000_0001, 64'h7_0000_0008, 1);
+    // A packet that may not be held keeps its range inside a gap (architecture, Errors and
+    // limits). Sequence 8 opens a gap of its own behind the held segment, and 9 extends it.
+    check_state(67, 64'h7_0000_0001, 64'h7_0000_0009, 2);
+    send(67, LINE_A, 64'h7_0000_0009, 1);
+    check_state(67, 64'h7_0000_0001, 64'h7_0000_000A, 2);
     idle(LATENCY);
     watermark = 14'd7936;
     idle(2);
@@ -2636,6 +2683,8 @@ module tb_dfh_seq;
              line_drops, restarts, halts, skews);
     $display("holds %0d opens %0d fills %0d %0d %0d %0d merges %0d queued lost %0d no room %0d",
              holds, opens, fills[3], fills[2], fills[1], fills[0], merges, queued_lost, no_room);
+    $display("refused at H, last gap extended %0d, gap opened %0d, merged %0d", refused_extends,
+             refused_opens, refused_merges);
     $display("list commands %0d timer markers %0d stale timers %0d", checked_cmd, timer_markers,
              stale_timers);
     $display("snapshot waits %0d, session %0d early %0d stale %0d inactive %0d cover %0d drops",

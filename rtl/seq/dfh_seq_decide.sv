@@ -117,6 +117,12 @@ module dfh_seq_decide
   logic         [GAPS_PER_CHANNEL-2:0][APPEND_W-1:0] segment_merge;
   logic         [        APPEND_W-1:0]               last_one;
   logic         [        APPEND_W-1:0]               last_two;
+  logic                                              last_at_high;
+
+  // the last gap is read for its record, tag and bounds
+  /* verilator lint_off UNUSEDSIGNAL */
+  seq_gap_t                                          last_gap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign prep = i_prep;
 
@@ -191,12 +197,20 @@ module dfh_seq_decide
     end
     last_one = '0;
     last_two = '0;
+    last_gap = '0;
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
       if (OPEN_GAPS_W'(gap + 1) == view.open_gaps) begin
         last_one = segment_one[gap];
         last_two = view.gaps[gap].segment + APPEND_W'(2);
+        last_gap = view.gaps[gap];
       end
     end
+
+    // A refused packet may extend the last gap when it ends at H with nothing held behind
+    // it. The test is taken here from the row as read, off the decision path, and holds
+    // only while no session starts.
+    last_at_high = (view.open_gaps != '0) && (last_gap.end_seq == view.high_mark) &&
+        (last_gap.segment == '0);
   end
 
   assign in_gap   = (overlap != '0) && !i_pkt.heartbeat;
@@ -520,14 +534,41 @@ module dfh_seq_decide
           verdict.kept_end = e_point;
           if ((steps.open == '0) && queue_empty_work) begin
             verdict.deliver = 1'b1;
-          end else if (!can_hold) begin
-            verdict.reason = DROP_NO_ROOM;
-            verdict.kept   = 1'b0;
-          end else begin
+          end else if (can_hold) begin
             verdict.hold = 1'b1;
             steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0, last_one);
+          end else if (!start && last_at_high) begin
+            // refused, the last gap grows over the packet
+            extended = 1'b1;
+            steps.gaps[view.open_gaps-1].end_seq = e_point;
+            steps.source[BOUND_END+int'(view.open_gaps)-1] = CAND_W'(CAND_END);
+            steps = add_update(
+              steps,
+              make_update(
+                GUPD_CHANGE, last_gap.record, last_gap.tag, '0, last_gap.start, e_point)
+            );
+          end else if (rec_ok) begin
+            // refused, a new gap is opened over the packet
+            extended = 1'b1;
+            steps =
+                add_step(steps, make_uop(GOP_OPEN, 1'b0, '0, i_rec, '0, ELEM_NONE, '0, '0), 1'b0);
+            steps = open_gap(steps, i_rec, i_rec_tag, e_point, '0, CAND_W'(CAND_END));
+            take_rec = 1'b1;
+          end else if (steps.open != '0) begin
+            extended = 1'b1;
+            steps = discard_last(steps, e_point, '0, CAND_W'(CAND_END));
+          end else if (ctrl_left) begin
+            // refused with no gap and no record, the range is lost at once
+            extended = 1'b1;
+            take_ctrl = 1'b1;
+            steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, e_point,
+                                last_one);
           end
-          if (verdict.deliver || verdict.hold) begin
+          if (!verdict.deliver && !verdict.hold) begin
+            verdict.reason = DROP_NO_ROOM;
+            verdict.kept   = 1'b0;
+          end
+          if (verdict.deliver || verdict.hold || extended) begin
             steps.high_mark = e_point;
             steps.source[BOUND_H] = CAND_W'(CAND_END);
             if (steps.open == '0) begin
