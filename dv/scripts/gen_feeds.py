@@ -3684,7 +3684,7 @@ def t_gap_watermark_behind(case):
     case.check("lost", 410, 1)
     case.check("lost", 411, 0)
     case.check("counter", 411, 5, 1, 1)
-    case.check("port_counter", 1, 14, 14, 14)
+    case.check("port_counter", 1, 14, 4, 4)
     case.check("requests_valid")
     case.param("exact", "410 411")
 
