@@ -409,7 +409,9 @@ of stage 3. Stage 3 then only selects among these results by the bound sources
 that the decision ahead reports. The widened sequence is still added in stage 3,
 but no decision waits for it. The segment counts of the new row are sums of the
 row as read (each segment plus one or two, and each segment joined with the one
-behind it), taken beside the decision, which only picks one of them. The output
+behind it), taken beside the decision, which only picks one of them. Whether a
+packet refused for room can extend the channel's last gap, which needs that gap
+to end at H with nothing held behind it, is also read from the row. The output
 copy of the decision finishes in stage 4, and stage 5 turns range ends into
 counts.
 

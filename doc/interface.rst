@@ -1043,6 +1043,14 @@ stays bounded under heavy loss. A block built with no records marks every
 missing range lost at once, so E always equals H and every packet that is not
 a duplicate is delivered directly.
 
+A packet that may not be held, because the channel quota or ``WATERMARK`` is
+reached or no cell is free, is dropped and counted in ``DROPPED``, and its
+range stays inside a gap with H moved to the packet's end. The channel's last
+gap is extended over it when that gap ends at H with nothing held behind it.
+Otherwise ``[H, e)`` is covered as a missing range would be (a new gap, a merge
+into the last gap, or a queued lost range when no gap is open and no record is
+free), except that ``max_gap`` is not applied and ``GAPS`` is not counted.
+
 A lost range that cannot leave at once because the channel's release queue is
 not empty or a gap is open is a control element behind the last open gap's
 held segment, or at the release queue's tail. A queued lost range is never

@@ -794,9 +794,10 @@ Tests
      - ``WATERMARK`` is 4 and channel 410 holds all of it. Channel 411 opens
        a gap whose packet is refused, and its next three packets, in order
        behind that gap, are refused too. Ten more packets come while 410
-       still holds. State and counters are compared after the first four.
+       still holds, after the replies have closed the gap, and are delivered
+       directly. State and counters are compared after the first four.
      - refusals at H behind the last gap
-     - refused range inside a gap (fails, see ``dv/known_failures.txt``)
+     - refused range inside a gap
    * - gap_snapshot_bounds
      - A stale snapshot (L below E) and one whose L lies above H.
      - snapshot skipped, E moved past H
@@ -1572,9 +1573,6 @@ Not yet tested
   gives would pass.
 * No top-level test reaches the 7,936 cells of the reset value of
   ``WATERMARK``. The top-level tests write watermarks of 2 to 10 cells.
-* The specification does not say what a refusal for room does to the
-  packet's range. The model keeps it inside a gap, and
-  ``gap_watermark_behind`` fails on it.
 * The quota tests at the top level do not hold two packets of one channel in
   consecutive pipeline slots at the edge of its quota. The
   ``dfh_seq_view.sv`` fault of the quota check (under Formal proofs) is found

@@ -267,14 +267,6 @@ Every figure is from this build, with the make target that measured it.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
-- A packet refused for room at H behind a gap with nothing held behind it is
-  dropped with H kept, so its sequences lie in no gap until a later packet or
-  heartbeat of the channel reveals them, and no timer bounds them. A refused
-  packet that reveals a missing range is covered by the gap it opens. The
-  model extends the last gap over every refused packet, as the Drabant-FH
-  architecture (Errors and limits) keeps the range inside a gap, and
-  `gap_watermark_behind` fails on it. The specification does not yet say
-  which rule holds.
 - The latency of 29 to 30 cycles holds when the first length field lies in the
   payload's first 64 bytes and no message is trimmed. Each further row or
   trimmed message adds a cycle.
