@@ -56,7 +56,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
 .PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-equiv mutants-m107
-.PHONY: synth power clean FORCE
+.PHONY: synth synth-split power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
 .PHONY: $(addprefix synth-,$(UNITS))
 
@@ -307,6 +307,20 @@ $(addprefix synth-,$(UNITS)): synth-%:
 	@mkdir -p $(BUILD)/synth-$*
 	@grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/$*/tb.f > $(BUILD)/synth-$*/rtl.f
 	@SYNTH_UNITS=$(BUILD)/synth/units scripts/synth.sh dfh_$* $(BUILD)/synth-$*/rtl.f $(BUILD)/synth-$*
+
+# The cells of each sub-module of one unit, mapped as in synth-<unit> with the hierarchy kept, for
+# choosing the sub-modules that are laid out alone. The flattened count of synth-<unit> is given
+# beside the total where its report is in the build.
+SPLIT_LIMIT ?= 35000
+
+synth-split:
+	$(call need_tool,$(YOSYS))
+	@test -f dv/$(UNIT)/tb.f || { echo "error: dv/$(UNIT)/tb.f is missing"; exit 1; }
+	@mkdir -p $(BUILD)/split-$(UNIT)
+	@grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/$(UNIT)/tb.f > $(BUILD)/split-$(UNIT)/rtl.f
+	@SYNTH_SCRIPT=syn/split.tcl SYNTH_TIMING=0 scripts/synth.sh dfh_$(UNIT) $(BUILD)/split-$(UNIT)/rtl.f $(BUILD)/split-$(UNIT)
+	@python3 syn/split.py $(BUILD)/split-$(UNIT)/dfh_$(UNIT).v dfh_$(UNIT) $(SPLIT_LIMIT) \
+	  $(BUILD)/synth-$(UNIT)/area.rpt | tee $(BUILD)/split-$(UNIT)/split.txt
 
 # dynamic power of two workloads from their switching activity, outside ci
 

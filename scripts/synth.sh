@@ -65,7 +65,7 @@ synthesize() {
   watcher=$!
   TMPDIR="$dir/tmp" SYNTH_TOP="$module" SYNTH_LIST="$list" SYNTH_OUT="$dir" SYNTH_LIBS="$libs" \
     SYNTH_READ_ARGS="$read_args" SYNTH_REUSE="$reuse" PLATFORM="$platform" \
-    /usr/bin/time -v -o "$dir/time.txt" yosys -q -l "$dir/synth.log" -c syn/synth.tcl > /dev/null || status=$?
+    /usr/bin/time -v -o "$dir/time.txt" yosys -q -l "$dir/synth.log" -c "${SYNTH_SCRIPT:-syn/synth.tcl}" > /dev/null || status=$?
   kill "$watcher" 2> /dev/null || true
   wait "$watcher" 2> /dev/null || true
   rm -rf "$dir/tmp" "$dir/gates.txt"
@@ -99,7 +99,13 @@ synthesize() {
   local wall memory
   wall=$(awk -F': ' '/Elapsed/ {print $2}' "$dir/time.txt")
   memory=$(awk -F': ' '/Maximum resident/ {printf "%.1f", $2 / 1048576}' "$dir/time.txt")
-  echo "$module: $(grep -m 1 -E 'cells$' "$dir/area.rpt" | awk '{print $(NF-2)}') cells, $wall," \
+  # a netlist that keeps its hierarchy is counted whole in the design hierarchy section of its report
+  local cells
+  cells=$(awk -v top="$module" '/^=== design hierarchy ===/ {whole = 1}
+    whole && $NF == top {count = $1; exit}
+    !whole && / cells$/ && first == "" {first = $(NF - 2)}
+    END {print whole ? count : first}' "$dir/area.rpt")
+  echo "$module: $cells cells, $wall," \
     "$memory GB peak, disk $(cat "$dir/disk_peak" 2> /dev/null || echo 0) MB peak and" \
     "$(megabytes "$dir") MB kept$kept"
   echo 0 > "$dir/status"
