@@ -1252,83 +1252,6 @@ changed. It took 22 minutes, 13.5 of them for the timing of the block at
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
 
-The split of ``dfh_out`` by sub-module below was counted by
-the same Yosys flow with the hierarchy kept, that is ``syn/synth.tcl`` without
-its ``flatten`` step, on the RTL before the direct-busy flags of ``dfh_out``
-moved onto flops of their own. It gives 199,295 cells in all, where that RTL
-gave 194,225 flattened.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Sub-module
-     - Cells
-   * - ``dfh_out_track`` with ``dfh_group_gate``
-     - 60,673
-   * - ``dfh_out_queue``, x4
-     - 27,712
-   * - ``dfh_out_emit``
-     - 20,153
-   * - ``dfh_out_stage``
-     - 18,508
-   * - ``dfh_out_rows``
-     - 16,743
-   * - ``dfh_out_relrow``
-     - 11,317
-   * - Beat FIFO
-     - 10,927
-   * - ``dfh_out_walk``
-     - 9,234
-   * - ``dfh_out`` own logic
-     - 7,877
-   * - Command FIFO
-     - 7,138
-   * - Entry FIFO
-     - 6,680
-   * - ``dfh_out_sched``
-     - 1,815
-   * - Read FIFO
-     - 518
-   * - Total
-     - 199,295
-
-The split of ``dfh_rcv`` was counted the same way on its RTL before the
-request builder took carry-save sums. It gives 159,973 cells in all, where
-that RTL gave 162,526 flattened. The builder alone has 25,311 cells on this
-build. No other unit has been split by sub-module.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Sub-module
-     - Cells
-   * - ``dfh_rcv_wheel_lists`` (12,297 flops)
-     - 79,653
-   * - ``dfh_rcv_build``
-     - 25,259
-   * - ``dfh_rcv_intake``
-     - 19,106
-   * - Job FIFO, 256 entries
-     - 10,356
-   * - ``dfh_rcv_regs``
-     - 10,339
-   * - ``dfh_rcv_wheel`` own logic
-     - 5,985
-   * - ``dfh_rcv_wheel_walk``
-     - 2,885
-   * - ``dfh_rcv_wheel_update``
-     - 2,430
-   * - Event FIFO
-     - 2,037
-   * - Request FIFO
-     - 1,309
-   * - ``dfh_rcv_wheel_place``, x2
-     - 586
-   * - ``dfh_rcv`` own logic
-     - 28
-   * - Total
-     - 159,973
-
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range
 RAM (``u_admit.u_range_ram``) in the decision cycle, and the upper half is
@@ -1562,6 +1485,771 @@ than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
      - 8,311 and 8 macros
      - 4.0 GB, 150 min
      - ``make pnr UNIT=buf PNR_TOP=dfh_buf_alloc``
+
+Cells by sub-module
+-------------------
+
+A unit too large for the detailed router is laid out as its sub-modules
+(``make pnr UNIT=<unit> PNR_TOP=<module>``). ``make synth-split UNIT=<unit>``
+counts them with the mapping of ``make synth-<unit>`` and the hierarchy kept.
+``syn/split.tcl`` runs ``syn/synth.tcl`` without its ``flatten`` step, and
+``syn/split.py`` reads the netlist into one row per sub-module instance, with
+its cells before buffering, its flops and its RAM macros. An instance above
+35,000 cells (``SPLIT_LIMIT``) is opened into its own logic, its RAMs and its
+sub-modules. The instances of one generate loop share a row that gives their
+sums. A ``dfh_ram_1r1w`` row is a RAM wrapper of at most 4,096 bits, which is
+kept as flops. Each unit took under 8 minutes and 2 GB.
+
+No logic is optimized across a module boundary when the hierarchy is kept, so
+every total is above the flattened count. ``dfh_seq`` doubles, because each
+of its three copies of ``dfh_seq_decide`` computes outputs that its parent
+never reads (the delivery, counter and gap outputs of ``u_loop.u_decide``, for
+example), and only the flattened netlist drops them. Note that ``PNR_TOP``
+elaborates a module at its default parameters, so a row whose instance
+overrides them (``dfh_out_queue``, ``dfh_fifo`` and others) is not laid out
+as counted here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, hierarchy kept (``make synth-split``)
+     - Cells, flattened (``make synth-<unit>``)
+   * - ``dfh_rx``, one port
+     - 51,857
+     - 50,805
+   * - ``dfh_lkp``
+     - 42,461
+     - 41,581
+   * - ``dfh_hdr``
+     - 18,488
+     - 18,254
+   * - ``dfh_seq``
+     - 239,823
+     - 117,447
+   * - ``dfh_gap``
+     - 124,808
+     - 114,951
+   * - ``dfh_buf``
+     - 120,696
+     - 117,626
+   * - ``dfh_rcv``
+     - 159,831
+     - 152,702
+   * - ``dfh_out``
+     - 200,929
+     - 195,167
+   * - ``dfh_dma``
+     - 119,353
+     - 118,309
+   * - ``dfh_csr``
+     - 52,640
+     - 51,867
+   * - ``dfh_pmu``
+     - 4,291
+     - 4,031
+
+The totals in the tables below leave out the macros, which are counted in
+the last column.
+
+.. list-table:: ``dfh_rx``, one port
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_drain``
+     - ``dfh_rx_drain``
+     - 23,252
+     - 4,771
+     - 0
+   * - ``u_sum``
+     - ``dfh_rx_sum``
+     - 7,711
+     - 1,619
+     - 1
+   * - ``u_store``
+     - ``dfh_rx_store``
+     - 7,155
+     - 1,173
+     - 0
+   * - ``u_check``
+     - ``dfh_rx_check``
+     - 6,645
+     - 1,375
+     - 0
+   * - ``u_input``
+     - ``dfh_rx_input``
+     - 4,307
+     - 1,062
+     - 0
+   * - ``u_parse``
+     - ``dfh_rx_parse``
+     - 2,650
+     - 480
+     - 0
+   * - own logic
+     - ``dfh_rx``
+     - 132
+     - 21
+     - 0
+   * - ``u_clk_gate``
+     - ``dfh_clk_gate``
+     - 3
+     - 0
+     - 0
+   * - ``u_payload_ram``
+     - macro ``fakeregfile_dfh_256x512``
+     - 0
+     - 0
+     - 1
+   * - Total
+     - ``dfh_rx``
+     - 51,855
+     - 10,501
+     - 2
+
+.. list-table:: ``dfh_lkp``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_engine``
+     - ``dfh_lkp_engine``
+     - 21,454
+     - 2,749
+     - 0
+   * - own logic
+     - ``dfh_lkp``
+     - 21,005
+     - 2,844
+     - 0
+   * - RAMs
+     - macros
+     - 0
+     - 0
+     - 2
+   * - Total
+     - ``dfh_lkp``
+     - 42,459
+     - 5,593
+     - 2
+
+.. list-table:: ``dfh_hdr``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_extract``
+     - ``dfh_hdr_extract``
+     - 10,493
+     - 1,021
+     - 0
+   * - own logic
+     - ``dfh_hdr``
+     - 7,993
+     - 2,429
+     - 0
+   * - RAMs
+     - macros
+     - 0
+     - 0
+     - 2
+   * - Total
+     - ``dfh_hdr``
+     - 18,486
+     - 3,450
+     - 2
+
+.. list-table:: ``dfh_seq``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_prep``
+     - ``dfh_seq_prep``
+     - 32,925
+     - 2,343
+     - 0
+   * - ``u_output.u_decide_out`` own logic
+     - ``dfh_seq_decide``
+     - 28,800
+     - 0
+     - 0
+   * - ``u_loop.u_decide`` own logic
+     - ``dfh_seq_decide``
+     - 28,314
+     - 0
+     - 0
+   * - ``u_loop.u_decide_take`` own logic
+     - ``dfh_seq_decide``
+     - 27,683
+     - 0
+     - 0
+   * - ``u_write``
+     - ``dfh_seq_write``
+     - 27,627
+     - 12,804
+     - 0
+   * - ``u_loop.u_decide.u_event``
+     - ``dfh_seq_event``
+     - 14,639
+     - 0
+     - 0
+   * - ``u_loop.u_decide_take.u_event``
+     - ``dfh_seq_event``
+     - 14,578
+     - 0
+     - 0
+   * - ``u_output.u_decide_out.u_event``
+     - ``dfh_seq_event``
+     - 14,300
+     - 0
+     - 0
+   * - ``u_loop`` own logic
+     - ``dfh_seq_loop``
+     - 11,883
+     - 6,484
+     - 0
+   * - ``u_read``
+     - ``dfh_seq_read``
+     - 10,623
+     - 792
+     - 1
+   * - ``u_output`` own logic
+     - ``dfh_seq_output``
+     - 6,350
+     - 3,823
+     - 0
+   * - ``u_loop.u_view``
+     - ``dfh_seq_view``
+     - 4,090
+     - 0
+     - 0
+   * - ``u_loop.u_view_take``
+     - ``dfh_seq_view``
+     - 4,090
+     - 0
+     - 0
+   * - ``u_output.u_view_out``
+     - ``dfh_seq_view``
+     - 4,090
+     - 0
+     - 0
+   * - ``u_loop.u_decide.u_result``
+     - ``dfh_seq_result``
+     - 2,634
+     - 0
+     - 0
+   * - ``u_loop.u_decide_take.u_result``
+     - ``dfh_seq_result``
+     - 2,634
+     - 0
+     - 0
+   * - ``u_output.u_decide_out.u_result``
+     - ``dfh_seq_result``
+     - 2,634
+     - 0
+     - 0
+   * - ``u_loop.u_decide.u_admit``
+     - ``dfh_seq_admit``
+     - 642
+     - 0
+     - 0
+   * - ``u_loop.u_decide_take.u_admit``
+     - ``dfh_seq_admit``
+     - 642
+     - 0
+     - 0
+   * - ``u_output.u_decide_out.u_admit``
+     - ``dfh_seq_admit``
+     - 642
+     - 0
+     - 0
+   * - own logic
+     - ``dfh_seq``
+     - 2
+     - 0
+     - 0
+   * - Total
+     - ``dfh_seq``
+     - 239,822
+     - 26,246
+     - 1
+
+.. list-table:: ``dfh_gap``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_cmd``
+     - ``dfh_gap_cmd``
+     - 33,662
+     - 4,816
+     - 4
+   * - ``u_rel.u_queue`` own logic
+     - ``dfh_gap_rel_queue``
+     - 31,267
+     - 3,313
+     - 0
+   * - ``u_dest_ram``
+     - ``dfh_ram_1r1w`` as flops
+     - 15,379
+     - 3,078
+     - 0
+   * - ``u_rel.g_class[*].u_class_pick``, x4
+     - ``dfh_gap_pick``
+     - 13,600
+     - 0
+     - 0
+   * - ``u_tag_ram``
+     - ``dfh_ram_1r1w`` as flops
+     - 10,112
+     - 2,056
+     - 0
+   * - ``u_rel`` own logic
+     - ``dfh_gap_rel``
+     - 8,346
+     - 66
+     - 0
+   * - ``u_rel.u_queue.u_fetch_pick``
+     - ``dfh_gap_pick``
+     - 3,528
+     - 0
+     - 0
+   * - ``u_rel.u_queue.u_poll_pick``
+     - ``dfh_gap_pick``
+     - 3,528
+     - 0
+     - 0
+   * - ``u_rec_pool``
+     - ``dfh_gap_pool``
+     - 3,138
+     - 274
+     - 0
+   * - ``u_ctrl_pool``
+     - ``dfh_gap_pool``
+     - 850
+     - 78
+     - 0
+   * - own logic
+     - ``dfh_gap``
+     - 611
+     - 110
+     - 0
+   * - ``u_node_queue``
+     - ``dfh_gap_queue``
+     - 434
+     - 73
+     - 1
+   * - ``u_rel.u_deq_fifo``
+     - ``dfh_fifo``
+     - 301
+     - 65
+     - 0
+   * - ``u_rel.u_queue.u_group_gate``
+     - ``dfh_group_gate``
+     - 33
+     - 0
+     - 0
+   * - ``u_rel.u_queue`` RAMs
+     - macros
+     - 0
+     - 0
+     - 9
+   * - RAMs
+     - macros
+     - 0
+     - 0
+     - 5
+   * - Total
+     - ``dfh_gap``
+     - 124,789
+     - 13,929
+     - 19
+
+.. list-table:: ``dfh_buf``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - own logic
+     - ``dfh_buf``
+     - 41,500
+     - 8,192
+     - 0
+   * - ``u_deq``
+     - ``dfh_buf_deq``
+     - 40,812
+     - 7,158
+     - 1
+   * - ``u_enq``
+     - ``dfh_buf_enq``
+     - 32,223
+     - 4,019
+     - 8
+   * - ``u_alloc``
+     - ``dfh_buf_alloc``
+     - 6,135
+     - 855
+     - 8
+   * - RAMs
+     - macros
+     - 0
+     - 0
+     - 9
+   * - Total
+     - ``dfh_buf``
+     - 120,670
+     - 20,224
+     - 26
+
+.. list-table:: ``dfh_rcv``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_wheel.u_lists``
+     - ``dfh_rcv_wheel_lists``
+     - 78,928
+     - 12,297
+     - 0
+   * - ``u_build``
+     - ``dfh_rcv_build``
+     - 25,568
+     - 1,955
+     - 1
+   * - ``u_intake``
+     - ``dfh_rcv_intake``
+     - 20,563
+     - 2,658
+     - 4
+   * - ``u_job_fifo``
+     - ``dfh_fifo``
+     - 10,355
+     - 2,081
+     - 0
+   * - ``u_regs``
+     - ``dfh_rcv_regs``
+     - 10,346
+     - 2,220
+     - 1
+   * - ``u_wheel`` own logic
+     - ``dfh_rcv_wheel``
+     - 5,963
+     - 1,033
+     - 0
+   * - ``u_wheel.u_walk``
+     - ``dfh_rcv_wheel_walk``
+     - 3,328
+     - 202
+     - 0
+   * - ``u_wheel.u_update``
+     - ``dfh_rcv_wheel_update``
+     - 2,707
+     - 203
+     - 0
+   * - ``u_event_fifo``
+     - ``dfh_fifo``
+     - 2,037
+     - 429
+     - 0
+   * - own logic
+     - ``dfh_rcv``
+     - 26
+     - 0
+     - 0
+   * - RAMs
+     - macros
+     - 0
+     - 0
+     - 2
+   * - ``u_wheel`` RAMs
+     - macros
+     - 0
+     - 0
+     - 2
+   * - Total
+     - ``dfh_rcv``
+     - 159,821
+     - 23,078
+     - 10
+
+.. list-table:: ``dfh_out``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_track`` own logic
+     - ``dfh_out_track``
+     - 62,319
+     - 7,207
+     - 0
+   * - ``g_class[*].u_queue``, x4
+     - ``dfh_out_queue``
+     - 27,708
+     - 5,920
+     - 4
+   * - ``u_emit``
+     - ``dfh_out_emit``
+     - 20,044
+     - 1,023
+     - 0
+   * - ``u_stage``
+     - ``dfh_out_stage``
+     - 18,508
+     - 3,984
+     - 0
+   * - ``u_rows``
+     - ``dfh_out_rows``
+     - 16,743
+     - 4,120
+     - 0
+   * - ``u_relrow``
+     - ``dfh_out_relrow``
+     - 11,329
+     - 2,011
+     - 1
+   * - ``u_beat_fifo``
+     - ``dfh_fifo``
+     - 10,927
+     - 2,397
+     - 0
+   * - ``u_walk``
+     - ``dfh_out_walk``
+     - 9,297
+     - 511
+     - 0
+   * - own logic
+     - ``dfh_out``
+     - 7,877
+     - 1,374
+     - 0
+   * - ``u_cmd_fifo``
+     - ``dfh_fifo``
+     - 7,138
+     - 1,565
+     - 0
+   * - ``u_entry_fifo``
+     - ``dfh_fifo``
+     - 6,680
+     - 1,465
+     - 0
+   * - ``u_sched``
+     - ``dfh_out_sched``
+     - 1,803
+     - 188
+     - 0
+   * - ``u_read_fifo``
+     - ``dfh_fifo``
+     - 518
+     - 113
+     - 0
+   * - ``u_track.u_group_gate``
+     - ``dfh_group_gate``
+     - 33
+     - 0
+     - 0
+   * - Total
+     - ``dfh_out``
+     - 200,924
+     - 31,878
+     - 5
+
+.. list-table:: ``dfh_dma``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_axi``
+     - ``dfh_dma_axi``
+     - 30,691
+     - 5,599
+     - 0
+   * - ``u_admit``
+     - ``dfh_dma_admit``
+     - 27,721
+     - 4,602
+     - 2
+   * - ``u_stage.g_bank[*].u_meta_ram``, x2
+     - ``dfh_ram_1r1w`` as flops
+     - 24,624
+     - 5,070
+     - 0
+   * - ``u_stage.u_burst_fifo``
+     - ``dfh_fifo``
+     - 13,201
+     - 2,709
+     - 0
+   * - ``u_stage.u_data_fifo``
+     - ``dfh_fifo``
+     - 9,381
+     - 2,057
+     - 0
+   * - ``u_stage`` own logic
+     - ``dfh_dma_stage``
+     - 5,852
+     - 153
+     - 0
+   * - ``g_ring[*].u_irq``, x16
+     - ``dfh_dma_irq``
+     - 5,488
+     - 832
+     - 0
+   * - own logic
+     - ``dfh_dma``
+     - 2,391
+     - 209
+     - 0
+   * - ``u_stage`` RAMs
+     - macros
+     - 0
+     - 0
+     - 2
+   * - Total
+     - ``dfh_dma``
+     - 119,349
+     - 21,231
+     - 4
+
+.. list-table:: ``dfh_csr``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``u_port_cnt``
+     - ``dfh_csr_port_cnt``
+     - 23,387
+     - 4,256
+     - 0
+   * - ``u_rings``
+     - ``dfh_csr_rings``
+     - 17,703
+     - 3,344
+     - 0
+   * - ``u_chan_cnt``
+     - ``dfh_csr_chan_cnt``
+     - 7,285
+     - 1,717
+     - 1
+   * - ``u_engine``
+     - ``dfh_csr_engine``
+     - 2,202
+     - 430
+     - 0
+   * - ``u_global``
+     - ``dfh_csr_global``
+     - 1,353
+     - 341
+     - 0
+   * - own logic
+     - ``dfh_csr``
+     - 321
+     - 79
+     - 0
+   * - ``u_rcv_bridge``
+     - ``dfh_csr_bridge``
+     - 188
+     - 49
+     - 0
+   * - ``u_tbl_bridge``
+     - ``dfh_csr_bridge``
+     - 188
+     - 49
+     - 0
+   * - ``u_count_gate``
+     - ``dfh_clk_gate``
+     - 3
+     - 0
+     - 0
+   * - ``u_front_gate``
+     - ``dfh_clk_gate``
+     - 3
+     - 0
+     - 0
+   * - ``u_port_count_gate``
+     - ``dfh_clk_gate``
+     - 3
+     - 0
+     - 0
+   * - ``u_regs_gate``
+     - ``dfh_clk_gate``
+     - 3
+     - 0
+     - 0
+   * - Total
+     - ``dfh_csr``
+     - 52,639
+     - 10,265
+     - 1
+
+.. list-table:: ``dfh_pmu``
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``g_port[*].u_idle``, x8
+     - ``dfh_pmu_idle``
+     - 1,352
+     - 136
+     - 0
+   * - ``g_unit[*].u_idle``, x8
+     - ``dfh_pmu_idle``
+     - 1,352
+     - 136
+     - 0
+   * - ``g_bank[*].u_idle``, x8
+     - ``dfh_pmu_idle``
+     - 1,336
+     - 144
+     - 0
+   * - own logic
+     - ``dfh_pmu``
+     - 248
+     - 32
+     - 0
+   * - ``u_status_gate``
+     - ``dfh_clk_gate``
+     - 3
+     - 0
+     - 0
+   * - Total
+     - ``dfh_pmu``
+     - 4,291
+     - 448
+     - 0
 
 Reset
 -----

@@ -101,6 +101,7 @@ hours or needs the OpenROAD flow.
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
+| `make synth-split UNIT=<unit>` | cells, flops and RAM macros of each sub-module of one unit, with the hierarchy kept |
 | `make power` | dynamic power of the two workloads, of the whole netlist, of parts of it (`POWER_PARTS`) or of single units (`POWER_ALONE`) |
 | `make pnr UNIT=<unit>` | layout of one unit, or of one of its sub-modules with `PNR_TOP=<module>` |
 | `make gls`, `make gls-<unit>`, `make gls-reset` | each unit's netlist under `dfh_top` with one top-level test, and the whole-block netlist from X in Icarus |
@@ -147,7 +148,7 @@ Every figure is from this build, with the make target that measured it.
 | Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
-| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
+| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of every unit by sub-module (`make synth-split`) | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
