@@ -1509,6 +1509,16 @@ elaborates a module at its default parameters, so a row whose instance
 overrides them (``dfh_out_queue``, ``dfh_fifo`` and others) is not laid out
 as counted here.
 
+The worst setup path of ``make synth-csr`` (+378.6 ps) runs out of the
+counter RAM into ``p2_row`` within ``dfh_csr_chan_cnt``, and that of
+``make synth-dma`` (+80.3 ps) from ``i_ring_cfg`` into ``space_r`` within
+``dfh_dma_admit``. The worst path of ``make synth-lkp`` (+760.2 ps) runs from
+``i_sum_valid`` to ``o_sum_ready`` through the own logic of ``dfh_lkp``, not
+through ``dfh_lkp_engine``. In ``make synth-rx`` every clock gate has
++981.5 ps, and the worst flop path (+1,019.9 ps) runs from
+``u_check.ip_acc_r`` into the write pointer of ``u_store``, so no single
+sub-module of ``dfh_rx`` holds it.
+
 .. list-table::
    :header-rows: 1
 
