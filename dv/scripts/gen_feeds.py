@@ -2367,6 +2367,117 @@ def t_gap_snapshot_straddle(case):
     case.check("snapshot", 253, 1)
 
 
+def t_reset_state_busy(case):
+    # reset-state while packets of the channel are in flight on two ports, with gaps open, data
+    # held, a request out or a snapshot in progress, and the next packets right behind it
+    case.param("order_search", 1)
+    case.param("exact", "410 411 413")
+    case.descriptor(0, "pp32le")
+    case.descriptor(2, "snap64le")
+    case.recovery_session(0, 7)
+    case.server(0, rtt_us=40)
+    lost_mode = dict(recovery=RECOVERY_LOST, line_wait=300, gap_bound=600)
+
+    # first arrival on ports 0 and 1, two gaps open at the first command and one at the second
+    recovery_channel(case, 410, "pp32le", 0, (0, 1), join=1, **lost_mode)
+    packets = packetize(case, 410, 1, 100)
+    both = {11, 12, 25, 60, 61}
+    send(case, 410, 0, LINE_A, packets, 100, 40, drop=both | {30})
+    send(case, 410, 1, LINE_B, packets, 120, 40, drop=both | {45})
+    case.event(1700, "chcmd", 410, 2)
+    case.event(3000, "chcmd", 410, 2)
+
+    # the request for [11, 12) is out, and its reply comes back into the new session
+    recovery_channel(case, 411, "pp32le", 0, (2, None), arb=ARB_SINGLE, join=1, line_wait=2,
+                     gap_bound=300)
+    send(case, 411, 2, LINE_A, packetize(case, 411, 1, 200), 140, 40, drop={11})
+    case.serve(411, 0, 11, 12)
+    case.event(5000, "chcmd", 411, 2)
+
+    # a snapshot in progress, whose last two packets come after the command
+    case.channel(413, "pp32le", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=2,
+                 join=1, line_wait=2, gap_bound=200, quota=256)
+    case.key(413, LINE_A, 5)
+    case.key(413, LINE_SNAPSHOT, 6)
+    send(case, 413, 5, LINE_A, packetize(case, 413, 1, 150), 100, 60, drop=set(range(41, 46)))
+    opened = 100 + 45 * 60
+    case.snapshot(6, opened + 5000, 413, 80, packets=4, spacing=300)
+    case.event(opened + 5000 + 450, "chcmd", 413, 2)
+
+    for first, count in ((11, 2), (25, 1), (60, 2)):
+        case.check("marker", 410, first, count, FLAG_SESSION_END)
+    case.check("marker", 413, 41, 5, FLAG_SESSION_END)
+    case.check("snapshot", 413, 1)
+    case.check("retries", 411, 11, 1)
+    case.check("requests", 0, 1, 1)
+    case.check("counter", 411, 6, 0, 0)
+    case.check("requests_valid")
+
+
+def t_reset_state_first_seq(case):
+    # reset-state under traffic with a lost range wider than max_gap queued behind the held data,
+    # so that the next packet starts a session at first_seq and marks the range below it lost,
+    # on 412 while the released data is still leaving and on 414 after a pause
+    case.param("order_search", 1)
+    case.param("exact", "412 414")
+    case.descriptor(1, "mold")
+    lost_mode = dict(recovery=RECOVERY_LOST, line_wait=300, gap_bound=600, max_gap=4)
+    packets = [(1 + 2 * k, 2) for k in range(60)]
+    both = {17} | set(range(29, 35))
+    for channel, ports, pauses in ((412, (3, 4), ()), (414, (5, 6), ((2000, 3000),))):
+        recovery_channel(case, channel, "mold", 1, ports, **lost_mode)
+        send(case, channel, ports[0], LINE_A, packets, 110, 50, drop=both, session=b"ONE",
+             pauses=pauses)
+        send(case, channel, ports[1], LINE_B, packets, 135, 50, drop=both, session=b"ONE",
+             pauses=pauses)
+        case.check("marker", channel, 17, 2, FLAG_SESSION_END)
+        case.check("marker", channel, 29, 6, 0)
+    case.event(2000, "chcmd", 412, 2)
+    case.event(2005, "chcmd", 414, 2)
+
+
+def t_gap_expiry_sweep(case):
+    # 24 channels, each with three gaps and deadlines of its own: the line wait in mark-lost
+    # mode, a bound ahead of the line wait, the end of a retry schedule or a bound ahead of it,
+    # and the bound of a snapshot channel that gets no snapshot
+    case.descriptor(0, "pp32le")
+    case.descriptor(1, "snap64le")
+    give_up = {}
+    for index, backoff, limit in ((0, 4, 1), (1, 6, 2), (2, 10, 0)):
+        case.recovery_session(index, 7, backoff_us=backoff, retry_limit=limit, bucket=16)
+        case.server(index, silent=1)
+        give_up[index] = backoff * ((2 << limit) - 1)
+    channels = []
+    for n in range(24):
+        channel = 420 + n
+        port = n % 6
+        kind = n % 4
+        options = dict(arb=ARB_SINGLE, quota=512, max_gap=64)
+        if kind == 0:
+            options.update(recovery=RECOVERY_LOST, line_wait=4 + 2 * n, gap_bound=24 + 2 * n)
+        elif kind == 1:
+            options.update(recovery=RECOVERY_LOST, gap_bound=5 + 2 * n, line_wait=30 + 2 * n)
+        elif kind == 2:
+            session = (n // 4) % 3
+            line_wait = 2 + n % 5
+            end = line_wait + give_up[session]
+            bound = end - 12 if end - 12 > line_wait + 1 else end + 15
+            options.update(recovery=RECOVERY_RETRANS, session=session, line_wait=line_wait,
+                           gap_bound=bound)
+        else:
+            options.update(recovery=RECOVERY_SNAPSHOT, snapshot=1, line_wait=2,
+                           gap_bound=10 + 2 * n)
+        recovery_channel(case, channel, "pp32le", 0, (port, None), **options)
+        drop = {8 + n % 5} | {20 + n % 7, 21 + n % 7} | set(range(45 + n % 4, 48 + n % 4))
+        send(case, channel, port, LINE_A, packetize(case, channel, 1, 150), 100 + 7 * n, 160,
+             drop=drop)
+        case.check("lost", channel, len(drop))
+        channels.append(channel)
+    case.param("exact", " ".join(str(c) for c in channels))
+    case.param("follow", "420 421 422 423")
+    case.check("requests_valid")
+
+
 # same-queue and same-record hazards at the ports
 
 def t_gap_swap_rate(case):
@@ -3616,6 +3727,8 @@ TESTS = {
     "pmu_idle_ring": t_pmu_idle_ring,
     "seq_burst": t_seq_burst, "seq_boundary": t_seq_boundary,
     "seq_counters": t_seq_counters,
+    "reset_state_busy": t_reset_state_busy,
+    "reset_state_first_seq": t_reset_state_first_seq, "gap_expiry_sweep": t_gap_expiry_sweep,
 }
 
 

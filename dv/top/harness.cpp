@@ -352,6 +352,7 @@ struct PendingEvent {
 
 struct Observed {
   std::map<int, std::vector<Record>> stream;
+  std::map<int, std::vector<uint64_t>> stream_cycle;
   std::map<int, std::map<int, std::vector<Record>>> ring;
 };
 
@@ -371,6 +372,13 @@ struct ModelInput {
 void merge_counters(Model& kept, const Model& other);
 bool counters_allowed(const Model& model, int channel, const uint64_t* values);
 
+// a range made by a gap's timer carries line, port and timestamp zero, or those of the packet
+// that opened the gap
+bool timer_origin(const Record& want, const Record& got) {
+  return (got.line_port == 0 && got.timestamp == 0) ||
+         (got.line_port == want.opener_line_port && got.timestamp == want.opener_ns);
+}
+
 // a record of the model and one seen agree, copy and timestamp included
 bool same_record(const Record& want, const Record& got) {
   bool snapshot = want.type == REC_MESSAGE && (want.flags & FLAG_SNAPSHOT);
@@ -381,6 +389,7 @@ bool same_record(const Record& want, const Record& got) {
   if (want.type == REC_MESSAGE) return got.line_port == want.line_port && got.timestamp == want.timestamp;
   if ((want.type == REC_LOST && !want.origin_free) || want.type == REC_SESSION_START)
     return got.line_port == want.line_port && got.timestamp == want.timestamp;
+  if (want.type == REC_LOST && want.due_ns) return timer_origin(want, got);
   return true;
 }
 
@@ -511,9 +520,11 @@ class Bench {
     uint32_t data = 0;
     unsigned strb = 0xF;
     bool done = false;
+    bool accepted = false;
     uint32_t rdata = 0;
     unsigned resp = 0;
   } csr_write_op_, csr_read_op_;
+  uint64_t write_accepted_ = 0;
 
   // reference model
   std::unique_ptr<Model> model_;
@@ -615,6 +626,11 @@ class Bench {
                        const std::vector<Record>& observed);
   void check_tiling(const std::string& where, const std::vector<Record>& records,
                     bool overflow_allowed, const std::vector<Record>& expected);
+  void check_timer_records(const std::string& where, const std::vector<Record>& expected,
+                           const std::vector<Record>& observed, const std::vector<uint64_t>& cycles);
+  uint64_t timer_records_ = 0;
+  int64_t timer_earliest_ = INT64_MAX;
+  int64_t timer_latest_ = INT64_MIN;
   void check_counters();
   void check_counters_by_records(int channel, const uint64_t* values);
   void check_gaps_bounds(int channel, const uint64_t* values);
@@ -641,6 +657,14 @@ class Bench {
   std::vector<ModelInput> inputs_;
   std::unique_ptr<Model> search_seed_;
   void order_search();
+
+  // reset-state commands under traffic, placed by the search among their channel's packets
+  struct Movable {
+    int channel;
+    size_t input;
+    uint64_t accepted, done;
+  };
+  std::vector<Movable> movable_;
 
   // counters and status read as soon as a record of a followed channel is seen
   struct Follow {
@@ -1006,6 +1030,10 @@ void Bench::sample() {
   if (w.active) {
     if (!w.addr_done && t.o_csr_awready) w.addr_done = true;
     if (!w.data_done && t.o_csr_wready) w.data_done = true;
+    if (!w.accepted && w.addr_done && w.data_done) {
+      w.accepted = true;
+      write_accepted_ = cycle_;
+    }
     if (t.o_csr_bvalid) {
       if (!w.addr_done || !w.data_done) error("bvalid before the write was accepted");
       w.resp = t.o_csr_bresp;
@@ -1205,6 +1233,7 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
           record.str().c_str());
   if (record.channel >= NUM_CHANNELS) error("record of channel %u", record.channel);
   observed_[epoch_].stream[record.channel].push_back(record);
+  observed_[epoch_].stream_cycle[record.channel].push_back(cycle);
   auto followed = follow_.find(record.channel);
   if (followed != follow_.end() && record.type != REC_SESSION_START) {
     Follow& follow = followed->second;
@@ -1556,8 +1585,16 @@ void Bench::run_event(const std::vector<std::string>& args) {
     counters_live(int(number(1)), int(number(2)));
   } else if (op == "chcmd") {
     csr_write(0x60, number(1) | (number(2) << 16));
+    uint64_t accepted = write_accepted_;
+    size_t input = inputs_.size();
     if (!poll(0x64, 0x3, 0x2, 20000)) error("channel command %u of channel %u did not complete",
                                           number(2), number(1));
+    if (order_search_ && number(2) == 2) {
+      if (!input || inputs_[input - 1].kind != ModelInput::WRITE || inputs_[input - 1].addr != 0x60)
+        error("reset-state command of channel %u missing from the model input", number(1));
+      else
+        movable_.push_back({int(number(1)), input - 1, accepted, cycle_});
+    }
 
     // a quiesce is done only after the channel's decided records have left on the stream
     int channel = int(number(1));
@@ -1741,18 +1778,50 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
     if ((want.type == REC_SESSION_START || (want.flags & FLAG_RING_OVERFLOW)) &&
         (got.line_port != want.line_port || got.timestamp != want.timestamp))
       hard = true;
+    if (want.type == REC_LOST && want.due_ns && !timer_origin(want, got)) hard = true;
     if (hard) {
       error("%s: record %zu\n  expected %s\n  observed %s%s", where.c_str(), o, want.str().c_str(),
             got.str().c_str(), got.message != want.message ? " (message bytes differ)" : "");
+      for (size_t k = o >= 12 ? o - 12 : 0; k < o + 4; k++)
+        printf("  record %zu expected %s\n  record %zu observed %s\n", k,
+               k < expected.size() ? expected[k].str().c_str() : "none", k,
+               k < observed.size() ? observed[k].str().c_str() : "none");
       return;
     }
-    if (marker && (got.line_port != want.line_port || got.timestamp != want.timestamp))
+    if (marker && !want.due_ns && (got.line_port != want.line_port || got.timestamp != want.timestamp))
       note("marker line, port or timestamp",
            where + ": expected " + want.str() + ", observed " + got.str());
   }
   if (!prefix && e < expected.size())
     error("%s: %zu records missing, first %s", where.c_str(), expected.size() - e,
           expected[e].str().c_str());
+}
+
+// A range made by a gap's timer leaves no earlier than 1 us before its nominal expiry. It leaves
+// no later than 8 us after that expiry or than the record ahead of it, whichever is later, plus
+// the wait for a pipeline slot and the output (param timer_slot_ns).
+void Bench::check_timer_records(const std::string& where, const std::vector<Record>& expected,
+                                const std::vector<Record>& observed,
+                                const std::vector<uint64_t>& cycles) {
+  int64_t slot = scenario_.param_int("timer_slot_ns", 1000);
+  for (size_t i = 0; i < expected.size() && i < observed.size() && i < cycles.size(); i++) {
+    const Record& want = expected[i];
+    const Record& got = observed[i];
+    if (!want.due_ns || got.type != REC_LOST || got.seq != want.seq || got.count != want.count)
+      continue;
+    int64_t left = int64_t(ptp_time(cycles[i])), due = int64_t(want.due_ns);
+    int64_t ahead = i ? int64_t(ptp_time(cycles[i - 1])) : 0;
+    int64_t latest = std::max(due + 8000, ahead) + slot;
+    timer_records_++;
+    timer_earliest_ = std::min(timer_earliest_, left - due);
+    timer_latest_ = std::max(timer_latest_, left - due);
+    if (left < due - 1000)
+      error("%s: %s left %" PRId64 " ns before its nominal expiry", where.c_str(),
+            got.str().c_str(), due - left);
+    else if (left > latest)
+      error("%s: %s left %" PRId64 " ns after its nominal expiry, %" PRId64 " ns after the latest"
+            " time allowed", where.c_str(), got.str().c_str(), left - due, left - latest);
+  }
 }
 
 // frames lost to a full port FIFO change the records, so each message is only matched by
@@ -2127,15 +2196,26 @@ void Bench::follow_reads() {
       uint64_t floor = k == CH_LOST                       ? seen.lost
                        : k == CH_GAPS && !config.max_gap ? seen.ranges
                                                          : 0;
+
+      // every timer whose latest expiry and slot have passed is counted, and none more than
+      // 1 us ahead of its nominal expiry
+      uint64_t ceiling = model_->channel_counter[channel][k];
+      if (k == CH_LOST && exact(*model_, channel)) {
+        int64_t slot = scenario_.param_int("timer_slot_ns", 1000);
+        uint64_t timed_floor = 0;
+        for (auto& [due, count] : model_->timer_lost[channel])
+          if (due + 8000 + slot < ptp_time(read_accepted_)) timed_floor += count;
+        floor = std::max(floor, timed_floor);
+        ceiling += model_->lost_due_by(channel, ptp_time(cycle_) + 1000);
+      }
       if (value < floor)
         error("channel %d %s read %" PRIu64 " after records that need at least %" PRIu64, channel,
               name, value, floor);
-      bool timed = config.max_gap && (k == CH_LOST || k == CH_DUPLICATES);
+      bool timed = config.max_gap && k == CH_DUPLICATES;
       bool ordered = !order_search_ && !model_->same_records_slack.count(channel);
-      if (exact(*model_, channel) && ordered && !timed &&
-          value > model_->channel_counter[channel][k])
+      if (exact(*model_, channel) && ordered && !timed && value > ceiling)
         error("channel %d %s read %" PRIu64 ", above the model's %" PRIu64, channel, name, value,
-              model_->channel_counter[channel][k]);
+              ceiling);
       return std::make_pair(value, seen);
     };
     read_counter(CH_LOST, "LOST");
@@ -2262,11 +2342,113 @@ void Bench::order_search() {
     model.advance(ptp_time(input.last_cycle));
     model.frame(input.port, input.bytes, input.fcs_bad, input.init_done, input.timestamp);
   };
-  uint64_t runs = 0, tried = 0;
+  auto apply = [&](Model& model, const ModelInput& input) {
+    if (input.kind == ModelInput::WRITE)
+      model.csr_write(input.addr, input.data);
+    else if (input.kind == ModelInput::ADVANCE)
+      model.advance(ptp_time(input.last_cycle));
+    else
+      run_frame(model, input);
+  };
+
+  // A reset-state command comes after every packet of its channel due before its write was
+  // accepted, and before every packet whose last beat came less than 6 cycles before the read
+  // that saw it done. Each place between the packets in between is tried, with a cycle of
+  // margin at both ends for where the testbench samples.
+  std::vector<uint64_t> due(inputs_.size(), 0);
+  std::map<int, uint64_t> port_due;
+  for (size_t i = 0; i < inputs_.size(); i++) {
+    const ModelInput& input = inputs_[i];
+    if (input.kind != ModelInput::FRAME || !input.init_done) continue;
+    if (parse_frame(input.bytes, input.fcs_bad).cause >= 0) continue;
+    uint64_t cycle = input.last_cycle + 15;
+    auto previous = port_due.find(input.port);
+    if (previous != port_due.end()) cycle = std::max(cycle, previous->second + 16);
+    due[i] = port_due[input.port] = cycle;
+  }
+  struct Window {
+    int channel;
+    size_t command, end;
+    std::vector<size_t> places;
+  };
+  std::map<size_t, Window> window_at;
+  for (auto& m : movable_) {
+    Window window{m.channel, m.input, m.input, {}};
+    for (size_t k : frames_of[m.channel])
+      if (due[k] + 1 >= m.accepted && inputs_[k].last_cycle + 6 <= m.done + 1)
+        window.places.push_back(k);
+    size_t start = m.input;
+    if (!window.places.empty()) {
+      start = std::min(start, window.places.front());
+      window.end = std::max(window.end, window.places.back());
+    }
+    printf("reset-state of channel %d: write accepted @%" PRIu64 ", done seen @%" PRIu64 "\n",
+           m.channel, m.accepted, m.done);
+    for (size_t k : window.places)
+      printf("  packet between: port %d last beat @%" PRIu64 " due @%" PRIu64 "\n", inputs_[k].port,
+             inputs_[k].last_cycle, due[k]);
+    window.places.push_back(window.places.empty() || window.command > window.places.back()
+                                ? window.command
+                                : window.end + 1);
+    for (size_t k = start; k <= window.end; k++)
+      if (in_run.count(k) || window_at.count(k))
+        error("order search: the reset-state window of channel %d meets another search", m.channel);
+    window_at[start] = window;
+  }
+
+  uint64_t runs = 0, tried = 0, places = 0;
   size_t widest = 1;
   std::set<int> diverged;
   for (size_t i = 0; i < inputs_.size(); i++) {
     const ModelInput& input = inputs_[i];
+    auto placed = window_at.find(i);
+    if (placed != window_at.end()) {
+      const Window& window = placed->second;
+      int channel = window.channel;
+      std::vector<std::unique_ptr<Model>> next;
+      std::map<std::string, size_t> signatures;
+      if (diverged.count(channel)) {
+        for (auto& model : beam)
+          for (size_t k = i; k <= window.end; k++) apply(*model, inputs_[k]);
+        i = window.end;
+        continue;
+      }
+      for (auto& model : beam) {
+        auto list = model->stream.find(channel);
+        size_t from = list == model->stream.end() ? 0 : list->second.size();
+        for (size_t at : window.places) {
+          std::unique_ptr<Model> branch(new Model(*model));
+          for (size_t k = i; k <= window.end + 1; k++) {
+            if (k == at) apply(*branch, inputs_[window.command]);
+            if (k != window.command && k <= window.end) apply(*branch, inputs_[k]);
+          }
+          tried++;
+          places++;
+          if (!consistent(*branch, channel, from)) continue;
+          std::string signature = branch_signature(*branch, channel);
+          auto same = signatures.find(signature);
+          if (same == signatures.end()) {
+            signatures[signature] = next.size();
+            next.push_back(std::move(branch));
+            continue;
+          }
+          merge_counters(*next[same->second], *branch);
+        }
+      }
+      if (next.empty()) {
+        error("order search: no place of the reset-state command of channel %d among its %zu "
+              "packets in between gives the records seen", channel, window.places.size() - 1);
+        diverged.insert(channel);
+        for (auto& model : beam)
+          for (size_t k = i; k <= window.end; k++) apply(*model, inputs_[k]);
+      } else {
+        if (next.size() > 64) next.resize(64);
+        beam = std::move(next);
+        widest = std::max(widest, beam.size());
+      }
+      i = window.end;
+      continue;
+    }
     if (input.kind == ModelInput::WRITE) {
       for (auto& model : beam) model->csr_write(input.addr, input.data);
       continue;
@@ -2386,6 +2568,9 @@ void Bench::order_search() {
   printf("measure order search: %" PRIu64 " runs of one channel on two ports, %" PRIu64
          " orders replayed, at most %zu kept, %zu at the end, %zu differences in the closest\n",
          runs, tried, widest, beam.size(), best_score);
+  if (!movable_.empty())
+    printf("measure command places: %zu reset-state commands under traffic, %" PRIu64
+           " places replayed\n", movable_.size(), places);
   std::unique_ptr<Model> chosen = std::move(beam[best]);
   chosen->copies = model_->copies;
   chosen->sources = model_->sources;
@@ -3131,8 +3316,10 @@ void Bench::final_checks() {
         compare_content(where, model.stream[c], seen.stream[c]);
       else if (!exact(model, c))
         check_invariants(where, model, seen.stream[c]);
-      else
+      else {
         compare(where, model.stream[c], seen.stream[c], !last, false);
+        check_timer_records(where, model.stream[c], seen.stream[c], seen.stream_cycle[c]);
+      }
     }
     std::set<int> rings;
     for (auto& [r, l] : model.ring_records) rings.insert(r);
@@ -3153,6 +3340,9 @@ void Bench::final_checks() {
     }
     for (auto& reason : model.unsupported) error("model: %s", reason.c_str());
   }
+  if (timer_records_)
+    printf("measure timer ranges: %" PRIu64 " left from %" PRId64 " to %" PRId64
+           " ns after their nominal expiry\n", timer_records_, timer_earliest_, timer_latest_);
   check_counters();
   run_checks();
   bound_check(true);

@@ -322,6 +322,7 @@ void Model::csr_write(uint32_t addr, uint32_t data) {
       fresh.b_seen = state[channel].b_seen;
       fresh.last_a_ns = state[channel].last_a_ns;
       fresh.last_b_ns = state[channel].last_b_ns;
+      fresh.last_release_ns = state[channel].last_release_ns;
       state[channel] = fresh;
     }
     return;
@@ -793,18 +794,39 @@ void Model::set_inexact(int channel, const std::string& reason, unsigned effect)
   cover["timing_dependent"]++;
 }
 
-uint64_t Model::deadline(int channel, const ChannelConfig& config, const Gap& gap) const {
-  auto override_us = deadline_override_us.find(channel);
-  if (override_us != deadline_override_us.end()) return gap.opened_ns + override_us->second * 1000;
+// A gap's one timer entry is for the earlier of its bound and the deadline that makes a range
+// without a flag (the line wait in mark-lost mode, the end of a known retry schedule). Timers
+// fire from 1 us early to 8 us late, so the flag is free only when the two lie within 9 us.
+void Model::arm(int channel, const ChannelConfig& config, Gap& gap) const {
   uint64_t bound = gap.opened_ns + uint64_t(config.gap_bound_us) * 1000;
-  if (config.recovery_mode == RECOVERY_MARK_LOST)
-    return config.gap_bound_us && config.gap_bound_us < config.line_wait_us
-               ? bound
-               : gap.opened_ns + uint64_t(config.line_wait_us) * 1000;
+  bool plain = false;
+  uint64_t plain_ns = 0;
   auto session = retry.find(int(config.recovery_session));
-  if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end())
-    bound = std::min(bound, gap.opened_ns + (config.line_wait_us + session->second.give_up_us) * 1000);
-  return bound;
+  if (config.recovery_mode == RECOVERY_MARK_LOST) {
+    plain = true;
+    plain_ns = gap.opened_ns + uint64_t(config.line_wait_us) * 1000;
+    if (!config.gap_bound_us) bound = ~0ull;
+  } else if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end()) {
+    plain = true;
+    plain_ns = gap.opened_ns + (config.line_wait_us + session->second.give_up_us) * 1000;
+    gap.margin_ns = session->second.slack_us * 1000;
+  }
+  gap.due_ns = plain && plain_ns <= bound ? plain_ns : bound;
+  gap.due_flags = plain && plain_ns <= bound ? 0 : FLAG_GAP_BOUND;
+  uint64_t apart = plain ? std::max(bound, plain_ns) - std::min(bound, plain_ns) : ~0ull;
+  gap.due_flags_free = apart <= 9000 + timer_margin_ns ? FLAG_GAP_BOUND : 0;
+  auto override_us = deadline_override_us.find(channel);
+  if (override_us != deadline_override_us.end()) {
+    gap.due_ns = gap.opened_ns + override_us->second * 1000;
+    gap.due_flags_free = FLAG_GAP_BOUND;
+  }
+}
+
+uint64_t Model::lost_due_by(int channel, uint64_t ns) const {
+  uint64_t lost = 0;
+  for (const Gap& gap : state[channel].gaps)
+    if (gap.due_ns <= ns) lost += gap.end - gap.start;
+  return lost;
 }
 
 // a packet that meets a gap close to its timer may fill it in the block and not in the model
@@ -915,7 +937,7 @@ void Model::close_gap(int channel, size_t index) {
 }
 
 void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,
-                          const Packet* cause) {
+                          const Packet* cause, bool timer) {
   ChannelState& st = state[channel];
   Gap gap = st.gaps[index];
   Packet origin;
@@ -924,6 +946,13 @@ void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flag
   origin.line = cause ? cause->line : 0;
   origin.timestamp = cause ? cause->timestamp : 0;
   queue_lost(origin, gap.start, gap.end, flags, false, cause == nullptr, flags_free);
+  if (timer) {
+    Held& item = st.held[gap.start];
+    item.due_ns = gap.due_ns;
+    item.opener_line_port = gap.opener_line_port;
+    item.opener_ns = gap.opener_ns;
+    timer_lost[channel].push_back({gap.due_ns, gap.end - gap.start});
+  }
   st.gaps.erase(st.gaps.begin() + index);
   open_gaps_--;
   channel_counter[channel][CH_LOST] += gap.end - gap.start;
@@ -993,6 +1022,9 @@ void Model::release(int channel) {
       record.seq = from;
       record.timestamp = item.packet.timestamp;
       record.count = item.end - from;
+      record.due_ns = item.due_ns;
+      record.opener_line_port = item.opener_line_port;
+      record.opener_ns = item.opener_ns;
       emit(config, record);
     } else {
       walk(item.packet, config, item.desc, item.first, item.count, from - item.first, true);
@@ -1056,14 +1088,9 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
     gap.start = first;
     gap.end = end;
     gap.opened_ns = now_ns_;
-    gap.due_ns = deadline(channel, config, gap);
-    gap.due_flags = config.recovery_mode == RECOVERY_MARK_LOST &&
-                            !(config.gap_bound_us && config.gap_bound_us < config.line_wait_us)
-                        ? 0
-                        : FLAG_GAP_BOUND;
-    auto session = retry.find(int(config.recovery_session));
-    if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end())
-      gap.margin_ns = session->second.slack_us * 1000;
+    gap.opener_line_port = uint8_t(packet.line | (packet.port << 2));
+    gap.opener_ns = packet.timestamp;
+    arm(channel, config, gap);
     st.gaps.push_back(gap);
     records_used_++;
     open_gaps_++;
@@ -1265,8 +1292,7 @@ void Model::advance(uint64_t now_ns) {
     bool changed = false;
     for (size_t i = 0; i < st.gaps.size();) {
       if (st.gaps[i].due_ns <= now_ns_) {
-        uint8_t flags = st.gaps[i].due_flags;
-        gap_to_marker(channel, i, flags, flags & FLAG_GAP_BOUND);
+        gap_to_marker(channel, i, st.gaps[i].due_flags, st.gaps[i].due_flags_free, nullptr, true);
         changed = true;
       } else {
         i++;

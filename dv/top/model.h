@@ -82,6 +82,12 @@ struct Record {
   uint8_t flags_free = 0;
   bool origin_free = false;
 
+  // model side only: a range made by a gap's timer, its nominal expiry and the packet that
+  // opened the gap, whose line, port and timestamp the record may carry instead of zero
+  uint64_t due_ns = 0;
+  uint8_t opener_line_port = 0;
+  uint64_t opener_ns = 0;
+
   uint64_t end() const;
   std::string str() const;
 };
@@ -143,7 +149,10 @@ struct Gap {
   uint64_t opened_ns = 0;
   uint64_t due_ns = 0;
   uint8_t due_flags = 0;
+  uint8_t due_flags_free = 0;
   uint64_t margin_ns = 0;
+  uint8_t opener_line_port = 0;
+  uint64_t opener_ns = 0;
 };
 
 // held packet or queued lost range, released in sequence order
@@ -160,6 +169,9 @@ struct Held {
   uint8_t flags = 0;
   uint8_t flags_free = 0;
   bool origin_free = false;
+  uint64_t due_ns = 0;
+  uint8_t opener_line_port = 0;
+  uint64_t opener_ns = 0;
 };
 
 struct ChannelState {
@@ -228,6 +240,12 @@ class Model {
   // expire the timers of open gaps up to now
   void advance(uint64_t now_ns);
   bool gaps_open() const { return open_gaps_ > 0; }
+
+  // sequences of the channel's open gaps due by then, which a timer may already have lost
+  uint64_t lost_due_by(int channel, uint64_t ns) const;
+
+  // every range made by a gap's timer, by channel: nominal expiry and sequences
+  std::map<int, std::vector<std::pair<uint64_t, uint64_t>>> timer_lost;
   unsigned gap_records() const { return gap_records_; }
 
   // a request range lies in what the channel has missed at some point
@@ -334,7 +352,7 @@ class Model {
   void queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags, bool control,
                   bool origin_free, uint8_t flags_free);
   void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,
-                     const Packet* cause = nullptr);
+                     const Packet* cause = nullptr, bool timer = false);
   void close_gap(int channel, size_t index);
   void release(int channel);
   void discard_behind(int channel, uint64_t from);
@@ -343,7 +361,7 @@ class Model {
   void reset_channel(int channel);
   enum Effect { DUPLICATE_ONE = 1, GAP_ONE = 2, DUPLICATES_ANY = 4, GAPS_ANY = 8 };
   void set_inexact(int channel, const std::string& reason, unsigned effect);
-  uint64_t deadline(int channel, const ChannelConfig& config, const Gap& gap) const;
+  void arm(int channel, const ChannelConfig& config, Gap& gap) const;
   void record_source(const Packet& packet, const Descriptor& desc, uint64_t first, uint64_t count);
   void walk(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
             uint64_t first, uint64_t count, uint64_t skip, bool emit_records);
