@@ -2564,6 +2564,8 @@ def t_gap_reply_wait(case):
     case.server(0, silent=1)
     line_wait = 3
     case.param("timer_margin_ns", 9000)
+    case.param("order_search", 1)
+    case.param("exact", "268 269 270 271")
     sweeps = ((-400, 1400), (1400, 3200))
     for index, (mode, (low, high)) in enumerate(
             [(m, s) for m in (RECOVERY_RETRANS, RECOVERY_LOST) for s in sweeps]):
@@ -2646,6 +2648,8 @@ def t_gap_pool_deadline(case, line_wait=20):
     # half end as markers and half are filled by replies, and a packet that would split a gap
     # while no record is free is dropped
     case.descriptor(0, "pp32le")
+    case.param("order_search", 1)
+    case.param("exact", " ".join(str(300 + i) for i in range(64)))
     for session in range(8):
         case.recovery_session(session, 7, bucket=16, refill_us=1)
         case.server(session, rtt_us=4)
@@ -2858,6 +2862,8 @@ def t_gap_split_expiry(case):
     # the upper part is then due at once
     case.descriptor(0, "pp32le")
     case.param("timer_margin_ns", 9000)
+    case.param("order_search", 1)
+    case.param("exact", "369 370")
     line_wait = 4
     for port, (low, high) in enumerate(((-400, 1350), (1350, 3100))):
         ch = 369 + port

@@ -2322,10 +2322,43 @@ void Bench::order_search() {
     }
   }
 
+  // A timer expires from 1 us before to 8 us after its nominal time and then waits for its
+  // slot, so a packet of the channel that meets the gap in that span may be decided before or
+  // after the expiry. The replay holds such an expiry back and tries both orders at the packet.
+  const uint64_t late = 8000 + uint64_t(scenario_.param_int("timer_slot_ns", 1000));
+  size_t replay_at = 0;
+  auto meets = [&](const Model& model, int channel, const Gap& gap, size_t k) {
+    const ModelInput& input = inputs_[k];
+    if (ptp_time(input.last_cycle + 15) + 1000 < gap.due_ns ||
+        ptp_time(input.last_cycle) > gap.due_ns + late)
+      return false;
+    ParsedFrame parsed = parse_frame(input.bytes, input.fcs_bad);
+    auto found = model.lookup.find(
+        LookupKey{parsed.src_ip, parsed.dst_ip, parsed.dst_port, uint8_t(input.port)});
+    if (found == model.lookup.end()) return false;
+    uint64_t first = 0, end = 0;
+    if (!model.packet_range(channel, int((found->second >> 16) & 3), parsed.payload, &first, &end,
+                            nullptr, nullptr))
+      return false;
+    return end > gap.start && first < gap.end;
+  };
+  auto hold = [&](const Model& model, int channel, const Gap& gap) {
+    auto list = frames_of.find(channel);
+    if (list == frames_of.end()) return false;
+    for (size_t k : list->second) {
+      if (k < replay_at) continue;
+      if (ptp_time(inputs_[k].last_cycle) > gap.due_ns + late) break;
+      if (meets(model, channel, gap, k)) return true;
+    }
+    return false;
+  };
+
   std::vector<std::unique_ptr<Model>> beam;
   beam.emplace_back(new Model(*search_seed_));
   beam[0]->order_known = true;
   beam[0]->keep_sources = false;
+  beam[0]->timers_searched = true;
+  beam[0]->hold_expiry = hold;
   const auto& observed = observed_[0].stream;
   // a channel whose records hang on timing is left to the invariants, in any order
   auto consistent = [&](const Model& model, int channel, size_t from) {
@@ -2396,11 +2429,21 @@ void Bench::order_search() {
     window_at[start] = window;
   }
 
-  uint64_t runs = 0, tried = 0, places = 0;
+  // two orders are kept as one only when every channel searched so far is in one state
+  std::set<int> searched;
+  auto signature_of = [&](const Model& model, int channel) {
+    searched.insert(channel);
+    std::string text;
+    for (int c : searched) text += branch_signature(model, c) + "|";
+    return text;
+  };
+
+  uint64_t runs = 0, tried = 0, places = 0, timers = 0;
   size_t widest = 1;
   std::set<int> diverged;
   for (size_t i = 0; i < inputs_.size(); i++) {
     const ModelInput& input = inputs_[i];
+    replay_at = i;
     auto placed = window_at.find(i);
     if (placed != window_at.end()) {
       const Window& window = placed->second;
@@ -2414,8 +2457,6 @@ void Bench::order_search() {
         continue;
       }
       for (auto& model : beam) {
-        auto list = model->stream.find(channel);
-        size_t from = list == model->stream.end() ? 0 : list->second.size();
         for (size_t at : window.places) {
           std::unique_ptr<Model> branch(new Model(*model));
           for (size_t k = i; k <= window.end + 1; k++) {
@@ -2424,8 +2465,8 @@ void Bench::order_search() {
           }
           tried++;
           places++;
-          if (!consistent(*branch, channel, from)) continue;
-          std::string signature = branch_signature(*branch, channel);
+          if (!consistent(*branch, channel, 0)) continue;
+          std::string signature = signature_of(*branch, channel);
           auto same = signatures.find(signature);
           if (same == signatures.end()) {
             signatures[signature] = next.size();
@@ -2460,7 +2501,68 @@ void Bench::order_search() {
     auto run = run_at.find(i);
     if (run == run_at.end()) {
       if (in_run.count(i)) continue;
-      for (auto& model : beam) run_frame(*model, input);
+      int channel = channel_of[i];
+      bool near = false;
+      if (channel >= 0 && !diverged.count(channel))
+        for (auto& model : beam)
+          for (const Gap& gap : model->state[channel].gaps)
+            if (meets(*model, channel, gap, i)) near = true;
+      if (!near) {
+        for (auto& model : beam) run_frame(*model, input);
+        continue;
+      }
+      timers++;
+      std::vector<std::unique_ptr<Model>> next;
+      std::map<std::string, size_t> signatures;
+      for (auto& model : beam) {
+        for (bool expire_first : {false, true}) {
+          std::unique_ptr<Model> branch(new Model(*model));
+          if (expire_first) {
+            bool any = false;
+            for (size_t g = 0; g < branch->state[channel].gaps.size();) {
+              if (meets(*branch, channel, branch->state[channel].gaps[g], i)) {
+                branch->expire(channel, g);
+                any = true;
+              } else {
+                g++;
+              }
+            }
+            if (!any) continue;
+          }
+          run_frame(*branch, input);
+          tried++;
+          if (!consistent(*branch, channel, 0)) continue;
+          std::string signature = signature_of(*branch, channel);
+          auto same = signatures.find(signature);
+          if (same == signatures.end()) {
+            signatures[signature] = next.size();
+            next.push_back(std::move(branch));
+            continue;
+          }
+          merge_counters(*next[same->second], *branch);
+        }
+      }
+      if (next.empty()) {
+        error("order search: neither order of a packet of channel %d and the expiry of a gap it"
+              " meets gives the records seen", channel);
+        auto seen = observed.find(channel);
+        for (auto& model : beam) {
+          const std::vector<Record>& list = model->stream[channel];
+          for (size_t k = 0; k < list.size(); k++) {
+            bool have = seen != observed.end() && k < seen->second.size();
+            if (have && same_record(list[k], seen->second[k])) continue;
+            printf("  a kept order parts at record %zu: expected %s, observed %s\n", k,
+                   list[k].str().c_str(), have ? seen->second[k].str().c_str() : "none");
+            break;
+          }
+        }
+        diverged.insert(channel);
+        for (auto& model : beam) run_frame(*model, input);
+        continue;
+      }
+      if (next.size() > 64) next.resize(64);
+      beam = std::move(next);
+      widest = std::max(widest, beam.size());
       continue;
     }
     int channel = channel_of[i];
@@ -2481,7 +2583,7 @@ void Bench::order_search() {
         for (size_t k : order) run_frame(*branch, inputs_[k]);
         tried++;
         if (!consistent(*branch, channel, from)) continue;
-        std::string signature = branch_signature(*branch, channel);
+        std::string signature = signature_of(*branch, channel);
         auto same = signatures.find(signature);
         if (same == signatures.end()) {
           signatures[signature] = next.size();
@@ -2550,7 +2652,7 @@ void Bench::order_search() {
       auto seen = observed.find(index);
       size_t want = list == model.stream.end() ? 0 : list->second.size();
       size_t have = seen == observed.end() ? 0 : seen->second.size();
-      if (want != have) score += 100;
+      if (want != have || !consistent(model, index, 0)) score += 100;
       std::array<uint64_t, NUM_CHANNEL_COUNTERS> read;
       for (int k = 0; k < NUM_CHANNEL_COUNTERS; k++) read[k] = counters[{index, k}];
       score += !counters_allowed(model, index, read.data());
@@ -2571,7 +2673,10 @@ void Bench::order_search() {
   if (!movable_.empty())
     printf("measure command places: %zu reset-state commands under traffic, %" PRIu64
            " places replayed\n", movable_.size(), places);
+  printf("measure timer order: %" PRIu64 " packets met a gap within its expiry span\n", timers);
   std::unique_ptr<Model> chosen = std::move(beam[best]);
+  chosen->hold_expiry = nullptr;
+  chosen->timers_searched = false;
   chosen->copies = model_->copies;
   chosen->sources = model_->sources;
   chosen->keep_sources = true;

@@ -809,7 +809,7 @@ void Model::arm(int channel, const ChannelConfig& config, Gap& gap) const {
   } else if (config.recovery_mode == RECOVERY_RETRANS && session != retry.end()) {
     plain = true;
     plain_ns = gap.opened_ns + (config.line_wait_us + session->second.give_up_us) * 1000;
-    gap.margin_ns = session->second.slack_us * 1000;
+    gap.margin_ns = 0;
   }
   gap.due_ns = plain && plain_ns <= bound ? plain_ns : bound;
   gap.due_flags = plain && plain_ns <= bound ? 0 : FLAG_GAP_BOUND;
@@ -831,6 +831,7 @@ uint64_t Model::lost_due_by(int channel, uint64_t ns) const {
 
 // a packet that meets a gap close to its timer may fill it in the block and not in the model
 bool Model::timing_near(int channel, uint64_t first, uint64_t end) {
+  if (timers_searched) return false;
   ChannelState& st = state[channel];
   for (const Gap& gap : st.gaps)
     if (gap.end > first && gap.start < end && gap.due_ns < now_ns_ + timer_margin_ns + gap.margin_ns) {
@@ -1291,7 +1292,7 @@ void Model::advance(uint64_t now_ns) {
     if (st.gaps.empty()) continue;
     bool changed = false;
     for (size_t i = 0; i < st.gaps.size();) {
-      if (st.gaps[i].due_ns <= now_ns_) {
+      if (st.gaps[i].due_ns <= now_ns_ && !(hold_expiry && hold_expiry(*this, channel, st.gaps[i]))) {
         gap_to_marker(channel, i, st.gaps[i].due_flags, st.gaps[i].due_flags_free, nullptr, true);
         changed = true;
       } else {
@@ -1300,6 +1301,12 @@ void Model::advance(uint64_t now_ns) {
     }
     if (changed) release(channel);
   }
+}
+
+void Model::expire(int channel, size_t index) {
+  const Gap& gap = state[channel].gaps[index];
+  gap_to_marker(channel, index, gap.due_flags, gap.due_flags_free, nullptr, true);
+  release(channel);
 }
 
 void Model::quiesce(int channel) {

@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -297,6 +298,12 @@ class Model {
 
   // copies and sources are left out of the many copies that a search makes
   bool keep_sources = true;
+
+  // a search decides where a timer falls among the channel's packets: it may hold an expiry
+  // back, and a packet that meets a gap near its timer then leaves the channel exact
+  bool timers_searched = false;
+  std::function<bool(const Model&, int, const Gap&)> hold_expiry;
+  void expire(int channel, size_t index);
 
   // offsets from channel_counter that another allowed order of the packets gives, by channel
   std::map<int, std::set<std::array<int64_t, NUM_CHANNEL_COUNTERS>>> counter_choices;
