@@ -110,7 +110,9 @@ they completed. It covers:
   ``ceil((32 + payload) / 256)``,
 * line-wait, bound and retry-limit expiry, session restart, quiesce and
   reset-state with gaps open (a reset-state command ends the session as a
-  restart does, with line, port and timestamp zero in its ranges),
+  restart does, with line, port and timestamp zero in its ranges), and the
+  place of a reset-state command among the packets of its channel (see Order
+  search),
 * snapshot recovery (begin, skip when L + 1 is at or below E, snapshot
   messages, the check again at the end flag, the snapshot-covered range).
   A begin flag is taken only while a gap of the channel is past its line
@@ -137,9 +139,9 @@ Timing
 
 Some outcomes depend on cycle timing that the model does not follow. The model
 keeps a timestamp for every gap (the decision that opened it) and its due
-time: the line wait in mark-lost mode, else the bound, or the end of the retry
-schedule when the recovery session gives one. A channel is marked timing
-dependent when one of these happens:
+time, the earlier of its bound and of the line wait in mark-lost mode or the
+end of the retry schedule when the recovery session gives one. A channel is
+marked timing dependent when one of these happens:
 
 .. list-table::
    :header-rows: 1
@@ -147,7 +149,7 @@ dependent when one of these happens:
    * - Case
      - Tolerance
    * - A packet meets a gap within the tolerance of its due time, before or after it
-     - 1.5 us (``param timer_margin_ns``), plus the last backoff wait of a retry schedule
+     - 1.5 us (``param timer_margin_ns``)
    * - A hold decision whose room differs when recently freed cells are counted as held
      - 2 us (``param release_margin_ns``)
    * - A direct delivery after a release, when the block could still be popping and the packet would not fit the quota if appended
@@ -232,12 +234,27 @@ The gap pool is polled through ``GAP_STATUS`` bits 24:16 every 2,000 cycles,
 which gives the fewest free records since the previous poll. A power test sets
 a longer interval (``param pool_poll``), so that no register is read during
 its idle stretches.
-Lost ranges made by a timer carry no fixed line, port and timestamp. The
-session-end ranges of a restart carry those of the packet that changed the
-session, as every range that the pipeline makes for a packet. The
-gap-bound flag of a marker made at the end of a retry schedule is free, and so
-is the quiesce flag (bit 7) of a marker made by a quiesce. The sequence of a
+The interface specification does not say which line, port and timestamp a
+lost range made by a timer carries, so such a range must carry either zero in
+all three or those of the packet that opened its gap. The session-end ranges
+of a restart carry those of the packet that changed the session, as every
+range that the pipeline makes for a packet. A gap's timer makes a range with
+the gap-bound flag when the bound comes first, and without it when the line
+wait in mark-lost mode or the end of the retry schedule comes first. Because
+each timer expires from 1 us before to 8 us after its nominal time, the flag
+is free only when the two deadlines lie within 9 us plus
+``timer_margin_ns`` of each other, or when the test fixes the due time. The
+quiesce flag (bit 7) of a marker made by a quiesce is free. The sequence of a
 snapshot message is not compared, only its bytes and place.
+
+Every lost range that a timer makes on an exactly compared stream channel is
+also timed. Its first beat must be offered no earlier than 1 us before the
+nominal expiry of its gap, counted from the model's decision that opened the
+gap. It must be offered no later than 8 us after that expiry or than the
+record ahead of it, whichever is later, plus ``timer_slot_ns`` for the
+pipeline slot and the output. The record ahead matters for a gap behind
+another gap, whose range waits for the data below it. The log gives the
+spread (``measure timer ranges``).
 
 The scenario generator and the model classify every bad frame independently,
 and a test fails when they disagree.
@@ -337,14 +354,38 @@ other channels' frames that ended between them, which matters only for the
 shared gap pool, cells and control elements, and these tests keep them far
 from full.
 
+The search also places every reset-state command that a ``chcmd`` event
+writes under traffic. The interface specification says only that the command
+takes effect between two packets of its channel and is done once it has
+entered the channel pipeline. The rule checked is that the command comes after
+every packet of the channel whose due cycle came before its write was
+accepted, because the pipeline has taken that packet by its due cycle, and
+before every packet whose last beat came less than 6 cycles before the read
+that found the command done, because the pipeline takes no packet earlier than
+6 cycles after its last beat. Each place among the packets in between is
+replayed, with one cycle of margin at each end for where the testbench
+samples, and a place survives when the channel's records match those seen.
+The log names the packets in between for each command.
+
+The search also orders timers. A gap expires from 1 us before to 8 us after
+its nominal time and then waits for its slot, so a packet of the channel that
+meets the gap in that span (counted from the packet's last beat plus 15 cycles
+on the early side, and from its last beat plus ``timer_slot_ns`` on the late
+side) can be decided before or after the expiry. The replay holds such an
+expiry back, tries both orders at the packet, and keeps those whose records
+match. A channel that only this makes timing dependent therefore stays exact
+in a test with the order search. Orders are kept as one only when every
+channel searched so far is in the same state in both, so an open choice on one
+channel is not lost to a later search on another.
+
 Checks
 ------
 
 Each test compares, per channel, the records on the stream and in every ring
 with the model: type, flags, channel, length, sequence, count and message
 bytes always, and line, port and timestamp for messages, session starts,
-pipeline lost ranges and ring-overflow markers (zero). For lost ranges made by
-a timer a difference is logged as a note.
+pipeline lost ranges and ring-overflow markers (zero). Lost ranges made by a
+timer are compared as the Timing section gives.
 After a reset, the records seen before it must be a prefix of what the model
 expected, and the records after it must match a fresh model exactly. A reset
 can hold the frames that fall due during it, which then leave back to back in
@@ -399,9 +440,12 @@ lost ranges seen, ``GAPS`` at least their number on a channel with
 least the end of every record seen. The model decides a packet at its last
 beat and so ahead of the block, and its count is the ceiling of an exact
 channel whose packets never met another of the channel on a second port
-within 16 cycles, in a test without the order search. ``LOST`` and
-``DUPLICATES`` of a channel with gap records have no ceiling, because the
-block's timer may expire 1 us before the model's.
+within 16 cycles, in a test without the order search. ``DUPLICATES`` of a
+channel with gap records has no ceiling. Its ``LOST`` may exceed the model's
+count by the sequences of its open gaps due within 1 us after the read, because
+the block's timer may expire 1 us before the model's. On an exact channel
+``LOST`` must also count every range that a timer made whose nominal expiry
+lies more than 8 us plus ``timer_slot_ns`` before the read was accepted.
 
 A test can read a register at a chosen cycle and fail when the read takes
 longer than the first timed read of the same address (``read_timed``), and it
@@ -763,6 +807,28 @@ Tests
        held data released, counters and status read after the command, no
        retry, the reply dropped as duplicate
      - reset-state with gaps open
+   * - reset_state_busy
+     - Reset-state commands written while packets of the channel are in
+       flight on two ports and the next packets end within a few cycles of
+       the write (order search). An A/B channel is reset twice, first with
+       two gaps open and data held, then with a gap of its new session open.
+       A retransmission channel is reset with its request out, and the reply
+       comes back into the new session. A snapshot channel is reset between
+       the second and third of four snapshot packets. Every channel joins at
+       its first packet after the command and is compared exactly.
+     - place of the command among packets in flight, session-end ranges and
+       released data under traffic, snapshot ended by the command, one
+       request and no retry
+     - reset-state under traffic
+   * - reset_state_first_seq
+     - Two mold A/B channels, each with a gap open, data held and a range
+       wider than ``max_gap`` queued behind the gap, are reset under traffic.
+       The next packet starts the session at ``first_seq`` and marks the
+       range below it lost. On one channel it arrives while the released
+       data is still leaving, on the other after a pause of about 8 us.
+     - session start and lost range ahead of a packet right after the
+       release
+     - reset-state under traffic
    * - gap_wrap32_recovered
      - A gap across 2^32 recovered from 32-bit replies.
      - recovered across the wrap
@@ -828,7 +894,9 @@ Tests
      - A one-sequence gap filled by a retransmission-line packet swept in
        40-cycle steps from 1 us before to 8 us after a 3 us line wait, in
        retransmission mode (request and fill racing) and in mark-lost mode
-       (marker and fill racing), 45 episodes per channel.
+       (marker and fill racing), 45 episodes per channel. The order search
+       tries both orders of each fill and the expiry it meets, and every
+       channel is compared exactly.
      - fills near the line-wait expiry, nothing lost in retransmission mode
      - hazard: reply at the line wait
    * - gap_after_reset
@@ -852,10 +920,22 @@ Tests
        markers and the 32 retransmission channels are filled by replies from
        eight sessions. ``GAP_STATUS`` reads zero free records, and a packet
        that would split a gap in that state is dropped. Every marker is timed
-       against the line wait, with 128 pipeline slots added.
+       against the line wait, with 128 pipeline slots added. All 64 channels
+       are compared exactly, with the order search.
      - 256 expiries on one deadline, every gap closed within its bound,
        split with no free record
      - gap bound with the pool full
+   * - gap_expiry_sweep
+     - 24 single-line channels with three gaps each and deadlines of their
+       own: the line wait in mark-lost mode, a bound ahead of the line wait,
+       the end of one of three retry schedules of a silent server or a bound
+       12 us ahead of it, and the bound of a snapshot channel that gets no
+       snapshot. Data is held behind every gap, and a later gap often opens
+       while an earlier one waits. Every channel is compared exactly, and the
+       counters of four of them are read as their records leave.
+     - 72 timer ranges each with its exact flag and time, ``LOST`` floor and
+       ceiling during traffic
+     - timer expiry into lost ranges
    * - gap_pool_cascade
      - gap_pool_deadline with a 300 us line wait and a 310 us bound, so that
        all 256 records are cascaded from level 1 of the timer wheel before
@@ -892,7 +972,8 @@ Tests
        on each of two channels. Both parts must end as lost ranges at the
        parent's line wait, also when the split meets the lower part's expiry
        in flight, and a split packet that arrives after the expiry is a
-       duplicate.
+       duplicate. The order search tries both orders of each split and the
+       expiry it meets, and both channels are compared exactly.
      - split beside an expiry, upper part due at once
      - gap splits
    * - gap_record_reuse
