@@ -148,8 +148,8 @@ marked timing dependent when one of these happens:
 
    * - Case
      - Tolerance
-   * - A packet meets a gap within the tolerance of its due time, before or after it
-     - 1.5 us (``param timer_margin_ns``)
+   * - A packet meets a gap near its due time, before or after it, because the timer expires from 1 us before to 8 us after that time
+     - 1.5 us (``param timer_margin_ns``) before, 8 us plus that margin after
    * - A hold decision whose room differs when recently freed cells are counted as held
      - 2 us (``param release_margin_ns``)
    * - A direct delivery after a release, when the block could still be popping and the packet would not fit the quota if appended

@@ -841,11 +841,13 @@ bool Model::timing_near(int channel, uint64_t first, uint64_t end) {
   auto& expired = expired_[channel];
   expired.erase(std::remove_if(expired.begin(), expired.end(),
                                [&](const std::pair<Gap, uint64_t>& e) {
-                                 return e.second + timer_margin_ns + e.first.margin_ns < now_ns_;
+                                 return e.second + 8000 + timer_margin_ns + e.first.margin_ns <
+                                        now_ns_;
                                }),
                 expired.end());
   for (auto& [gap, when] : expired)
-    if (gap.end > first && gap.start < end && now_ns_ < when + timer_margin_ns + gap.margin_ns) {
+    if (gap.end > first && gap.start < end &&
+        now_ns_ < when + 8000 + timer_margin_ns + gap.margin_ns) {
       set_inexact(channel, "a packet met a gap just after its timer", DUPLICATE_ONE);
       return true;
     }
@@ -953,11 +955,11 @@ void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flag
     item.opener_line_port = gap.opener_line_port;
     item.opener_ns = gap.opener_ns;
     timer_lost[channel].push_back({gap.due_ns, gap.end - gap.start});
+    expired_[channel].push_back({gap, now_ns_});
   }
   st.gaps.erase(st.gaps.begin() + index);
   open_gaps_--;
   channel_counter[channel][CH_LOST] += gap.end - gap.start;
-  expired_[channel].push_back({gap, now_ns_});
   cover["gap_marker"]++;
 }
 

@@ -260,10 +260,8 @@ Every figure is from this build, with the make target that measured it.
   `doc/interface.rst` does not say which (the block gives zero). A packet that
   meets a gap within its timer span leaves the channel exact only in a test
   with the order search (`gap_reply_wait`, `gap_split_expiry`,
-  `gap_pool_deadline`). Elsewhere such a channel would be checked by
-  invariants (none is in this build's tests), and a packet between 1.5 us and
-  8 us after the nominal expiry is taken to come after it, which is stricter
-  than the specification.
+  `gap_pool_deadline`). Elsewhere such a channel is checked by invariants,
+  which happens in none of this build's tests.
 - A reset-state command under traffic is placed by the order search among the
   packets of its channel that the port order rule leaves open, because
   `doc/interface.rst` does not say which packets in flight come before it
