@@ -827,7 +827,8 @@ Tests
        range below it lost. On one channel it arrives while the released
        data is still leaving, on the other after a pause of about 8 us.
      - session start and lost range ahead of a packet right after the
-       release
+       release. The first channel fails on this build (see the known issues
+       in the README)
      - reset-state under traffic
    * - gap_wrap32_recovered
      - A gap across 2^32 recovered from 32-bit replies.
