@@ -2436,6 +2436,27 @@ def t_reset_state_first_seq(case):
     case.event(2005, "chcmd", 414, 2)
 
 
+def t_session_first_seq(case):
+    # a session change on two mold A/B channels with a gap open, data held and a range wider
+    # than max_gap queued behind it, so that the packet of the new session restarts at
+    # first_seq right behind the released data, and marks the range below it lost
+    case.param("exact", "415 416")
+    case.descriptor(1, "mold")
+    options = dict(recovery=RECOVERY_LOST, line_wait=300, gap_bound=600, max_gap=4)
+    recovery_channel(case, 415, "mold", 1, (0, 1), **options)
+    recovery_channel(case, 416, "mold", 1, (2, 3), join=1, **options)
+    packets = [(1 + 2 * k, 2) for k in range(60)]
+    both = {17} | set(range(29, 35))
+    for channel, ports in ((415, (0, 1)), (416, (2, 3))):
+        for port, line, offset in ((ports[0], LINE_A, 0), (ports[1], LINE_B, 25)):
+            send(case, channel, port, line, packets[:38], 110 + offset, 50, drop=both,
+                 session=b"ONE")
+            send(case, channel, port, line, packets[38:], 110 + 38 * 50 + offset, 50,
+                 session=b"TWO")
+        case.check("marker", channel, 17, 2, FLAG_SESSION_END)
+        case.check("marker", channel, 29, 6, 0)
+
+
 def t_gap_expiry_sweep(case):
     # 24 channels, each with three gaps and deadlines of its own: the line wait in mark-lost
     # mode, a bound ahead of the line wait, the end of a retry schedule or a bound ahead of it,
@@ -3734,7 +3755,8 @@ TESTS = {
     "seq_burst": t_seq_burst, "seq_boundary": t_seq_boundary,
     "seq_counters": t_seq_counters,
     "reset_state_busy": t_reset_state_busy,
-    "reset_state_first_seq": t_reset_state_first_seq, "gap_expiry_sweep": t_gap_expiry_sweep,
+    "reset_state_first_seq": t_reset_state_first_seq, "session_first_seq": t_session_first_seq,
+    "gap_expiry_sweep": t_gap_expiry_sweep,
 }
 
 

@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 111 top-level tests, with assertions and coverage on |
+| `make test` | every unit testbench on seed 1 and the 112 top-level tests, with assertions and coverage on |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -142,7 +142,7 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | 110 of 111 with coverage off, `reset_state_first_seq` failing (see known issues). `make test`, which runs them with coverage on, was not run on this change | `make -f dv/top/top.mk test-top COVERAGE=0` |
+| Top-level tests | every test passes | 110 of 112 with coverage off, `reset_state_first_seq` and `session_first_seq` failing (see known issues). `make test`, which runs them with coverage on, was not run on this change | `make -f dv/top/top.mk test-top COVERAGE=0` |
 | Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. The seeds 2 and 3 run of `dfh_seq` predates its retiming, after which its testbench passed seeds 1 to 3 (`make test-seq SEEDS="1 2 3"`) | `make test`, `make regress` |
 | Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
@@ -269,12 +269,15 @@ Every figure is from this build, with the make target that measured it.
   (tests `reset_state_busy`, `reset_state_first_seq`). It is tested with gaps
   open, data held, a lost range queued, a request out and a snapshot in
   progress, not on a halted channel or a ring destination under traffic.
-- After a reset-state command, a packet that starts the session at
-  `first_seq` while the released data is still leaving emits its
-  session-start record and is then dropped, instead of marking the range
-  below it lost and being queued behind that range. The next copy does both
-  (test `reset_state_first_seq`, channel 412, in `dv/known_failures.txt`). The
-  same packet after a pause of about 8 us passes (channel 414).
+- A packet that starts a session at `first_seq` while released data of the
+  channel is still leaving, with the range below it wider than `max_gap`,
+  emits its session-start record and is then dropped, instead of marking the
+  range lost and being queued behind it. The next copy does both. This
+  happens after a reset-state command (test `reset_state_first_seq`, channel
+  412) and at a session change (test `session_first_seq`, channel 415), and
+  both tests are in `dv/known_failures.txt`. The same packet after a pause of
+  about 8 us (channel 414) or a restart that joins at the packet (channel
+  416) passes.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
