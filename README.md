@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 108 top-level tests, with assertions and coverage on |
+| `make test` | every unit testbench on seed 1 and the 112 top-level tests, with assertions and coverage on |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -145,7 +145,7 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | 108 of 108 | `make test` |
+| Top-level tests | every test passes | TOPLEVEL_PLACEHOLDER | `make -f dv/top/top.mk test-top COVERAGE=0` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
 | Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. The seeds 2 and 3 run of `dfh_seq` predates its retiming, after which its testbench passed seeds 1 to 3 (`make test-seq SEEDS="1 2 3"`) | `make test`, `make regress` |
 | Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both. These figures are from the suite of 104 top-level tests. With all 108, `make ci` passed the check but its figures were not recorded | `make coverage` |
@@ -260,11 +260,35 @@ Every figure is from this build, with the make target that measured it.
   take one channel's packets from two ports within 16 cycles. The port-order
   rule of `doc/interface.rst` allows 8 cycles plus up to 16 for each packet
   waiting on the same port, and its 16 per waiting packet is a margin over the
-  10 cycles seen, not a proven bound. Channels whose records depend on timer
-  firing are checked by invariants only.
-- The reset-state command is tested on quiet channels only (test
-  `reset_state_gaps`), not between two packets of a channel under traffic, nor
-  during a snapshot.
+  10 cycles seen, not a proven bound.
+- Lost ranges made by gap timers are compared exactly on every channel that
+  the model follows exactly: range, gap-bound flag, line, port and timestamp,
+  the time the record leaves (from 1 us before to 8 us after the nominal
+  expiry, or after the record ahead, plus `timer_slot_ns`), and `LOST` when it
+  is read during traffic. The flag is free where the bound and the line wait
+  or retry end lie within 9 us of each other. Line, port and timestamp may be
+  zero or those of the packet that opened the gap, because
+  `doc/interface.rst` does not say which (the block gave zero in the 279
+  ranges of six timer tests where this was counted). A packet that
+  meets a gap within its timer span leaves the channel exact only in a test
+  with the order search (`gap_reply_wait`, `gap_split_expiry`,
+  `gap_pool_deadline`). Elsewhere such a channel is checked by invariants,
+  which happens in none of this build's tests.
+- A reset-state command under traffic is placed by the order search among the
+  packets of its channel that the port order rule leaves open, because
+  `doc/interface.rst` does not say which packets in flight come before it
+  (tests `reset_state_busy`, `reset_state_first_seq`). It is tested with gaps
+  open, data held, a lost range queued, a request out and a snapshot in
+  progress, not on a halted channel or a ring destination under traffic.
+- A packet that starts a session at `first_seq` while released data of the
+  channel is still leaving, with the range below it wider than `max_gap`,
+  emits its session-start record and is then dropped, instead of marking the
+  range lost and being queued behind it. The next copy does both. This
+  happens after a reset-state command (test `reset_state_first_seq`, channel
+  412) and at a session change (test `session_first_seq`, channel 415), and
+  both tests are in `dv/known_failures.txt`. The same packet after a pause of
+  about 8 us (channel 414) or a restart that joins at the packet (channel
+  416) passes.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
