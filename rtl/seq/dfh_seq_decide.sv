@@ -405,8 +405,10 @@ module dfh_seq_decide
                 end
               end
               FILL_FRONT: begin
+                // At target 0 the index wraps to gap 3. The sum is not used there, and the wrap
+                // keeps the index inside the array.
                 steps = append_elem(steps, behind, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0,
-                                    segment_one[target-1]);
+                                    segment_one[target-2'd1]);
               end
               FILL_BACK: begin
                 steps = add_step(
