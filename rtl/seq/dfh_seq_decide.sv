@@ -117,6 +117,10 @@ module dfh_seq_decide
   logic         [GAPS_PER_CHANNEL-2:0][APPEND_W-1:0] segment_merge;
   logic         [        APPEND_W-1:0]               last_one;
   logic         [        APPEND_W-1:0]               last_two;
+`ifndef SYNTHESIS
+  seq_gap_t [GAPS_PER_CHANNEL-1:0] gaps_stepped;
+  logic                            sums_current;
+`endif
 
   assign prep = i_prep;
 
@@ -251,6 +255,10 @@ module dfh_seq_decide
     s_point = first_seq;
     e_point = end_seq;
     behind = OPEN_GAPS_W'(target);
+`ifndef SYNTHESIS
+    gaps_stepped = '0;
+    sums_current = 1'b1;
+`endif
 
     queue_empty_work = queue_empty && !start_queued;
     ctrl_left = i_ctrl_valid && !start_queued;
@@ -337,8 +345,14 @@ module dfh_seq_decide
               steps.source[BOUND_E] = CAND_W'(CAND_S);
               steps.source[BOUND_H] = CAND_W'(CAND_S);
             end else if (ctrl_left) begin
+`ifndef SYNTHESIS
+              gaps_stepped = steps.gaps;
+`endif
               steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
                                   last_one);
+`ifndef SYNTHESIS
+              sums_current &= segment_grown(gaps_stepped, steps.gaps, steps.open, APPEND_W'(1));
+`endif
               take_ctrl = 1'b1;
               if (steps.open == '0) begin
                 steps.frontier = s_point;
@@ -381,6 +395,9 @@ module dfh_seq_decide
             verdict.kept   = 1'b0;
           end else begin
             verdict.hold = 1'b1;
+`ifndef SYNTHESIS
+            gaps_stepped = steps.gaps;
+`endif
             case (fill)
               FILL_CLOSE: begin
                 steps = add_step(
@@ -445,6 +462,27 @@ module dfh_seq_decide
                 take_rec = 1'b1;
               end
             endcase
+`ifndef SYNTHESIS
+            case (fill)
+              FILL_CLOSE: begin
+                sums_current &= segment_grown(
+                    gaps_stepped,
+                    steps.gaps,
+                    OPEN_GAPS_W'(target),
+                    APPEND_W'(1) + gaps_stepped[target].segment
+                );
+              end
+              FILL_FRONT: begin
+                sums_current &= segment_grown(gaps_stepped, steps.gaps, behind, APPEND_W'(1));
+              end
+              FILL_BACK: begin
+                sums_current &= segment_grown(gaps_stepped, steps.gaps, OPEN_GAPS_W'(target) + 1'b1,
+                                              APPEND_W'(1));
+              end
+              default: begin
+              end
+            endcase
+`endif
           end
 
           // the gap's new bounds
@@ -527,7 +565,13 @@ module dfh_seq_decide
             verdict.kept   = 1'b0;
           end else begin
             verdict.hold = 1'b1;
+`ifndef SYNTHESIS
+            gaps_stepped = steps.gaps;
+`endif
             steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0, last_one);
+`ifndef SYNTHESIS
+            sums_current &= segment_grown(gaps_stepped, steps.gaps, steps.open, APPEND_W'(1));
+`endif
           end
           if (verdict.deliver || verdict.hold) begin
             steps.high_mark = e_point;
@@ -588,9 +632,15 @@ module dfh_seq_decide
           end else if (ctrl_left && can_hold) begin
             verdict.hold = 1'b1;
             take_ctrl = 1'b1;
+`ifndef SYNTHESIS
+            gaps_stepped = steps.gaps;
+`endif
             steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
                                 last_one);
             steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0, last_two);
+`ifndef SYNTHESIS
+            sums_current &= segment_grown(gaps_stepped, steps.gaps, steps.open, APPEND_W'(2));
+`endif
           end
           if (verdict.deliver || verdict.hold) begin
             if (steps.open == '0) begin
@@ -671,5 +721,26 @@ module dfh_seq_decide
       .o_halt        (o_halt),
       .o_gap         (o_gap)
   );
+
+`ifndef SYNTHESIS
+  // A sum taken from the row as read is right only while no earlier step of the decision
+  // changed its gap. Every step that stores one is followed by a check that the segment grew
+  // by exactly the elements that the step added to the gaps as stepped before it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic segment_grown(
+      input seq_gap_t [GAPS_PER_CHANNEL-1:0] stepped, input seq_gap_t [GAPS_PER_CHANNEL-1:0] grown,
+      input logic [OPEN_GAPS_W-1:0] ahead, input logic [APPEND_W-1:0] added);
+    // nothing is stored at the queue tail, or past the last gap of a row read before reset
+    if ((ahead == '0) || (ahead > OPEN_GAPS_W'(GAPS_PER_CHANNEL))) begin
+      return 1'b1;
+    end
+    return grown[ahead-1].segment == stepped[ahead-1].segment + added;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    a_sums_current : assert (sums_current);
+  end
+`endif
 
 endmodule
