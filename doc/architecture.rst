@@ -409,9 +409,13 @@ of stage 3. Stage 3 then only selects among these results by the bound sources
 that the decision ahead reports. The widened sequence is still added in stage 3,
 but no decision waits for it. The segment counts of the new row are sums of the
 row as read (each segment plus one or two, and each segment joined with the one
-behind it), taken beside the decision, which only picks one of them. The output
-copy of the decision finishes in stage 4, and stage 5 turns range ends into
-counts.
+behind it), taken beside the decision, which only picks one of them. Such a sum
+is right only while the step that stores it adds to a gap whose segment no
+earlier step of the same decision changed, and while the decision has the open
+gap count of the row as read. The assertion ``a_sums_current`` in
+``dfh_seq_decide`` checks in every simulation that each of these steps grows its
+segment by exactly the elements that it adds. The output copy of the decision
+finishes in stage 4, and stage 5 turns range ends into counts.
 
 The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
 walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and
