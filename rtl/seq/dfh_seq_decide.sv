@@ -115,6 +115,7 @@ module dfh_seq_decide
   // segment sums of the row as read
   logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_one;
   logic         [GAPS_PER_CHANNEL-2:0][APPEND_W-1:0] segment_merge;
+  logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_front;
   logic         [        APPEND_W-1:0]               last_one;
   logic         [        APPEND_W-1:0]               last_two;
 `ifndef SYNTHESIS
@@ -193,6 +194,13 @@ module dfh_seq_decide
     for (int gap = 0; gap < GAPS_PER_CHANNEL - 1; gap++) begin
       segment_merge[gap] = view.gaps[gap].segment + 1'b1 + view.gaps[gap+1].segment;
     end
+
+    // no gap lies in front of gap 0, and append_elem ignores the sum there
+    segment_front[0] = '0;
+    for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+      segment_front[gap] = segment_one[gap-1];
+    end
+
     last_one = '0;
     last_two = '0;
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
@@ -422,10 +430,8 @@ module dfh_seq_decide
                 end
               end
               FILL_FRONT: begin
-                // At target 0 the index wraps to gap 3. The sum is not used there, and the wrap
-                // keeps the index inside the array.
                 steps = append_elem(steps, behind, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0,
-                                    segment_one[target-2'd1]);
+                                    segment_front[target]);
               end
               FILL_BACK: begin
                 steps = add_step(
