@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 108 top-level tests, with assertions and coverage on |
+| `make test` | every unit testbench on seed 1 and the 112 top-level tests, with assertions and coverage on |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -101,6 +101,7 @@ hours or needs the OpenROAD flow.
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
+| `make synth-split UNIT=<unit>` | cells, flops and RAM macros of each sub-module of one unit, with the hierarchy kept |
 | `make power` | dynamic power of the two workloads, of the whole netlist, of parts of it (`POWER_PARTS`) or of single units (`POWER_ALONE`) |
 | `make pnr UNIT=<unit>` | layout of one unit, or of one of its sub-modules with `PNR_TOP=<module>` |
 | `make gls`, `make gls-<unit>`, `make gls-reset` | each unit's netlist under `dfh_top` with one top-level test, and the whole-block netlist from X in Icarus |
@@ -144,7 +145,7 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | 108 of 108 | `make test` |
+| Top-level tests | every test passes | TOPLEVEL_PLACEHOLDER | `make -f dv/top/top.mk test-top COVERAGE=0` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
 | Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. The seeds 2 and 3 run of `dfh_seq` predates its retiming, after which its testbench passed seeds 1 to 3 (`make test-seq SEEDS="1 2 3"`) | `make test`, `make regress` |
 | Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both. These figures are from the suite of 104 top-level tests. With all 108, `make ci` passed the check but its figures were not recorded | `make coverage` |
@@ -152,7 +153,7 @@ Every figure is from this build, with the make target that measured it.
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
 | Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
-| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` splits `dfh_out` and `dfh_rcv` by sub-module | `make synth`, `make synth-<unit>` |
+| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of every unit by sub-module (`make synth-split`) | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
@@ -259,11 +260,35 @@ Every figure is from this build, with the make target that measured it.
   take one channel's packets from two ports within 16 cycles. The port-order
   rule of `doc/interface.rst` allows 8 cycles plus up to 16 for each packet
   waiting on the same port, and its 16 per waiting packet is a margin over the
-  10 cycles seen, not a proven bound. Channels whose records depend on timer
-  firing are checked by invariants only.
-- The reset-state command is tested on quiet channels only (test
-  `reset_state_gaps`), not between two packets of a channel under traffic, nor
-  during a snapshot.
+  10 cycles seen, not a proven bound.
+- Lost ranges made by gap timers are compared exactly on every channel that
+  the model follows exactly: range, gap-bound flag, line, port and timestamp,
+  the time the record leaves (from 1 us before to 8 us after the nominal
+  expiry, or after the record ahead, plus `timer_slot_ns`), and `LOST` when it
+  is read during traffic. The flag is free where the bound and the line wait
+  or retry end lie within 9 us of each other. Line, port and timestamp may be
+  zero or those of the packet that opened the gap, because
+  `doc/interface.rst` does not say which (the block gave zero in the 279
+  ranges of six timer tests where this was counted). A packet that
+  meets a gap within its timer span leaves the channel exact only in a test
+  with the order search (`gap_reply_wait`, `gap_split_expiry`,
+  `gap_pool_deadline`). Elsewhere such a channel is checked by invariants,
+  which happens in none of this build's tests.
+- A reset-state command under traffic is placed by the order search among the
+  packets of its channel that the port order rule leaves open, because
+  `doc/interface.rst` does not say which packets in flight come before it
+  (tests `reset_state_busy`, `reset_state_first_seq`). It is tested with gaps
+  open, data held, a lost range queued, a request out and a snapshot in
+  progress, not on a halted channel or a ring destination under traffic.
+- A packet that starts a session at `first_seq` while released data of the
+  channel is still leaving, with the range below it wider than `max_gap`,
+  emits its session-start record and is then dropped, instead of marking the
+  range lost and being queued behind it. The next copy does both. This
+  happens after a reset-state command (test `reset_state_first_seq`, channel
+  412) and at a session change (test `session_first_seq`, channel 415), and
+  both tests are in `dv/known_failures.txt`. The same packet after a pause of
+  about 8 us (channel 414) or a restart that joins at the packet (channel
+  416) passes.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
