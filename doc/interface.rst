@@ -1049,7 +1049,9 @@ range stays inside a gap with H moved to the packet's end. The channel's last
 gap is extended over it when that gap ends at H with nothing held behind it.
 Otherwise ``[H, e)`` is covered as a missing range would be (a new gap, a merge
 into the last gap, or a queued lost range when no gap is open and no record is
-free), except that ``max_gap`` is not applied and ``GAPS`` is not counted.
+free), except that ``max_gap`` is not applied and ``GAPS`` is not counted. A
+refused packet with ``s > H`` is dropped with H kept when ``s - H`` exceeds
+``max_gap``, or when no gap is open and no record is free.
 
 A lost range that cannot leave at once because the channel's release queue is
 not empty or a gap is open is a control element behind the last open gap's

@@ -292,6 +292,12 @@ Every figure is from this build, with the make target that measured it.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
+- A packet refused for room with `s > H` is dropped with H kept when `s - H`
+  exceeds `max_gap`, or when no gap is open and no record is free, so its
+  range lies in no gap until a later packet or heartbeat of the channel
+  reveals it. The architecture (Errors and limits) keeps a refused range
+  inside a gap. The model marks the channel timing dependent in both cases,
+  so the top-level tests check only the invariants there.
 - The latency of 29 to 30 cycles holds when the first length field lies in the
   payload's first 64 bytes and no message is trimmed. Each further row or
   trimmed message adds a cycle.
