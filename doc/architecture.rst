@@ -447,7 +447,7 @@ row. It holds no select by channel, and no carry chain follows the choice of
 gap, because the segment sums come from the row as read. In ``make synth-seq``
 the longest path of the loop runs from the outcome flops of the row copy
 (``u_loop.outcome_r``) through the choice of gap into the append count of its
-row flops, 36 logic levels with +142.7 ps. The unit has six stages (0 to 5), and
+row flops, 37 logic levels with +138.4 ps. The unit has six stages (0 to 5), and
 a decision leaves it six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
@@ -1049,9 +1049,11 @@ from the RTL before its busy line left out a change of bank sleep (117,626
 cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
 last change of its timer-wheel walk (152,702 cells now in ``make synth``).
 
-No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
-L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
-input delay. The decision loop has +142.7 ps (see Sequencing stages). The lost count
+No unit fails. The worst path of ``dfh_seq`` runs from ``d_valid`` into the
+list command register of stage 4 (``u_write.gap_r``), +114.4 ps at 37 logic
+levels. The path from the packet port into L + 1 of stage 0
+(``u_read.last_plus_r``) has +197.1 ps at 33 levels behind the 520 ps input
+delay. The decision loop has +138.4 ps (see Sequencing stages). The lost count
 has +161.6 ps into its stage-4 level (``u_write.lost_level_r``) and more from
 there into ``o_cnt``. The end sequence is added in stage 1, because its carry
 chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
