@@ -642,6 +642,27 @@ class Bench {
   std::unique_ptr<Model> search_seed_;
   void order_search();
 
+  // port order lateness, measured only, never failed
+  struct PortFrame {
+    uint64_t last_cycle = 0;
+    uint64_t due_cycle = 0;
+  };
+  std::map<std::pair<int, uint64_t>, PortFrame> port_frames_;
+  std::map<std::pair<int, uint64_t>, uint64_t> due_cycles_;
+  uint64_t port_due_[NUM_PORTS] = {};
+  struct Passing {
+    bool seen = false;
+    int64_t lateness = 0;
+    int port = 0, by_port = 0;
+    uint64_t last_cycle = 0, due_cycle = 0, by_last_cycle = 0;
+  };
+  Passing worst_passing_;
+  std::set<std::tuple<int, uint64_t, int, uint64_t>> passings_;
+  void frame_due(int port, uint64_t last_cycle, uint64_t timestamp, int outcome);
+  Passing order_lateness(const std::vector<size_t>& order) const;
+  void record_passing(const Passing& passing);
+  void report_port_order();
+
   // counters and status read as soon as a record of a followed channel is seen
   struct Follow {
     bool due = false;
@@ -1185,6 +1206,7 @@ void Bench::process_pending() {
     model_->advance(ptp_time(event.last_cycle));
     auto counters_before = model_->port_counter[event.port][CNT_DELIVERED];
     int outcome = model_->frame(event.port, event.bytes, event.fcs_bad, init_done, event.timestamp);
+    frame_due(event.port, event.last_cycle, event.timestamp, outcome);
     if (model_->port_counter[event.port][CNT_DELIVERED] != counters_before)
       ingress_cycles_[event.port].push_back({event.last_cycle, event.timestamp});
     auto cause = scenario_.causes.find({event.port, event.index});
@@ -1730,6 +1752,17 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
               std::max(stamp, want.timestamp) - std::min(stamp, want.timestamp) < 100)
             other_copy = true;
       if (other_copy) cover_["copy_order"]++;
+      if (other_copy) {
+        auto taken = port_frames_.find({got.line_port >> 2, got.timestamp});
+        auto passed = port_frames_.find({want.line_port >> 2, want.timestamp});
+        bool first_arrival = ChannelConfig::decode(model_->channel_words[want.channel]).arb_mode == 0;
+        if (first_arrival && taken != port_frames_.end() && passed != port_frames_.end() &&
+            taken->second.last_cycle > passed->second.last_cycle)
+          record_passing({true,
+                          int64_t(taken->second.last_cycle + 7) - int64_t(passed->second.due_cycle),
+                          want.line_port >> 2, got.line_port >> 2, passed->second.last_cycle,
+                          passed->second.due_cycle, taken->second.last_cycle});
+      }
       if (other_copy)
         note("copy order", where + ": " + got.str() + " is the other copy of " + want.str());
       else
@@ -2291,6 +2324,9 @@ void Bench::order_search() {
     auto orders = interleavings(run->second, inputs_, window);
     std::vector<std::unique_ptr<Model>> next;
     std::map<std::string, size_t> signatures;
+    // the least lateness of any order that gives the records seen
+    Passing least;
+    bool in_order = false;
     for (auto& model : beam) {
       auto list = model->stream.find(channel);
       size_t from = list == model->stream.end() ? 0 : list->second.size();
@@ -2299,6 +2335,11 @@ void Bench::order_search() {
         for (size_t k : order) run_frame(*branch, inputs_[k]);
         tried++;
         if (!consistent(*branch, channel, from)) continue;
+        Passing passing = order_lateness(order);
+        if (!passing.seen)
+          in_order = true;
+        else if (!least.seen || passing.lateness < least.lateness)
+          least = passing;
         std::string signature = branch_signature(*branch, channel);
         auto same = signatures.find(signature);
         if (same == signatures.end()) {
@@ -2340,6 +2381,7 @@ void Bench::order_search() {
         for (size_t k : run->second) run_frame(*beam[b], inputs_[k]);
       continue;
     }
+    if (!in_order && least.seen) record_passing(least);
     if (next.size() > 64) next.resize(64);
     beam = std::move(next);
     widest = std::max(widest, beam.size());
@@ -2392,6 +2434,54 @@ void Bench::order_search() {
   chosen->keep_sources = true;
   model_ = std::move(chosen);
   cover_["order_search"] += runs;
+}
+
+// port order
+
+void Bench::frame_due(int port, uint64_t last_cycle, uint64_t timestamp, int outcome) {
+  if (outcome >= CNT_FCS && outcome <= CNT_INIT_DISCARD) return;
+  uint64_t due = std::max(last_cycle + 15, port_due_[port] + 16);
+  port_due_[port] = due;
+  port_frames_[{port, timestamp}] = {last_cycle, due};
+  due_cycles_[{port, last_cycle}] = due;
+}
+
+// A packet taken after one of another port whose last beat came later is taken no earlier than
+// 7 cycles after that beat, so its lateness is that cycle less its own due cycle.
+Bench::Passing Bench::order_lateness(const std::vector<size_t>& order) const {
+  Passing worst;
+  for (size_t j = 1; j < order.size(); j++) {
+    const ModelInput& passed = inputs_[order[j]];
+    auto due = due_cycles_.find({passed.port, passed.last_cycle});
+    if (due == due_cycles_.end()) continue;
+    for (size_t i = 0; i < j; i++) {
+      const ModelInput& ahead = inputs_[order[i]];
+      if (ahead.last_cycle <= passed.last_cycle) continue;
+      int64_t lateness = int64_t(ahead.last_cycle + 7) - int64_t(due->second);
+      if (!worst.seen || lateness > worst.lateness)
+        worst = {true, lateness, passed.port, ahead.port, passed.last_cycle, due->second,
+                 ahead.last_cycle};
+    }
+  }
+  return worst;
+}
+
+void Bench::record_passing(const Passing& passing) {
+  passings_.insert({passing.port, passing.last_cycle, passing.by_port, passing.by_last_cycle});
+  if (!worst_passing_.seen || passing.lateness > worst_passing_.lateness) worst_passing_ = passing;
+}
+
+void Bench::report_port_order() {
+  if (!worst_passing_.seen) {
+    printf("measure port order: no packet seen passed by a later one of another port\n");
+    return;
+  }
+  const Passing& p = worst_passing_;
+  printf("measure port order: %zu passings seen, largest lateness %" PRId64
+         " cycles, port %d @%" PRIu64 " due @%" PRIu64 " passed by port %d @%" PRIu64 " (%" PRIu64
+         " cycles later, %" PRIu64 " allowed)\n",
+         passings_.size(), p.lateness, p.port, p.last_cycle, p.due_cycle, p.by_port, p.by_last_cycle,
+         p.by_last_cycle - p.last_cycle, p.due_cycle - 7 - p.last_cycle);
 }
 
 void Bench::share_check() {
@@ -3191,6 +3281,7 @@ void Bench::final_checks() {
     }
   }
   latency_check();
+  report_port_order();
 
   // cover points that the scenario asks for
   for (Model* model : models)

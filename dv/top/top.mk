@@ -134,4 +134,7 @@ test-top:
 	  else unexpected=$$((unexpected + 1)); fi; \
 	done; \
 	echo "$$passed passed, $$failed failed"; \
+	largest=$$(cat $(addprefix $(TOP_LOGS)/,$(addsuffix .log,$(TOP_TESTS))) 2> /dev/null | \
+	  sed -n 's/^measure port order: .*largest lateness \(-\?[0-9]*\) cycles.*/\1/p' | sort -n | tail -n 1); \
+	echo "port order: largest lateness $${largest:-none} cycles against the due cycle"; \
 	[ $$unexpected -eq 0 ]
