@@ -55,7 +55,7 @@ export OBJCACHE = ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-.PHONY: ci lint lint-top lint-slang test test-units test-top regress elab model mutants mutants-equiv mutants-m107
+.PHONY: ci lint lint-top lint-slang test test-units test-top regress regress-top elab model mutants mutants-equiv mutants-m107
 .PHONY: synth power clean FORCE
 .PHONY: $(addprefix lint-,$(UNITS)) $(addprefix test-,$(UNITS)) $(addprefix model-,$(MODELS))
 .PHONY: $(addprefix synth-,$(UNITS))
@@ -200,9 +200,17 @@ test: $(RESULTS)/top.result $(UNIT_RESULTS)
 test-units: $(UNIT_RESULTS)
 	@scripts/summary.sh $(RESULTS) $(UNIT_RUNS)
 
-# the unit seeds that ci leaves out
+# the seeds that ci leaves out, of the unit testbenches and then of the top-level tests
 regress:
-	@$(MAKE) --no-print-directory test-units SEEDS="$(REGRESS_SEEDS)"
+	@rc=0; \
+	$(MAKE) --no-print-directory test-units SEEDS="$(REGRESS_SEEDS)" || rc=1; \
+	$(MAKE) --no-print-directory regress-top || rc=1; \
+	exit $$rc
+
+# The top-level runs are built without coverage, because make coverage reads only the ci runs
+# and the instrumented runs take twice as long. The top-level model is rebuilt for them.
+regress-top:
+	@$(MAKE) --no-print-directory -f dv/top/top.mk regress-top COVERAGE=0 TOP_SEEDS="$(REGRESS_SEEDS)"
 
 $(addprefix test-,$(UNITS)): test-%: FORCE
 	@$(MAKE) --no-print-directory $(foreach seed,$(SEEDS),$(RESULTS)/$*.$(seed).result)

@@ -50,7 +50,7 @@ TOP_COMMAND = $(TOP_BUILD)/command.txt
 COMMAND_TEXT = $(subst -j $(TOP_JOBS) ,,$(BUILD_COMMAND))
 $(shell mkdir -p $(TOP_BUILD); echo '$(COMMAND_TEXT)' | cmp -s - $(TOP_COMMAND) || echo '$(COMMAND_TEXT)' > $(TOP_COMMAND))
 
-.PHONY: test-top top-build top-cases
+.PHONY: test-top top-build top-cases regress-top
 
 $(TOP_SIM): $(RTL_SOURCES) $(TOP_LIST) $(PROPERTY_SOURCES) $(COVERAGE_SOURCES) $(HARNESS_SOURCES) $(HARNESS_HEADERS) $(TOP_COMMAND)
 	@mkdir -p $(TOP_OBJ)
@@ -138,3 +138,109 @@ test-top:
 	  sed -n 's/^measure port order: .*largest lateness \(-\?[0-9]*\) cycles.*/\1/p' | sort -n | tail -n 1); \
 	echo "port order: largest lateness $${largest:-none} cycles against the due cycle"; \
 	[ $$unexpected -eq 0 ]
+
+# Release seeds, outside ci. Every test runs again on each seed of TOP_SEEDS in place of its seed
+# in dv/top/tests.txt. A run whose case and seed equal those of a ci run or of an earlier run
+# would repeat it exactly, so it is reported as the same run and not started.
+TOP_SEEDS ?= 2 3
+SEEDS_BUILD = $(TOP_BUILD)/seeds
+
+regress-top:
+	@rm -rf $(SEEDS_BUILD); \
+	mkdir -p $(SEEDS_BUILD); \
+	generators=""; \
+	for seed in own $(TOP_SEEDS); do \
+	  specs=""; \
+	  for name in $(TOP_TESTS); do \
+	    own=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
+	    specs="$$specs $$name:$${seed/own/$$own}"; \
+	  done; \
+	  mkdir -p $(SEEDS_BUILD)/$$seed/cases $(SEEDS_BUILD)/$$seed/logs \
+	    $(if $(COVERAGE_SOURCES),$(SEEDS_BUILD)/$$seed/coverage); \
+	  $(PYTHON) dv/scripts/gen_feeds.py --out $(SEEDS_BUILD)/$$seed/cases $$specs \
+	    > $(SEEDS_BUILD)/$$seed/cases.log 2>&1 & \
+	  generators="$$generators $$!"; \
+	done; \
+	setup=""; \
+	$(MAKE) --no-print-directory -f dv/top/top.mk top-build || setup="build failed, see $(TOP_BUILD)/build.log"; \
+	for pid in $$generators; do wait $$pid || true; done; \
+	\
+	fingerprint() { \
+	  [ -f $$1/scenario.txt ] || return 1; \
+	  ( cd $$1 && for file in *; do echo "$$file"; \
+	    if [ "$$file" = scenario.txt ]; then tail -n +2 "$$file"; else cat "$$file"; fi; done ) | sha1sum | cut -d ' ' -f 1; \
+	}; \
+	declare -A first; \
+	for name in $(TOP_TESTS); do \
+	  own=$$(awk -v n="$$name" '$$1 == n {print $$2}' dv/top/tests.txt); \
+	  print=$$(fingerprint $(SEEDS_BUILD)/own/cases/$$name) && first["$$own $$print"]="the ci run of $$name"; \
+	done; \
+	plan=$(SEEDS_BUILD)/plan.txt; : > $$plan; \
+	fixed=""; \
+	for name in $(TOP_TESTS); do \
+	  same=yes; \
+	  own_print=$$(fingerprint $(SEEDS_BUILD)/own/cases/$$name) || same=no; \
+	  for seed in $(TOP_SEEDS); do \
+	    print=$$(fingerprint $(SEEDS_BUILD)/$$seed/cases/$$name) || { same=no; echo "RUN $$name $$seed" >> $$plan; continue; }; \
+	    [ "$$print" = "$$own_print" ] || same=no; \
+	    if [ -n "$${first["$$seed $$print"]}" ]; then \
+	      echo "SAME $$name $$seed as $${first["$$seed $$print"]}" >> $$plan; \
+	    else \
+	      first["$$seed $$print"]="$$name on seed $$seed"; \
+	      echo "RUN $$name $$seed" >> $$plan; \
+	    fi; \
+	  done; \
+	  [ $$same = no ] || fixed="$$fixed $$name"; \
+	done; \
+	\
+	run_one() { \
+	  name=$$1; seed=$$2; dir=$(SEEDS_BUILD)/$$seed; \
+	  log=$$dir/logs/$$name.log; times=$$dir/logs/$$name.time; rc=0; \
+	  TIMEFORMAT="gen %U %S %R"; \
+	  if [ ! -f $$dir/cases/$$name/scenario.txt ] && \
+	    ! { time $(PYTHON) dv/scripts/gen_feeds.py --out $$dir/cases $$name:$$seed > $$dir/logs/$$name.gen.log 2>&1; } 2> $$times; then \
+	    echo "FAIL $$name $$seed no case, see $$dir/logs/$$name.gen.log"; return; \
+	  fi; \
+	  TIMEFORMAT="sim %U %S %R"; \
+	  { time $(if $(COVERAGE_SOURCES),DFH_COVERAGE_DIR=$(abspath $(SEEDS_BUILD))/$$seed/coverage) timeout $(TOP_TIMEOUT) \
+	    $(TOP_SIM) +test=$$name +seed=$$seed +case=$$dir/cases/$$name +req_pcap=$$dir/logs/$$name.req.pcap \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; } 2>> $$times || rc=$$?; \
+	  if [ $$rc -eq 124 ]; then echo "FAIL $$name $$seed timeout after $(TOP_TIMEOUT) s"; \
+	  elif [ $$rc -ge 128 ]; then echo "FAIL $$name $$seed crash signal $$((rc - 128))"; \
+	  elif [ $$rc -ne 0 ] || ! grep -qx "PASS $$name" $$log; then \
+	    echo "FAIL $$name $$seed $$(grep -m1 -E '^error|%Error' $$log || tail -n 1 $$log)"; \
+	  else echo "PASS $$name $$seed"; fi; \
+	}; \
+	export -f run_one; \
+	if [ -n "$$setup" ]; then \
+	  awk '$$1 == "RUN" {print "FAIL", $$2, $$3, setup}' setup="$$setup" $$plan; \
+	else \
+	  for name in $(TOP_ORDER); do awk -v n="$$name" '$$1 == "RUN" && $$2 == n {print $$2, $$3}' $$plan; done \
+	    | xargs -P $(TOP_JOBS) -L 1 bash -c 'run_one $$0 $$1'; \
+	fi > $(SEEDS_BUILD)/results.txt; \
+	\
+	passed=0; failed=0; repeated=0; \
+	for seed in $(TOP_SEEDS); do \
+	  for name in $(TOP_TESTS); do \
+	    same=$$(awk -v n="$$name" -v s="$$seed" '$$1 == "SAME" && $$2 == n && $$3 == s {$$1 = $$2 = $$3 = ""; print substr($$0, 4)}' $$plan); \
+	    if [ -n "$$same" ]; then \
+	      echo "SAME $$name $$seed, $$same"; repeated=$$((repeated + 1)); continue; \
+	    fi; \
+	    line=$$(grep -m1 -E "^(PASS|FAIL) $$name $$seed( |$$)" $(SEEDS_BUILD)/results.txt || echo "FAIL $$name $$seed no result"); \
+	    order=$$(sed -n 's/^measure port order: //p' $(SEEDS_BUILD)/$$seed/logs/$$name.log 2> /dev/null); \
+	    if [ "$${line%% *}" = PASS ] && [ -z "$$order" ]; then line="FAIL $$name $$seed no port order figure in the log"; fi; \
+	    late=$$(echo "$$order" | sed -n 's/.*largest lateness \(-\?[0-9]*\) cycles.*/\1/p'); \
+	    if [ "$${line%% *}" = PASS ] && [ -n "$$late" ] && [ "$$late" -gt 0 ]; then \
+	      line="FAIL $$name $$seed port order rule exceeded by $$late cycles"; \
+	    fi; \
+	    echo "$$line$${order:+ (port order: $$order)}"; \
+	    if [ "$${line%% *}" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	  done; \
+	done; \
+	echo "cases that do not depend on the seed, run for the testbench's own random handshakes, idle data and initial state:"; \
+	echo "$$fixed" | fmt -w 100 | sed 's/^ */  /'; \
+	largest=$$(cat $(addsuffix /logs/*.log,$(addprefix $(SEEDS_BUILD)/,$(TOP_SEEDS))) 2> /dev/null | \
+	  sed -n 's/^measure port order: .*largest lateness \(-\?[0-9]*\) cycles.*/\1/p' | sort -n | tail -n 1); \
+	echo "port order: largest lateness $${largest:-none} cycles against the due cycle"; \
+	echo "seeds $(TOP_SEEDS): $$passed passed, $$failed failed, $$repeated same as another run"; \
+	[ $$failed -eq 0 ]
