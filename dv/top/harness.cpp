@@ -1744,15 +1744,21 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
                 got.channel != want.channel || got.length != want.length ||
                 (got.seq != want.seq && !snapshot) || got.count != want.count ||
                 got.message != want.message;
-    if (!marker && (got.line_port != want.line_port || got.timestamp != want.timestamp)) {
-      bool other_copy = false;
+    // A message, a session start or a pipeline lost range carries the packet that made it, and
+    // in a test with copies on consecutive cycles that can be the copy that ended later.
+    bool origin_differs = got.line_port != want.line_port || got.timestamp != want.timestamp;
+    bool from_packet = want.type == REC_MESSAGE || want.type == REC_SESSION_START ||
+                       (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free);
+    bool other_copy = false;
+    if (from_packet && origin_differs) {
+      uint64_t copy_seq = want.type == REC_LOST ? want.end() : want.seq;
       if (order_free_ && copies_)
-        for (auto& [line_port, stamp] : (*copies_)[{want.channel, want.seq}])
+        for (auto& [line_port, stamp] : (*copies_)[{want.channel, copy_seq}])
           if (line_port == got.line_port && stamp == got.timestamp &&
               std::max(stamp, want.timestamp) - std::min(stamp, want.timestamp) < 100)
             other_copy = true;
-      if (other_copy) cover_["copy_order"]++;
       if (other_copy) {
+        cover_["copy_order"]++;
         auto taken = port_frames_.find({got.line_port >> 2, got.timestamp});
         auto passed = port_frames_.find({want.line_port >> 2, want.timestamp});
         bool first_arrival = ChannelConfig::decode(model_->channel_words[want.channel]).arb_mode == 0;
@@ -1762,24 +1768,18 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
                           int64_t(taken->second.last_cycle + 7) - int64_t(passed->second.due_cycle),
                           want.line_port >> 2, got.line_port >> 2, passed->second.last_cycle,
                           passed->second.due_cycle, taken->second.last_cycle});
-      }
-      if (other_copy)
         note("copy order", where + ": " + got.str() + " is the other copy of " + want.str());
-      else
+      } else {
         hard = true;
+      }
     }
-    if (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free &&
-        (got.line_port != want.line_port || got.timestamp != want.timestamp))
-      hard = true;
-    if ((want.type == REC_SESSION_START || (want.flags & FLAG_RING_OVERFLOW)) &&
-        (got.line_port != want.line_port || got.timestamp != want.timestamp))
-      hard = true;
+    if ((want.flags & FLAG_RING_OVERFLOW) && origin_differs) hard = true;
     if (hard) {
       error("%s: record %zu\n  expected %s\n  observed %s%s", where.c_str(), o, want.str().c_str(),
             got.str().c_str(), got.message != want.message ? " (message bytes differ)" : "");
       return;
     }
-    if (marker && (got.line_port != want.line_port || got.timestamp != want.timestamp))
+    if (marker && origin_differs && !other_copy)
       note("marker line, port or timestamp",
            where + ": expected " + want.str() + ", observed " + got.str());
   }
