@@ -1944,8 +1944,25 @@ void Bench::check_counters() {
       error("ring %d PRODUCER %u, last write-back %u", r, producer, ring.last_writeback);
     if (!ring.error_burst && !ring.had_error) {
       uint32_t dropped = csr_read(base + 0x2C);
-      if (dropped != model_->rings[r].dropped)
+      // A timing-dependent channel can send the ring other records than the model does while
+      // it is full, so its DROPPED is then only bounded below by the overflow markers.
+      bool ring_exact = true;
+      uint32_t markers = 0;
+      for (auto& [c, list] : model_->ring_records[r])
+        if (!exact(*model_, c)) ring_exact = false;
+      for (auto& [c, list] : observed_[epoch_].ring[r]) {
+        if (!exact(*model_, c)) ring_exact = false;
+        for (const Record& record : list)
+          if (record.type == REC_LOST && (record.flags & FLAG_RING_OVERFLOW)) markers++;
+      }
+      if (ring_exact && dropped != model_->rings[r].dropped)
         error("ring %d DROPPED %u, expected %u", r, dropped, model_->rings[r].dropped);
+      if (!ring_exact && dropped < markers)
+        error("ring %d DROPPED %u with %u overflow markers", r, dropped, markers);
+      if (!ring_exact && dropped != model_->rings[r].dropped)
+        note("ring dropped", "ring " + std::to_string(r) + " DROPPED " + std::to_string(dropped) +
+                                 ", model " + std::to_string(model_->rings[r].dropped) +
+                                 ", with a timing-dependent channel");
     }
   }
   uint32_t irq_status = csr_read(0x14);
