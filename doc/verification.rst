@@ -302,8 +302,10 @@ Copies of one channel on different ports are placed at least 16 cycles apart
 at their last beat, because the port arbiter can take a packet ahead of a
 packet of another port that ended up to 8 cycles before it, as the port order
 rule of the interface specification gives. Tests that send copies on consecutive cycles on
-purpose accept either copy as the winner, and then compare the sum of
-``DELIVERED`` and ``DROPPED`` over the ports instead of each port.
+purpose (``param order_free``) accept either copy as the winner, in the
+messages and in the session start and pipeline lost range that the copy makes,
+and then compare the sum of ``DELIVERED`` and ``DROPPED`` over the ports
+instead of each port.
 
 Order search
 ~~~~~~~~~~~~
@@ -336,6 +338,32 @@ replay moves the packets of a run ahead of
 other channels' frames that ended between them, which matters only for the
 shared gap pool, cells and control elements, and these tests keep them far
 from full.
+
+Port order lateness
+~~~~~~~~~~~~~~~~~~~
+
+Every test prints the largest lateness against the port order rule that its
+records show (``measure port order``), and ``make -f dv/top/top.mk test-top``
+and ``make regress-top`` print the largest over their runs. The figure never
+fails a test in ``test-top``. The testbench keeps the due cycle of every frame
+that its port does not drop, as the interface specification defines it. A
+packet is seen passed in two cases:
+
+* In an order search, no order that gives the records keeps the arrival
+  order. Of the orders that give them, the one with the least lateness counts.
+* In a test with ``param order_free``, a first-arrival channel delivers the
+  copy that ended later.
+
+The passed packet is then taken no earlier than 7 cycles after the last beat
+of the packet that passed it, and its lateness is that cycle less its own due
+cycle. The rule keeps it at 0 or below, and a packet with no packet of its
+port waiting that is passed by one that ended a cycle after it scores -7. The
+figure counts only passings that the records force, so it is a lower bound of
+the real lateness. It also counts the cycles in which the block holds back new
+packets, which the rule leaves out. Only the two order-search tests and the
+seven ``order_free`` tests (ab_consecutive, cx_forward, gap_ab_adjacent,
+gap_ab_consecutive, gap_pairwise, lines and session_review) can show a
+passing.
 
 Checks
 ------
@@ -410,7 +438,10 @@ once the traffic before the read has been decided (``counters_exact``).
 
 At the end of a test every port counter, the channel counters and status (E,
 H, session and halt bits) of the configured channels, ring ``PRODUCER`` and
-``DROPPED``, ``IRQ_STATUS`` and ``o_irq[16]`` are read and compared. The port
+``DROPPED``, ``IRQ_STATUS`` and ``o_irq[16]`` are read and compared. A
+timing-dependent channel can send a full ring other records than the model
+does, so ``DROPPED`` of a ring that such a channel writes to must only be at
+least the number of ring-overflow markers in it. The port
 causes must add up to ``FRAMES``. ``o_req_tvalid`` must stay low on a block
 without a recovery engine, and no output may start while ``i_rst_n`` is
 low.
@@ -1168,6 +1199,9 @@ The measurements are printed by the tests as lines starting with ``measure``.
    * - Latency of frames swept across the gating cycle
      - no more than with gating off
      - 29 to 30 cycles, 29 to 32 with gating off
+   * - Port order lateness that the records show, seeds 1 to 3
+     - at most 0 cycles past the due cycle
+     - -7 cycles at most
 
 Power workloads
 ---------------
@@ -1505,6 +1539,96 @@ With ``+pool=N`` the model runs with N gap records, ``+quota=N`` and
 ``+dump=CHANNEL`` prints the channel's records. The lost-range checks of the
 scenario are then evaluated on the model's own records, without replies,
 because no block sends requests.
+
+Release seeds
+~~~~~~~~~~~~~
+
+``make regress-top`` runs every top-level test again on each seed of
+``REGRESS_SEEDS`` (2 and 3 unless set), in place of its seed in
+``dv/top/tests.txt``, from one build of the top-level model without coverage.
+``make -f dv/top/top.mk regress-top`` takes its seeds from ``TOP_SEEDS`` and
+builds as ``COVERAGE`` says. The seed reaches both halves of the stimulus.
+``dv/scripts/gen_feeds.py`` draws a test's random traffic, loss, reordering
+and channel settings from it. The testbench draws from it the ready patterns
+of the stream, request and AXI4 ports, the write response latencies, random
+request and reply loss and the bytes of idle and partial beats, and
+``+verilator+seed`` sets the random initial state of every flop and RAM row
+from it.
+
+The cases of 56 tests do not depend on the seed. They are run on every seed
+all the same, because the handshakes and the initial state still change, and
+the summary lists them. A run whose case, apart from its test name, and seed
+are those of a CI run or of an earlier run of the target would repeat that
+run exactly, so it is reported as the same run and not started. random_1 to
+random_3 share one generator and run on seeds 1 to 3 in CI, so on seeds 2 and
+3 all six of their runs are CI runs.
+
+The summary gives one line per test and seed with the result and the port
+order figure. The target fails when a run fails, has no case, crashes, times
+out or prints no port order figure, and when a figure is above 0. Logs are
+written to ``build/top/seeds/SEED/logs``. ``make regress`` runs the unit
+testbenches on the same seeds and then this target, and fails when either
+fails.
+
+The runs below were made with ``TOP_JOBS=2`` and without coverage. The seeds
+of ``dv/top/tests.txt`` were run by ``make -f dv/top/top.mk test-top COVERAGE=0``
+with the testbench as it now stands, and seeds 2 and 3 by ``make
+regress-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Runs
+     - Passed
+     - Same as another run
+     - Largest port order lateness
+     - Wall time
+   * - Those of ``dv/top/tests.txt``
+     - 108
+     - 108
+     - none
+     - -7 cycles
+     - 1,313 s
+   * - 2
+     - 105
+     - 103 in the first run, 105 after the two fixes below
+     - 3
+     - -7 cycles
+     - 1,762 s for both seeds
+   * - 3
+     - 105
+     - 105
+     - 3
+     - -7 cycles
+     - with seed 2
+
+The first run of seeds 2 and 3 failed two tests, both on seed 2, and both
+failures were in the testbench:
+
+* lines. The four copies of the first packet of channel 21 end within four
+  cycles, and the block took the B copy on port 1 before the A copy on port 2,
+  which ended a cycle earlier. The port order rule allows that, and the
+  session start then carries the B copy, as every record that the pipeline
+  makes for a packet carries that packet. The testbench accepted the other
+  copy only in messages, and now also accepts it in a session start and in a
+  pipeline lost range.
+* ring_hold_stream. Ring 12 counted 385 dropped records where the model
+  counted 384, while the 95 and 149 records written for channels 110 and 111
+  were the model's in type, sequence and count. Both channels are timing
+  dependent (a packet refused for room), so the model does not fix which
+  records they send to the full ring, and ``DROPPED`` of such a ring is now
+  only bounded (see Checks). The record that the block dropped beyond the
+  model's was not identified.
+
+After the fixes, the 21 tests that they touch (the order-search, order_free
+and ring tests) passed 42 of 42 runs on seeds 2 and 3 in 270 s, and all 108
+tests passed on their own seeds. The other 168 runs of seeds 2 and 3 passed on
+the testbench before the fixes, which only loosen the two checks above. Five tests showed a passing on every seed:
+ab_consecutive, gap_pairwise, lines, seq_boundary and seq_burst. In each of
+them but gap_pairwise the worst passing was of a packet with no packet of its
+port waiting, by one that ended a cycle after it. In gap_pairwise it was of a
+packet queued behind others of its port, 261 cycles inside its due cycle.
 
 Not yet tested
 --------------
@@ -3200,6 +3324,11 @@ These checks run outside CI:
        keeps one seed per unit so that its time goes to the top-level suite
        and the mutant table.
      - ``make regress``
+   * - Top-level tests with seeds 2 and 3
+     - Each seed repeats every test with other random handshakes and initial
+       state, and with other traffic where the test is random. The two seeds
+       took 1,762 s of wall time on two jobs at a load average of about 27.
+     - ``make regress-top``, ``make regress``
    * - Equivalence proof of M107 over the whole of ``dfh_seq``
      - ``make mutants`` proves a row only against its own module, and this
        proof takes about 190 s of processor time.
