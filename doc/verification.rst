@@ -1595,7 +1595,7 @@ regress-top``.
      - 103 in the first run, 105 after the two fixes below
      - 3
      - -7 cycles
-     - 1,762 s for both seeds
+     - 1,673 s for both seeds
    * - 3
      - 105
      - 105
@@ -1621,10 +1621,8 @@ failures were in the testbench:
   only bounded (see Checks). The record that the block dropped beyond the
   model's was not identified.
 
-After the fixes, the 21 tests that they touch (the order-search, order_free
-and ring tests) passed 42 of 42 runs on seeds 2 and 3 in 270 s, and all 108
-tests passed on their own seeds. The other 168 runs of seeds 2 and 3 passed on
-the testbench before the fixes, which only loosen the two checks above. Five tests showed a passing on every seed:
+After the fixes, ``make regress-top`` passed all 210 runs of seeds 2 and 3,
+and all 108 tests passed on their own seeds. The first run took 1,762 s. Five tests showed a passing on every seed:
 ab_consecutive, gap_pairwise, lines, seq_boundary and seq_burst. In each of
 them but gap_pairwise the worst passing was of a packet with no packet of its
 port waiting, by one that ended a cycle after it. In gap_pairwise it was of a
@@ -3327,7 +3325,7 @@ These checks run outside CI:
    * - Top-level tests with seeds 2 and 3
      - Each seed repeats every test with other random handshakes and initial
        state, and with other traffic where the test is random. The two seeds
-       took 1,762 s of wall time on two jobs at a load average of about 27.
+       took 1,673 s of wall time on two jobs beside other work.
      - ``make regress-top``, ``make regress``
    * - Equivalence proof of M107 over the whole of ``dfh_seq``
      - ``make mutants`` proves a row only against its own module, and this
