@@ -176,6 +176,8 @@ gls-reset:
 # The seq unit testbench records the ports of dfh_seq around its reset in mid-traffic, and the
 # netlist of dfh_seq replays that recording in icarus from unknown state.
 SEQ_RTL = $(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/seq/tb.f)
+# the recording is built without coverage, whose counts nothing reads
+GLS_RECORD_FLAGS = $(filter-out --coverage-line --coverage-user $(COVERAGE_CONFIG),$(SIM_FLAGS))
 
 gls-replay: $(SEQ_RTL)
 	$(call need_tool,$(VERILATOR))
@@ -186,7 +188,7 @@ gls-replay: $(SEQ_RTL)
 	@[ "$$(cat $(GLS_NETLIST_DIR)/dfh_seq/status 2> /dev/null)" = 0 ] \
 	  || { echo "error: synthesis of $(GLS_NETLIST_DIR)/dfh_seq not finished"; exit 1; }
 	@mkdir -p $(GLS_BUILD)/replay
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_dfh_seq -f dv/seq/tb.f dv/gls/dfh_gls_probe.sv \
+	$(VERILATOR) $(GLS_RECORD_FLAGS) --top-module tb_dfh_seq -f dv/seq/tb.f dv/gls/dfh_gls_probe.sv \
 	  dv/gls/seq_bind.sv -Mdir $(GLS_BUILD)/replay/rtl -o sim > $(GLS_BUILD)/replay/rtl-build.log 2>&1 \
 	  || { echo "error: rtl recording build failed, see $(GLS_BUILD)/replay/rtl-build.log"; exit 1; }
 	@rm -f $(GLS_BUILD)/replay/record.txt $(GLS_BUILD)/replay/record.txt.defines
