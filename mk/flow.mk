@@ -173,6 +173,38 @@ gls-reset:
 	  fail "$$figures, $$(grep -m1 '^error' $$dir/gls.log || echo no PASS line), see $$dir/gls.log"; \
 	else echo "PASS block reset $$figures" | tee $$dir/result.txt; fi
 
+# Verilator takes a netlist bus for one variable, so a path between two of its bits reads as
+# circular logic (UNOPTFLAT). Yosys follows every bit on its own, and finds a loop only where
+# gates feed themselves without a flop, latch or macro between them.
+GLS_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GLS_GATE_LIBS = $(addprefix $(GLS_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GLS_SEQ_LIB = $(GLS_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+.PHONY: $(addprefix gls-loops-,$(GLS_UNITS))
+
+$(addprefix gls-loops-,$(GLS_UNITS)): gls-loops-%:
+	@dir=$(GLS_BUILD)/loops/$*; source=$(GLS_NETLIST_DIR)/dfh_$*; \
+	mkdir -p $$dir; rm -f $$dir/result.txt $$dir/scc.txt $$dir/check.txt; \
+	fail() { echo "FAIL $* loops $$1" | tee $$dir/result.txt; exit 1; }; \
+	command -v $(YOSYS) > /dev/null || fail "$(YOSYS) not found on PATH"; \
+	for lib in $(GLS_GATE_LIBS) $(GLS_SEQ_LIB); do test -f $$lib || fail "cell library $$lib is missing"; done; \
+	test -s $$source/dfh_$*.v || fail "no netlist $$source/dfh_$*.v"; \
+	[ "$$(cat $$source/status 2> /dev/null)" = 0 ] || fail "synthesis of $$source not finished"; \
+	cells=$$(awk '/ cells$$/ {print $$1; exit}' $$source/area.rpt); \
+	start=$$(date +%s); rc=0; \
+	LOOP_TOP=dfh_$* LOOP_NETLIST=$$source/dfh_$*.v LOOP_OUT=$$dir LOOP_GATE_LIBS="$(GLS_GATE_LIBS)" \
+	  LOOP_BLACKBOX_LIBS="$(GLS_SEQ_LIB) $$(ls $$source/macros/*.lib 2> /dev/null | tr '\n' ' ')" \
+	  /usr/bin/time -f '%M' -o $$dir/memory $(YOSYS) -q -l $$dir/yosys.log -c dv/gls/loops.tcl \
+	  > /dev/null 2>&1 || rc=$$?; \
+	figures="$$cells cells, $$(( $$(date +%s) - start )) s at $$(awk 'END {printf "%.1f", $$1 / 1048576}' $$dir/memory) GB"; \
+	loops=$$(sed -n 's/^Found \([0-9]*\) SCCs\.$$/\1/p' $$dir/scc.txt 2> /dev/null); \
+	[ -n "$$loops" ] || fail "$$figures, no scc count, see $$dir/yosys.log"; \
+	if [ "$$loops" != 0 ]; then fail "$$figures, $$loops loops, see $$dir/scc.txt"; fi; \
+	[ $$rc -eq 0 ] || fail "$$figures, check found problems, see $$dir/yosys.log"; \
+	echo "PASS $* loops $$figures, no loop" | tee $$dir/result.txt
+
 # The seq unit testbench records the ports of dfh_seq around its reset in mid-traffic, and the
 # netlist of dfh_seq replays that recording in icarus from unknown state.
 SEQ_RTL = $(shell grep -v -e '^[[:space:]]*$$' -e '^[[:space:]]*//' -e 'dv/' dv/seq/tb.f)
