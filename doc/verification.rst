@@ -3346,15 +3346,15 @@ A unit without a result line counts as failed.
    * - ``dfh_out``
      - ``inorder``
      - 195,167
-     - 3,454 s
+     - 1,672 s
      - 3.9 GB
-     - 114 s
+     - 26 s
      - passed
 
 Build is the wall time of the Verilator build and Peak memory the largest
 resident size of one process in it. The build of ``dfh_out`` shared a machine
-with a load average of 10 to 20 on eight cores, and the others a load average
-of about 5 to 8 beside a layout. Run includes
+with a load average of 19 to 32 on eight cores beside two layouts, and the
+others a load average of about 5 to 8 beside a layout. Run includes
 generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
@@ -3362,14 +3362,18 @@ eight times, once per port.
 Every netlist came from the units folder of ``make synth``. The run that
 gives the whole-block timing of this build synthesized only ``dfh_seq`` and
 kept the netlists of the other units, because their elaborated RTL had not
-changed. Every unit but ``dfh_out`` was run after it, on the current
-``dfh_top``. ``dfh_out`` was run earlier on the same netlist, with ``dfh_top``
-before the change that keeps the clock of ``dfh_buf`` open after a bank sleep.
+changed. Every unit was run after it, on the current ``dfh_top``. The
+``dfh_out`` netlist was made again by ``make synth-out`` for its run, in 280 s
+at 0.7 GB, and has the cell count and the worst slack alone of this build
+(195,167 cells, +87.4 ps). ``make gls-seq`` was run a second time on this build
+to read its warnings, on a netlist made again by ``make synth-seq``, and passed
+with a build of 1,483 s at 2.6 GB and a run of 83 s at a load average of about
+30.
 
-The Verilator front end, which is single-threaded, took 3,135 s of the
-3,454 s build of ``dfh_out``, 341 s of 465 s for ``dfh_rcv``, and between
+The Verilator front end, which is single-threaded, took 1,457 s of the
+1,672 s build of ``dfh_out``, 341 s of 465 s for ``dfh_rcv``, and between
 189 s and 281 s of the builds of ``dfh_seq``, ``dfh_rx``, ``dfh_buf``,
-``dfh_dma`` and ``dfh_gap``. The rest is the C++ compile at ``-O0`` (297 s for
+``dfh_dma`` and ``dfh_gap``. The rest is the C++ compile at ``-O0`` (198 s for
 ``dfh_out``, 115 s for ``dfh_rcv`` and 264 s for ``dfh_gap``). Runs at ``-O0``
 are slower than at ``-O1`` (``gap_lossy_fixed`` took 41 s, 55 s and 48 s on
 the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on an earlier
@@ -3381,12 +3385,73 @@ named for the request capture. The request frames that the runs of
 ``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. For the
 runs on the current ``dfh_top`` the RTL runs of ``inorder``,
 ``gap_lossy_fixed``, ``pmu_resume``, ``csr`` and ``dma`` were made on the same
-RTL. Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one
-on the ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus
-inside the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
+RTL. The RTL run of ``inorder`` was made again for the ``dfh_out`` run and the
+second ``dfh_seq`` run, and both logs equal it.
+
+Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one on
+the ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
+the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
 ``dfh_dma`` netlist, and 359 in the ``dfh_seq`` netlist, on buses between its
-stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others). None
-was analysed further.
+stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others) and on
+single nets and cell pins along them. The ``dfh_out`` build reports none.
+
+All of them are false loops. Yosys finds no combinational loop, bit by bit, in
+the ``dfh_seq``, ``dfh_rx``, ``dfh_rcv`` and ``dfh_dma`` netlists (``make
+gls-loops-<unit>``, below), while Verilator orders each bus as one variable and
+these netlists compute or copy bits of a bus from other bits of it. For
+example, five gates compute bit 0 of ``s2_prep`` (``cover_lt[0]``) from its bit
+58 (``cover_seq[7]``), and the ``dfh_dma`` netlist assigns
+``o_axi_wstrb[3:1]`` from ``o_axi_wstrb[0]``.
+
+Combinational loops in the unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-loops-<unit>`` reads the netlist of one unit into Yosys, with each
+gate built from the function in its Liberty file and the flops, latches and
+RAM macros as black boxes (``dv/gls/loops.tcl``). It flattens the gates and
+runs ``scc`` and ``check -assert``, which follow every bit on its own. A loop,
+a problem that ``check`` reports, or a missing netlist or library fails the
+target. The clock-gate latches are cuts, as they are in timing. The target was
+tried on three netlists of four cells each: a loop through two gates, a flop
+fed back through a gate, and bus bits that feed other bits of the same bus. It
+failed on the first and passed the other two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Time
+     - Peak memory
+     - Result
+   * - ``dfh_seq``
+     - 117,447
+     - 142 s
+     - 1.3 GB
+     - no loop
+   * - ``dfh_out``
+     - 195,167
+     - 127 s
+     - 2.0 GB
+     - no loop
+   * - ``dfh_rx``
+     - 50,805
+     - 25 s
+     - 0.5 GB
+     - no loop
+   * - ``dfh_dma``
+     - 118,309
+     - 139 s
+     - 1.2 GB
+     - no loop
+   * - ``dfh_rcv``
+     - 152,702
+     - 83 s
+     - 1.7 GB
+     - no loop
+
+Each netlist was made on this build by ``make synth-<unit>`` and has the cell
+count of the block run. The other six units were not checked.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3445,7 +3510,8 @@ probe (``dv/gls/dfh_gls_probe.sv``, bound into ``dfh_seq`` by
 keeps the 400 cycles ahead of the testbench's reset in mid-traffic
 (``test_reset``: random traffic, a reset of three cycles, then a packet as soon
 as the initialization walk ends) and writes them with the reset and the 3,000
-cycles that follow it. The run must end with the testbench's PASS line. The
+cycles that follow it. The recording is built without coverage, whose counts
+nothing reads. The run must end with the testbench's PASS line. The
 expected outputs are therefore the RTL's outputs in a run whose decisions,
 delivery entries, counter events and gap commands the testbench's channel model
 accepted. They never come from the netlist.

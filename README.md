@@ -104,6 +104,8 @@ hours or needs the OpenROAD flow.
 | `make power` | dynamic power of the two workloads, of the whole netlist, of parts of it (`POWER_PARTS`) or of single units (`POWER_ALONE`) |
 | `make pnr UNIT=<unit>` | layout of one unit, or of one of its sub-modules with `PNR_TOP=<module>` |
 | `make gls`, `make gls-<unit>`, `make gls-reset` | each unit's netlist under `dfh_top` with one top-level test, and the whole-block netlist from X in Icarus |
+| `make gls-replay` | the `dfh_seq` netlist from X in Icarus, replaying a recording of its unit testbench |
+| `make gls-loops-<unit>` | a search for combinational loops in one unit's netlist, bit by bit, with Yosys |
 
 ## Synthesis, layout and power
 
@@ -151,7 +153,8 @@ Every figure is from this build, with the make target that measured it.
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps, `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +142.7 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
-| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11, each log equal line for line to that of the RTL run of its test. Ten ran on this build's netlists and glue (builds of 60 s to 465 s at up to 4.7 GB). `dfh_out` ran on the same unit netlist with the glue before its last change (see known issues) | `make gls-<unit>` |
+| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on this build's netlists and glue, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
+| Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma`, each in 25 s to 142 s at up to 2.0 GB. The other six units were not checked | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
@@ -174,12 +177,12 @@ Every figure is from this build, with the make target that measured it.
   stopped while the router still converged (`doc/architecture.rst`). Why
   `dfh_dma_admit` and `dfh_buf_alloc` once routed several times slower than
   that rate was not found.
-- The netlist run of `dfh_out` (`make gls-out`) used `dfh_top` before its
-  last change, which keeps the clock of `dfh_buf` open for two cycles after a
-  bank falls asleep. Its unit netlist is that of this build.
-- Verilator reports circular logic (UNOPTFLAT) in four netlist builds,
-  359 times in the `dfh_seq` netlist on buses between its stages, which was
-  not analysed.
+- Verilator reports circular logic (UNOPTFLAT) in four netlist builds. The
+  warnings are false loops, because Yosys finds no combinational loop in the
+  `dfh_seq`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit (`make
+  gls-loops-<unit>`), while Verilator orders each bus as one variable whose
+  bits are computed or copied from other bits of it. The builds still print
+  them (359 for `dfh_seq`).
 - The power figure is the sum of parts with stubs, because `make power` on
   the whole netlist passed 10 GB and was stopped three times before its
   report, so the parts were never compared with it.
