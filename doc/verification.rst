@@ -3218,7 +3218,8 @@ Netlist tests
 The synthesized netlists are simulated in three ways, all outside CI. Each unit
 netlist runs one top-level test under ``dfh_top`` in Verilator, the netlist of
 the whole block starts from unknown state in Icarus Verilog, and the netlist of
-``dfh_seq`` replays a recording of its unit testbench in Icarus Verilog.
+``dfh_seq`` replays a recording of its unit testbench in Icarus Verilog. A unit
+netlist can also be searched for combinational loops with Yosys.
 
 Unit netlists under the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3538,9 +3539,12 @@ The traffic ahead of the reset in mid-traffic is not compared either, because
 the netlist starts it from a freshly initialized state table and the recording
 from the state that the earlier cases of the testbench left.
 
-On an earlier build the replay (then ``make gls``) passed on the ``dfh_seq``
-netlist of ``make synth-seq`` (107,687 cells). Both resets left every control
-output known, the initialization walk ended 512 cycles after the first reset
-as it does in the RTL, and all 3,000 cycles after the reset in mid-traffic
-matched the recording. That run took about 40 minutes of wall time. The replay
-was not run on this build.
+On this build the replay passed on the ``dfh_seq`` netlist of ``make
+synth-seq`` (117,447 cells). Both resets left every control output known, the
+initialization walk ended 512 cycles after the first reset as it does in the
+RTL, and all 3,000 cycles after the reset in mid-traffic matched the
+recording. The target took 63 minutes of wall time at a load average of 23 to
+32. The Verilator build of the recording took 366 s, the Icarus compile 103 s
+and the netlist run 3,273 s, and no process passed 1.3 GB. The netlist of an
+earlier build (107,687 cells) passed the same replay, then part of ``make
+gls``, in about 40 minutes.

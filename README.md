@@ -156,6 +156,7 @@ Every figure is from this build, with the make target that measured it.
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on this build's netlists and glue, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma`, each in 25 s to 142 s at up to 2.0 GB. The other six units were not checked | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
+| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist of this build (117,447 cells), 3,000 cycles compared with no error, 63 min at up to 1.3 GB | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 | CI in a fresh clone | finishes well inside 120 minutes on two cores, aims at half an hour | on eight cores beside a layout: 16 min 21 s, every target passed (`test` 498 s, `mutants` 978 s, `formal` 263 s, `elab` 307 s, `lint` 158 s, `coverage` 3 s of wall time). Not measured on two cores on this build (the previous build took 55 min 23 s there) | `.ci/run` |
@@ -200,7 +201,6 @@ Every figure is from this build, with the make target that measured it.
   because Verilator gets the platform's cells wrong on gated clocks.
 - The netlist runs of `dfh_lkp` and `dfh_gap` leave out the properties bound
   into those units, because the netlist lacks their internal signals.
-- `make gls-replay` was not run on this build.
 - M107 is waived, because the runner proves a row only against its own module.
   `make mutants-m107` proves it equivalent over the whole of `dfh_seq`.
 - The eqy proofs of mutant rows run PDR in ABC on each partition, because eqy
