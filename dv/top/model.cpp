@@ -815,6 +815,10 @@ void Model::arm(int channel, const ChannelConfig& config, Gap& gap) const {
   gap.due_flags = plain && plain_ns <= bound ? 0 : FLAG_GAP_BOUND;
   uint64_t apart = plain ? std::max(bound, plain_ns) - std::min(bound, plain_ns) : ~0ull;
   gap.due_flags_free = apart <= 9000 + timer_margin_ns ? FLAG_GAP_BOUND : 0;
+
+  // a bound equal to the line wait, zero included, fires in the same window as it
+  if (config.recovery_mode == RECOVERY_MARK_LOST && config.gap_bound_us == config.line_wait_us)
+    gap.due_flags_free = FLAG_GAP_BOUND;
   auto override_us = deadline_override_us.find(channel);
   if (override_us != deadline_override_us.end()) {
     gap.due_ns = gap.opened_ns + override_us->second * 1000;
