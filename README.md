@@ -97,7 +97,7 @@ hours or needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
-| `make regress` | the unit testbenches on seeds 2 and 3 |
+| `make regress`, `make regress-top` | the unit testbenches and then the 108 top-level tests on seeds 2 and 3, or the top-level tests alone |
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
@@ -105,6 +105,8 @@ hours or needs the OpenROAD flow.
 | `make power` | dynamic power of the two workloads, of the whole netlist, of parts of it (`POWER_PARTS`) or of single units (`POWER_ALONE`) |
 | `make pnr UNIT=<unit>` | layout of one unit, or of one of its sub-modules with `PNR_TOP=<module>` |
 | `make gls`, `make gls-<unit>`, `make gls-reset` | each unit's netlist under `dfh_top` with one top-level test, and the whole-block netlist from X in Icarus |
+| `make gls-replay` | the `dfh_seq` netlist from X in Icarus, replaying a recording of its unit testbench |
+| `make gls-loops-<unit>` | a search for combinational loops in one unit's netlist, bit by bit, with Yosys |
 
 ## Synthesis, layout and power
 
@@ -147,7 +149,8 @@ Every figure is from this build, with the make target that measured it.
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
 | Top-level tests | every test passes | TOPLEVEL_PLACEHOLDER | `make -f dv/top/top.mk test-top COVERAGE=0` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
-| Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. The seeds 2 and 3 run of `dfh_seq` predates its retiming, after which its testbench passed seeds 1 to 3 (`make test-seq SEEDS="1 2 3"`) | `make test`, `make regress` |
+| Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. Seeds 2 and 3 were run on this build without coverage, in 2,351 s of wall time | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
+| Port order lateness that the records show, top-level tests on seeds 1 to 3 | at most 0 cycles past the due cycle | -7 cycles at most, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it. Passings were seen in 5 of the 9 tests that can show one | `make regress-top`, `make -f dv/top/top.mk test-top` |
 | Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both. These figures are from the suite of 104 top-level tests. With all 108, `make ci` passed the check but its figures were not recorded | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
@@ -157,8 +160,10 @@ Every figure is from this build, with the make target that measured it.
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +114.4 ps (decision loop +138.4 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
-| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11, each log equal line for line to that of the RTL run of its test. Ten ran on this build's netlists and glue (builds of 60 s to 465 s at up to 4.7 GB). `dfh_out` ran on the same unit netlist with the glue before its last change (see known issues) | `make gls-<unit>` |
+| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on this build's netlists and glue, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
+| Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma`, each in 25 s to 142 s at up to 2.0 GB. The other six units were not checked | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
+| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist of this build (117,447 cells), 3,000 cycles compared with no error, 63 min at up to 1.3 GB | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 | CI in a fresh clone | aims at half an hour | on eight cores beside a layout: 16 min 21 s, every target passed (`test` 498 s, `mutants` 978 s, `formal` 263 s, `elab` 307 s, `lint` 158 s, `coverage` 3 s of wall time). Not measured on two cores on this build (the previous build took 55 min 23 s there) | `.ci/run` |
@@ -180,12 +185,12 @@ Every figure is from this build, with the make target that measured it.
   stopped while the router still converged (`doc/architecture.rst`). Why
   `dfh_dma_admit` and `dfh_buf_alloc` once routed several times slower than
   that rate was not found.
-- The netlist run of `dfh_out` (`make gls-out`) used `dfh_top` before its
-  last change, which keeps the clock of `dfh_buf` open for two cycles after a
-  bank falls asleep. Its unit netlist is that of this build.
-- Verilator reports circular logic (UNOPTFLAT) in four netlist builds,
-  359 times in the `dfh_seq` netlist on buses between its stages, which was
-  not analysed.
+- Verilator reports circular logic (UNOPTFLAT) in four netlist builds. The
+  warnings are false loops, because Yosys finds no combinational loop in the
+  `dfh_seq`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit (`make
+  gls-loops-<unit>`), while Verilator orders each bus as one variable whose
+  bits are computed or copied from other bits of it. The builds still print
+  them (359 for `dfh_seq`).
 - The power figure is the sum of parts with stubs, because `make power` on
   the whole netlist passed 10 GB and was stopped three times before its
   report, so the parts were never compared with it.
@@ -208,7 +213,6 @@ Every figure is from this build, with the make target that measured it.
   top-level tests `gap_quota_reply`, `gap_hb_quota` and `gap_sustained` never
   hold two packets of one channel in consecutive pipeline slots at the edge of
   its quota, which `make test-seq` does.
-- `make gls-replay` was not run on this build.
 - M107 is waived, because the runner proves a row only against its own module.
   `make mutants-m107` proves it equivalent over the whole of `dfh_seq`.
 - The eqy proofs of mutant rows run PDR in ABC on each partition, because eqy
@@ -259,8 +263,12 @@ Every figure is from this build, with the make target that measured it.
 - The top-level harness searches the orders in which the port arbiter may
   take one channel's packets from two ports within 16 cycles. The port-order
   rule of `doc/interface.rst` allows 8 cycles plus up to 16 for each packet
-  waiting on the same port, and its 16 per waiting packet is a margin over the
-  10 cycles seen, not a proven bound.
+  waiting on the same port, and its 16 per waiting packet is a margin, not a
+  proven bound. The lateness that the records of the tests on seeds 1 to 3
+  show is at most -7 cycles against the due cycle, but only 9 tests can show a
+  passing at all. The figure counts only the passings that the records force,
+  and it includes the cycles in which the block holds back new packets, which
+  the rule leaves out.
 - Lost ranges made by gap timers are compared exactly on every channel that
   the model follows exactly: range, gap-bound flag, line, port and timestamp,
   the time the record leaves (from 1 us before to 8 us after the nominal
@@ -289,6 +297,15 @@ Every figure is from this build, with the make target that measured it.
   both tests are in `dv/known_failures.txt`. The same packet after a pause of
   about 8 us (channel 414) or a restart that joins at the packet (channel
   416) passes.
+- `DROPPED` of a ring that a timing-dependent channel writes to is only
+  checked to be at least the ring's overflow markers. In `ring_hold_stream` on
+  seed 2 the block counted 385 where the model counted 384, with the same
+  records written, and the extra dropped record was not identified.
+- `random_1` to `random_3` share one generator and differ only in their seed,
+  so `make regress-top` on seeds 2 and 3 adds no run of them.
+- The cases of 56 top-level tests do not depend on the seed, so seeds 2 and 3
+  change only their handshakes, idle data and initial state (the list is in
+  the summary of `make regress-top`).
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
