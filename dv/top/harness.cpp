@@ -2559,6 +2559,22 @@ void Bench::order_search() {
 
   uint64_t runs = 0, tried = 0, places = 0, timers = 0;
   size_t widest = 1;
+
+  // a branch whose records match is kept once for each state it leaves
+  auto keep = [&](std::unique_ptr<Model> branch, int channel,
+                  std::vector<std::unique_ptr<Model>>& next,
+                  std::map<std::string, size_t>& signatures) {
+    tried++;
+    if (!consistent(*branch, channel, 0)) return;
+    std::string signature = signature_of(*branch, channel);
+    auto same = signatures.find(signature);
+    if (same == signatures.end()) {
+      signatures[signature] = next.size();
+      next.push_back(std::move(branch));
+      return;
+    }
+    merge_counters(*next[same->second], *branch);
+  };
   std::set<int> diverged;
   for (size_t i = 0; i < inputs_.size(); i++) {
     const ModelInput& input = inputs_[i];
@@ -2582,17 +2598,8 @@ void Bench::order_search() {
             if (k == at) apply(*branch, inputs_[window.command]);
             if (k != window.command && k <= window.end) apply(*branch, inputs_[k]);
           }
-          tried++;
           places++;
-          if (!consistent(*branch, channel, 0)) continue;
-          std::string signature = signature_of(*branch, channel);
-          auto same = signatures.find(signature);
-          if (same == signatures.end()) {
-            signatures[signature] = next.size();
-            next.push_back(std::move(branch));
-            continue;
-          }
-          merge_counters(*next[same->second], *branch);
+          keep(std::move(branch), channel, next, signatures);
         }
       }
       if (next.empty()) {
@@ -2649,16 +2656,7 @@ void Bench::order_search() {
             if (!any) continue;
           }
           run_frame(*branch, input);
-          tried++;
-          if (!consistent(*branch, channel, 0)) continue;
-          std::string signature = signature_of(*branch, channel);
-          auto same = signatures.find(signature);
-          if (same == signatures.end()) {
-            signatures[signature] = next.size();
-            next.push_back(std::move(branch));
-            continue;
-          }
-          merge_counters(*next[same->second], *branch);
+          keep(std::move(branch), channel, next, signatures);
         }
       }
       if (next.empty()) {
