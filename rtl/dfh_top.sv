@@ -151,6 +151,9 @@ module dfh_top
   logic                                                    ctrl_valid;
   logic           [     CTRL_W-1:0]                        ctrl;
   logic                                                    ctrl_take;
+  logic                                                    ctrl_second_valid;
+  logic           [     CTRL_W-1:0]                        ctrl_second;
+  logic                                                    ctrl_second_take;
   logic                                                    gap_rd_valid;
   logic           [  CHANNEL_W-1:0]                        gap_rd_channel;
   logic           [   APPEND_W-1:0]                        pop_count;
@@ -375,6 +378,9 @@ module dfh_top
       .i_ctrl_valid    (ctrl_valid),
       .i_ctrl          (ctrl),
       .o_ctrl_take     (ctrl_take),
+      .i_ctrl_second_valid(ctrl_second_valid),
+      .i_ctrl_second   (ctrl_second),
+      .o_ctrl_second_take(ctrl_second_take),
       .o_gap_rd_valid  (gap_rd_valid),
       .o_gap_rd_channel(gap_rd_channel),
       .i_pop_count     (pop_count),
@@ -409,6 +415,9 @@ module dfh_top
       .o_ctrl_valid  (ctrl_valid),
       .o_ctrl        (ctrl),
       .i_ctrl_take   (ctrl_take),
+      .o_ctrl_second_valid(ctrl_second_valid),
+      .o_ctrl_second (ctrl_second),
+      .i_ctrl_second_take(ctrl_second_take),
       .i_rd_valid    (gap_rd_valid),
       .i_rd_channel  (gap_rd_channel),
       .o_pop_count   (pop_count),

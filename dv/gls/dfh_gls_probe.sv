@@ -17,9 +17,9 @@ module dfh_gls_probe #(
     parameter int UPD_W       = 1,
     parameter int BEFORE      = 400,
     parameter int AFTER       = 3000,
-    localparam int IN_W       = 2 + PKT_W + 14 + 1 + CELL_W + 1 + REC_W + TAG_W + 1 + CTRL_W + POP_W +
-        2 * FREED_W + 1 + CHANNEL_W,
-    localparam int OUT_W      = 2 + DEC_W + 1 + DLV_W + 1 + CNT_W + 1 + STATUS_W + 1 + CHANNEL_W + 4 +
+    localparam int IN_W       = 2 + PKT_W + 14 + 1 + CELL_W + 1 + REC_W + TAG_W + 2 + 2 * CTRL_W +
+        POP_W + 2 * FREED_W + 1 + CHANNEL_W,
+    localparam int OUT_W      = 2 + DEC_W + 1 + DLV_W + 1 + CNT_W + 1 + STATUS_W + 1 + CHANNEL_W + 5 +
         CHANNEL_W + 1 + CMD_W + 1 + HOLD_W + UPDATES + UPDATES * UPD_W
 ) (
     input logic                           i_clk,
@@ -34,6 +34,8 @@ module dfh_gls_probe #(
     input logic [              TAG_W-1:0] i_rec_tag,
     input logic                           i_ctrl_valid,
     input logic [             CTRL_W-1:0] i_ctrl,
+    input logic                           i_ctrl_second_valid,
+    input logic [             CTRL_W-1:0] i_ctrl_second,
     input logic [              POP_W-1:0] i_pop_count,
     input logic [            FREED_W-1:0] i_freed_cells,
     input logic [            FREED_W-1:0] i_freed_total,
@@ -53,6 +55,7 @@ module dfh_gls_probe #(
     input logic                           o_cell_take,
     input logic                           o_rec_take,
     input logic                           o_ctrl_take,
+    input logic                           o_ctrl_second_take,
     input logic                           o_gap_rd_valid,
     input logic [          CHANNEL_W-1:0] o_gap_rd_channel,
     input logic                           o_gap_cmd_valid,
@@ -85,6 +88,8 @@ module dfh_gls_probe #(
     i_rec_tag,
     i_ctrl_valid,
     i_ctrl,
+    i_ctrl_second_valid,
+    i_ctrl_second,
     i_pop_count,
     i_freed_cells,
     i_freed_total,
@@ -106,6 +111,7 @@ module dfh_gls_probe #(
     o_cell_take,
     o_rec_take,
     o_ctrl_take,
+    o_ctrl_second_take,
     o_gap_rd_valid,
     o_gap_rd_channel,
     o_gap_cmd_valid,

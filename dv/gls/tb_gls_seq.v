@@ -18,9 +18,9 @@ module tb_gls_seq;
   localparam HOLD_W = `GLS_HOLD_W;
   localparam UPDATES = `GLS_UPDATES;
   localparam UPD_W = `GLS_UPD_W;
-  localparam IN_W = 2 + PKT_W + 14 + 1 + CELL_W + 1 + REC_W + TAG_W + 1 + CTRL_W + POP_W +
+  localparam IN_W = 2 + PKT_W + 14 + 1 + CELL_W + 1 + REC_W + TAG_W + 2 + 2 * CTRL_W + POP_W +
       2 * FREED_W + 1 + CHANNEL_W;
-  localparam OUT_W = 2 + DEC_W + 1 + DLV_W + 1 + CNT_W + 1 + STATUS_W + 1 + CHANNEL_W + 4 +
+  localparam OUT_W = 2 + DEC_W + 1 + DLV_W + 1 + CNT_W + 1 + STATUS_W + 1 + CHANNEL_W + 5 +
       CHANNEL_W + 1 + CMD_W + 1 + HOLD_W + UPDATES + UPDATES * UPD_W;
   localparam INIT_LIMIT = 8192;
 
@@ -42,13 +42,16 @@ module tb_gls_seq;
   wire [TAG_W-1:0] rec_tag;
   wire ctrl_valid;
   wire [CTRL_W-1:0] ctrl;
+  wire ctrl_second_valid;
+  wire [CTRL_W-1:0] ctrl_second;
   wire [POP_W-1:0] pop_count;
   wire [FREED_W-1:0] freed_cells;
   wire [FREED_W-1:0] freed_total;
   wire pop_valid;
   wire [CHANNEL_W-1:0] pop_channel;
   assign {rst_n, pkt_valid, pkt, watermark, cell_valid, cell_offer, rec_valid, rec, rec_tag, ctrl_valid,
-          ctrl, pop_count, freed_cells, freed_total, pop_valid, pop_channel} = stimulus;
+          ctrl, ctrl_second_valid, ctrl_second, pop_count, freed_cells, freed_total, pop_valid,
+          pop_channel} = stimulus;
 
   // outputs of the netlist
   wire init_done;
@@ -65,6 +68,7 @@ module tb_gls_seq;
   wire cell_take;
   wire rec_take;
   wire ctrl_take;
+  wire ctrl_second_take;
   wire gap_rd_valid;
   wire [CHANNEL_W-1:0] gap_rd_channel;
   wire gap_cmd_valid;
@@ -89,6 +93,7 @@ module tb_gls_seq;
   wire e_cell_take;
   wire e_rec_take;
   wire e_ctrl_take;
+  wire e_ctrl_second_take;
   wire e_gap_rd_valid;
   wire [CHANNEL_W-1:0] e_gap_rd_channel;
   wire e_gap_cmd_valid;
@@ -99,16 +104,16 @@ module tb_gls_seq;
   wire [UPDATES*UPD_W-1:0] e_upd;
   assign {e_init_done, e_dec_valid, e_dec, e_dlv_valid, e_dlv, e_cnt_valid, e_cnt, e_status_valid,
           e_status, e_halt_valid, e_halt_channel, e_cell_take, e_rec_take, e_ctrl_take,
-          e_gap_rd_valid, e_gap_rd_channel, e_gap_cmd_valid, e_gap_cmd, e_hold_valid, e_hold,
+          e_ctrl_second_take, e_gap_rd_valid, e_gap_rd_channel, e_gap_cmd_valid, e_gap_cmd, e_hold_valid, e_hold,
           e_upd_valid, e_upd} = expected;
 
-  wire [12+UPDATES-1:0] controls = {init_done, dec_valid, dlv_valid, cnt_valid, status_valid,
-                                    halt_valid, cell_take, rec_take, ctrl_take, gap_rd_valid,
-                                    gap_cmd_valid, hold_valid, upd_valid};
-  wire [12+UPDATES-1:0] e_controls = {e_init_done, e_dec_valid, e_dlv_valid, e_cnt_valid,
+  wire [13+UPDATES-1:0] controls = {init_done, dec_valid, dlv_valid, cnt_valid, status_valid,
+                                    halt_valid, cell_take, rec_take, ctrl_take, ctrl_second_take,
+                                    gap_rd_valid, gap_cmd_valid, hold_valid, upd_valid};
+  wire [13+UPDATES-1:0] e_controls = {e_init_done, e_dec_valid, e_dlv_valid, e_cnt_valid,
                                       e_status_valid, e_halt_valid, e_cell_take, e_rec_take,
-                                      e_ctrl_take, e_gap_rd_valid, e_gap_cmd_valid, e_hold_valid,
-                                      e_upd_valid};
+                                      e_ctrl_take, e_ctrl_second_take, e_gap_rd_valid,
+                                      e_gap_cmd_valid, e_hold_valid, e_upd_valid};
 
   dfh_seq dut (
       .i_clk(clk),
@@ -137,6 +142,9 @@ module tb_gls_seq;
       .i_ctrl_valid(ctrl_valid),
       .i_ctrl(ctrl),
       .o_ctrl_take(ctrl_take),
+      .i_ctrl_second_valid(ctrl_second_valid),
+      .i_ctrl_second(ctrl_second),
+      .o_ctrl_second_take(ctrl_second_take),
       .o_gap_rd_valid(gap_rd_valid),
       .o_gap_rd_channel(gap_rd_channel),
       .i_pop_count(pop_count),

@@ -34,6 +34,9 @@ module tb_dfh_seq;
   logic                              ctrl_valid;
   logic           [      CTRL_W-1:0] ctrl;
   logic                              ctrl_take;
+  logic                              ctrl_second_valid;
+  logic           [      CTRL_W-1:0] ctrl_second;
+  logic                              ctrl_second_take;
   logic                              gap_rd_valid;
   logic           [   CHANNEL_W-1:0] gap_rd_channel;
   logic           [    APPEND_W-1:0] pop_data;
@@ -75,6 +78,9 @@ module tb_dfh_seq;
       .i_ctrl_valid    (ctrl_valid),
       .i_ctrl          (ctrl),
       .o_ctrl_take     (ctrl_take),
+      .i_ctrl_second_valid(ctrl_second_valid),
+      .i_ctrl_second   (ctrl_second),
+      .o_ctrl_second_take(ctrl_second_take),
       .o_gap_rd_valid  (gap_rd_valid),
       .o_gap_rd_channel(gap_rd_channel),
       .i_pop_count     (pop_data),
@@ -202,6 +208,7 @@ module tb_dfh_seq;
   longint fills[4];
   longint merges;
   longint queued_lost;
+  longint start_lost;
   longint no_room;
   longint timer_markers;
   longint stale_timers;
@@ -236,11 +243,14 @@ module tb_dfh_seq;
     logic [TAG_W-1:0] rec_tag;
     bit ctrl_valid;
     logic [CTRL_W-1:0] ctrl;
+    bit ctrl_second_valid;
+    logic [CTRL_W-1:0] ctrl_second;
   } offer_t;
   typedef struct {
     bit first_cell;
     bit rec;
     bit ctrl;
+    bit ctrl_second;
   } take_t;
 
   offer_t offer_at[longint];
@@ -262,6 +272,8 @@ module tb_dfh_seq;
     o.rec_tag = rec_tag_of[o.rec];
     o.ctrl_valid = $urandom_range(0, 99) < ctrl_pct;
     o.ctrl = next_ctrl;
+    o.ctrl_second_valid = o.ctrl_valid && ($urandom_range(0, 99) < ctrl_pct);
+    o.ctrl_second = next_ctrl + 1'b1;
     return o;
   endfunction
 
@@ -511,6 +523,8 @@ module tb_dfh_seq;
     bit can_hold;
     bit rec_ok;
     bit ctrl_left;
+    logic [CTRL_W-1:0] ctrl_lost;
+    bit lost_fits;
     bit deliver;
     bit hold;
     bit gap_found;
@@ -778,7 +792,11 @@ module tb_dfh_seq;
     end
 
     rec_ok = o.rec_valid && (start ? (closed < GAPS_PER_CHANNEL) : (st.open < GAPS_PER_CHANNEL));
-    ctrl_left = o.ctrl_valid && !(start && start_queued);
+    // a queued session start has the first control element and its lost range the second,
+    // and with four gaps closed a command has no step left for both the range and the packet
+    ctrl_left = (start && start_queued) ? o.ctrl_second_valid : o.ctrl_valid;
+    ctrl_lost = (start && start_queued) ? o.ctrl_second : o.ctrl;
+    lost_fits = !(start && start_queued) || (closed < GAPS_PER_CHANNEL);
     if (start && start_queued) queue_empty = 0;
     deliver = 0;
     hold = 0;
@@ -828,9 +846,11 @@ module tb_dfh_seq;
           start_direct = 0;
         end else if (ctrl_left) begin
           add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
-                   ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+                   ELEM_CTRL, int'(ELEM_CTRL_BASE) + ctrl_lost, range_record(
                    p, ITEM_MARKER, 0, -1, st.high, first));
           tk.ctrl = 1;
+          tk.ctrl_second = start && start_queued;
+          if (tk.ctrl_second) start_lost++;
           queued_lost++;
           if (st.open == 0) begin
             st.appends++;
@@ -1006,12 +1026,14 @@ module tb_dfh_seq;
           deliver = 1;
           entry.lost_before = first - st.high;
           lost_now += first - st.high;
-        end else if (ctrl_left && can_hold) begin
+        end else if (ctrl_left && can_hold && lost_fits) begin
           hold = 1;
           tk.ctrl = 1;
+          tk.ctrl_second = start && start_queued;
+          if (tk.ctrl_second) start_lost++;
           queued_lost++;
           add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
-                   ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+                   ELEM_CTRL, int'(ELEM_CTRL_BASE) + ctrl_lost, range_record(
                    p, ITEM_MARKER, 0, -1, st.high, first));
           add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
                    ELEM_HELD, o.first_cell);
@@ -1181,6 +1203,7 @@ module tb_dfh_seq;
     end
     if (tk.rec) void'(free_recs.pop_front());
     if (tk.ctrl) next_ctrl++;
+    if (tk.ctrl_second) next_ctrl++;
 
     c.value.gap  = gap_found;
     c.value.lost = lost_now;
@@ -1367,7 +1390,7 @@ module tb_dfh_seq;
         take_t expected;
         expected = take_at.exists(cycle) ? take_at[cycle] : '{default: 0};
         if ((cell_take !== expected.first_cell) || (rec_take !== expected.rec) ||
-            (ctrl_take !== expected.ctrl)) begin
+            (ctrl_take !== expected.ctrl) || (ctrl_second_take !== expected.ctrl_second)) begin
           foreach (exp_dec[index])
           if (exp_dec[index].due == cycle + DECISION_LAG)
             $display(
@@ -1380,8 +1403,9 @@ module tb_dfh_seq;
                 exp_dec[index].value.reason.name(),
                 exp_dec[index].frontier
             );
-          $fatal(1, "takes cell %b record %b control %b at cycle %0d, expected %b %b %b", cell_take,
-                 rec_take, ctrl_take, cycle, expected.first_cell, expected.rec, expected.ctrl);
+          $fatal(1, "takes cell %b record %b control %b %b at cycle %0d, expected %b %b %b %b",
+                 cell_take, rec_take, ctrl_take, ctrl_second_take, cycle, expected.first_cell,
+                 expected.rec, expected.ctrl, expected.ctrl_second);
         end
         if (take_at.exists(cycle)) take_at.delete(cycle);
       end
@@ -1509,6 +1533,8 @@ module tb_dfh_seq;
     rec_tag = now_offer.rec_tag;
     ctrl_valid = now_offer.ctrl_valid;
     ctrl = now_offer.ctrl;
+    ctrl_second_valid = now_offer.ctrl_second_valid;
+    ctrl_second = now_offer.ctrl_second;
     pkt_valid = 1'b0;
     pkt = '0;
     if (rst_n && init_done && (stim_q.size() != 0) &&
@@ -2636,6 +2662,7 @@ module tb_dfh_seq;
              line_drops, restarts, halts, skews);
     $display("holds %0d opens %0d fills %0d %0d %0d %0d merges %0d queued lost %0d no room %0d",
              holds, opens, fills[3], fills[2], fills[1], fills[0], merges, queued_lost, no_room);
+    $display("lost ranges behind a queued session start %0d", start_lost);
     $display("list commands %0d timer markers %0d stale timers %0d", checked_cmd, timer_markers,
              stale_timers);
     $display("snapshot waits %0d, session %0d early %0d stale %0d inactive %0d cover %0d drops",
@@ -2645,8 +2672,9 @@ module tb_dfh_seq;
         snap_delivered, snap_held, snap_no_room, snap_no_ctrl, snap_unchanged, snap_covered,
         snap_straddle);
     if ((trims == 0) || (restarts == 0) || (stale_drops == 0) || (skews == 0) || (markers == 0) ||
-        (holds == 0) || (merges == 0) || (queued_lost == 0) || (no_room == 0) ||
-        (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0) || (snapshot_waits == 0) ||
+        (holds == 0) || (merges == 0) || (queued_lost == 0) || (start_lost == 0) ||
+        (no_room == 0) || (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0) ||
+        (snapshot_waits == 0) ||
         (snap_session == 0) || (snap_early == 0) || (snap_stale == 0) || (snap_inactive == 0) ||
         (snap_cover_stale == 0) || (snap_delivered == 0) || (snap_held == 0) ||
         (snap_no_room == 0) || (snap_no_ctrl == 0) || (snap_unchanged == 0) ||

@@ -25,6 +25,9 @@ module dfh_gap
     output logic                 o_ctrl_valid,
     output logic [   CTRL_W-1:0] o_ctrl,
     input  logic                 i_ctrl_take,
+    output logic                 o_ctrl_second_valid,
+    output logic [   CTRL_W-1:0] o_ctrl_second,
+    input  logic                 i_ctrl_second_take,
 
     // reads by the pipeline, data one cycle after the address
     input  logic                    i_rd_valid,
@@ -134,6 +137,11 @@ module dfh_gap
   logic [NODE_W-1:0] node_next;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(NUM_CTRL_ELEMS):0] ctrl_free_count;
+  logic pool_ctrl_valid;
+  logic [CTRL_W-1:0] pool_ctrl;
+  logic pool_ctrl_take;
+  logic ctrl_spare_valid_r;
+  logic [CTRL_W-1:0] ctrl_spare_r;
   logic recycled_valid;
   logic [NODE_W-1:0] recycled_node;
   logic [NODE_QUEUE_COUNT_W-1:0] recycled_count;
@@ -385,10 +393,10 @@ module dfh_gap
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_enable      (init_done_r),
-      .o_offer_valid (o_ctrl_valid),
-      .o_offer       (o_ctrl),
+      .o_offer_valid (pool_ctrl_valid),
+      .o_offer       (pool_ctrl),
       .o_next_offer  (ctrl_next),
-      .i_take        (i_ctrl_take),
+      .i_take        (pool_ctrl_take),
       .i_free_a      (rel_ctrl_free),
       .i_free_a_index(rel_ctrl_free_index),
       .i_free_b      (1'b0),
@@ -396,6 +404,25 @@ module dfh_gap
       .o_free_count  (ctrl_free_count),
       .o_busy        (ctrl_busy)
   );
+
+  // A session start behind queued elements and its lost range each need a control element
+  // in one decision. One element is kept as a spare beside the pool offer, and the spare is
+  // always offered first, so a decision can take two.
+  assign o_ctrl_valid = ctrl_spare_valid_r || pool_ctrl_valid;
+  assign o_ctrl = ctrl_spare_valid_r ? ctrl_spare_r : pool_ctrl;
+  assign o_ctrl_second_valid = ctrl_spare_valid_r && pool_ctrl_valid;
+  assign o_ctrl_second = pool_ctrl;
+  assign pool_ctrl_take = ctrl_spare_valid_r ? i_ctrl_second_take : pool_ctrl_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_spare_valid_r <= 1'b0;
+      ctrl_spare_r       <= '0;
+    end else begin
+      ctrl_spare_valid_r <= !i_ctrl_take && (ctrl_spare_valid_r || pool_ctrl_valid);
+      if (!ctrl_spare_valid_r) ctrl_spare_r <= pool_ctrl;
+    end
+  end
 
   // untouched nodes from a counter, returned ones from a ram queue
   dfh_gap_queue #(
@@ -524,7 +551,7 @@ module dfh_gap
   // Busy covers every change that needs no input. Commands, offer takes, pipeline reads and
   // freed cells are requests, which the power manager serves in their own cycle.
   assign o_busy = !init_done_r || cmd_busy || rel_busy || node_busy || rec_busy || ctrl_busy ||
-      o_pop_valid || free_r;
+      (!ctrl_spare_valid_r && pool_ctrl_valid) || o_pop_valid || free_r;
 
   assign o_freed_total = freed_total_r;
 
@@ -573,9 +600,11 @@ module dfh_gap
       if (cmd_rec_free) rec_taken_r[cmd_rec_free_index] <= 1'b0;
       if (rel_rec_free) rec_taken_r[rel_rec_free_index] <= 1'b0;
       if (i_ctrl_take) ctrl_taken_r[o_ctrl] <= 1'b1;
+      if (i_ctrl_second_take) ctrl_taken_r[o_ctrl_second] <= 1'b1;
       if (rel_ctrl_free) ctrl_taken_r[rel_ctrl_free_index] <= 1'b0;
-      rec_allocated_r  <= rec_allocated_r + int'(i_rec_take) - rec_freed;
-      ctrl_allocated_r <= ctrl_allocated_r + int'(i_ctrl_take) - ctrl_freed;
+      rec_allocated_r <= rec_allocated_r + int'(i_rec_take) - rec_freed;
+      ctrl_allocated_r <= ctrl_allocated_r + int'(i_ctrl_take) + int'(i_ctrl_second_take) -
+          ctrl_freed;
       if (cmd_done) begin
         reserved_r[cmd_channel] <= reserved_r[cmd_channel] + cmd_cells;
         reserved_total_r <= reserved_total_r + cmd_cells;
@@ -588,7 +617,15 @@ module dfh_gap
     @(posedge i_clk) disable iff (!i_rst_n)
     (!o_busy && !i_cmd_valid && !i_rec_take && !i_ctrl_take && !i_rd_valid && !i_free_valid) |=>
         $stable(
-        {init_done_r, fresh_r, freed_total_r, o_pop_valid, o_pop_channel, free_r}
+        {
+          init_done_r,
+          fresh_r,
+          freed_total_r,
+          o_pop_valid,
+          o_pop_channel,
+          free_r,
+          ctrl_spare_valid_r
+        }
     );
   endproperty
   a_idle_stable :
@@ -603,10 +640,17 @@ module dfh_gap
 
   property p_ctrl_conserved;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (int'(ctrl_free_count) + ctrl_allocated_r) == NUM_CTRL_ELEMS;
+    (int'(ctrl_free_count) + int'(ctrl_spare_valid_r) + ctrl_allocated_r) == NUM_CTRL_ELEMS;
   endproperty
   a_ctrl_conserved :
   assert property (p_ctrl_conserved);
+
+  property p_second_ctrl_take;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    i_ctrl_second_take |-> i_ctrl_take && o_ctrl_second_valid;
+  endproperty
+  a_second_ctrl_take :
+  assert property (p_second_ctrl_take);
 
   property p_nodes_conserved;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -43,6 +43,9 @@ module dfh_seq
     input  logic                 i_ctrl_valid,
     input  logic [   CTRL_W-1:0] i_ctrl,
     output logic                 o_ctrl_take,
+    input  logic                 i_ctrl_second_valid,
+    input  logic [   CTRL_W-1:0] i_ctrl_second,
+    output logic                 o_ctrl_second_take,
 
     // dfh_gap reads, address in stage 0 and data in stage 1
     output logic                    o_gap_rd_valid,
@@ -179,71 +182,76 @@ module dfh_seq
 
   // stage 3, the decision loop
   dfh_seq_loop u_loop (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_valid          (s2_valid),
-      .i_pkt            (s2_pkt),
-      .i_prep           (s2_prep),
-      .i_base           (s2_base),
-      .i_line           (s2_line),
-      .i_cell_valid     (i_cell_valid),
-      .i_cell           (i_cell),
-      .i_rec_valid      (i_rec_valid),
-      .i_rec            (i_rec),
-      .i_rec_tag        (i_rec_tag),
-      .i_ctrl_valid     (i_ctrl_valid),
-      .i_ctrl           (i_ctrl),
-      .o_cell_take      (o_cell_take),
-      .o_rec_take       (o_rec_take),
-      .o_ctrl_take      (o_ctrl_take),
-      .i_pop_valid      (i_pop_valid),
-      .i_pop_channel    (i_pop_channel),
-      .o_valid          (s3_valid),
-      .o_pkt            (s3_pkt),
-      .o_prep           (s3_prep),
-      .o_line           (s3_line),
-      .o_view           (s3_view),
-      .o_first_seq      (s3_first_seq),
-      .o_line_update    (s3_line_update),
-      .o_next_outcome   (s3_next_outcome),
-      .o_next_held      (s3_next_held),
-      .o_decided_valid  (d_valid),
-      .o_decided_hit    (d_hit),
-      .o_decided_channel(d_channel),
-      .o_decided_core   (d_core)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_valid            (s2_valid),
+      .i_pkt              (s2_pkt),
+      .i_prep             (s2_prep),
+      .i_base             (s2_base),
+      .i_line             (s2_line),
+      .i_cell_valid       (i_cell_valid),
+      .i_cell             (i_cell),
+      .i_rec_valid        (i_rec_valid),
+      .i_rec              (i_rec),
+      .i_rec_tag          (i_rec_tag),
+      .i_ctrl_valid       (i_ctrl_valid),
+      .i_ctrl             (i_ctrl),
+      .i_ctrl_second_valid(i_ctrl_second_valid),
+      .i_ctrl_second      (i_ctrl_second),
+      .o_cell_take        (o_cell_take),
+      .o_rec_take         (o_rec_take),
+      .o_ctrl_take        (o_ctrl_take),
+      .o_ctrl_second_take (o_ctrl_second_take),
+      .i_pop_valid        (i_pop_valid),
+      .i_pop_channel      (i_pop_channel),
+      .o_valid            (s3_valid),
+      .o_pkt              (s3_pkt),
+      .o_prep             (s3_prep),
+      .o_line             (s3_line),
+      .o_view             (s3_view),
+      .o_first_seq        (s3_first_seq),
+      .o_line_update      (s3_line_update),
+      .o_next_outcome     (s3_next_outcome),
+      .o_next_held        (s3_next_held),
+      .o_decided_valid    (d_valid),
+      .o_decided_hit      (d_hit),
+      .o_decided_channel  (d_channel),
+      .o_decided_core     (d_core)
   );
 
   // stages 3 and 4, the output copy of the decision
   dfh_seq_output u_output (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_pkt        (s2_pkt),
-      .i_prep       (s2_prep),
-      .i_outcome    (s3_next_outcome),
-      .i_held       (s3_next_held),
-      .i_valid      (s3_valid),
-      .i_view       (s3_view),
-      .i_cell_valid (i_cell_valid),
-      .i_cell       (i_cell),
-      .i_rec_valid  (i_rec_valid),
-      .i_rec        (i_rec),
-      .i_rec_tag    (i_rec_tag),
-      .i_ctrl_valid (i_ctrl_valid),
-      .i_ctrl       (i_ctrl),
-      .i_pop_valid  (i_pop_valid),
-      .i_pop_channel(i_pop_channel),
-      .o_valid      (late_valid),
-      .o_line       (late_line),
-      .o_enable     (late_enable),
-      .o_status     (late_status),
-      .o_dec_valid  (late_dec_valid),
-      .o_dec        (late_dec),
-      .o_dlv_valid  (late_dlv_valid),
-      .o_dlv        (late_dlv),
-      .o_cnt_valid  (late_cnt_valid),
-      .o_cnt        (late_cnt),
-      .o_halt       (late_halt),
-      .o_gap        (late_gap)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_pkt              (s2_pkt),
+      .i_prep             (s2_prep),
+      .i_outcome          (s3_next_outcome),
+      .i_held             (s3_next_held),
+      .i_valid            (s3_valid),
+      .i_view             (s3_view),
+      .i_cell_valid       (i_cell_valid),
+      .i_cell             (i_cell),
+      .i_rec_valid        (i_rec_valid),
+      .i_rec              (i_rec),
+      .i_rec_tag          (i_rec_tag),
+      .i_ctrl_valid       (i_ctrl_valid),
+      .i_ctrl             (i_ctrl),
+      .i_ctrl_second_valid(i_ctrl_second_valid),
+      .i_ctrl_second      (i_ctrl_second),
+      .i_pop_valid        (i_pop_valid),
+      .i_pop_channel      (i_pop_channel),
+      .o_valid            (late_valid),
+      .o_line             (late_line),
+      .o_enable           (late_enable),
+      .o_status           (late_status),
+      .o_dec_valid        (late_dec_valid),
+      .o_dec              (late_dec),
+      .o_dlv_valid        (late_dlv_valid),
+      .o_dlv              (late_dlv),
+      .o_cnt_valid        (late_cnt_valid),
+      .o_cnt              (late_cnt),
+      .o_halt             (late_halt),
+      .o_gap              (late_gap)
   );
 
   // stage 4 and the outputs
@@ -369,8 +377,9 @@ module dfh_seq
         u_loop.core
     )) && (u_output.late_outcome == $past(
         u_loop.outcome
-    )) && ({u_output.late_cell_take, u_output.late_rec_take, u_output.late_ctrl_take} == $past(
-        {u_loop.cell_take, u_loop.rec_take, u_loop.ctrl_take}
+    )) && ({u_output.late_cell_take, u_output.late_rec_take, u_output.late_ctrl_take,
+            u_output.late_ctrl_second_take} == $past(
+        {u_loop.cell_take, u_loop.rec_take, u_loop.ctrl_take, u_loop.ctrl_second_take}
     )) && ({late_dec_valid, late_dlv_valid, late_cnt_valid} == $past(
         {u_loop.core_dec_valid, u_loop.core_dlv_valid, u_loop.core_cnt_valid}
     )) && (late_gap == $past(
@@ -399,6 +408,14 @@ module dfh_seq
   endproperty
   a_control_offer :
   assert property (p_control_offer);
+
+  // the second element is only ever taken with the first
+  property p_second_control_offer;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    o_ctrl_second_take |-> i_ctrl_second_valid && o_ctrl_take;
+  endproperty
+  a_second_control_offer :
+  assert property (p_second_control_offer);
 
   property p_hold_entry;
     @(posedge i_clk) disable iff (!i_rst_n)

@@ -18,9 +18,12 @@ module dfh_seq_decide
     input  logic [    TAG_W-1:0] i_rec_tag,
     input  logic                 i_ctrl_valid,
     input  logic [   CTRL_W-1:0] i_ctrl,
+    input  logic                 i_ctrl_second_valid,
+    input  logic [   CTRL_W-1:0] i_ctrl_second,
     output logic                 o_cell_take,
     output logic                 o_rec_take,
     output logic                 o_ctrl_take,
+    output logic                 o_ctrl_second_take,
 
     output seq_core_t                  o_core,
     output seq_outcome_t               o_outcome,
@@ -104,10 +107,13 @@ module dfh_seq_decide
   logic         [     OPEN_GAPS_W-1:0]               behind;
   logic                                              take_rec;
   logic                                              take_ctrl;
+  logic                                              take_ctrl_second;
   logic                                              extended;
   logic                                              can_hold;
   logic                                              rec_ok;
   logic                                              ctrl_left;
+  logic         [          CTRL_W-1:0]               ctrl_lost;
+  logic                                              lost_fits;
   logic                                              queue_empty_work;
   logic         [           SEQ_W-1:0]               s_point;
   logic         [           SEQ_W-1:0]               e_point;
@@ -247,13 +253,19 @@ module dfh_seq_decide
     verdict.reason = DROP_NONE;
     take_rec = 1'b0;
     take_ctrl = 1'b0;
+    take_ctrl_second = 1'b0;
     extended = 1'b0;
     s_point = first_seq;
     e_point = end_seq;
     behind = OPEN_GAPS_W'(target);
 
     queue_empty_work = queue_empty && !start_queued;
-    ctrl_left = i_ctrl_valid && !start_queued;
+    // A queued session start has the first control element, so its lost range takes the
+    // second. Four closed gaps, the start, the range and the packet would need seven steps, one
+    // more than a command holds, so that packet is dropped as if no element were free.
+    ctrl_left = start_queued ? i_ctrl_second_valid : i_ctrl_valid;
+    ctrl_lost = start_queued ? i_ctrl_second : i_ctrl;
+    lost_fits = !start_queued || (closed < MAX_OPEN);
     rec_ok = i_rec_valid && (start ? (closed < MAX_OPEN) : (view.open_gaps < MAX_OPEN));
 
     if (is_packet) begin
@@ -337,9 +349,10 @@ module dfh_seq_decide
               steps.source[BOUND_E] = CAND_W'(CAND_S);
               steps.source[BOUND_H] = CAND_W'(CAND_S);
             end else if (ctrl_left) begin
-              steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
-                                  last_one);
+              steps = append_lost(steps, ctrl_lost, i_pkt.line, i_pkt.port, i_pkt.timestamp,
+                                  s_point, last_one);
               take_ctrl = 1'b1;
+              take_ctrl_second = start_queued;
               if (steps.open == '0) begin
                 steps.frontier = s_point;
                 steps.source[BOUND_E] = CAND_W'(CAND_S);
@@ -583,10 +596,11 @@ module dfh_seq_decide
             verdict.deliver = 1'b1;
             verdict.dlv_lost = 1'b1;
             verdict.lost_start = steps.high_mark;
-          end else if (ctrl_left && can_hold) begin
+          end else if (ctrl_left && can_hold && lost_fits) begin
             verdict.hold = 1'b1;
             take_ctrl = 1'b1;
-            steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
+            take_ctrl_second = start_queued;
+            steps = append_lost(steps, ctrl_lost, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
                                 last_one);
             steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0, last_two);
           end
@@ -612,6 +626,7 @@ module dfh_seq_decide
     if (is_quiesce || is_timer || is_reset || is_snapshot) begin
       steps = event_steps;
       take_ctrl = event_take_ctrl;
+      take_ctrl_second = 1'b0;
       verdict.quiesce_direct = event_quiesce_direct;
     end
     if (is_snapshot) begin
@@ -625,8 +640,9 @@ module dfh_seq_decide
   end
 
   assign o_cell_take = verdict.hold;
-  assign o_rec_take  = take_rec;
+  assign o_rec_take = take_rec;
   assign o_ctrl_take = take_ctrl;
+  assign o_ctrl_second_take = take_ctrl_second;
 
   dfh_seq_result u_result (
       .i_valid       (i_valid),

@@ -20,9 +20,12 @@ module dfh_seq_loop
     input  logic [    TAG_W-1:0] i_rec_tag,
     input  logic                 i_ctrl_valid,
     input  logic [   CTRL_W-1:0] i_ctrl,
+    input  logic                 i_ctrl_second_valid,
+    input  logic [   CTRL_W-1:0] i_ctrl_second,
     output logic                 o_cell_take,
     output logic                 o_rec_take,
     output logic                 o_ctrl_take,
+    output logic                 o_ctrl_second_take,
 
     // pops reported in the decision cycle
     input logic                 i_pop_valid,
@@ -64,6 +67,7 @@ module dfh_seq_loop
   logic                       cell_take;
   logic                       rec_take;
   logic                       ctrl_take;
+  logic                       ctrl_second_take;
   logic                       core_status;
   logic                       core_dec_valid;
   port_decision_t             core_dec;
@@ -141,33 +145,36 @@ module dfh_seq_loop
   );
 
   dfh_seq_decide u_decide (
-      .i_valid      (valid_r),
-      .i_pkt        (pkt_r),
-      .i_prep       (prep),
-      .i_look       (look),
-      .i_cell_valid (i_cell_valid),
-      .i_cell       (i_cell),
-      .i_rec_valid  (i_rec_valid),
-      .i_rec        (i_rec),
-      .i_rec_tag    (i_rec_tag),
-      .i_ctrl_valid (i_ctrl_valid),
-      .i_ctrl       (i_ctrl),
-      .o_cell_take  (cell_take),
-      .o_rec_take   (rec_take),
-      .o_ctrl_take  (ctrl_take),
-      .o_core       (core),
-      .o_outcome    (outcome),
-      .o_first_seq  (o_first_seq),
-      .o_line_update(o_line_update),
-      .o_status     (core_status),
-      .o_dec_valid  (core_dec_valid),
-      .o_dec        (core_dec),
-      .o_dlv_valid  (core_dlv_valid),
-      .o_dlv        (core_dlv),
-      .o_cnt_valid  (core_cnt_valid),
-      .o_cnt        (core_cnt),
-      .o_halt       (core_halt),
-      .o_gap        (core_gap)
+      .i_valid            (valid_r),
+      .i_pkt              (pkt_r),
+      .i_prep             (prep),
+      .i_look             (look),
+      .i_cell_valid       (i_cell_valid),
+      .i_cell             (i_cell),
+      .i_rec_valid        (i_rec_valid),
+      .i_rec              (i_rec),
+      .i_rec_tag          (i_rec_tag),
+      .i_ctrl_valid       (i_ctrl_valid),
+      .i_ctrl             (i_ctrl),
+      .i_ctrl_second_valid(i_ctrl_second_valid),
+      .i_ctrl_second      (i_ctrl_second),
+      .o_cell_take        (cell_take),
+      .o_rec_take         (rec_take),
+      .o_ctrl_take        (ctrl_take),
+      .o_ctrl_second_take (ctrl_second_take),
+      .o_core             (core),
+      .o_outcome          (outcome),
+      .o_first_seq        (o_first_seq),
+      .o_line_update      (o_line_update),
+      .o_status           (core_status),
+      .o_dec_valid        (core_dec_valid),
+      .o_dec              (core_dec),
+      .o_dlv_valid        (core_dlv_valid),
+      .o_dlv              (core_dlv),
+      .o_cnt_valid        (core_cnt_valid),
+      .o_cnt              (core_cnt),
+      .o_halt             (core_halt),
+      .o_gap              (core_gap)
   );
 
   // The decision signals that select the next row have thousands of loads each. The take
@@ -203,33 +210,36 @@ module dfh_seq_loop
   );
 
   dfh_seq_decide u_decide_take (
-      .i_valid      (valid_r),
-      .i_pkt        (take_pkt_r),
-      .i_prep       (take_prep),
-      .i_look       (take_look),
-      .i_cell_valid (i_cell_valid),
-      .i_cell       (i_cell),
-      .i_rec_valid  (i_rec_valid),
-      .i_rec        (i_rec),
-      .i_rec_tag    (i_rec_tag),
-      .i_ctrl_valid (i_ctrl_valid),
-      .i_ctrl       (i_ctrl),
-      .o_cell_take  (o_cell_take),
-      .o_rec_take   (o_rec_take),
-      .o_ctrl_take  (o_ctrl_take),
-      .o_core       (take_core),
-      .o_outcome    (take_outcome),
-      .o_first_seq  (take_first_seq),
-      .o_line_update(take_line_update),
-      .o_status     (take_status),
-      .o_dec_valid  (take_dec_valid),
-      .o_dec        (take_dec),
-      .o_dlv_valid  (take_dlv_valid),
-      .o_dlv        (take_dlv),
-      .o_cnt_valid  (take_cnt_valid),
-      .o_cnt        (take_cnt),
-      .o_halt       (take_halt),
-      .o_gap        (take_gap)
+      .i_valid            (valid_r),
+      .i_pkt              (take_pkt_r),
+      .i_prep             (take_prep),
+      .i_look             (take_look),
+      .i_cell_valid       (i_cell_valid),
+      .i_cell             (i_cell),
+      .i_rec_valid        (i_rec_valid),
+      .i_rec              (i_rec),
+      .i_rec_tag          (i_rec_tag),
+      .i_ctrl_valid       (i_ctrl_valid),
+      .i_ctrl             (i_ctrl),
+      .i_ctrl_second_valid(i_ctrl_second_valid),
+      .i_ctrl_second      (i_ctrl_second),
+      .o_cell_take        (o_cell_take),
+      .o_rec_take         (o_rec_take),
+      .o_ctrl_take        (o_ctrl_take),
+      .o_ctrl_second_take (o_ctrl_second_take),
+      .o_core             (take_core),
+      .o_outcome          (take_outcome),
+      .o_first_seq        (take_first_seq),
+      .o_line_update      (take_line_update),
+      .o_status           (take_status),
+      .o_dec_valid        (take_dec_valid),
+      .o_dec              (take_dec),
+      .o_dlv_valid        (take_dlv_valid),
+      .o_dlv              (take_dlv),
+      .o_cnt_valid        (take_cnt_valid),
+      .o_cnt              (take_cnt),
+      .o_halt             (take_halt),
+      .o_gap              (take_gap)
   );
 
   // the decided row
@@ -299,7 +309,8 @@ module dfh_seq_loop
 
   property p_take_copy;
     @(posedge i_clk) disable iff (!i_rst_n)
-    valid_r |-> ({o_cell_take, o_rec_take, o_ctrl_take} == {cell_take, rec_take, ctrl_take}) &&
+    valid_r |-> ({o_cell_take, o_rec_take, o_ctrl_take, o_ctrl_second_take} ==
+                 {cell_take, rec_take, ctrl_take, ctrl_second_take}) &&
         (take_core == core) && (take_outcome == outcome);
   endproperty
   a_take_copy :

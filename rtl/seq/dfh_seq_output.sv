@@ -23,6 +23,8 @@ module dfh_seq_output
     input logic [    TAG_W-1:0] i_rec_tag,
     input logic                 i_ctrl_valid,
     input logic [   CTRL_W-1:0] i_ctrl,
+    input logic                 i_ctrl_second_valid,
+    input logic [   CTRL_W-1:0] i_ctrl_second,
     input logic                 i_pop_valid,
     input logic [CHANNEL_W-1:0] i_pop_channel,
 
@@ -61,12 +63,15 @@ module dfh_seq_output
   logic         [    TAG_W-1:0] late_rec_tag_r;
   logic                         late_ctrl_valid_r;
   logic         [   CTRL_W-1:0] late_ctrl_r;
+  logic                         late_ctrl_second_valid_r;
+  logic         [   CTRL_W-1:0] late_ctrl_second_r;
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [    SEQ_W-1:0] late_first_seq;
   logic                         late_line_update;
   logic                         late_cell_take;
   logic                         late_rec_take;
   logic                         late_ctrl_take;
+  logic                         late_ctrl_second_take;
   seq_core_t                    late_core;
   seq_outcome_t                 late_outcome;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -113,46 +118,51 @@ module dfh_seq_output
   end
 
   always_ff @(posedge i_clk) begin
-    late_pkt_r        <= out_pkt_r;
-    late_prep_r       <= out_prep;
-    late_look_r       <= out_look;
-    late_cell_valid_r <= i_cell_valid;
-    late_cell_r       <= i_cell;
-    late_rec_valid_r  <= i_rec_valid;
-    late_rec_r        <= i_rec;
-    late_rec_tag_r    <= i_rec_tag;
-    late_ctrl_valid_r <= i_ctrl_valid;
-    late_ctrl_r       <= i_ctrl;
+    late_pkt_r               <= out_pkt_r;
+    late_prep_r              <= out_prep;
+    late_look_r              <= out_look;
+    late_cell_valid_r        <= i_cell_valid;
+    late_cell_r              <= i_cell;
+    late_rec_valid_r         <= i_rec_valid;
+    late_rec_r               <= i_rec;
+    late_rec_tag_r           <= i_rec_tag;
+    late_ctrl_valid_r        <= i_ctrl_valid;
+    late_ctrl_r              <= i_ctrl;
+    late_ctrl_second_valid_r <= i_ctrl_second_valid;
+    late_ctrl_second_r       <= i_ctrl_second;
   end
 
   dfh_seq_decide u_decide_out (
-      .i_valid      (late_valid_r),
-      .i_pkt        (late_pkt_r),
-      .i_prep       (late_prep_r),
-      .i_look       (late_look_r),
-      .i_cell_valid (late_cell_valid_r),
-      .i_cell       (late_cell_r),
-      .i_rec_valid  (late_rec_valid_r),
-      .i_rec        (late_rec_r),
-      .i_rec_tag    (late_rec_tag_r),
-      .i_ctrl_valid (late_ctrl_valid_r),
-      .i_ctrl       (late_ctrl_r),
-      .o_cell_take  (late_cell_take),
-      .o_rec_take   (late_rec_take),
-      .o_ctrl_take  (late_ctrl_take),
-      .o_core       (late_core),
-      .o_outcome    (late_outcome),
-      .o_first_seq  (late_first_seq),
-      .o_line_update(late_line_update),
-      .o_status     (o_status),
-      .o_dec_valid  (o_dec_valid),
-      .o_dec        (o_dec),
-      .o_dlv_valid  (o_dlv_valid),
-      .o_dlv        (o_dlv),
-      .o_cnt_valid  (o_cnt_valid),
-      .o_cnt        (o_cnt),
-      .o_halt       (o_halt),
-      .o_gap        (o_gap)
+      .i_valid            (late_valid_r),
+      .i_pkt              (late_pkt_r),
+      .i_prep             (late_prep_r),
+      .i_look             (late_look_r),
+      .i_cell_valid       (late_cell_valid_r),
+      .i_cell             (late_cell_r),
+      .i_rec_valid        (late_rec_valid_r),
+      .i_rec              (late_rec_r),
+      .i_rec_tag          (late_rec_tag_r),
+      .i_ctrl_valid       (late_ctrl_valid_r),
+      .i_ctrl             (late_ctrl_r),
+      .i_ctrl_second_valid(late_ctrl_second_valid_r),
+      .i_ctrl_second      (late_ctrl_second_r),
+      .o_cell_take        (late_cell_take),
+      .o_rec_take         (late_rec_take),
+      .o_ctrl_take        (late_ctrl_take),
+      .o_ctrl_second_take (late_ctrl_second_take),
+      .o_core             (late_core),
+      .o_outcome          (late_outcome),
+      .o_first_seq        (late_first_seq),
+      .o_line_update      (late_line_update),
+      .o_status           (o_status),
+      .o_dec_valid        (o_dec_valid),
+      .o_dec              (o_dec),
+      .o_dlv_valid        (o_dlv_valid),
+      .o_dlv              (o_dlv),
+      .o_cnt_valid        (o_cnt_valid),
+      .o_cnt              (o_cnt),
+      .o_halt             (o_halt),
+      .o_gap              (o_gap)
   );
 
   assign o_valid  = late_valid_r;

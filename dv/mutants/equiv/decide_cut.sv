@@ -15,9 +15,12 @@ module dfh_seq_decide
     input  logic [    TAG_W-1:0] i_rec_tag,
     input  logic                 i_ctrl_valid,
     input  logic [   CTRL_W-1:0] i_ctrl,
+    input  logic                 i_ctrl_second_valid,
+    input  logic [   CTRL_W-1:0] i_ctrl_second,
     output logic                 o_cell_take,
     output logic                 o_rec_take,
     output logic                 o_ctrl_take,
+    output logic                 o_ctrl_second_take,
 
     output seq_core_t                  o_core,
     output seq_outcome_t               o_outcome,
@@ -50,12 +53,15 @@ module dfh_seq_decide
           rec: i_rec,
           rec_tag: i_rec_tag,
           ctrl_valid: i_ctrl_valid,
-          ctrl: i_ctrl
+          ctrl: i_ctrl,
+          ctrl_second_valid: i_ctrl_second_valid,
+          ctrl_second: i_ctrl_second
       };
 
   assign o_cell_take = free.cell_take;
   assign o_rec_take = free.rec_take;
   assign o_ctrl_take = free.ctrl_take;
+  assign o_ctrl_second_take = free.ctrl_second_take;
   assign o_core = free.core;
   assign o_outcome = free.outcome;
   assign o_first_seq = free.first_seq;

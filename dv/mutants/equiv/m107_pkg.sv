@@ -12,6 +12,7 @@ package m107_pkg;
     logic             cell_take;
     logic             rec_take;
     logic             ctrl_take;
+    logic             ctrl_second_take;
     seq_core_t        core;
     seq_outcome_t     outcome;
     logic [SEQ_W-1:0] first_seq;
@@ -40,6 +41,8 @@ package m107_pkg;
     logic [TAG_W-1:0]     rec_tag;
     logic                 ctrl_valid;
     logic [CTRL_W-1:0]    ctrl;
+    logic                 ctrl_second_valid;
+    logic [CTRL_W-1:0]    ctrl_second;
   } decision_in_t;
 
   // the compare results against those two candidates cleared, the only part of a prep
