@@ -886,16 +886,14 @@ Tests
        range below it lost. On one channel it arrives while the released
        data is still leaving, on the other after a pause of about 8 us.
      - session start and lost range ahead of a packet right after the
-       release. The first channel fails on this build (see the known issues
-       in the README)
+       release
      - reset-state under traffic
    * - session_first_seq
      - The same two channels as reset_state_first_seq, where a session ID
        change in place of the command restarts the session behind the
        released data, once at ``first_seq`` and once joining at the packet.
      - session start and lost range ahead of the packet that restarts the
-       session. The channel restarting at ``first_seq`` fails on this build
-       (see the known issues in the README)
+       session
      - session change with gaps open
    * - gap_wrap32_recovered
      - A gap across 2^32 recovered from 32-bit replies.

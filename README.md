@@ -280,15 +280,13 @@ Every figure is from this build, with the make target that measured it.
   (tests `reset_state_busy`, `reset_state_first_seq`). It is tested with gaps
   open, data held, a lost range queued, a request out and a snapshot in
   progress, not on a halted channel or a ring destination under traffic.
-- A packet that starts a session at `first_seq` while released data of the
-  channel is still leaving, with the range below it wider than `max_gap`,
-  emits its session-start record and is then dropped, instead of marking the
-  range lost and being queued behind it. The next copy does both. This
-  happens after a reset-state command (test `reset_state_first_seq`, channel
-  412) and at a session change (test `session_first_seq`, channel 415), and
-  both tests are in `dv/known_failures.txt`. The same packet after a pause of
-  about 8 us (channel 414) or a restart that joins at the packet (channel
-  416) passes.
+- A session change that closes four open gaps while the channel's release
+  queue is not empty, at a packet whose range below it is wider than
+  `max_gap`, emits its session-start record and drops the packet with H kept.
+  A list command holds six steps, and the four markers, the session start,
+  the lost range and the packet would need seven. The next copy marks the
+  range lost and is queued. `make test-seq` expects the drop, and no
+  top-level test reaches the case.
 - The port arbiter admits packets in port round-robin order, so under
   sustained output overload the classes even out and the minimum shares act
   only on records already admitted.
