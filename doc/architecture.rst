@@ -1051,11 +1051,13 @@ and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
 cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
-last change of its timer-wheel walk (152,702 cells now in ``make synth``).
+last change of its timer-wheel walk (152,702 cells now in ``make synth``). The
+figures of ``dfh_gap`` come from the RTL before it offered a second control
+element.
 
 No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
 L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
-input delay. The decision loop has +142.7 ps (see Sequencing stages). The lost count
+input delay. The decision loop has +98.1 ps (see Sequencing stages). The lost count
 has +161.6 ps into its stage-4 level (``u_write.lost_level_r``) and more from
 there into ``o_cnt``. The end sequence is added in stage 1, because its carry
 chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
@@ -1109,11 +1111,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,217.5
      - +1,669.6
    * - ``dfh_seq``
-     - 117,447
+     - 118,792
      - +21.8
      - no gate
      - +1,774.0
-     - +670.2
+     - +586.0
    * - ``dfh_gap``
      - 114,951
      - +152.8
