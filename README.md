@@ -158,12 +158,12 @@ Every figure is from this build, with the make target that measured it.
 | Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
 | Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of every unit by sub-module (`make synth-split`) | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps (RTL before its second control element offer), `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +98.1 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
-| Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
+| Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack, on the RTL before the second control element offer. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
-| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on this build's netlists and glue, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
+| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on the netlists and glue of the build before `dfh_seq` and `dfh_gap` offered a second control element, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma`, each in 25 s to 142 s at up to 2.0 GB. The other six units were not checked | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
-| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist of this build (117,447 cells), 3,000 cycles compared with no error, 63 min at up to 1.3 GB | `make gls-replay` |
+| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist before the second control element offer (117,447 cells), 3,000 cycles compared with no error, 63 min at up to 1.3 GB. Not run on this build | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
 | CI in a fresh clone | aims at half an hour | on eight cores beside a layout: 16 min 21 s, every target passed (`test` 498 s, `mutants` 978 s, `formal` 263 s, `elab` 307 s, `lint` 158 s, `coverage` 3 s of wall time). Not measured on two cores on this build (the previous build took 55 min 23 s there) | `.ci/run` |
