@@ -292,9 +292,9 @@ architecture's no-room path. The one exception is a session start that must
 queue and also marks a range lost, which takes two control elements.
 ``dfh_gap`` therefore keeps one element as a spare beside its pool offer,
 offers the spare first and the pool offer as the second, and refills the spare
-from the pool in any cycle in which the pipeline takes no element. When the start also closes four gaps, the
-command has no step left for the packet, which is dropped with H kept as if no
-control element were free. A held packet takes ``ceil((32 + payload_len) /
+from the pool in any cycle in which the pipeline takes no element. When the
+start also closes four gaps, the command has no step left for the packet,
+which is dropped with H kept as if no control element were free. A held packet takes ``ceil((32 + payload_len) /
 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
 total as wrapping counts, and ``dfh_gap`` keeps the cells freed per channel and
 in total, read in stage 1. The difference is the held figure, late only upward.
