@@ -288,7 +288,13 @@ for a held packet, three for a control element) and the top-level test
 keep ready, at most one of each per decision: a first cell from ``dfh_buf``, a
 gap record and its new tag from ``dfh_gap``, and a control element from
 ``dfh_gap``. A decision that needs an offer that is not valid takes the
-architecture's no-room path. A held packet takes ``ceil((32 + payload_len) /
+architecture's no-room path. The one exception is a session start that must
+queue and also marks a range lost, which takes two control elements.
+``dfh_gap`` therefore keeps one element as a spare beside its pool offer,
+offers the spare first and the pool offer as the second, and refills the spare
+from the pool in any cycle in which the pipeline takes no element. When the
+start also closes four gaps, the command has no step left for the packet,
+which is dropped with H kept as if no control element were free. A held packet takes ``ceil((32 + payload_len) /
 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
 total as wrapping counts, and ``dfh_gap`` keeps the cells freed per channel and
 in total, read in stage 1. The difference is the held figure, late only upward.
@@ -1047,13 +1053,13 @@ and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
 cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
-last change of its timer-wheel walk (152,702 cells now in ``make synth``).
+last change of its timer-wheel walk (152,702 cells now in ``make synth``). The
+figures of ``dfh_gap`` come from the RTL before it offered a second control
+element.
 
-No unit fails. The worst path of ``dfh_seq`` runs from ``d_valid`` into the
-list command register of stage 4 (``u_write.gap_r``), +114.4 ps at 37 logic
-levels. The path from the packet port into L + 1 of stage 0
-(``u_read.last_plus_r``) has +197.1 ps at 33 levels behind the 520 ps input
-delay. The decision loop has +138.4 ps (see Sequencing stages). The lost count
+No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
+L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
+input delay. The decision loop has +98.1 ps (see Sequencing stages). The lost count
 has +161.6 ps into its stage-4 level (``u_write.lost_level_r``) and more from
 there into ``o_cnt``. The end sequence is added in stage 1, because its carry
 chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
@@ -1107,11 +1113,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,217.5
      - +1,669.6
    * - ``dfh_seq``
-     - 117,447
+     - 118,792
      - +21.8
      - no gate
      - +1,774.0
-     - +670.2
+     - +586.0
    * - ``dfh_gap``
      - 114,951
      - +152.8
