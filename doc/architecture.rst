@@ -1291,8 +1291,11 @@ and 52 ps of minimum input delay and with output delays of 520 ps maximum and
 -52 ps minimum. The ports face flops of the neighbouring units on the same
 clock tree, so these delays count from the clock at one of the unit's own
 flops (``-reference_pin``). Counted from the clock port instead, every input
-flop would need the whole insertion delay of the tree as hold buffers. A unit above about 60,000 cells is laid out as its largest
-sub-module that fits (``PNR_TOP=<module>``). ``syn/pnr/report.py`` reads the
+flop would need the whole insertion delay of the tree as hold buffers. A unit
+whose router would not fit in the machine's memory is laid out as the
+sub-module that holds its worst setup path (``PNR_TOP=<module>``, see Cells by
+sub-module). ``PNR_STEP=grt`` stops a layout after global routing, so that the
+steps before the router can run beside another layout's router. ``syn/pnr/report.py`` reads the
 flow's reports into one line per layout: the worst setup slack at the slow
 corner and hold slack at the fast corner after routing (from
 ``syn/pnr/corners.tcl`` on the routed design with its extracted parasitics),
@@ -1300,10 +1303,11 @@ the router's DRC count, area, utilization and cell count. A layout passes with
 every slack at or above zero and no DRC violation.
 
 Detailed routing sets the time and the memory of every layout. Its first
-pass is the longest and largest step, and the router's memory grows with the
-placed instances at about 0.4 MB each, almost independently of its thread
-count. This puts a unit of about 35,000 instances at the 14 GB that a layout
-may take on the shared machine. The RAM macros are not the cause, because
+pass is the longest and largest step, and the router's peak memory is about
+2.1 GB plus 0.37 MB per placed instance (``dfh_pmu`` 4.5 GB at 6,770,
+``dfh_hdr`` 11.6 GB at 26,105), almost independently of its thread count. A
+layout of about 35,000 instances therefore needs 15 GB, and one above about
+55,000 does not fit in the 24 GB of the machine at all. The RAM macros are not the cause, because
 ``dfh_pmu``, which holds none, needs as much router memory and processor time
 per placed instance as the blocks with macros (table below). In ``dfh_hdr`` (26,104 placed instances and two macros of 512 and 64 rows of 256
 bits, each with about 540 pins on one 63 um edge) the router's first pass ends
@@ -1359,6 +1363,15 @@ time. The views are therefore left as they are, and the unit netlists of
      - 2.2 GB, 2.3 GB
      - 298, 1,646
      - 7.1 min, 3.3 GB
+
+Neither the allocator nor the core density changes this. The router of
+``dfh_hdr`` run with jemalloc in place of the C library's allocator held
+5.8 GB at 20% of its first pass, as before. ``dfh_pmu`` laid out at 65%
+utilization instead of 40% (``make pnr UNIT=pmu CORE_UTILIZATION=65
+PLACE_DENSITY=0.75``) ended the first pass at 3.0 GB instead of 3.3 GB, but
+with 1,792 violations instead of 1,646, and its router then peaked at 5.0 GB
+instead of 4.5 GB after 49 instead of 30 minutes of processor time. It passed
+with +243.6 ps of setup and +4.5 ps of hold slack.
 
 The thread count was measured on the global route of ``dfh_hdr`` with the
 router alone. The first pass takes 25 minutes of processor time at every
