@@ -3,12 +3,15 @@
 UNIT ?= rx
 PNR_TOP ?= dfh_$(UNIT)
 PNR_DIR = $(BUILD)/pnr/$(patsubst dfh_%,%,$(PNR_TOP))
+PNR_STEP ?= finish
 FLOW_HOME ?= /opt/orfs/flow
 GLS_TIMEOUT ?= 7200
 
 .PHONY: pnr pnr-report
 
 # make pnr UNIT=<unit> lays out dfh_<unit>, or PNR_TOP=<module> one of its sub-modules
+# PNR_STEP=grt stops after global routing, so that the steps before the router can run beside
+# another layout's router
 pnr:
 	$(call need_tool,$(YOSYS))
 	$(call need_tool,openroad)
@@ -33,8 +36,8 @@ pnr:
 	@rm -rf $(PNR_DIR)/macros.new
 	@echo "$$(wc -l < $(PNR_DIR)/macros/macros.txt) ram wrappers mapped to macros, listed in $(PNR_DIR)/macros/macros.txt"
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk DFH_ROOT=$(CURDIR) \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR) PNR_TOP=$(PNR_TOP) finish
-	@$(MAKE) --no-print-directory pnr-report PNR_TOP=$(PNR_TOP)
+	  WORK_HOME=$(CURDIR)/$(PNR_DIR) PNR_TOP=$(PNR_TOP) $(PNR_STEP)
+	@if [ "$(PNR_STEP)" = finish ]; then $(MAKE) --no-print-directory pnr-report PNR_TOP=$(PNR_TOP); fi
 
 # one line per layout: slack at the two corners, router drc count, area, utilization and cells
 pnr-report:
