@@ -452,8 +452,9 @@ compares, the admission checks, the choice of gap, the list steps and the new
 row. It holds no select by channel, and no carry chain follows the choice of
 gap, because the segment sums come from the row as read. In ``make synth-seq``
 the longest path of the loop runs from the outcome flops of the row copy
-(``u_loop.outcome_r``) through the choice of gap into the append count of its
-row flops, 37 logic levels with +138.4 ps. The unit has six stages (0 to 5), and
+(``u_loop.outcome_r``) through the choice of gap into its row flops
+(``s3_view``), with +13.8 ps since a refusal extends the last gap and a session
+start takes a second control element. The unit has six stages (0 to 5), and
 a decision leaves it six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
@@ -1057,11 +1058,11 @@ last change of its timer-wheel walk (152,702 cells now in ``make synth``). The
 figures of ``dfh_gap`` come from the RTL before it offered a second control
 element.
 
-No unit fails. The worst path of ``dfh_seq`` runs from the packet port into
-L + 1 of stage 0 (``u_read.last_plus_r``), 35 logic levels behind the 520 ps
-input delay. The decision loop has +98.1 ps (see Sequencing stages). The lost count
-has +161.6 ps into its stage-4 level (``u_write.lost_level_r``) and more from
-there into ``o_cnt``. The end sequence is added in stage 1, because its carry
+No unit fails. The worst path of ``dfh_seq`` is its decision loop, from the
+outcome flops of the row copy (``u_loop.outcome_r``) into the row flops
+(``s3_view``), with +13.8 ps (see Sequencing stages). The path from the packet
+port into L + 1 of stage 0 (``u_read.last_plus_r``) has +35.5 ps behind the
+520 ps input delay, and the worst path into stage 4 (``u_write``) +245.4 ps. The end sequence is added in stage 1, because its carry
 chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
 reports name flops by their output nets, so the row flops of the loop appear as
 ``s3_view`` and ``u_loop.take_look``.
@@ -1113,11 +1114,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,217.5
      - +1,669.6
    * - ``dfh_seq``
-     - 118,792
-     - +21.8
+     - 130,006
+     - +13.8
      - no gate
      - +1,774.0
-     - +586.0
+     - +363.5
    * - ``dfh_gap``
      - 114,951
      - +152.8
@@ -1454,21 +1455,58 @@ steps that hardly use threads (placement, macro placement) vary with the load.
      - not run
      - 2.2 min, 1.24 GB
 
-Every layout below was run with ``make pnr``, one at a time, at six router
-threads, except ``dfh_buf_alloc``, which comes from an earlier run at three.
-The wall time is the sum of the flow's step times, and the peak memory is that
-of its largest step. A unit above about 60,000 cells is laid out as the
-sub-module that holds its worst setup path. ``dfh_pmu`` and ``dfh_hdr`` pass
-on this build: every net routed, no DRC violation, and positive setup slack at
-the slow corner and hold slack at the fast corner with the extracted
-parasitics. The first attempt at ``dfh_lkp`` stopped in global routing with
-congestion (1,727 overflowed edges, 1,278 of them on M6, 12 minutes at
-1.7 GB). ``dfh_csr``, ``dfh_rx`` and ``dfh_dma_admit`` have no layout figures
-on this build. At about 0.4 MB of router memory per placed
-instance, ``dfh_lkp`` (46,260 cells after synthesis in the flow), ``dfh_rx``
-(57,492 cells) and ``dfh_dma_admit`` (37,951 cells) are expected to need more
-than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
-``dfh_out`` and ``dfh_rcv`` were not laid out.
+Every layout below was run with ``make pnr`` at six router threads, except
+``dfh_buf_alloc``, which comes from an earlier build at three. The wall time
+is the sum of the flow's step times, and the peak memory is that of its largest
+step. Up to two layouts ran at once beside the simulations and syntheses of the
+other work, at load averages of 10 to 33 on eight cores, so the wall times of
+this build are longer than those of the machine alone. A layout passes
+with every net routed, no DRC violation, and setup slack at the slow corner and
+hold slack at the fast corner at or above zero with the extracted parasitics.
+
+``dfh_pmu`` and ``dfh_hdr`` are laid out whole and pass. Of the units whose
+router needs more than the machine, the sub-modules that hold their worst setup
+paths were laid out (Cells by sub-module gives the paths): ``dfh_out_relrow``
+(the release rows at the end of the worst path of ``dfh_out``),
+``dfh_rcv_wheel_update`` (the start of the worst path of ``dfh_rcv``, whose end
+lies in the 78,928 cells of ``dfh_rcv_wheel_lists``), ``dfh_rx_store`` (the
+end of the worst path of ``dfh_rx``, which runs from ``dfh_rx_check`` into the
+write pointer of ``dfh_rx_store``) and ``dfh_dma_admit`` (the whole worst path
+of ``dfh_dma``, 37,951 placed instances). All four pass. The router of
+``dfh_dma_admit`` took 42 minutes and 135 minutes of processor time, and its
+violations fell from 10,087 after the first pass to none after the fifth, at
+13.9 GB. That is 3.5 processor-minutes per thousand placed instances with its
+two macros, against 3.1 for ``dfh_hdr`` and 4.5 for ``dfh_pmu``. Why an
+earlier build of it reached only 60% of the first pass in 2 h 40 min was not found.
+
+``dfh_csr_chan_cnt`` (the worst path of ``dfh_csr``) routed without a DRC
+violation in its first attempt, but missed hold at the fast corner by 3.0 ps,
+because the flow repairs hold at the slow corner only. Its second attempt
+repairs hold with 20 ps of margin (``HOLD_SLACK_MARGIN=20``) from the clock
+tree on, and passes with +3.6 ps of hold slack.
+
+``dfh_gap_cmd`` failed twice before routing. Its command-queue RAM
+(``u_cmd_queue.u_ram``) is a macro 309.4 um tall, with every pin on one edge,
+and the square core of 40% utilization is 137.9 um high, so the first attempt
+stopped in the floorplan. The second attempt used a core 5.3 times as tall as
+it is wide (61 by 320 um), and the clock tree step stopped when hold repair
+reached its limit of 7,893 buffers, with -480 ps of hold slack left at the
+macro's write data. The first attempt at ``dfh_seq_loop`` (45,431 instances in
+the netlist) stopped in pin placement, because its 6,699 ports need a core
+perimeter of 643 um where 40% utilization gives 485 um. Its second attempt, at
+20% utilization, reached global routing, and its router estimate of 21.1 GB
+exceeds what a layout may take beside other work.
+
+The first attempt at ``dfh_lkp`` stopped in global routing with 1,727
+overflowed edges, 1,278 of them on M6. The entries of its congestion report
+that were read lie within 40 um of the core's edge and carry the nets of the
+5,000-bit summary port (``i_sum``), whose pins crowd that edge. ``dfh_lkp``
+holds its worst path in its own logic (Cells by sub-module), so it can be laid out only whole.
+Its second attempt, at 30% utilization for a longer core edge, and the whole
+``dfh_csr`` (71,382 placed instances, a router estimate of 28.5 GB) and
+``dfh_rx`` (57,492 cells) have no layout figures yet, because their routers
+need more memory than a layout may take beside other work and were held back
+for the machine alone.
 
 .. list-table::
    :header-rows: 1
@@ -1497,6 +1535,78 @@ than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
      - 26,104 and 2 macros
      - 11.3 GB, 29.9 min
      - ``make pnr UNIT=hdr``
+   * - ``dfh_out_relrow`` (``dfh_out``)
+     - routed, passes
+     - +72.1 (WC)
+     - +1.0 (BC)
+     - 0
+     - 15,316 and 1 macro
+     - 6.2 GB, 73.5 min
+     - ``make pnr UNIT=out PNR_TOP=dfh_out_relrow``
+   * - ``dfh_rcv_wheel_update`` (``dfh_rcv``)
+     - routed, passes
+     - +594.5 (WC)
+     - +4.9 (BC)
+     - 0
+     - 4,562
+     - 4.0 GB, 30.4 min
+     - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update``
+   * - ``dfh_rx_store`` (``dfh_rx``)
+     - routed, passes
+     - +619.3 (WC)
+     - +6.0 (BC)
+     - 0
+     - 6,061
+     - 3.6 GB, 33.6 min
+     - ``make pnr UNIT=rx PNR_TOP=dfh_rx_store``
+   * - ``dfh_dma_admit`` (``dfh_dma``)
+     - routed, passes
+     - +370.5 (WC)
+     - +4.7 (BC)
+     - 0
+     - 37,951 and 2 macros
+     - 13.5 GB, 100.9 min
+     - ``make pnr UNIT=dma PNR_TOP=dfh_dma_admit``
+   * - ``dfh_csr_chan_cnt`` (``dfh_csr``), second attempt
+     - routed, passes
+     - +1,311.3 (WC)
+     - +3.6 (BC)
+     - 0
+     - 11,310 and 1 macro
+     - 6.1 GB, 33.1 min with the steps up to placement of the first attempt
+     - ``make pnr UNIT=csr PNR_TOP=dfh_csr_chan_cnt HOLD_SLACK_MARGIN=20``
+   * - ``dfh_csr_chan_cnt``, first attempt
+     - routed, hold fails
+     - +1,310.9 (WC)
+     - -3.0 (BC)
+     - 0
+     - 11,231 and 1 macro
+     - 6.1 GB, 64.3 min
+     - ``make pnr UNIT=csr PNR_TOP=dfh_csr_chan_cnt``
+   * - ``dfh_gap_cmd`` (``dfh_gap``), first attempt
+     - floorplan, stopped
+     - not timed
+     - not timed
+     - not routed
+     - 32,813 in the netlist, 4 macros
+     - 0.5 GB, 3.7 min
+     - ``make pnr UNIT=gap PNR_TOP=dfh_gap_cmd``
+   * - ``dfh_gap_cmd``, second attempt
+     - clock tree, stopped
+     - not timed
+     - -480 at the stop
+     - not routed
+     - 32,813 in the netlist, 4 macros
+     - 0.9 GB, 41.6 min
+     - ``make pnr UNIT=gap PNR_TOP=dfh_gap_cmd CORE_ASPECT_RATIO=5.3``
+   * - ``dfh_seq_loop`` (``dfh_seq``), first attempt
+     - pin placement, stopped
+     - not timed
+     - not timed
+     - not routed
+     - 45,431 in the netlist
+     - 3.0 GB, 7.0 min
+     - ``make pnr UNIT=seq PNR_TOP=dfh_seq_loop``
    * - ``dfh_lkp``, first attempt
      - global routing, congested
      - not timed
@@ -1505,7 +1615,7 @@ than 14 GB. The critical sub-modules of ``dfh_seq``, ``dfh_gap``,
      - 46,260
      - 1.7 GB, 12.1 min in global routing
      - ``make pnr UNIT=lkp``
-   * - ``dfh_buf_alloc``, earlier run at three threads
+   * - ``dfh_buf_alloc``, earlier build at three threads
      - routed, passes
      - +681.1 (WC)
      - +0.8 (BC)

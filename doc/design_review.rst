@@ -75,7 +75,7 @@ First review
      - The single-cycle sequencing decision with 64-bit arithmetic does not fit 2.604 ns.
      - High
      - Arithmetic one stage earlier, also against the same-channel packet one cycle ahead; the decision only selects.
-     - ``make model`` (channel pipeline model, rule ``FORWARD``) and ``make test-seq`` cases ``test_copies`` and ``test_gap_forwarding`` at full rate. Before placement at the slow corner, ``make synth-seq`` gives +98.1 ps on the decision loop and +21.8 ps for the unit, and ``make synth`` gives +142.7 ps for ``dfh_seq`` in place.
+     - ``make model`` (channel pipeline model, rule ``FORWARD``) and ``make test-seq`` cases ``test_copies`` and ``test_gap_forwarding`` at full rate. Before placement at the slow corner, ``make synth-seq`` gives +13.8 ps on the decision loop, the worst path of the unit, and ``make synth`` gave +142.7 ps for ``dfh_seq`` in place on the RTL before a refusal extended the last gap and a session start took a second control element.
    * - DR-12
      - Channels sharing a retransmission server cannot tell their replies apart, and a one-slot cuckoo table fills to only about half.
      - High

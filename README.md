@@ -147,19 +147,19 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes | TOPLEVEL_PLACEHOLDER | `make -f dv/top/top.mk test-top COVERAGE=0` |
+| Top-level tests | every test passes on every seed | 115 of 115 on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run` and without it (`make -f dv/top/top.mk test-top COVERAGE=0`). On seeds 2 and 3, 210 of 210 runs passed of the 108 tests of the build before the refusal at H and the second control element, and the other 6 were CI runs of `random_2` and `random_3`. The first of those runs failed `lines` and `ring_hold_stream` on seed 2, on testbench checks that were then fixed (`doc/verification.rst`). `make regress-top` was not run again on this build | `make test`, `make regress-top` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
 | Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. Seeds 2 and 3 were run on this build without coverage, in 2,351 s of wall time | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
-| Port order lateness that the records show, top-level tests on seeds 1 to 3 | at most 0 cycles past the due cycle | -7 cycles at most, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it. Passings were seen in 5 of the 9 tests that can show one | `make regress-top`, `make -f dv/top/top.mk test-top` |
-| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both. These figures are from the suite of 104 top-level tests. With all 108, `make ci` passed the check but its figures were not recorded | `make coverage` |
+| Port order lateness that the records show, top-level tests on seeds 1 to 3 | at most 0 cycles past the due cycle | -7 cycles at most, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it. Passings were seen in 5 of the 9 tests that can show one. Seeds 2 and 3 ran on the build before the refusal at H and the second control element, and seed 1 on this build gives -7 cycles too | `make regress-top`, `make -f dv/top/top.mk test-top` |
+| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block with the 115 top-level tests, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
 | Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
-| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 117,447, `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of every unit by sub-module (`make synth-split`) | `make synth`, `make synth-<unit>` |
-| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps (RTL before its second control element offer), `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +21.8 ps (decision loop +98.1 ps), every clock-gate enable +981.5 ps | `make synth-<unit>` |
+| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 130,006 (`make synth-seq`), `dfh_gap` 114,951, `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of every unit by sub-module (`make synth-split`) | `make synth`, `make synth-<unit>` |
+| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +152.8 ps (RTL before its second control element offer), `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +13.8 ps (its decision loop), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack, on the RTL before the second control element offer. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
-| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | `dfh_pmu` passes with +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB, 11.2 min) and `dfh_hdr` with +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB, 29.9 min), both with no DRC violation. `dfh_buf_alloc` passed on an earlier build (`PNR_TOP=dfh_buf_alloc`). No other unit or sub-module has a layout of this build (see known issues) | `make pnr UNIT=pmu`, `make pnr UNIT=hdr` |
+| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | Pass: `dfh_pmu` +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB), `dfh_hdr` +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB), and the worst-path sub-modules `dfh_dma_admit` +370.5 ps and +4.7 ps (37,951 cells, 2 macros, 13.5 GB), `dfh_out_relrow` +72.1 ps and +1.0 ps (15,316 cells, 1 macro), `dfh_rx_store` +619.3 ps and +6.0 ps (6,061 cells), `dfh_rcv_wheel_update` +594.5 ps and +4.9 ps (4,562 cells) and `dfh_csr_chan_cnt` +1,311.3 ps and +3.6 ps (11,310 cells, 1 macro, second attempt with `HOLD_SLACK_MARGIN=20`), each with no DRC violation. `dfh_gap_cmd` failed twice before routing, and `dfh_lkp`, `dfh_seq_loop`, `dfh_csr` and `dfh_rx` have no passing layout (see known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on the netlists and glue of the build before `dfh_seq` and `dfh_gap` offered a second control element, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma`, each in 25 s to 142 s at up to 2.0 GB. The other six units were not checked | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
@@ -172,19 +172,23 @@ Every figure is from this build, with the make target that measured it.
 
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts.
-- Only `dfh_pmu` and `dfh_hdr` have a layout of this build. The detailed
-  router needs about 0.4 MB and one processor-minute per thousand placed
-  instances, with or without RAM macros, so `dfh_lkp` (46,260 cells), `dfh_rx`
-  (57,492) and `dfh_dma_admit` (37,951) need more than the 14 GB a layout may
-  take beside other jobs and must be laid out as sub-modules of fewer than
-  about 35,000 instances. The first attempt at `dfh_lkp` (`make pnr
-  UNIT=lkp`) stopped in global routing with congestion, 1,727 overflowed
-  edges, most of them on M6. `dfh_csr`, and the sub-modules of `dfh_seq`
-  (`dfh_seq_loop`), `dfh_gap`, `dfh_out` and `dfh_rcv` that hold their worst
-  paths, were not laid out. The earlier failures of `dfh_hdr` were runs
-  stopped while the router still converged (`doc/architecture.rst`). Why
-  `dfh_dma_admit` and `dfh_buf_alloc` once routed several times slower than
-  that rate was not found.
+- Layouts pass for `dfh_pmu`, `dfh_hdr` and the sub-modules `dfh_dma_admit`,
+  `dfh_out_relrow`, `dfh_rx_store`, `dfh_rcv_wheel_update` and
+  `dfh_csr_chan_cnt`, which hold the worst setup paths of their units. The detailed router needs about 2.1 GB
+  plus 0.37 MB per placed instance, with or without RAM macros, so a layout
+  above about 55,000 instances does not fit in 24 GB, and one above about
+  35,000 needs the machine nearly alone. `dfh_csr` whole (71,382 instances),
+  `dfh_rx` whole (57,492 cells) and the second attempts at `dfh_lkp` (at 30%
+  utilization, after global routing congested at 40%) and `dfh_seq_loop` (at
+  20% utilization, after pin placement found its 6,699 ports too many for the
+  core's edge at 40%) have no layout figures, because their routers need 19
+  to 29 GB. `dfh_csr_chan_cnt` missed hold by 3.0 ps at the fast corner in
+  its first attempt, since the flow repairs hold at the slow corner only, and
+  passed with 20 ps of hold margin (`HOLD_SLACK_MARGIN=20`), which
+  `syn/pnr/config.mk` does not set for the other layouts. `dfh_gap_cmd` failed twice before routing: its command-queue macro is
+  309.4 um tall, taller than the square core, and with a core 5.3 times as
+  tall as wide, hold repair in the clock tree step stopped at its limit of
+  7,893 buffers with -480 ps left at the macro's write data.
 - Verilator reports circular logic (UNOPTFLAT) in four netlist builds. The
   warnings are false loops, because Yosys finds no combinational loop in the
   `dfh_seq`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit (`make
