@@ -1054,9 +1054,7 @@ and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
 cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
-last change of its timer-wheel walk (152,702 cells now in ``make synth``). The
-figures of ``dfh_gap`` come from the RTL before it offered a second control
-element.
+last change of its timer-wheel walk (152,702 cells now in ``make synth``).
 
 No unit fails. The worst path of ``dfh_seq`` is its decision loop, from the
 outcome flops of the row copy (``u_loop.outcome_r``) into the row flops
@@ -1068,7 +1066,9 @@ reports name flops by their output nets, so the row flops of the loop appear as
 ``s3_view`` and ``u_loop.take_look``.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
-the pending data of the command queue (``pend_data_r``), 30 logic levels.
+the pending data of the command queue (``pend_data_r``), +51.2 ps at 31 logic
+levels. It had +152.8 ps before the second control element, although the
+element is not on it.
 The worst path of ``dfh_out`` runs from the release row header
 (``i_relrow_header``) into the slots of ``dfh_out_relrow``, 33 levels behind
 the 520 ps input delay. The same path had +169.2 ps in ``make synth-out`` on
@@ -1120,11 +1120,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,774.0
      - +363.5
    * - ``dfh_gap``
-     - 114,951
-     - +152.8
+     - 114,255
+     - +51.2
      - +981.5
-     - +350.5
-     - +461.1
+     - +366.8
+     - +406.1
    * - ``dfh_out``
      - 195,167
      - +87.4
