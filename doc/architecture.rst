@@ -1067,8 +1067,7 @@ reports name flops by their output nets, so the row flops of the loop appear as
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
 the pending data of the command queue (``pend_data_r``), +51.2 ps at 31 logic
-levels. It had +152.8 ps before the second control element, although the
-element is not on it.
+levels. It had +152.8 ps before the second control element.
 The worst path of ``dfh_out`` runs from the release row header
 (``i_relrow_header``) into the slots of ``dfh_out_relrow``, 33 levels behind
 the 520 ps input delay. The same path had +169.2 ps in ``make synth-out`` on
