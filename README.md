@@ -118,11 +118,11 @@ wires and skew (`syn/dfh_top.sdc`). Every RAM wrapper above 4,096 bits becomes
 a macro whose views `syn/macros.py` scales from the platform's fakeregfile
 views, so RAM paths are timed and the macros are placed.
 
-The detailed router takes about 0.4 MB per placed instance, so the whole
-block of about 1.5 million instances would need several hundred GB. It was not
-attempted. Layouts are made unit by unit, or for one sub-module of a unit,
-with the stock OpenROAD flow from one config and SDC (`syn/pnr/config.mk`,
-`syn/pnr/dfh.sdc`).
+The detailed router takes about 2.1 GB plus 0.37 MB per placed instance, so
+the whole block of about 1.5 million instances would need several hundred GB.
+It was not attempted. Layouts are made unit by unit, or for the sub-module of a
+unit that holds its worst setup path, with the stock OpenROAD flow from one
+config and SDC (`syn/pnr/config.mk`, `syn/pnr/dfh.sdc`).
 
 `make power` plays the two workloads into the RTL, annotates the synthesized
 netlist with the traced toggle rates, and reports OpenSTA's dynamic power with
