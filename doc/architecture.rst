@@ -1501,11 +1501,14 @@ overflowed edges, 1,278 of them on M6. The entries of its congestion report
 that were read lie within 40 um of the core's edge and carry the nets of the
 5,000-bit summary port (``i_sum``), whose pins crowd that edge. ``dfh_lkp``
 holds its worst path in its own logic (Cells by sub-module), so it can be laid out only whole.
-Its second attempt, at 30% utilization for a longer core edge, and the whole
-``dfh_csr`` (71,382 placed instances, a router estimate of 28.5 GB) and
-``dfh_rx`` (57,492 cells) have no layout figures yet, because their routers
-need more memory than a layout may take beside other work and were held back
-for the machine alone.
+Its second attempt, at 30% utilization for a longer core edge, and ``dfh_rx``
+whole (57,492 cells) have no layout figures yet, because their routers need
+more memory than a layout may take beside other work. The first attempt at
+``dfh_csr`` whole (71,912 placed instances, a router estimate of 28.5 GB) ran
+alone but for a two-core ``.ci/run``, and its router was stopped at 19.1 GB
+between 20% and 30% of its first pass, 6 minutes after it started. It held
+16.0 GB at 20%, so its memory grows faster in the first pass than the peaks
+of the smaller layouts suggest.
 
 .. list-table::
    :header-rows: 1
@@ -1606,6 +1609,14 @@ for the machine alone.
      - 45,431 in the netlist
      - 3.0 GB, 7.0 min
      - ``make pnr UNIT=seq PNR_TOP=dfh_seq_loop``
+   * - ``dfh_csr``, first attempt
+     - detailed routing, stopped at 19.1 GB
+     - not timed
+     - not timed
+     - not routed
+     - 63,494 in the netlist, 71,912 placed
+     - 19.1 GB, 6 min in the router
+     - ``make pnr UNIT=csr``
    * - ``dfh_lkp``, first attempt
      - global routing, congested
      - not timed
