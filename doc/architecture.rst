@@ -1493,8 +1493,10 @@ reached its limit of 7,893 buffers, with -480 ps of hold slack left at the
 macro's write data. The first attempt at ``dfh_seq_loop`` (45,431 instances in
 the netlist) stopped in pin placement, because its 6,699 ports need a core
 perimeter of 643 um where 40% utilization gives 485 um. Its second attempt, at
-20% utilization, reached global routing, and its router estimate of 21.1 GB
-exceeds what a layout may take beside other work.
+20% utilization (51,247 placed instances), ended the router's first pass with
+21,753 violations and was stopped at 21.9 GB in the second pass, 22 minutes
+after the router started, when the machine had 0.6 GB left. ``dfh_seq_loop``
+therefore fails twice, and the decision loop of ``dfh_seq`` has no layout.
 
 The first attempt at ``dfh_lkp`` stopped in global routing with 1,727
 overflowed edges, 1,278 of them on M6. The entries of its congestion report
@@ -1617,6 +1619,14 @@ of the smaller layouts suggest.
      - 63,494 in the netlist, 71,912 placed
      - 19.1 GB, 6 min in the router
      - ``make pnr UNIT=csr``
+   * - ``dfh_seq_loop``, second attempt
+     - detailed routing, stopped at 21.9 GB
+     - not timed
+     - not timed
+     - 21,753 after the first pass
+     - 45,431 in the netlist, 51,247 placed
+     - 21.9 GB, 22 min in the router
+     - ``make pnr UNIT=seq PNR_TOP=dfh_seq_loop CORE_UTILIZATION=20``
    * - ``dfh_lkp``, first attempt
      - global routing, congested
      - not timed
