@@ -166,7 +166,7 @@ Every figure is from this build, with the make target that measured it.
 | `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist before the second control element offer (117,447 cells), 3,000 cycles compared with no error, 63 min at up to 1.3 GB. Not run on this build | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI in a fresh clone | aims at half an hour | on eight cores beside a layout, on the RTL and tests of this build: 17 min 38 s, every target passed (`test` 694 s, `mutants` 1,055 s, `formal` 340 s, `elab` 401 s, `lint` 200 s, `coverage` 4 s of wall time). Not measured on two cores on this build (the previous build took 55 min 23 s there) | `.ci/run` |
+| CI in a fresh clone | aims at half an hour | on eight cores beside a layout, on the RTL and tests of this build: 17 min 38 s, every target passed (`test` 694 s, `mutants` 1,055 s, `formal` 340 s, `elab` 401 s, `lint` 200 s, `coverage` 4 s of wall time). On two cores (`taskset -c 0,1`, a fresh clone of a29f4fa, the other six cores running a layout): 40 min 57 s, every target passed (`test` 1,666 s, `mutants` 1,519 s, `formal` 240 s, `elab` 149 s, `lint` 25 s, `coverage` 8 s) | `.ci/run` |
 
 ## Known issues
 
@@ -325,8 +325,6 @@ Every figure is from this build, with the make target that measured it.
   trimmed message adds a cycle.
 - The port FIFO's packet-queue-full drop cannot happen, because the 256 rows
   run out before the 256 queue entries. The check is kept and asserted.
-- `.ci/run` was not timed on two cores on this build. The previous build
-  took 55 min there against the half hour CI aims at, mostly in the
-  instrumented top-level runs, the instrumented unit builds and the mutant
-  schema builds, and the three eqy proofs now add about 600 s of processor
-  time.
+- `.ci/run` took 40 min 57 s on two cores, against the half hour CI aims at,
+  mostly in the instrumented top-level runs (1,666 s) and the mutant table
+  (1,519 s).
