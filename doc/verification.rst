@@ -3428,14 +3428,13 @@ took about 390 s in an earlier run of the table.
 
 That run predates rows M191 to M205 and the move of the equivalence proofs to
 eqy. On this build ``.ci/run`` passed in a fresh clone with ``HOME`` empty on
-all eight cores of the machine, beside a layout at six threads, in 16 min 21 s
-of wall time (``test`` 498 s, ``mutants`` 978 s, ``elab`` 307 s, ``formal``
-263 s, ``lint`` 158 s, ``coverage`` 3 s), with the 108 top-level tests, the
-eleven unit testbenches and the mutant counts of this build. The build after it
-passed on two cores (``taskset -c 0,1``, beside a layout on the other six) in
-40 min 57 s of wall time (``test`` 1,666 s, ``mutants`` 1,519 s, ``formal``
-240 s, ``elab`` 149 s, ``lint`` 25 s, ``coverage`` 8 s), with the 115
-top-level tests. The 15 rows add one run
+all eight cores of the machine, beside a layout at six threads, in 17 min 38 s
+of wall time (``test`` 694 s, ``mutants`` 1,055 s, ``elab`` 401 s, ``formal``
+340 s, ``lint`` 200 s, ``coverage`` 4 s), with the 115 top-level tests, the
+eleven unit testbenches and the mutant counts of this build. On two cores
+(``taskset -c 0,1``, beside a layout on the other six) it passed in 40 min
+57 s (``test`` 1,666 s, ``mutants`` 1,519 s, ``formal`` 240 s, ``elab``
+149 s, ``lint`` 25 s, ``coverage`` 8 s). The 15 rows add one run
 each to five schemata that are built anyway. ``make mutants`` tries the proof
 on every row that survives its test, so the proofs of M041, M143 and M180 now
 take about 600 s of processor time in place of about 11 s.
