@@ -1503,9 +1503,12 @@ overflowed edges, 1,278 of them on M6. The entries of its congestion report
 that were read lie within 40 um of the core's edge and carry the nets of the
 5,000-bit summary port (``i_sum``), whose pins crowd that edge. ``dfh_lkp``
 holds its worst path in its own logic (Cells by sub-module), so it can be laid out only whole.
-Its second attempt, at 30% utilization for a longer core edge, and ``dfh_rx``
-whole (57,492 cells) have no layout figures yet, because their routers need
-more memory than a layout may take beside other work. The first attempt at
+Its second attempt, at 30% utilization for a longer core edge, has no layout
+figures yet. The first attempt at ``dfh_rx`` whole (69,507 placed instances)
+ran with the machine alone, ended the router's first pass with 18,734
+violations at a peak of 21.6 GB, and was stopped at 22.4 GB at 40% of the
+second pass, 20 minutes after the router started, when 0.6 GB was left. The
+first attempt at
 ``dfh_csr`` whole (71,912 placed instances, a router estimate of 28.5 GB) ran
 alone but for a two-core ``.ci/run``, and its router was stopped at 19.1 GB
 between 20% and 30% of its first pass, 6 minutes after it started. It held
@@ -1627,6 +1630,14 @@ of the smaller layouts suggest.
      - 45,431 in the netlist, 51,247 placed
      - 21.9 GB, 22 min in the router
      - ``make pnr UNIT=seq PNR_TOP=dfh_seq_loop CORE_UTILIZATION=20``
+   * - ``dfh_rx``, first attempt
+     - detailed routing, stopped at 22.4 GB
+     - not timed
+     - not timed
+     - 18,734 after the first pass
+     - 57,492 in the netlist, 69,507 placed
+     - 22.4 GB, 20 min in the router
+     - ``make pnr UNIT=rx``
    * - ``dfh_lkp``, first attempt
      - global routing, congested
      - not timed

@@ -159,7 +159,7 @@ Every figure is from this build, with the make target that measured it.
 | Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 130,006 (`make synth-seq`), `dfh_gap` 114,255 (`make synth-gap`), `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of every unit by sub-module (`make synth-split`) | `make synth`, `make synth-<unit>` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +51.2 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +13.8 ps (its decision loop), every clock-gate enable +981.5 ps | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack, on the RTL before the second control element offer. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
-| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | Pass: `dfh_pmu` +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB), `dfh_hdr` +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB), and the worst-path sub-modules `dfh_dma_admit` +370.5 ps and +4.7 ps (37,951 cells, 2 macros, 13.5 GB), `dfh_out_relrow` +72.1 ps and +1.0 ps (15,316 cells, 1 macro), `dfh_rx_store` +619.3 ps and +6.0 ps (6,061 cells), `dfh_rcv_wheel_update` +594.5 ps and +4.9 ps (4,562 cells) and `dfh_csr_chan_cnt` +1,311.3 ps and +3.6 ps (11,310 cells, 1 macro, second attempt with `HOLD_SLACK_MARGIN=20`), each with no DRC violation. `dfh_gap_cmd` and `dfh_seq_loop` failed twice, the first attempts at `dfh_lkp` and `dfh_csr` whole failed, and `dfh_rx` whole has no figures (see known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
+| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | Pass: `dfh_pmu` +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB), `dfh_hdr` +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB), and the worst-path sub-modules `dfh_dma_admit` +370.5 ps and +4.7 ps (37,951 cells, 2 macros, 13.5 GB), `dfh_out_relrow` +72.1 ps and +1.0 ps (15,316 cells, 1 macro), `dfh_rx_store` +619.3 ps and +6.0 ps (6,061 cells), `dfh_rcv_wheel_update` +594.5 ps and +4.9 ps (4,562 cells) and `dfh_csr_chan_cnt` +1,311.3 ps and +3.6 ps (11,310 cells, 1 macro, second attempt with `HOLD_SLACK_MARGIN=20`), each with no DRC violation. `dfh_gap_cmd` and `dfh_seq_loop` failed twice, the first attempts at `dfh_lkp` and `dfh_csr` whole failed, and the first attempt at `dfh_rx` whole was stopped at 22.4 GB in the router's second pass (see known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on the netlists and glue of the build before `dfh_seq` and `dfh_gap` offered a second control element, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma`, each in 25 s to 142 s at up to 2.0 GB. The other six units were not checked | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
@@ -183,15 +183,17 @@ Every figure is from this build, with the make target that measured it.
   `dfh_seq_loop` (at 20% utilization, after pin placement found its 6,699
   ports too many for the core's edge at 40%) ended the router's first pass
   with 21,753 violations and was stopped at 21.9 GB in the second, so the
-  decision loop of `dfh_seq` has no layout. `dfh_rx` whole and the second
-  attempt at `dfh_lkp` need routers of about 22 GB. `dfh_csr_chan_cnt` missed
-  hold by 3.0 ps at the fast corner in its first attempt, since the flow
-  repairs hold at the slow corner only, and passed with 20 ps of hold margin
-  (`HOLD_SLACK_MARGIN=20`), which `syn/pnr/config.mk` does not set for the
-  other layouts. `dfh_gap_cmd` failed twice before routing: its command-queue
-  macro is 309.4 um tall, taller than the square core, and with a core 5.3
-  times as tall as wide, hold repair in the clock tree step stopped at its
-  limit of 7,893 buffers with -480 ps left at the macro's write data.
+  decision loop of `dfh_seq` has no layout. The first attempt at `dfh_rx`
+  whole (69,507 placed instances) ended the router's first pass with 18,734
+  violations at 21.6 GB and was stopped at 22.4 GB in the second. The second
+  attempts at `dfh_lkp` and `dfh_csr` whole were not run. `dfh_csr_chan_cnt`
+  missed hold by 3.0 ps at the fast corner in its first attempt, since the
+  flow repairs hold at the slow corner only, and passed with 20 ps of hold
+  margin (`HOLD_SLACK_MARGIN=20`), which `syn/pnr/config.mk` does not set for
+  the other layouts. `dfh_gap_cmd` failed twice before routing: its
+  command-queue macro is 309.4 um tall, taller than the square core, and with
+  a core 5.3 times as tall as wide, hold repair in the clock tree step stopped
+  at its limit of 7,893 buffers with -480 ps left at the macro's write data.
 - Verilator reports circular logic (UNOPTFLAT) in four netlist builds. The
   warnings are false loops, because Yosys finds no combinational loop in the
   `dfh_seq`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit (`make
