@@ -149,7 +149,7 @@ Every figure is from this build, with the make target that measured it.
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
 | Top-level tests | every test passes on every seed | 115 of 115 on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run` and without it (`make -f dv/top/top.mk test-top COVERAGE=0`). On seeds 2 and 3, 210 of 210 runs passed of the 108 tests of the build before the refusal at H and the second control element, and the other 6 were CI runs of `random_2` and `random_3`. The first of those runs failed `lines` and `ring_hold_stream` on seed 2, on testbench checks that were then fixed (`doc/verification.rst`). `make regress-top` was not run again on this build | `make test`, `make regress-top` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
-| Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. Seeds 2 and 3 were run on this build without coverage, in 2,351 s of wall time | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
+| Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. Seeds 2 and 3 were run without coverage, in 2,351 s of wall time, on the build before the refusal at H and the second control element, after which `make test-seq SEEDS="1 2 3"` passed | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
 | Port order lateness that the records show, top-level tests on seeds 1 to 3 | at most 0 cycles past the due cycle | -7 cycles at most, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it. Passings were seen in 5 of the 9 tests that can show one. Seeds 2 and 3 ran on the build before the refusal at H and the second control element, and seed 1 on this build gives -7 cycles too | `make regress-top`, `make -f dv/top/top.mk test-top` |
 | Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block with the 115 top-level tests, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
