@@ -992,9 +992,10 @@ module tb_dfh_seq;
           refused_merges++;
           extended = 1;
         end else if (ctrl_left) begin
-          add_step(GOP_APPEND, 1, 0, 0, 0, ELEM_CTRL, int'(ELEM_CTRL_BASE) + o.ctrl, range_record(
+          add_step(GOP_APPEND, 1, 0, 0, 0, ELEM_CTRL, int'(ELEM_CTRL_BASE) + ctrl_lost, range_record(
                    p, ITEM_MARKER, 0, -1, st.high, last));
           tk.ctrl = 1;
+          tk.ctrl_second = start && start_queued;
           queued_lost++;
           st.appends++;
           extended = 1;

@@ -624,12 +624,13 @@ module dfh_seq_decide
             steps = discard_last(steps, e_point, '0, CAND_W'(CAND_END));
           end else if (ctrl_left) begin
             // refused with no gap and no record, the range is lost at once
-            extended  = 1'b1;
+            extended = 1'b1;
             take_ctrl = 1'b1;
+            take_ctrl_second = start_queued;
 `ifndef SYNTHESIS
             gaps_stepped = steps.gaps;
 `endif
-            steps = append_lost(steps, i_ctrl, i_pkt.line, i_pkt.port, i_pkt.timestamp, e_point,
+            steps = append_lost(steps, ctrl_lost, i_pkt.line, i_pkt.port, i_pkt.timestamp, e_point,
                                 last_one);
 `ifndef SYNTHESIS
             sums_current &= segment_grown(gaps_stepped, steps.gaps, steps.open, APPEND_W'(1));
