@@ -241,6 +241,22 @@ package dfh_pkg;
   } chan_cfg_t;
   localparam int CHAN_CFG_WORDS = 8;
 
+  // field bits of a channel entry, the reserved bits read zero
+  function automatic chan_cfg_t chan_cfg_fields();
+    chan_cfg_t fields;
+    fields = '1;
+    fields.reserved_5 = '0;
+    fields.reserved_3 = '0;
+    fields.reserved_2 = '0;
+    fields.reserved_1b = '0;
+    fields.reserved_1a = '0;
+    fields.reserved_1 = '0;
+    fields.reserved_0b = '0;
+    fields.reserved_0a = '0;
+    return fields;
+  endfunction
+  localparam chan_cfg_t CHAN_CFG_FIELDS = chan_cfg_fields();
+
   // framing descriptor entry, eight words, word 0 in the low bits
   typedef struct packed {
     logic [31:0]         reserved_7;           // word 7
@@ -282,6 +298,28 @@ package dfh_pkg;
     logic [OFFSET_W-1:0] seq_offset;
   } desc_cfg_t;
   localparam int DESC_CFG_WORDS = 8;
+
+  // field bits of a descriptor, words 5 to 7 hold none
+  function automatic desc_cfg_t desc_cfg_fields();
+    desc_cfg_t fields;
+    fields = '1;
+    fields.reserved_7 = '0;
+    fields.reserved_6 = '0;
+    fields.reserved_5 = '0;
+    fields.reserved_4b = '0;
+    fields.reserved_4a = '0;
+    fields.reserved_3b = '0;
+    fields.reserved_2b = '0;
+    fields.reserved_2a = '0;
+    fields.reserved_1 = '0;
+    fields.reserved_1a = '0;
+    fields.reserved_0b = '0;
+    fields.reserved_0a = '0;
+    fields.reserved_0 = '0;
+    fields.reserved_00 = '0;
+    return fields;
+  endfunction
+  localparam desc_cfg_t DESC_CFG_FIELDS = desc_cfg_fields();
 
   // message walk description handed to dfh_out
   typedef struct packed {

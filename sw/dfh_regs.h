@@ -359,6 +359,16 @@
 #define DFH_DESC_END_MASK_SHIFT             24
 #define DFH_DESC_END_MASK_MASK              0xFF000000u
 
+/* field bits of descriptor word w, the rest read zero */
+#define DFH_DESC_FIELDS_0                   0x073F073Fu
+#define DFH_DESC_FIELDS_1                   0xFFFF3F03u
+#define DFH_DESC_FIELDS_2                   0x00001F3Fu
+#define DFH_DESC_FIELDS_3                   0xFF07FFFFu
+#define DFH_DESC_FIELDS_4                   0xFFFF3F3Fu
+#define DFH_DESC_FIELDS_5                   0x00000000u
+#define DFH_DESC_FIELDS_6                   0x00000000u
+#define DFH_DESC_FIELDS_7                   0x00000000u
+
 /* channel table, channel c word w */
 #define DFH_CHANNELS         0x10000u
 #define DFH_CHANNEL_STRIDE   0x20u
@@ -415,6 +425,16 @@
 #define DFH_CHANNEL_GAP_BOUND_US_MASK       0x00FFFFFFu
 #define DFH_CHANNEL_MAX_GAP_WORD            6
 #define DFH_CHANNEL_FIRST_SEQ_WORD          7
+
+/* field bits of channel word w, the rest read zero */
+#define DFH_CHANNEL_FIELDS_0                0x000FFF7Fu
+#define DFH_CHANNEL_FIELDS_1                0x003F3F3Fu
+#define DFH_CHANNEL_FIELDS_2                0xFFFF3FFFu
+#define DFH_CHANNEL_FIELDS_3                0x00FFFFFFu
+#define DFH_CHANNEL_FIELDS_4                0xFFFFFFFFu
+#define DFH_CHANNEL_FIELDS_5                0x00FFFFFFu
+#define DFH_CHANNEL_FIELDS_6                0xFFFFFFFFu
+#define DFH_CHANNEL_FIELDS_7                0xFFFFFFFFu
 
 #define DFH_ARB_FIRST_ARRIVAL   0u
 #define DFH_ARB_A_PRIMARY       1u

@@ -10,6 +10,28 @@ module tb_dfh_hdr;
   localparam int CHANNEL_POOL = 48;
   localparam int TABLE_W = 32 * CHAN_CFG_WORDS;
 
+  // field bits of each table word, from the channel and descriptor tables of the specification
+  localparam logic [31:0] CHAN_WORD_FIELDS[8] = '{
+      32'h000F_FF7F,
+      32'h003F_3F3F,
+      32'hFFFF_3FFF,
+      32'h00FF_FFFF,
+      32'hFFFF_FFFF,
+      32'h00FF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
+  };
+  localparam logic [31:0] DESC_WORD_FIELDS[8] = '{
+      32'h073F_073F,
+      32'hFFFF_3F03,
+      32'h0000_1F3F,
+      32'hFF07_FFFF,
+      32'hFFFF_3F3F,
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0000
+  };
+
   logic clk;
   logic rst_n;
   logic init_done;
@@ -455,8 +477,10 @@ module tb_dfh_hdr;
   // table port: one request at a time, reads checked against the model
   logic read_waiting;
   logic [31:0] read_expected;
+  logic [31:0] read_data;
   longint read_cycle;
   longint reads_checked;
+  int field_reads_checked;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -468,14 +492,19 @@ module tb_dfh_hdr;
         if (tbl_rdata != read_expected) begin
           $fatal(1, "table read %h, expected %h", tbl_rdata, read_expected);
         end
+        read_data = tbl_rdata;
         read_waiting = 1'b0;
         reads_checked++;
       end
       if (read_waiting && (cycle - read_cycle > READ_TIMEOUT)) $fatal(1, "table read lost");
       if (tbl_valid && tbl_ready) begin
         if (tbl_write) begin
-          if (tbl_desc) desc_model[tbl_index[DESC_W-1:0]][32*tbl_word+:32] = tbl_wdata;
-          else chan_model[tbl_index][32*tbl_word+:32] = tbl_wdata;
+          if (tbl_desc) begin
+            desc_model[tbl_index[DESC_W-1:0]][32*tbl_word+:32] =
+                tbl_wdata & DESC_WORD_FIELDS[tbl_word];
+          end else begin
+            chan_model[tbl_index][32*tbl_word+:32] = tbl_wdata & CHAN_WORD_FIELDS[tbl_word];
+          end
           last_write_cycle = cycle;
         end else begin
           if (read_waiting) $fatal(1, "second read accepted");
@@ -514,6 +543,21 @@ module tb_dfh_hdr;
     desc = ($urandom_range(1) == 0);
     table_access(1'b0, desc, desc ? $urandom_range(NUM_DESCRIPTORS - 1
                  ) : channel_pool[$urandom_range(CHANNEL_POOL-1)], $urandom_range(7), '0);
+  endtask
+
+  // all ones in every word of a table entry read back as its field bits alone
+  task automatic check_field_bits(logic desc, int index);
+    for (int word = 0; word < 8; word++) table_access(1'b1, desc, index, word, '1);
+    for (int word = 0; word < 8; word++) begin
+      logic [31:0] fields;
+      fields = desc ? DESC_WORD_FIELDS[word] : CHAN_WORD_FIELDS[word];
+      table_access(1'b0, desc, index, word, '0);
+      if (read_data !== fields) begin
+        $fatal(1, "%s %0d word %0d read %h after all ones, expected %h",
+               desc ? "descriptor" : "channel", index, word, read_data, fields);
+      end
+      field_reads_checked++;
+    end
   endtask
 
   task automatic load_tables();
@@ -579,6 +623,7 @@ module tb_dfh_hdr;
     events_checked = 0;
     misses_checked = 0;
     reads_checked = 0;
+    field_reads_checked = 0;
     clear_tables();
     for (int index = 0; index < CHANNEL_POOL; index++) begin
       channel_pool[index] = (index == 0) ?
@@ -603,6 +648,8 @@ module tb_dfh_hdr;
     tbl_valid = 1'b0;
     repeat (2 * MAX_LATENCY) @(posedge clk);
     for (int step = 0; step < 20; step++) random_table_read();
+    check_field_bits(1'b1, NUM_DESCRIPTORS - 1);
+    check_field_bits(1'b0, channel_pool[1]);
 
     // load both tables beside traffic, then check them by reading back
     miss_percent  = 10;
@@ -669,7 +716,7 @@ module tb_dfh_hdr;
 
     if ((fields_checked < 1000) || (malformed_seen < 100) || (heartbeats_seen < 50) ||
         (events_checked < 100) || (misses_checked < 100) || (reads_checked < 500) ||
-        (rcv_events_taken < 100) || (contended_takes < 50)) begin
+        (rcv_events_taken < 100) || (contended_takes < 50) || (field_reads_checked != 16)) begin
       $fatal(1, "too few checks: %0d fields, %0d malformed, %0d heartbeats, %0d events, %0d reads",
              fields_checked, malformed_seen, heartbeats_seen, events_checked, reads_checked);
     end

@@ -163,7 +163,8 @@ module dfh_hdr
     desc_rd_en = s1_valid_r || desc_issue_r;
     desc_rd_addr = desc_issue_r ? read_desc_index_r : s1_desc_index;
 
-    table_wr_data = {CHAN_CFG_WORDS{i_tbl_wdata}};
+    table_wr_data = {CHAN_CFG_WORDS{i_tbl_wdata}} &
+        (i_tbl_desc ? TABLE_W'(DESC_CFG_FIELDS) : TABLE_W'(CHAN_CFG_FIELDS));
     table_wr_lanes = CHAN_CFG_WORDS'(1) << i_tbl_word;
     chan_wr_en = !init_done_r || (table_take && i_tbl_write && !i_tbl_desc);
     chan_wr_addr = init_done_r ? i_tbl_index : init_index_r;
@@ -386,6 +387,21 @@ module dfh_hdr
   endproperty
   a_nothing_before_init :
   assert property (p_nothing_before_init);
+
+  // reserved bits never reach a table read
+  function automatic logic [WORD_W-1:0] field_bits(logic desc, logic [2:0] word);
+    logic [TABLE_W-1:0] fields;
+    fields = desc ? TABLE_W'(DESC_CFG_FIELDS) : TABLE_W'(CHAN_CFG_FIELDS);
+    return fields[WORD_W*word+:WORD_W];
+  endfunction
+
+  property p_reserved_zero;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tbl_rvalid |-> ((o_tbl_rdata & ~field_bits(
+        $past(desc_answer_r), read_word_r
+    )) == '0);
+  endproperty
+  a_reserved_zero :
+  assert property (p_reserved_zero);
 
   property p_one_event;
     @(posedge i_clk) disable iff (!i_rst_n) !(reg_event_take && rcv_event_take);
