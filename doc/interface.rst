@@ -34,7 +34,8 @@ Ports
    * - ``i_test_mode``
      - 1
      - in
-     - Forces every clock gate open.
+     - Forces every clock gate open. A static scan pin that never toggles in
+       mission mode.
    * - ``i_ptp_time_ns``
      - 64
      - in
@@ -71,8 +72,9 @@ Ports
 MAC receive
 ~~~~~~~~~~~
 
-A beat can arrive on every cycle of every port and is never refused. Frames
-arrive without FCS. ``i_rx_tkeep`` is contiguous from byte 0 and only the last
+A beat can arrive on every cycle of every port and is never refused, and
+``i_rx_tvalid`` may be low between the beats of a frame. Frames arrive without
+FCS. ``i_rx_tkeep`` is contiguous from byte 0 and only the last
 beat of a frame may be partial. ``i_rx_tuser`` on the last beat marks a frame
 whose FCS was bad.
 
@@ -108,7 +110,7 @@ order, and every frame also counts in ``FRAMES``.
      - Ethertype not IPv4, IP version not 4, or protocol not UDP.
    * - 6
      - ``LENGTH``
-     - Runt, IHL below 5, inconsistent IPv4 or UDP length, payload empty or over 9,000 bytes.
+     - Runt (fewer than 60 bytes), IHL below 5, inconsistent IPv4 or UDP length, payload empty or over 9,000 bytes. A frame that ends before its IPv4 protocol byte counts in ``NOT_UDP`` or in ``LENGTH``, and the choice is free.
    * - 5
      - ``FRAGMENT``
      - MF set or fragment offset nonzero.
@@ -163,6 +165,24 @@ full, frames are dropped as ``OVERFLOW``. Under such overload the port arbiter
 admits packets in port round-robin order, so the class priority and the minimum
 shares order only the records already admitted to the output queues.
 
+Records leave in the order in which the output scheduler takes their entries
+(a packet with all its messages, a lost range or a session start). In each
+cycle it takes one entry from the heads of the class queues that can start in
+that cycle: the highest class below its minimum share (``CLASS_SHARE``) in the
+current window, and otherwise the highest class. Within a class, the class
+queue goes ahead of released held data. A packet delivered directly can start
+only once its port presents its payload, so a head whose packet its port has
+not yet presented lets a lower class start first. At most 14 taken
+entries wait between the scheduler and ``o_out``, and they leave in the order
+taken, so after ``o_out`` stalls up to 14 entries can still leave ahead of a
+higher class's head.
+
+The first beat of an in-order packet of a channel with nothing held is offered
+on ``o_out`` within 40 cycles of the packet's last ingress beat when no other
+record is leaving. While records of other channels share the output and
+``i_out_tready`` stays high, the bound grows by one cycle for every beat, on
+``o_out`` or to a ring, that leaves ahead of the packet's first beat.
+
 Record format
 ~~~~~~~~~~~~~
 
@@ -183,7 +203,7 @@ Record format
      - Channel number, 0 to 511.
    * - 4
      - line, port
-     - Bits 1:0 line (0 A, 1 B, 2 retransmission, 3 snapshot), bits 4:2 ingress port.
+     - Bits 1:0 line (0 A, 1 B, 2 retransmission, 3 snapshot), bits 4:2 ingress port. Zero for a lost range made by a timer expiry, a quiesce or a reset-state command.
    * - 5
      - reserved
      - Zero.
@@ -195,7 +215,7 @@ Record format
      - Sequence of the message, first lost sequence, or the new session's first sequence.
    * - 16 to 23
      - timestamp
-     - Arrival time of the packet that carried the message or revealed the loss.
+     - Arrival time of the packet that carried the message or revealed the loss. Zero for a lost range made by a timer expiry, a quiesce or a reset-state command.
    * - 24 to 31
      - count
      - Sequences covered: 1 for a message, the lost count for a lost range, 0 for a session start.
@@ -338,7 +358,7 @@ Global registers
    * - 0x00020
      - ``WATERMARK``
      - RW
-     - 13:0 global held-cell watermark. Reset 7,936.
+     - 13:0 global held-cell watermark. Values above 8,184 act as 8,184. Reset 7,936.
    * - 0x00024
      - ``HALTED_CHANNEL``
      - RO
@@ -403,11 +423,13 @@ Port counters
 
 Port p's counter k is the read-only 32-bit wrapping count at ``0x01000 + 0x40 p
 + 4 k``, with k as in the port counter table above. They reset to zero.
+Counter 15 reads zero.
 
 Ring registers
 ~~~~~~~~~~~~~~
 
-Ring r's registers are at ``0x02000 + 0x40 r`` plus the offset below.
+Ring r's registers are at ``0x02000 + 0x40 r`` plus the offset below. Offsets
+0x30 to 0x3C are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -473,10 +495,10 @@ sessions in its ``recovery_session`` field, and channels may share a session.
 Session s is eight words at ``0x03000 + 0x20 s`` and its 64-byte request
 template is at ``0x04000 + 0x40 s``. Template word w holds template bytes
 ``4 w`` to ``4 w + 3``, byte ``4 w`` in bits 7:0. Both blocks read zero after
-reset. Words 6 and 7 of a session and the offsets between the two blocks
-(0x03200 to 0x03FFF and 0x04400 to 0x04FFF) read zero and ignore writes. A
-session must not be changed while a channel that uses it is in recovery,
-because a frame being built can mix old and new values.
+reset. Words 6 and 7 of a session read zero and ignore writes, and the offsets
+between the two blocks (0x03200 to 0x03FFF and 0x04400 to 0x04FFF) are
+unmapped. A session must not be changed while a channel that uses it is in
+recovery, because a frame being built can mix old and new values.
 
 .. list-table::
    :header-rows: 1
@@ -587,8 +609,10 @@ requested again from its start, and again after twice and four times that
 wait, up to ``retry_limit`` retries, with no wait above 16,711,680 us. A gap
 that is still open when the wait after its last retry ends expires at the retry
 limit. Requests made while the gap shrinks cover only what is still missing,
-except that a request built within a few cycles of a change can still use the
-old bounds. A gap in snapshot mode with ``snapshot_request`` set gets one
+except that a request can still use the old bounds when its build starts no
+later than four cycles after the change's gap update reaches ``dfh_rcv``, or
+later while earlier gap updates wait in the engine's queue (see Recovery
+engine). A gap in snapshot mode with ``snapshot_request`` set gets one
 request at its line wait, for ``min(end - start, max_count)`` sequences from
 its start. The upper part of a split gap keeps the lower part's opening time,
 retry count and backoff, and it is due at once when the split meets the lower
@@ -613,8 +637,9 @@ timers wait with them. A line wait or gap bound above 16,711,680 us acts as
 Descriptor table
 ~~~~~~~~~~~~~~~~
 
-Descriptor d (0 to 63) is eight words at ``0x08000 + 0x20 d``. A field at byte
-offset ``o`` of the packet means byte ``o`` of the UDP payload.
+Descriptor d (0 to 63) is eight words at ``0x08000 + 0x20 d``, of which words
+5 to 7 are reserved. A field at byte offset ``o`` of the packet means byte
+``o`` of the UDP payload.
 
 .. list-table::
    :header-rows: 1
@@ -646,7 +671,7 @@ offset ``o`` of the packet means byte ``o`` of the UDP payload.
    * - 0
      - 25:24
      - ``count_width``
-     - 0 one byte, 1 two bytes. Other values make every packet malformed.
+     - 0 one byte, 1 two bytes. Other values make every per-message packet malformed.
    * - 0
      - 26
      - ``count_big_endian``
@@ -690,7 +715,7 @@ offset ``o`` of the packet means byte ``o`` of the UDP payload.
    * - 3
      - 17:16
      - ``len_width``
-     - 0 one byte, 1 two bytes.
+     - 0 one byte, 1 two bytes. Values 2 and 3 must not be written.
    * - 3
      - 18
      - ``len_big_endian``
@@ -735,7 +760,9 @@ first at ``first_msg_offset``. Its length is its length field plus
 ``len_adder``. A message whose length is zero, shorter than the end of its
 length field, or that reaches past the payload ends the walk, and the messages
 of the packet that were not found are covered by one lost-range record with the
-malformed flag.
+malformed flag. This holds for the one message of a per-packet packet too, so
+``first_msg_offset`` equal to the payload length gives the malformed lost range
+``[s, s + 1)``.
 
 Channel table
 ~~~~~~~~~~~~~
@@ -868,7 +895,7 @@ ports do not show until their records leave.
    * - 6
      - Last B arrival, low 32 bits of the timestamp.
    * - 7
-     - 2:0 open gaps, 3 session established, 4 quiesced, 5 halted, 6 A stale.
+     - 2:0 open gaps, 3 session established, 4 enable clear (also after reset), 5 halted, 6 A stale.
 
 Channel counters
 ~~~~~~~~~~~~~~~~
@@ -990,7 +1017,8 @@ A packet that carries neither ID is a session change:
   session, and the packet is then sequenced against the new state.
 * With ``halt_on_session`` set, the packet is dropped as disabled, the channel is halted,
   ``HALTED_CHANNEL`` records it and ``IRQ_STATUS`` bit 1 is set. A halted
-  channel drops every packet as disabled until a reset-state command.
+  channel drops every packet as disabled until a reset-state command, and its
+  open gaps keep their timers.
 
 With ``session_len`` zero every packet carries the same, empty, ID. A packet
 that establishes or restarts a session and is then a duplicate still emits the
@@ -1043,20 +1071,27 @@ stays bounded under heavy loss. A block built with no records marks every
 missing range lost at once, so E always equals H and every packet that is not
 a duplicate is delivered directly.
 
-A packet that may not be held, because the channel quota or ``WATERMARK`` is
-reached or no cell is free, is dropped and counted in ``DROPPED``, and its
-range stays inside a gap with H moved to the packet's end. The channel's last
-gap is extended over it when that gap ends at H with nothing held behind it.
+A packet is held only while the channel's held cells plus its own cells stay
+within ``quota_cells`` and the block's held cells plus its own stay within
+``WATERMARK``. A held packet takes ``ceil((32 + payload_len) / 256)`` cells. A
+packet that may not be held, because of these limits or because no cell is
+free, is dropped and counted in ``DROPPED``, and H moves to the packet's end
+with ``[H, e)`` covered as follows. With ``s <= H``, the channel's last gap is
+extended over ``[H, e)`` when that gap ends at H with nothing held behind it.
 Otherwise ``[H, e)`` is covered as a missing range would be (a new gap, a merge
 into the last gap, or a queued lost range when no gap is open and no record is
-free), except that ``max_gap`` is not applied and ``GAPS`` is not counted. A
-refused packet with ``s > H`` is dropped with H kept when ``s - H`` exceeds
-``max_gap``, or when no gap is open and no record is free.
+free), except that ``max_gap`` is not applied and ``GAPS`` is not counted. With
+``s > H``, ``[H, s)`` is a missing range counted in ``GAPS``, and ``[H, e)`` is
+covered as that range would be. A refused packet is dropped with H kept, and
+``GAPS`` not counted, when ``s > H`` and ``s - H`` exceeds ``max_gap``, when
+``s > H`` and no gap is open and no record is free, or when its queued lost
+range finds no control element free.
 
 A lost range that cannot leave at once because the channel's release queue is
 not empty or a gap is open is a control element behind the last open gap's
 held segment, or at the release queue's tail. A queued lost range is never
-extended by a later one.
+extended by a later one. Control elements come from a pool of 64 that all
+channels share.
 
 Gaps, release and recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1102,7 +1137,7 @@ Arbitration
    * - First arrival
      - Lines A and B are sequenced alike; the first copy of a sequence wins.
    * - A primary
-     - While A is fresh, a B packet is dropped by line policy unless it falls inside an open gap. A is fresh when an A packet or heartbeat of the channel arrived less than ``staleness_ns`` before the B packet's timestamp. Once A is stale, B is sequenced as in first-arrival mode.
+     - While A is fresh, a B packet is dropped by line policy unless it overlaps an open gap, and a B heartbeat is always dropped. A is fresh when an A packet or heartbeat of the channel arrived less than ``staleness_ns`` before the B packet's timestamp. Once A is stale, B is sequenced as in first-arrival mode.
    * - Single line
      - B packets are dropped by line policy.
 
@@ -1185,8 +1220,8 @@ holds, and completes once every record of the channel decided before it has
 left the block. The modes can then be changed, and setting ``enable`` resumes
 the channel with its sequence state. The reset-state command ends the
 session first, as a session change does: every open gap becomes a lost range
-with the session-end flag, in order, with line, port and timestamp zero, and
-the held data behind the gaps is released. It then clears the channel's
+with the session-end flag, in order, and the held data behind the gaps is
+released. It then clears the channel's
 sequence state, including a halt, so that its next packet starts a session
 with a session-start record. Packets of the channel that reach the pipeline while ``enable`` is
 clear are dropped as disabled, and a reset-state command of an enabled channel
@@ -1480,7 +1515,9 @@ Reset and initialization
 
 ``i_rst_n`` resets every control state of the block in one cycle. RAM contents
 are not reset. While ``i_rst_n`` is low, the AXI4-Lite slave accepts nothing,
-the stream and the AXI4 master start nothing, and MAC beats are ignored.
+the stream and the AXI4 master start nothing, and MAC beats are ignored. The
+neighbours on the AXI4 master, the AXI4-Lite slave, ``o_out`` and ``o_req`` are
+reset with ``i_rst_n``, and a transfer under way when it falls is abandoned.
 
 After reset the block clears the lookup valid bits, the channel and descriptor
 tables, the channel state and the counters. ``STATUS`` bit 0 rises when this

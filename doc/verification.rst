@@ -651,7 +651,7 @@ Tests
    * - quiesce
      - One A/B channel disabled, quiesced and switched to single line while
        two others run, and a reset-state command on a running channel.
-     - ``DISABLED`` during the window, command done, quiesced status bit, new
+     - ``DISABLED`` during the window, command done, enable-clear status bit, new
        session after reset-state
      - run-time mode change
    * - latency
