@@ -1109,12 +1109,13 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
     return true;
   }
 
-  // no record or a fifth gap, merged into the last gap and its segment discarded
+  // no record or a fifth gap, merged into the last gap and its segment discarded, which is
+  // then missing again
   Gap& last = st.gaps.back();
   discard_behind(channel, last.end);
+  missing_history[channel].push_back({last.end, end});
   last.end = end;
   st.high_mark = end;
-  missing_history[channel].push_back({first, end});
   cover["gap_merge"]++;
   return true;
 }
