@@ -2015,6 +2015,53 @@ def t_gap_split(case):
     case.check("requests_valid")
 
 
+def t_gap_split_wait(case):
+    # A retransmission gap [101, 140) splits at 120 while its round waits for the request
+    # port, 3 us after the gap opened on channel 380 and 11 us after on channel 381. Neither
+    # session has a retry left, so both parts must be asked for in that round.
+    case.descriptor(0, "pp32le")
+    for ch, port, session, backoff, split_us in ((380, 0, 0, 10, 3), (381, 1, 1, 30, 11)):
+        case.recovery_session(session, 7, max_count=3, retry_limit=0, backoff_us=backoff)
+        case.server(session, silent=1)
+        recovery_channel(case, ch, "pp32le", 0, (port, None), session=session, arb=ARB_SINGLE,
+                         line_wait=2, gap_bound=300, first_seq=100)
+        start = 200 + 20000 * port
+        case.event(start - 100, "req_hold", 1)
+        case.packet(port, start, ch, LINE_A, 100)
+        case.packet(port, start + 100, ch, LINE_A, 140)
+        case.packet(port, start + 100 + split_us * US, ch, LINE_A, 120)
+        case.event(start + 100 + split_us * US + 200, "req_hold", 0)
+        case.check("requests_cover", ch)
+        case.check("lost", ch, 38)
+    case.param("exact", "380 381")
+    case.check("requests_valid")
+
+
+def t_gap_grow_wait(case):
+    # Four one-sequence gaps, then a fifth missing range that merges into the fourth gap
+    # [107, 108) and discards the held 108. On channel 382 the merge comes while the requests
+    # wait for the request port and no retry is left, so 108 to 111 must be asked for in that
+    # round. On channel 383 it comes after the first round and one retry is left, which must
+    # ask for them.
+    case.descriptor(0, "pp32le")
+    for ch, port, session, retry_limit, grow_us in ((382, 0, 0, 0, 5), (383, 1, 1, 1, 14)):
+        case.recovery_session(session, 7, max_count=2, retry_limit=retry_limit, backoff_us=20)
+        case.server(session, silent=1)
+        recovery_channel(case, ch, "pp32le", 0, (port, None), session=session, arb=ARB_SINGLE,
+                         line_wait=3, gap_bound=400, first_seq=100)
+        start = 200 + 40000 * port
+        if not retry_limit:
+            case.event(start - 100, "req_hold", 1)
+            case.event(start + 400 + grow_us * US + 1000, "req_hold", 0)
+        for k, seq in enumerate((100, 102, 104, 106, 108)):
+            case.packet(port, start + 100 * k, ch, LINE_A, seq)
+        case.packet(port, start + 400 + grow_us * US, ch, LINE_A, 112)
+        case.check("requests_cover", ch)
+        case.check("lost", ch, 8)
+    case.param("exact", "382 383")
+    case.check("requests_valid")
+
+
 def t_gap_shared_session(case):
     # two channels on one server with the same gap ranges, told apart by their reply ports
     case.descriptor(0, "mold")
@@ -3834,6 +3881,7 @@ TESTS = {
     "bad_frames": t_bad_frames, "backpressure": t_backpressure, "arb_modes": t_arb_modes,
     "ring_full": t_ring_full, "dma": t_dma, "axi_error": t_axi_error, "reset": t_reset,
     "quiesce": t_quiesce, "latency": t_latency, "line_rate": t_line_rate, "burst": t_burst,
+    "gap_split_wait": t_gap_split_wait, "gap_grow_wait": t_gap_grow_wait,
     "init_discard": t_init_discard, "csr": t_csr, "random": t_random, "many": t_many,
     "lookup_live": t_lookup_live, "overflow": t_overflow, "latency_deep": t_latency_deep,
     "lookup_rate": t_lookup_rate, "quiesce_rate": t_quiesce_rate,

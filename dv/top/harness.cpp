@@ -488,6 +488,7 @@ class Bench {
 
   int aw_ready_pct_ = 100;
   int w_ready_pct_ = 100;
+  bool req_hold_ = false;
   unsigned b_latency_min_ = 1;
   unsigned b_latency_max_ = 4;
   bool awready_ = false;
@@ -650,6 +651,7 @@ class Bench {
   void pool_check();
   void resume_check();
   void gating_latency_check();
+  void requests_cover(int channel, const std::string& text);
   bool exact(const Model& model, int channel) const;
   void check_invariants(const std::string& where, const Model& model,
                         const std::vector<Record>& records);
@@ -820,7 +822,7 @@ void Bench::drive() {
   }
   tready_ = cycle_ >= stall_until_ && chance(tready_pct_);
   t.i_out_tready = tready_;
-  req_ready_ = chance(int(scenario_.param_int("req_ready_pct", 50)));
+  req_ready_ = chance(int(scenario_.param_int("req_ready_pct", 50))) && !req_hold_;
   t.i_req_tready = req_ready_;
 
   // host memory
@@ -1629,6 +1631,8 @@ void Bench::run_event(const std::vector<std::string>& args) {
     if (number(2) == 1 && seen != expected)
       error("quiesce of channel %d done with %zu of %zu stream records out", channel, seen, expected);
     if (number(2) == 1) quiesced_at_[channel] = cycle_;
+  } else if (op == "req_hold") {
+    req_hold_ = number(1) != 0;
   } else if (op == "remember") {
     remembered_[args.at(1)] = csr_read(number(1));
   } else if (op == "expect_unchanged") {
@@ -3253,6 +3257,8 @@ void Bench::run_checks() {
         if (r.channel == int(arg(1)) && r.start < arg(3) && r.start + r.count > arg(2))
           error("check%s: request for [%" PRIu64 ", %" PRIu64 ")", text.c_str(), r.start,
                 r.start + r.count);
+    } else if (kind == "requests_cover") {
+      requests_cover(int(arg(1)), text);
     } else if (kind == "requests_valid") {
       if (!requests_) {
         error("check%s: no request frame was sent", text.c_str());
@@ -3557,6 +3563,49 @@ void Bench::csr_checks() {
   // counter latch
   csr_read(0x40000 + 0x40 * 61 + 8 * 0);
   csr_expect(0x40000 + 0x40 * 61 + 4, 0, ~0u, "PACKETS_A high word");
+}
+
+// Every sequence of a range that the model lost at a gap's retry limit must lie in a request of
+// the channel, because each part of a retransmission gap is asked for after its line wait.
+void Bench::requests_cover(int channel, const std::string& text) {
+  std::vector<std::pair<uint64_t, uint64_t>> asked;
+  for (auto& r : request_log_)
+    if (r.channel == channel) asked.push_back({r.start, r.start + r.count});
+  std::sort(asked.begin(), asked.end());
+  std::vector<std::pair<uint64_t, uint64_t>> merged;
+  for (auto& range : asked) {
+    if (!merged.empty() && range.first <= merged.back().second)
+      merged.back().second = std::max(merged.back().second, range.second);
+    else
+      merged.push_back(range);
+  }
+  std::string union_text;
+  for (auto& [from, to] : merged)
+    union_text += " [" + std::to_string(from) + ", " + std::to_string(to) + ")";
+  printf("measure requests of channel %d:%s\n", channel, union_text.c_str());
+
+  unsigned ranges = 0;
+  for (const Record& record : model_->stream[channel]) {
+    if (record.type != REC_LOST || !record.due_ns || (record.flags & FLAG_GAP_BOUND)) continue;
+    ranges++;
+    uint64_t seq = record.seq;
+    while (seq < record.end()) {
+      auto covering = std::find_if(merged.begin(), merged.end(), [&](const auto& range) {
+        return range.first <= seq && seq < range.second;
+      });
+      if (covering != merged.end()) {
+        seq = covering->second;
+        continue;
+      }
+      uint64_t next = record.end();
+      for (auto& range : merged)
+        if (range.first > seq) next = std::min(next, range.first);
+      error("check%s: [%" PRIu64 ", %" PRIu64 ") of the range %s lost at the retry limit was "
+            "never requested", text.c_str(), seq, next, record.str().c_str());
+      seq = next;
+    }
+  }
+  if (!ranges) error("check%s: the model lost no range at a retry limit", text.c_str());
 }
 
 void Bench::final_checks() {

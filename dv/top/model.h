@@ -234,6 +234,7 @@ class Model {
   explicit Model(unsigned gap_records);
 
   void csr_write(uint32_t addr, uint32_t data);
+
   int frame(int port, const std::vector<uint8_t>& bytes, bool fcs_bad, bool init_done,
             uint64_t timestamp);
   void ring_stop(int ring);
