@@ -1038,6 +1038,32 @@ def t_ring_full(case):
     ab_feed(case, 27, (2, None), 200, 150, 90, 0, msgs=(1, 3), session=b"RING")
 
 
+def t_ring_session_full(case):
+    # A ring of 64 slots fills in the middle of a session, drops its last records and the
+    # start of the next session with that session's first records, and then gets room. The
+    # new session restarts below the old one on channel 41 and above it on channel 42.
+    case.descriptor(0, "pm32be")
+    case.sizes = (4, 20)
+    for ch, ring, restart in ((41, 8, 500), (42, 9, 5000)):
+        port = ring - 8
+        case.channel(ch, "pm32be", 0, arb=ARB_SINGLE, join=1, stream=0, to_ring=1, ring=ring)
+        case.ring(ring, 0x900000000 + 0x10000 * port, 12, 0x7000240 + 0x40 * port)
+        case.key(ch, LINE_A, port)
+        case.param("consumer_%d" % ring, "hold")
+        for i in range(70):
+            case.packet(port, 200 + 100 * i + 7 * port, ch, LINE_A, 1000 + i, 1, session=b"S1")
+        for i in range(3):
+            case.packet(port, 7400 + 100 * i + 7 * port, ch, LINE_A, restart + i, 1, session=b"S2")
+        case.event(8000, "consumer", ring, "follow")
+        for i in range(3, 20):
+            case.packet(port, 9000 + 100 * i + 7 * port, ch, LINE_A, restart + i, 1,
+                        session=b"S2")
+        case.check("marker", ch, 1063, 7, 0x10)
+        case.check("marker", ch, restart, 3, 0x10)
+    case.param("exact", "41 42")
+    case.param("cover", "ring_full_session overflow_marker")
+
+
 def t_dma(case):
     case.param("cover", "burst_to_ring_end burst_to_4k")
     case.descriptor(0, "mold")
@@ -3881,7 +3907,8 @@ TESTS = {
     "bad_frames": t_bad_frames, "backpressure": t_backpressure, "arb_modes": t_arb_modes,
     "ring_full": t_ring_full, "dma": t_dma, "axi_error": t_axi_error, "reset": t_reset,
     "quiesce": t_quiesce, "latency": t_latency, "line_rate": t_line_rate, "burst": t_burst,
-    "gap_split_wait": t_gap_split_wait, "gap_grow_wait": t_gap_grow_wait,
+    "ring_session_full": t_ring_session_full, "gap_split_wait": t_gap_split_wait,
+    "gap_grow_wait": t_gap_grow_wait,
     "init_discard": t_init_discard, "csr": t_csr, "random": t_random, "many": t_many,
     "lookup_live": t_lookup_live, "overflow": t_overflow, "latency_deep": t_latency_deep,
     "lookup_rate": t_lookup_rate, "quiesce_rate": t_quiesce_rate,

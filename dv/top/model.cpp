@@ -748,20 +748,33 @@ void Model::ring_accept(int ring_index, const Record& record) {
   // again after a dropped record that needed more than the slot left
   ring_flush(ring_index);
   uint32_t slots = (RECORD_BYTES + record.length + SLOT_BYTES - 1) / SLOT_BYTES;
-  RingState::Pending& pending = ring.pending[record.channel];
-  if (!pending.valid && ring_fits(ring, slots)) {
+  std::vector<Record>& pending = ring.pending[record.channel];
+  if (pending.empty() && ring_fits(ring, slots)) {
     ring_records[ring_index][record.channel].push_back(record);
     ring.reserved += slots;
     return;
   }
   ring.dropped++;
   cover["ring_full"]++;
-  if (record.type == REC_SESSION_START) return;
-  if (!pending.valid) {
-    pending.valid = true;
-    pending.first = record.seq;
+
+  // A dropped session start closes the old session's range and is made up for by a session
+  // start of its own, so that no range spans two sessions.
+  Record marker;
+  marker.channel = record.channel;
+  if (record.type == REC_SESSION_START) {
+    marker.type = REC_SESSION_START;
+    marker.seq = record.seq;
+    pending.push_back(marker);
+    cover["ring_full_session"]++;
+  } else if (!pending.empty() && pending.back().type == REC_LOST) {
+    pending.back().count = record.end() - pending.back().seq;
+  } else {
+    marker.type = REC_LOST;
+    marker.flags = FLAG_RING_OVERFLOW;
+    marker.seq = record.seq;
+    marker.count = record.end() - record.seq;
+    pending.push_back(marker);
   }
-  pending.end = record.end();
   ring_flush(ring_index);
 }
 
@@ -769,16 +782,12 @@ void Model::ring_flush(int ring_index) {
   RingState& ring = rings[ring_index];
   if (!ring.enable || ring.stopped) return;
   for (auto& [channel, pending] : ring.pending) {
-    if (!pending.valid || !ring_fits(ring, 1)) continue;
-    Record marker;
-    marker.type = REC_LOST;
-    marker.flags = FLAG_RING_OVERFLOW;
-    marker.channel = uint16_t(channel);
-    marker.seq = pending.first;
-    marker.count = pending.end - pending.first;
-    ring_records[ring_index][channel].push_back(marker);
-    ring.reserved += 1;
-    pending.valid = false;
+    size_t written = 0;
+    while (written < pending.size() && ring_fits(ring, 1)) {
+      ring_records[ring_index][channel].push_back(pending[written++]);
+      ring.reserved += 1;
+    }
+    pending.erase(pending.begin(), pending.begin() + written);
   }
 }
 

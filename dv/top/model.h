@@ -221,12 +221,9 @@ struct RingState {
   uint32_t consumer = 0;
   uint32_t reserved = 0;
   uint32_t dropped = 0;
-  struct Pending {
-    bool valid = false;
-    uint64_t first = 0;
-    uint64_t end = 0;
-  };
-  std::map<int, Pending> pending;
+  // records dropped for room and not yet made up for, by channel: ranges with the
+  // ring-overflow flag and the session starts between them, in the order they are written
+  std::map<int, std::vector<Record>> pending;
 };
 
 class Model {
