@@ -1153,6 +1153,22 @@ def t_quiesce(case):
     case.event(9000, "write", "0x%x" % (0x10000 + 0x20 * 36), "0x%x" % w0_single)
 
 
+def t_quiesce_ring_stall(case):
+    # the host holds awready and wready low from before the channel's three packets until its
+    # quiesce has been busy for 6,000 cycles
+    case.descriptor(0, "pp32le")
+    case.channel(40, "pp32le", 0, arb=ARB_SINGLE, stream=0, to_ring=1, ring=7)
+    case.ring(7, 0x800000000, 14, 0x7000200)
+    case.key(40, LINE_A, 0)
+    case.event(100, "axi_hold", 1)
+    for i in range(3):
+        case.packet(0, 200 + 100 * i, 40, LINE_A, 1 + i)
+    w0 = channel_words(arb=ARB_SINGLE, stream=0, to_ring=1, ring=7)[0]
+    case.event(700, "write", "0x%x" % (0x10000 + 0x20 * 40), "0x%x" % (w0 & ~1))
+    case.event(800, "quiesce_held", 40, 7, 6000)
+    case.param("exact", "40")
+
+
 def t_latency(case):
     case.descriptor(0, "pp32le")
     case.channel(39, "pp32le", 0, arb=ARB_SINGLE)
@@ -3907,8 +3923,8 @@ TESTS = {
     "bad_frames": t_bad_frames, "backpressure": t_backpressure, "arb_modes": t_arb_modes,
     "ring_full": t_ring_full, "dma": t_dma, "axi_error": t_axi_error, "reset": t_reset,
     "quiesce": t_quiesce, "latency": t_latency, "line_rate": t_line_rate, "burst": t_burst,
-    "ring_session_full": t_ring_session_full, "gap_split_wait": t_gap_split_wait,
-    "gap_grow_wait": t_gap_grow_wait,
+    "ring_session_full": t_ring_session_full, "quiesce_ring_stall": t_quiesce_ring_stall,
+    "gap_split_wait": t_gap_split_wait, "gap_grow_wait": t_gap_grow_wait,
     "init_discard": t_init_discard, "csr": t_csr, "random": t_random, "many": t_many,
     "lookup_live": t_lookup_live, "overflow": t_overflow, "latency_deep": t_latency_deep,
     "lookup_rate": t_lookup_rate, "quiesce_rate": t_quiesce_rate,

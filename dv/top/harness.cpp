@@ -332,6 +332,7 @@ struct RingSoft {
   unsigned irq_rises = 0;
   bool irq_level = false;
   uint64_t records = 0;
+  uint32_t written_slots = 0;
 
   uint64_t bytes() const { return 1ull << size_log2; }
   uint32_t slots() const { return uint32_t(bytes() / SLOT); }
@@ -489,6 +490,7 @@ class Bench {
   int aw_ready_pct_ = 100;
   int w_ready_pct_ = 100;
   bool req_hold_ = false;
+  bool axi_hold_ = false;
   unsigned b_latency_min_ = 1;
   unsigned b_latency_max_ = 4;
   bool awready_ = false;
@@ -651,6 +653,7 @@ class Bench {
   void pool_check();
   void resume_check();
   void gating_latency_check();
+  void quiesce_held(int channel, int ring, uint64_t cycles);
   void requests_cover(int channel, const std::string& text);
   bool exact(const Model& model, int channel) const;
   void check_invariants(const std::string& where, const Model& model,
@@ -826,8 +829,8 @@ void Bench::drive() {
   t.i_req_tready = req_ready_;
 
   // host memory
-  awready_ = chance(aw_ready_pct_);
-  wready_ = chance(w_ready_pct_);
+  awready_ = chance(aw_ready_pct_) && !axi_hold_;
+  wready_ = chance(w_ready_pct_) && !axi_hold_;
   t.i_axi_awready = awready_;
   t.i_axi_wready = wready_;
   bvalid_ = !b_queue_.empty() && b_queue_.front().ready <= cycle_;
@@ -1303,6 +1306,7 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
 }
 
 void Bench::on_write_burst(const Burst& burst, const std::vector<WBeat>& beats) {
+  if (burst.ring >= 0 && !burst.writeback) ring_[burst.ring].written_slots += burst.beats;
   for (unsigned i = 0; i < beats.size(); i++) {
     uint64_t line = (burst.addr & ~uint64_t(SLOT - 1)) + uint64_t(i) * SLOT;
     auto& stored = memory_[line];
@@ -1633,6 +1637,10 @@ void Bench::run_event(const std::vector<std::string>& args) {
     if (number(2) == 1) quiesced_at_[channel] = cycle_;
   } else if (op == "req_hold") {
     req_hold_ = number(1) != 0;
+  } else if (op == "axi_hold") {
+    axi_hold_ = number(1) != 0;
+  } else if (op == "quiesce_held") {
+    quiesce_held(int(number(1)), int(number(2)), number(3));
   } else if (op == "remember") {
     remembered_[args.at(1)] = csr_read(number(1));
   } else if (op == "expect_unchanged") {
@@ -3563,6 +3571,36 @@ void Bench::csr_checks() {
   // counter latch
   csr_read(0x40000 + 0x40 * 61 + 8 * 0);
   csr_expect(0x40000 + 0x40 * 61 + 4, 0, ~0u, "PACKETS_A high word");
+}
+
+// A quiesce of a ring channel while the host holds awready and wready low must stay busy until
+// every record that the model put in the ring has been written, address and data, on the
+// AXI4 master. The hold ends after the given cycles or at done.
+void Bench::quiesce_held(int channel, int ring, uint64_t cycles) {
+  axi_hold_ = true;
+  csr_write(0x60, uint32_t(channel) | 1u << 16);
+  uint32_t want = model_->rings[ring].reserved;
+  uint64_t start = cycle_;
+  bool done = false;
+  while (!done && cycle_ - start < cycles) {
+    done = (csr_read(0x64) & 3) == 2;
+    if (!done) wait(4);
+  }
+  uint32_t written = ring_[ring].written_slots;
+  printf("measure quiesce held: %s %" PRIu64 " cycles after the command, %u of %u ring slots "
+         "written\n", done ? "done" : "busy", cycle_ - start, written, want);
+  if (done && written < want)
+    error("quiesce of channel %d done %" PRIu64 " cycles after its command with %u of %u slots "
+          "of ring %d written", channel, cycle_ - start, written, want, ring);
+  axi_hold_ = false;
+  if (!done) {
+    if (!poll(0x64, 0x3, 0x2, 20000))
+      error("quiesce of channel %d did not complete after the host resumed", channel);
+    else if (ring_[ring].written_slots < want)
+      error("quiesce of channel %d done after the host resumed with %u of %u slots of ring %d "
+            "written", channel, ring_[ring].written_slots, want, ring);
+  }
+  quiesced_at_[channel] = cycle_;
 }
 
 // Every sequence of a range that the model lost at a gap's retry limit must lie in a request of
