@@ -1216,6 +1216,17 @@ def t_csr(case):
     case.param("csr_checks", 1)
 
 
+def t_table_reserved(case):
+    # ones in every descriptor, channel and session word and in each register with reserved
+    # bits, then the csr test's traffic
+    case.descriptor(0, "pp32le")
+    case.channel(61, "pp32le", 0, arb=ARB_SINGLE)
+    case.key(61, LINE_A, 0)
+    ab_feed(case, 61, (0, None), 20, 100, 40, 0)
+    case.param("reserved_checks", 1)
+    case.param("watchdog", 1500000)
+
+
 def t_random(case, pauses=()):
     case.param("cover", "duplicate lost")
     rng = case.rng
@@ -3924,7 +3935,8 @@ TESTS = {
     "ring_full": t_ring_full, "dma": t_dma, "axi_error": t_axi_error, "reset": t_reset,
     "quiesce": t_quiesce, "latency": t_latency, "line_rate": t_line_rate, "burst": t_burst,
     "ring_session_full": t_ring_session_full, "quiesce_ring_stall": t_quiesce_ring_stall,
-    "gap_split_wait": t_gap_split_wait, "gap_grow_wait": t_gap_grow_wait,
+    "table_reserved": t_table_reserved, "gap_split_wait": t_gap_split_wait,
+    "gap_grow_wait": t_gap_grow_wait,
     "init_discard": t_init_discard, "csr": t_csr, "random": t_random, "many": t_many,
     "lookup_live": t_lookup_live, "overflow": t_overflow, "latency_deep": t_latency_deep,
     "lookup_rate": t_lookup_rate, "quiesce_rate": t_quiesce_rate,

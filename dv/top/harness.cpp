@@ -653,6 +653,7 @@ class Bench {
   void pool_check();
   void resume_check();
   void gating_latency_check();
+  void reserved_checks();
   void quiesce_held(int channel, int ring, uint64_t cycles);
   void requests_cover(int channel, const std::string& text);
   bool exact(const Model& model, int channel) const;
@@ -3573,6 +3574,99 @@ void Bench::csr_checks() {
   csr_expect(0x40000 + 0x40 * 61 + 4, 0, ~0u, "PACKETS_A high word");
 }
 
+// Ones written to every table word and to each register with reserved bits must read back as
+// the field bits alone. Each word is written back as it was before the next one.
+void Bench::reserved_checks() {
+  uint32_t capability = csr_read(0x08);
+  struct Word {
+    std::string group;
+    uint32_t addr, ones, restore;
+    bool any_response = false;
+  };
+  std::vector<Word> words;
+  char name[64];
+  for (int d = 0; d < NUM_DESCRIPTORS; d++)
+    for (int w = 0; w < 8; w++) {
+      snprintf(name, sizeof name, "descriptor word %d", w);
+      words.push_back({name, 0x8000u + 0x20 * d + 4 * w, ~0u, model_->descriptor_words[d][w]});
+    }
+  for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int w = 0; w < 8; w++) {
+      snprintf(name, sizeof name, "channel word %d", w);
+      words.push_back({name, 0x10000u + 0x20 * c + 4 * w, ~0u, model_->channel_words[c][w]});
+    }
+
+  // sessions only where the scenario programs none, because they are written back as zero
+  if ((capability & (1u << 10)) && scenario_.sessions.empty()) {
+    for (int session = 0; session < 16; session++)
+      for (int w = 0; w < 8; w++) {
+        snprintf(name, sizeof name, "session word %d", w);
+        words.push_back({name, 0x3000u + 0x20 * session + 4 * w, ~0u, 0});
+      }
+    // these read zero and ignore writes, and the specification gives no response for them
+    for (uint32_t addr : {0x3200u, 0x3FFCu, 0x4400u, 0x4FFCu})
+      words.push_back({"offset between sessions and templates", addr, ~0u, 0, true});
+  }
+
+  // an unused ring, left disabled, with the base and write-back alignment bits clear
+  int unused = -1;
+  for (int r = NUM_RINGS - 1; r >= 0 && unused < 0; r--)
+    if (!ring_[r].configured) unused = r;
+  if (unused >= 0) {
+    uint32_t base = 0x2000 + 0x40 * unused;
+    const std::pair<uint32_t, uint32_t> ring_words[] = {
+        {0x00, 0xFFFFF000}, {0x04, ~0u}, {0x08, ~0u}, {0x0C, ~1u}, {0x14, ~0u},
+        {0x18, 0xFFFFFFFC}, {0x1C, ~0u}, {0x20, ~0u}, {0x24, ~0u}};
+    for (auto& [offset, ones] : ring_words) {
+      snprintf(name, sizeof name, "ring register 0x%02x", offset);
+      words.push_back({name, base + offset, ones, csr_read(base + offset)});
+    }
+  }
+
+  std::vector<uint32_t> globals = {0x0C, 0x18, 0x1C, 0x20, 0x40, 0x44, 0x48, 0x4C};
+  if (capability & (1u << 11)) {
+    globals.push_back(0x80);
+    globals.push_back(0x88);
+  }
+  for (uint32_t addr : globals) {
+    snprintf(name, sizeof name, "register 0x%05x", addr);
+    words.push_back({name, addr, ~0u, csr_read(addr)});
+  }
+
+  struct Outcome {
+    unsigned wrong = 0, total = 0;
+    uint32_t addr = 0, written = 0, seen = 0, want = 0;
+  };
+  std::map<std::string, Outcome> outcomes;
+  std::vector<std::string> order;
+  for (const Word& word : words) {
+    if (!outcomes.count(word.group)) order.push_back(word.group);
+    Outcome& outcome = outcomes[word.group];
+    outcome.total++;
+    unsigned resp = 0;
+    if (csr_write(word.addr, word.ones) != 0 && !word.any_response)
+      error("write of 0x%05x not OKAY", word.addr);
+    uint32_t value = csr_read(word.addr, word.any_response ? &resp : nullptr);
+    uint32_t want = word.ones & model_->field_mask(word.addr);
+    if (value != want && !outcome.wrong++) {
+      outcome.addr = word.addr;
+      outcome.written = word.ones;
+      outcome.seen = value;
+      outcome.want = want;
+    }
+    csr_write(word.addr, word.restore);
+  }
+  for (const std::string& group : order) {
+    const Outcome& outcome = outcomes[group];
+    if (outcome.wrong)
+      error("%s: %u of %u words read back other than their field bits, first 0x%05x read "
+            "0x%08x after 0x%08x was written, expected 0x%08x",
+            group.c_str(), outcome.wrong, outcome.total, outcome.addr, outcome.seen,
+            outcome.written, outcome.want);
+  }
+  printf("measure reserved bits: %zu words written with ones and read back\n", words.size());
+}
+
 // A quiesce of a ring channel while the host holds awready and wready low must stay busy until
 // every record that the model put in the ring has been written, address and data, on the
 // AXI4 master. The hold ends after the given cycles or at done.
@@ -3795,6 +3889,7 @@ int Bench::run() {
       program();
     }
     if (scenario_.param_int("csr_checks", 0)) csr_checks();
+    if (scenario_.param_int("reserved_checks", 0)) reserved_checks();
     load_stores();
     run_traffic();
     for (auto& mac : mac_)

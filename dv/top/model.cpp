@@ -363,6 +363,39 @@ void Model::csr_write(uint32_t addr, uint32_t data) {
   }
 }
 
+uint32_t Model::field_mask(uint32_t addr) const {
+  static const uint32_t descriptor[8] = {0x073F073F, 0xFFFF3F03, 0x00001F3F, 0xFF07FFFF,
+                                         0xFFFF3F3F, 0, 0, 0};
+  static const uint32_t channel[8] = {0x000FFF7F, 0x003F3F3F, 0xFFFF3FFF, 0x00FFFFFF,
+                                      0xFFFFFFFF, 0x00FFFFFF, 0xFFFFFFFF, 0xFFFFFFFF};
+  static const uint32_t session[8] = {0x3F077F07, 0x033F033F, 0x00001F3F, 0xFFFFFFFF,
+                                      0xFFFFFFFF, 0x00FFFFFF, 0, 0};
+  unsigned word = (addr & 0x1F) / 4;
+  if (addr >= 0x8000 && addr < 0x8000 + 0x20 * NUM_DESCRIPTORS) return descriptor[word];
+  if (addr >= 0x10000 && addr < 0x10000 + 0x20 * NUM_CHANNELS) return channel[word];
+  if (addr >= 0x3000 && addr < 0x3200) return session[word];
+  if ((addr >= 0x3200 && addr < 0x4000) || (addr >= 0x4400 && addr < 0x5000)) return 0;
+  if (addr >= 0x2000 && addr < 0x2000 + 0x40 * NUM_RINGS) {
+    switch (addr & 0x3F) {
+      case 0x08: return 0x1F;
+      case 0x0C: return 0x1;
+      case 0x20: return 0xFFFF;
+      case 0x24: return 0xFFFFFF;
+      default: return 0xFFFFFFFF;
+    }
+  }
+  switch (addr) {
+    case 0x0C: return 0;
+    case 0x18: return 0x7;
+    case 0x20: return 0x3FFF;
+    case 0x48: return 0x7FFFF;
+    case 0x4C: return 0x301FF;
+    case 0x80: return 0x3;
+    case 0x88: return 0xFFFF;
+    default: return 0xFFFFFFFF;
+  }
+}
+
 void Model::ring_stop(int ring) {
   rings[ring].stopped = true;
   rings[ring].pending.clear();

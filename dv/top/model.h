@@ -232,6 +232,8 @@ class Model {
 
   void csr_write(uint32_t addr, uint32_t data);
 
+  // bits of a table word or register that hold a field, all others reading zero
+  uint32_t field_mask(uint32_t addr) const;
   int frame(int port, const std::vector<uint8_t>& bytes, bool fcs_bad, bool init_done,
             uint64_t timestamp);
   void ring_stop(int ring);
