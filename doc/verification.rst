@@ -120,6 +120,13 @@ they completed. It covers:
   A begin flag is taken only while a gap of the channel is past its line
   wait. Before that the snapshot is dropped.
 
+The specification does not say what a full ring does with a session start
+that it drops while the channel has an overflow range pending, or with the
+records of the new session that follow. The model ends the pending range at
+the session change and, once the ring has room, writes the old session's
+overflow range, then a session start with flags, line, port and timestamp zero,
+then the new session's overflow range, so that no range spans two sessions.
+
 A packet that would pass the quota or the watermark is dropped as
 ``DROPPED``. The specification does not say what happens to its range, so the
 model follows the Drabant-FH architecture (Errors and limits), in which the
@@ -437,7 +444,14 @@ running channel starts at the model's first record for it instead.
 
 When a quiesce command reports done, every stream record that the model
 expects of the channel must already have left the block, and no record of the
-channel may leave while its ``enable`` stays clear.
+channel may leave while its ``enable`` stays clear. A test that holds the write
+master (``quiesce_held``) also requires every ring slot that the model filled
+to have been written, burst address and data beats, before done.
+
+A test can require every sequence of the ranges that the model loses at a
+gap's retry limit to lie in a request frame of the channel
+(``requests_cover``), which holds where each part of a retransmission gap is
+asked for after its line wait, a part added while its round waits included.
 
 A timing-dependent channel is checked by these invariants instead of the
 record list: the tiling above, each message's bytes equal to the message that
@@ -534,6 +548,17 @@ Tests
        ``LKP_ENTRIES``, counter high-word latch.
      - every lookup status, W1C of the lookup-done bit
      - register map
+   * - table_reserved
+     - Ones written to every word of the 64 descriptors, the 512 channels and
+       the 16 recovery sessions, to the offsets between the session and
+       template blocks, to the registers of an unused ring and to every global
+       register with reserved bits, each read back and then restored. The
+       value read must be the value written under the field bits of
+       ``doc/interface.rst`` (``Model::field_mask``), so words without a field
+       read zero. The offsets between the blocks must read zero with either
+       response. The csr test's traffic then runs on the restored tables.
+     - 4,759 words, every reserved bit of the tables
+     - reserved bits read zero
    * - inorder
      - Two single-line channels (pp32le, mold) in order.
      - direct delivery, per-message walk
@@ -626,6 +651,16 @@ Tests
        and a third channel with multi-slot records to the stream and a ring.
      - per-channel overflow markers, records wrapping at the ring end
      - R2-4
+   * - ring_session_full
+     - A 64-slot ring whose consumer is held fills with the first session of
+       a ring-only channel, which drops records 1063 to 1069, the next
+       session's start and its first three records. The new session restarts
+       at 500 on one channel and at 5000 on another. Once ``CONSUMER`` moves,
+       each ring must hold the old session's overflow range [1063, 1070), a
+       session start with line, port and timestamp zero, and the new session's
+       range of three, ahead of the new session's later records.
+     - dropped session start, no range across two sessions
+     - full ring across a session change
    * - dma
      - Three rings of 4 KiB to 64 KiB, one shared by two channels, random
        AXI backpressure and latency, count and time interrupt moderation. The
@@ -654,6 +689,15 @@ Tests
      - ``DISABLED`` during the window, command done, quiesced status bit, new
        session after reset-state
      - run-time mode change
+   * - quiesce_ring_stall
+     - The host holds ``awready`` and ``wready`` low from before a ring-only
+       channel's three packets, the channel is disabled and quiesced, and the
+       hold lasts 6,000 cycles. ``CH_COMMAND_STATUS`` must not show done while
+       any slot of the ring's records is unwritten, and after the host resumes
+       it must show done only once every slot has been written, address and
+       data.
+     - quiesce busy behind a held write master
+     - quiesce completes after the records leave
    * - latency
      - One uncontended in-order packet every 400 cycles.
      - latency from the last ingress beat to the first ``o_out`` beat
@@ -836,6 +880,21 @@ Tests
      - A gap of 100 sequences asked for in requests of at most 16.
      - seven requests
      - split of a wide gap
+   * - gap_split_wait
+     - A retransmission gap [101, 140) split at 120 while ``i_req_tready`` is
+       held low, 3 us and 11 us after it opened, with a silent server,
+       ``max_count`` 3 and no retry. Both parts are lost at the retry limit,
+       and every sequence of them must lie in a request (``requests_cover``).
+     - split part requested in the waiting round
+     - split while a round waits for the request port
+   * - gap_grow_wait
+     - Four one-sequence gaps and a fifth range merged into the fourth, which
+       becomes [107, 112), while the requests wait for the request port with
+       no retry left, and on a second channel after the first round with one
+       retry left. Every sequence lost at the retry limit must lie in a
+       request.
+     - grown part requested in the waiting round or at the retry
+     - gap grows while a round waits
    * - gap_shared_session
      - Two channels on one server with the same gap ranges.
      - replies reach their own channel
