@@ -216,6 +216,8 @@ def ip_value(text):
 #       backoff CHANNEL FIRST US    request i of FIRST from 1 us before to 9 us after its due time,
 #                                   the line wait plus US (2^i - 1) after the gap opened
 #       no_request CHANNEL FIRST END       no request overlaps [FIRST, END)
+#       requests_cover CHANNEL      every sequence that the model lost at a retry limit lies in a
+#                                   request of the channel
 #       requests_valid              every request frame passes dv/scripts/check_requests.py
 class Case:
     def __init__(self, name, seed, out):
@@ -1038,6 +1040,32 @@ def t_ring_full(case):
     ab_feed(case, 27, (2, None), 200, 150, 90, 0, msgs=(1, 3), session=b"RING")
 
 
+def t_ring_session_full(case):
+    # A ring of 64 slots fills in the middle of a session, drops its last records and the
+    # start of the next session with that session's first records, and then gets room. The
+    # new session restarts below the old one on channel 41 and above it on channel 42.
+    case.descriptor(0, "pm32be")
+    case.sizes = (4, 20)
+    for ch, ring, restart in ((41, 8, 500), (42, 9, 5000)):
+        port = ring - 8
+        case.channel(ch, "pm32be", 0, arb=ARB_SINGLE, join=1, stream=0, to_ring=1, ring=ring)
+        case.ring(ring, 0x900000000 + 0x10000 * port, 12, 0x7000240 + 0x40 * port)
+        case.key(ch, LINE_A, port)
+        case.param("consumer_%d" % ring, "hold")
+        for i in range(70):
+            case.packet(port, 200 + 100 * i + 7 * port, ch, LINE_A, 1000 + i, 1, session=b"S1")
+        for i in range(3):
+            case.packet(port, 7400 + 100 * i + 7 * port, ch, LINE_A, restart + i, 1, session=b"S2")
+        case.event(8000, "consumer", ring, "follow")
+        for i in range(3, 20):
+            case.packet(port, 9000 + 100 * i + 7 * port, ch, LINE_A, restart + i, 1,
+                        session=b"S2")
+        case.check("marker", ch, 1063, 7, 0x10)
+        case.check("marker", ch, restart, 3, 0x10)
+    case.param("exact", "41 42")
+    case.param("cover", "ring_full_session overflow_marker")
+
+
 def t_dma(case):
     case.param("cover", "burst_to_ring_end burst_to_4k")
     case.descriptor(0, "mold")
@@ -1127,6 +1155,22 @@ def t_quiesce(case):
     case.event(9000, "write", "0x%x" % (0x10000 + 0x20 * 36), "0x%x" % w0_single)
 
 
+def t_quiesce_ring_stall(case):
+    # the host holds awready and wready low from before the channel's three packets until its
+    # quiesce has been busy for 6,000 cycles
+    case.descriptor(0, "pp32le")
+    case.channel(40, "pp32le", 0, arb=ARB_SINGLE, stream=0, to_ring=1, ring=7)
+    case.ring(7, 0x800000000, 14, 0x7000200)
+    case.key(40, LINE_A, 0)
+    case.event(100, "axi_hold", 1)
+    for i in range(3):
+        case.packet(0, 200 + 100 * i, 40, LINE_A, 1 + i)
+    w0 = channel_words(arb=ARB_SINGLE, stream=0, to_ring=1, ring=7)[0]
+    case.event(700, "write", "0x%x" % (0x10000 + 0x20 * 40), "0x%x" % (w0 & ~1))
+    case.event(800, "quiesce_held", 40, 7, 6000)
+    case.param("exact", "40")
+
+
 def t_latency(case):
     case.descriptor(0, "pp32le")
     case.channel(39, "pp32le", 0, arb=ARB_SINGLE)
@@ -1172,6 +1216,17 @@ def t_csr(case):
     case.key(61, LINE_A, 0)
     ab_feed(case, 61, (0, None), 20, 100, 40, 0)
     case.param("csr_checks", 1)
+
+
+def t_table_reserved(case):
+    # ones in every descriptor, channel and session word and in each register with reserved
+    # bits, then the csr test's traffic
+    case.descriptor(0, "pp32le")
+    case.channel(61, "pp32le", 0, arb=ARB_SINGLE)
+    case.key(61, LINE_A, 0)
+    ab_feed(case, 61, (0, None), 20, 100, 40, 0)
+    case.param("reserved_checks", 1)
+    case.param("watchdog", 1500000)
 
 
 def t_random(case, pauses=()):
@@ -2012,6 +2067,53 @@ def t_gap_split(case):
     case.check("counter", 226, 6, 100, 100)
     case.check("request_count_max", 0, 16)
     case.check("requests", 0, 7, 7)
+    case.check("requests_valid")
+
+
+def t_gap_split_wait(case):
+    # A retransmission gap [101, 140) splits at 120 while its round waits for the request
+    # port, 3 us after the gap opened on channel 380 and 11 us after on channel 381. Neither
+    # session has a retry left, so both parts must be asked for in that round.
+    case.descriptor(0, "pp32le")
+    for ch, port, session, backoff, split_us in ((380, 0, 0, 10, 3), (381, 1, 1, 30, 11)):
+        case.recovery_session(session, 7, max_count=3, retry_limit=0, backoff_us=backoff)
+        case.server(session, silent=1)
+        recovery_channel(case, ch, "pp32le", 0, (port, None), session=session, arb=ARB_SINGLE,
+                         line_wait=2, gap_bound=300, first_seq=100)
+        start = 200 + 20000 * port
+        case.event(start - 100, "req_hold", 1)
+        case.packet(port, start, ch, LINE_A, 100)
+        case.packet(port, start + 100, ch, LINE_A, 140)
+        case.packet(port, start + 100 + split_us * US, ch, LINE_A, 120)
+        case.event(start + 100 + split_us * US + 200, "req_hold", 0)
+        case.check("requests_cover", ch)
+        case.check("lost", ch, 38)
+    case.param("exact", "380 381")
+    case.check("requests_valid")
+
+
+def t_gap_grow_wait(case):
+    # Four one-sequence gaps, then a fifth missing range that merges into the fourth gap
+    # [107, 108) and discards the held 108. On channel 382 the merge comes while the requests
+    # wait for the request port and no retry is left, so 108 to 111 must be asked for in that
+    # round. On channel 383 it comes after the first round and one retry is left, which must
+    # ask for them.
+    case.descriptor(0, "pp32le")
+    for ch, port, session, retry_limit, grow_us in ((382, 0, 0, 0, 5), (383, 1, 1, 1, 14)):
+        case.recovery_session(session, 7, max_count=2, retry_limit=retry_limit, backoff_us=20)
+        case.server(session, silent=1)
+        recovery_channel(case, ch, "pp32le", 0, (port, None), session=session, arb=ARB_SINGLE,
+                         line_wait=3, gap_bound=400, first_seq=100)
+        start = 200 + 40000 * port
+        if not retry_limit:
+            case.event(start - 100, "req_hold", 1)
+            case.event(start + 400 + grow_us * US + 1000, "req_hold", 0)
+        for k, seq in enumerate((100, 102, 104, 106, 108)):
+            case.packet(port, start + 100 * k, ch, LINE_A, seq)
+        case.packet(port, start + 400 + grow_us * US, ch, LINE_A, 112)
+        case.check("requests_cover", ch)
+        case.check("lost", ch, 8)
+    case.param("exact", "382 383")
     case.check("requests_valid")
 
 
@@ -3834,6 +3936,9 @@ TESTS = {
     "bad_frames": t_bad_frames, "backpressure": t_backpressure, "arb_modes": t_arb_modes,
     "ring_full": t_ring_full, "dma": t_dma, "axi_error": t_axi_error, "reset": t_reset,
     "quiesce": t_quiesce, "latency": t_latency, "line_rate": t_line_rate, "burst": t_burst,
+    "ring_session_full": t_ring_session_full, "quiesce_ring_stall": t_quiesce_ring_stall,
+    "table_reserved": t_table_reserved, "gap_split_wait": t_gap_split_wait,
+    "gap_grow_wait": t_gap_grow_wait,
     "init_discard": t_init_discard, "csr": t_csr, "random": t_random, "many": t_many,
     "lookup_live": t_lookup_live, "overflow": t_overflow, "latency_deep": t_latency_deep,
     "lookup_rate": t_lookup_rate, "quiesce_rate": t_quiesce_rate,

@@ -332,6 +332,7 @@ struct RingSoft {
   unsigned irq_rises = 0;
   bool irq_level = false;
   uint64_t records = 0;
+  uint32_t written_slots = 0;
 
   uint64_t bytes() const { return 1ull << size_log2; }
   uint32_t slots() const { return uint32_t(bytes() / SLOT); }
@@ -488,6 +489,8 @@ class Bench {
 
   int aw_ready_pct_ = 100;
   int w_ready_pct_ = 100;
+  bool req_hold_ = false;
+  bool axi_hold_ = false;
   unsigned b_latency_min_ = 1;
   unsigned b_latency_max_ = 4;
   bool awready_ = false;
@@ -650,6 +653,9 @@ class Bench {
   void pool_check();
   void resume_check();
   void gating_latency_check();
+  void reserved_checks();
+  void quiesce_held(int channel, int ring, uint64_t cycles);
+  void requests_cover(int channel, const std::string& text);
   bool exact(const Model& model, int channel) const;
   void check_invariants(const std::string& where, const Model& model,
                         const std::vector<Record>& records);
@@ -820,12 +826,12 @@ void Bench::drive() {
   }
   tready_ = cycle_ >= stall_until_ && chance(tready_pct_);
   t.i_out_tready = tready_;
-  req_ready_ = chance(int(scenario_.param_int("req_ready_pct", 50)));
+  req_ready_ = chance(int(scenario_.param_int("req_ready_pct", 50))) && !req_hold_;
   t.i_req_tready = req_ready_;
 
   // host memory
-  awready_ = chance(aw_ready_pct_);
-  wready_ = chance(w_ready_pct_);
+  awready_ = chance(aw_ready_pct_) && !axi_hold_;
+  wready_ = chance(w_ready_pct_) && !axi_hold_;
   t.i_axi_awready = awready_;
   t.i_axi_wready = wready_;
   bvalid_ = !b_queue_.empty() && b_queue_.front().ready <= cycle_;
@@ -1301,6 +1307,7 @@ void Bench::on_record(const Record& header, const std::vector<uint8_t>& message,
 }
 
 void Bench::on_write_burst(const Burst& burst, const std::vector<WBeat>& beats) {
+  if (burst.ring >= 0 && !burst.writeback) ring_[burst.ring].written_slots += burst.beats;
   for (unsigned i = 0; i < beats.size(); i++) {
     uint64_t line = (burst.addr & ~uint64_t(SLOT - 1)) + uint64_t(i) * SLOT;
     auto& stored = memory_[line];
@@ -1629,6 +1636,12 @@ void Bench::run_event(const std::vector<std::string>& args) {
     if (number(2) == 1 && seen != expected)
       error("quiesce of channel %d done with %zu of %zu stream records out", channel, seen, expected);
     if (number(2) == 1) quiesced_at_[channel] = cycle_;
+  } else if (op == "req_hold") {
+    req_hold_ = number(1) != 0;
+  } else if (op == "axi_hold") {
+    axi_hold_ = number(1) != 0;
+  } else if (op == "quiesce_held") {
+    quiesce_held(int(number(1)), int(number(2)), number(3));
   } else if (op == "remember") {
     remembered_[args.at(1)] = csr_read(number(1));
   } else if (op == "expect_unchanged") {
@@ -3253,6 +3266,8 @@ void Bench::run_checks() {
         if (r.channel == int(arg(1)) && r.start < arg(3) && r.start + r.count > arg(2))
           error("check%s: request for [%" PRIu64 ", %" PRIu64 ")", text.c_str(), r.start,
                 r.start + r.count);
+    } else if (kind == "requests_cover") {
+      requests_cover(int(arg(1)), text);
     } else if (kind == "requests_valid") {
       if (!requests_) {
         error("check%s: no request frame was sent", text.c_str());
@@ -3559,6 +3574,172 @@ void Bench::csr_checks() {
   csr_expect(0x40000 + 0x40 * 61 + 4, 0, ~0u, "PACKETS_A high word");
 }
 
+// Ones written to every table word and to each register with reserved bits must read back as
+// the field bits alone. Each word is written back as it was before the next one.
+void Bench::reserved_checks() {
+  uint32_t capability = csr_read(0x08);
+  struct Word {
+    std::string group;
+    uint32_t addr, ones, restore;
+    bool any_response = false;
+  };
+  std::vector<Word> words;
+  char name[64];
+  for (int d = 0; d < NUM_DESCRIPTORS; d++)
+    for (int w = 0; w < 8; w++) {
+      snprintf(name, sizeof name, "descriptor word %d", w);
+      words.push_back({name, 0x8000u + 0x20 * d + 4 * w, ~0u, model_->descriptor_words[d][w]});
+    }
+  for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int w = 0; w < 8; w++) {
+      snprintf(name, sizeof name, "channel word %d", w);
+      words.push_back({name, 0x10000u + 0x20 * c + 4 * w, ~0u, model_->channel_words[c][w]});
+    }
+
+  // sessions only where the scenario programs none, because they are written back as zero
+  if ((capability & (1u << 10)) && scenario_.sessions.empty()) {
+    for (int session = 0; session < 16; session++)
+      for (int w = 0; w < 8; w++) {
+        snprintf(name, sizeof name, "session word %d", w);
+        words.push_back({name, 0x3000u + 0x20 * session + 4 * w, ~0u, 0});
+      }
+    // these read zero and ignore writes, and the specification gives no response for them
+    for (uint32_t addr : {0x3200u, 0x3FFCu, 0x4400u, 0x4FFCu})
+      words.push_back({"offset between sessions and templates", addr, ~0u, 0, true});
+  }
+
+  // an unused ring, left disabled, with the base and write-back alignment bits clear
+  int unused = -1;
+  for (int r = NUM_RINGS - 1; r >= 0 && unused < 0; r--)
+    if (!ring_[r].configured) unused = r;
+  if (unused >= 0) {
+    uint32_t base = 0x2000 + 0x40 * unused;
+    const std::pair<uint32_t, uint32_t> ring_words[] = {
+        {0x00, 0xFFFFF000}, {0x04, ~0u}, {0x08, ~0u}, {0x0C, ~1u}, {0x14, ~0u},
+        {0x18, 0xFFFFFFFC}, {0x1C, ~0u}, {0x20, ~0u}, {0x24, ~0u}};
+    for (auto& [offset, ones] : ring_words) {
+      snprintf(name, sizeof name, "ring register 0x%02x", offset);
+      words.push_back({name, base + offset, ones, csr_read(base + offset)});
+    }
+  }
+
+  std::vector<uint32_t> globals = {0x0C, 0x18, 0x1C, 0x20, 0x40, 0x44, 0x48, 0x4C};
+  if (capability & (1u << 11)) {
+    globals.push_back(0x80);
+    globals.push_back(0x88);
+  }
+  for (uint32_t addr : globals) {
+    snprintf(name, sizeof name, "register 0x%05x", addr);
+    words.push_back({name, addr, ~0u, csr_read(addr)});
+  }
+
+  struct Outcome {
+    unsigned wrong = 0, total = 0;
+    uint32_t addr = 0, written = 0, seen = 0, want = 0;
+  };
+  std::map<std::string, Outcome> outcomes;
+  std::vector<std::string> order;
+  for (const Word& word : words) {
+    if (!outcomes.count(word.group)) order.push_back(word.group);
+    Outcome& outcome = outcomes[word.group];
+    outcome.total++;
+    unsigned resp = 0;
+    if (csr_write(word.addr, word.ones) != 0 && !word.any_response)
+      error("write of 0x%05x not OKAY", word.addr);
+    uint32_t value = csr_read(word.addr, word.any_response ? &resp : nullptr);
+    uint32_t want = word.ones & model_->field_mask(word.addr);
+    if (value != want && !outcome.wrong++) {
+      outcome.addr = word.addr;
+      outcome.written = word.ones;
+      outcome.seen = value;
+      outcome.want = want;
+    }
+    csr_write(word.addr, word.restore);
+  }
+  for (const std::string& group : order) {
+    const Outcome& outcome = outcomes[group];
+    if (outcome.wrong)
+      error("%s: %u of %u words read back other than their field bits, first 0x%05x read "
+            "0x%08x after 0x%08x was written, expected 0x%08x",
+            group.c_str(), outcome.wrong, outcome.total, outcome.addr, outcome.seen,
+            outcome.written, outcome.want);
+  }
+  printf("measure reserved bits: %zu words written with ones and read back\n", words.size());
+}
+
+// A quiesce of a ring channel while the host holds awready and wready low must stay busy until
+// every record that the model put in the ring has been written, address and data, on the
+// AXI4 master. The hold ends after the given cycles or at done.
+void Bench::quiesce_held(int channel, int ring, uint64_t cycles) {
+  axi_hold_ = true;
+  csr_write(0x60, uint32_t(channel) | 1u << 16);
+  uint32_t want = model_->rings[ring].reserved;
+  uint64_t start = cycle_;
+  bool done = false;
+  while (!done && cycle_ - start < cycles) {
+    done = (csr_read(0x64) & 3) == 2;
+    if (!done) wait(4);
+  }
+  uint32_t written = ring_[ring].written_slots;
+  printf("measure quiesce held: %s %" PRIu64 " cycles after the command, %u of %u ring slots "
+         "written\n", done ? "done" : "busy", cycle_ - start, written, want);
+  if (done && written < want)
+    error("quiesce of channel %d done %" PRIu64 " cycles after its command with %u of %u slots "
+          "of ring %d written", channel, cycle_ - start, written, want, ring);
+  axi_hold_ = false;
+  if (!done) {
+    if (!poll(0x64, 0x3, 0x2, 20000))
+      error("quiesce of channel %d did not complete after the host resumed", channel);
+    else if (ring_[ring].written_slots < want)
+      error("quiesce of channel %d done after the host resumed with %u of %u slots of ring %d "
+            "written", channel, ring_[ring].written_slots, want, ring);
+  }
+  quiesced_at_[channel] = cycle_;
+}
+
+// Every sequence of a range that the model lost at a gap's retry limit must lie in a request of
+// the channel, because each part of a retransmission gap is asked for after its line wait.
+void Bench::requests_cover(int channel, const std::string& text) {
+  std::vector<std::pair<uint64_t, uint64_t>> asked;
+  for (auto& r : request_log_)
+    if (r.channel == channel) asked.push_back({r.start, r.start + r.count});
+  std::sort(asked.begin(), asked.end());
+  std::vector<std::pair<uint64_t, uint64_t>> merged;
+  for (auto& range : asked) {
+    if (!merged.empty() && range.first <= merged.back().second)
+      merged.back().second = std::max(merged.back().second, range.second);
+    else
+      merged.push_back(range);
+  }
+  std::string union_text;
+  for (auto& [from, to] : merged)
+    union_text += " [" + std::to_string(from) + ", " + std::to_string(to) + ")";
+  printf("measure requests of channel %d:%s\n", channel, union_text.c_str());
+
+  unsigned ranges = 0;
+  for (const Record& record : model_->stream[channel]) {
+    if (record.type != REC_LOST || !record.due_ns || (record.flags & FLAG_GAP_BOUND)) continue;
+    ranges++;
+    uint64_t seq = record.seq;
+    while (seq < record.end()) {
+      auto covering = std::find_if(merged.begin(), merged.end(), [&](const auto& range) {
+        return range.first <= seq && seq < range.second;
+      });
+      if (covering != merged.end()) {
+        seq = covering->second;
+        continue;
+      }
+      uint64_t next = record.end();
+      for (auto& range : merged)
+        if (range.first > seq) next = std::min(next, range.first);
+      error("check%s: [%" PRIu64 ", %" PRIu64 ") of the range %s lost at the retry limit was "
+            "never requested", text.c_str(), seq, next, record.str().c_str());
+      seq = next;
+    }
+  }
+  if (!ranges) error("check%s: the model lost no range at a retry limit", text.c_str());
+}
+
 void Bench::final_checks() {
   if (!pending_.empty()) error("%zu model events unresolved", pending_.size());
   for (int r = 0; r < NUM_RINGS; r++) consume_ring(r, true);
@@ -3708,6 +3889,7 @@ int Bench::run() {
       program();
     }
     if (scenario_.param_int("csr_checks", 0)) csr_checks();
+    if (scenario_.param_int("reserved_checks", 0)) reserved_checks();
     load_stores();
     run_traffic();
     for (auto& mac : mac_)

@@ -363,6 +363,39 @@ void Model::csr_write(uint32_t addr, uint32_t data) {
   }
 }
 
+uint32_t Model::field_mask(uint32_t addr) const {
+  static const uint32_t descriptor[8] = {0x073F073F, 0xFFFF3F03, 0x00001F3F, 0xFF07FFFF,
+                                         0xFFFF3F3F, 0, 0, 0};
+  static const uint32_t channel[8] = {0x000FFF7F, 0x003F3F3F, 0xFFFF3FFF, 0x00FFFFFF,
+                                      0xFFFFFFFF, 0x00FFFFFF, 0xFFFFFFFF, 0xFFFFFFFF};
+  static const uint32_t session[8] = {0x3F077F07, 0x033F033F, 0x00001F3F, 0xFFFFFFFF,
+                                      0xFFFFFFFF, 0x00FFFFFF, 0, 0};
+  unsigned word = (addr & 0x1F) / 4;
+  if (addr >= 0x8000 && addr < 0x8000 + 0x20 * NUM_DESCRIPTORS) return descriptor[word];
+  if (addr >= 0x10000 && addr < 0x10000 + 0x20 * NUM_CHANNELS) return channel[word];
+  if (addr >= 0x3000 && addr < 0x3200) return session[word];
+  if ((addr >= 0x3200 && addr < 0x4000) || (addr >= 0x4400 && addr < 0x5000)) return 0;
+  if (addr >= 0x2000 && addr < 0x2000 + 0x40 * NUM_RINGS) {
+    switch (addr & 0x3F) {
+      case 0x08: return 0x1F;
+      case 0x0C: return 0x1;
+      case 0x20: return 0xFFFF;
+      case 0x24: return 0xFFFFFF;
+      default: return 0xFFFFFFFF;
+    }
+  }
+  switch (addr) {
+    case 0x0C: return 0;
+    case 0x18: return 0x7;
+    case 0x20: return 0x3FFF;
+    case 0x48: return 0x7FFFF;
+    case 0x4C: return 0x301FF;
+    case 0x80: return 0x3;
+    case 0x88: return 0xFFFF;
+    default: return 0xFFFFFFFF;
+  }
+}
+
 void Model::ring_stop(int ring) {
   rings[ring].stopped = true;
   rings[ring].pending.clear();
@@ -748,20 +781,33 @@ void Model::ring_accept(int ring_index, const Record& record) {
   // again after a dropped record that needed more than the slot left
   ring_flush(ring_index);
   uint32_t slots = (RECORD_BYTES + record.length + SLOT_BYTES - 1) / SLOT_BYTES;
-  RingState::Pending& pending = ring.pending[record.channel];
-  if (!pending.valid && ring_fits(ring, slots)) {
+  std::vector<Record>& pending = ring.pending[record.channel];
+  if (pending.empty() && ring_fits(ring, slots)) {
     ring_records[ring_index][record.channel].push_back(record);
     ring.reserved += slots;
     return;
   }
   ring.dropped++;
   cover["ring_full"]++;
-  if (record.type == REC_SESSION_START) return;
-  if (!pending.valid) {
-    pending.valid = true;
-    pending.first = record.seq;
+
+  // A dropped session start closes the old session's range and is made up for by a session
+  // start of its own, so that no range spans two sessions.
+  Record marker;
+  marker.channel = record.channel;
+  if (record.type == REC_SESSION_START) {
+    marker.type = REC_SESSION_START;
+    marker.seq = record.seq;
+    pending.push_back(marker);
+    cover["ring_full_session"]++;
+  } else if (!pending.empty() && pending.back().type == REC_LOST) {
+    pending.back().count = record.end() - pending.back().seq;
+  } else {
+    marker.type = REC_LOST;
+    marker.flags = FLAG_RING_OVERFLOW;
+    marker.seq = record.seq;
+    marker.count = record.end() - record.seq;
+    pending.push_back(marker);
   }
-  pending.end = record.end();
   ring_flush(ring_index);
 }
 
@@ -769,16 +815,12 @@ void Model::ring_flush(int ring_index) {
   RingState& ring = rings[ring_index];
   if (!ring.enable || ring.stopped) return;
   for (auto& [channel, pending] : ring.pending) {
-    if (!pending.valid || !ring_fits(ring, 1)) continue;
-    Record marker;
-    marker.type = REC_LOST;
-    marker.flags = FLAG_RING_OVERFLOW;
-    marker.channel = uint16_t(channel);
-    marker.seq = pending.first;
-    marker.count = pending.end - pending.first;
-    ring_records[ring_index][channel].push_back(marker);
-    ring.reserved += 1;
-    pending.valid = false;
+    size_t written = 0;
+    while (written < pending.size() && ring_fits(ring, 1)) {
+      ring_records[ring_index][channel].push_back(pending[written++]);
+      ring.reserved += 1;
+    }
+    pending.erase(pending.begin(), pending.begin() + written);
   }
 }
 
@@ -1109,12 +1151,13 @@ bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint
     return true;
   }
 
-  // no record or a fifth gap, merged into the last gap and its segment discarded
+  // no record or a fifth gap, merged into the last gap and its segment discarded, which is
+  // then missing again
   Gap& last = st.gaps.back();
   discard_behind(channel, last.end);
+  missing_history[channel].push_back({last.end, end});
   last.end = end;
   st.high_mark = end;
-  missing_history[channel].push_back({first, end});
   cover["gap_merge"]++;
   return true;
 }

@@ -221,12 +221,9 @@ struct RingState {
   uint32_t consumer = 0;
   uint32_t reserved = 0;
   uint32_t dropped = 0;
-  struct Pending {
-    bool valid = false;
-    uint64_t first = 0;
-    uint64_t end = 0;
-  };
-  std::map<int, Pending> pending;
+  // records dropped for room and not yet made up for, by channel: ranges with the
+  // ring-overflow flag and the session starts between them, in the order they are written
+  std::map<int, std::vector<Record>> pending;
 };
 
 class Model {
@@ -234,6 +231,9 @@ class Model {
   explicit Model(unsigned gap_records);
 
   void csr_write(uint32_t addr, uint32_t data);
+
+  // bits of a table word or register that hold a field, all others reading zero
+  uint32_t field_mask(uint32_t addr) const;
   int frame(int port, const std::vector<uint8_t>& bytes, bool fcs_bad, bool init_done,
             uint64_t timestamp);
   void ring_stop(int ring);
