@@ -52,8 +52,23 @@ SNAPSHOT_FORMATS = {
 }
 
 
+# per-packet 8-byte little-endian, per-message 8-byte big-endian with 2-byte lengths, and
+# per-packet 4-byte big-endian with a 4-byte session ID, also kept apart from FORMATS
+PLAIN_FORMATS = {
+    "p64le": dict(seq_offset=0, seq_64=1, first_msg_offset=8),
+    "m64be": dict(seq_offset=0, seq_64=1, seq_big_endian=1, per_message=1, count_offset=8,
+                  count_width=1, count_big_endian=1, hb_count_zero=1, first_msg_offset=12,
+                  len_offset=0, len_width=1, len_big_endian=1, len_adder=0),
+    "s32be": dict(seq_offset=4, seq_big_endian=1, session_offset=8, session_len=4,
+                  first_msg_offset=12),
+}
+
+
 def format_fields(name):
-    return FORMATS[name] if name in FORMATS else SNAPSHOT_FORMATS[name]
+    for table in (FORMATS, SNAPSHOT_FORMATS, PLAIN_FORMATS):
+        if name in table:
+            return table[name]
+    raise KeyError(name)
 
 
 def descriptor_words(f):
@@ -109,6 +124,8 @@ class Format:
             return bytes([0x41, len(body) + 2]) + body
         if n in ("pm64le", "snap64le"):
             return struct.pack("<H", len(body) + 2) + body
+        if n == "m64be":
+            return struct.pack(">H", len(body) + 2) + body
         if n == "pp64le" and body and (body[0] & 0xF0) == 0xE0:
             body = bytes([body[0] ^ 0x80]) + body[1:]
         return body
@@ -139,6 +156,13 @@ class Format:
             return struct.pack(">I", seq & 0xFFFFFFFF) + body
         if n == "snap64le":
             return struct.pack("<QQBH", seq64, last_applied, flags, count) + body
+        if n == "p64le":
+            return struct.pack("<Q", seq64) + body
+        if n == "m64be":
+            return struct.pack(">QH", seq64, count) + bytes(2) + body
+        if n == "s32be":
+            return (bytes(4) + struct.pack(">I", seq & 0xFFFFFFFF) + session.ljust(4, b"\0")[:4]
+                    + body)
         raise ValueError(n)
 
 
