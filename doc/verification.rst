@@ -128,6 +128,9 @@ held behind it, the gap is extended over the packet and H moves to the
 packet's end. This is not counted in ``GAPS``, and the channel stays exact. A
 packet that reveals a missing range opens its gap first and then extends it.
 
+A queued lost range that a merge discards makes no record, so the model takes
+its sequences out of ``LOST`` again.
+
 With a pool of zero records every missing range is lost at once, as the
 specification states, and the model reads the pool size at the start of each
 test, so the same model serves a block with or without the gap path.
@@ -1109,6 +1112,15 @@ Tests
        the model.
      - ``gap_merge``
      - fifth gap merged into the last gap
+   * - lost_merge_discard
+     - An A/B channel with an 8-byte little-endian per-packet sequence,
+       ``max_gap`` 5 and a 60 us line wait. A sends 100, 103, 106, 109, 112,
+       200 and 203 40 cycles apart, so that [113, 200) is queued lost behind
+       the fourth gap and the fifth gap then merges into the fourth and
+       discards it. B then sends every missing sequence. Nothing is lost and
+       ``LOST`` reads 0.
+     - ``gap_merge``, ``discard_lost``
+     - ``LOST`` of a discarded range
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -2342,6 +2354,9 @@ and does not fail the check.
    * - ``discard``
      - M
      - Held data behind a new lost range is discarded
+   * - ``discard_lost``
+     - M
+     - A queued lost range is discarded and taken out of ``LOST``
    * - ``snapshot_early``
      - M
      - A snapshot begins before any gap of the channel is past its line wait

@@ -3851,6 +3851,27 @@ def t_gap_watermark_behind(case):
     case.param("exact", "410 411")
 
 
+def t_lost_merge_discard(case):
+    # a range wider than max_gap queues behind the fourth gap, a fifth gap merges into the
+    # fourth and discards it, and b then sends every missing sequence
+    case.descriptor(0, "p64le")
+    channel = 440
+    case.channel(channel, "p64le", 0, recovery=RECOVERY_LOST, first_seq=100, max_gap=5,
+                 line_wait=60, gap_bound=70, quota=128)
+    case.key(channel, LINE_A, 0)
+    case.key(channel, LINE_B, 1)
+    live = (100, 103, 106, 109, 112, 200, 203)
+    for k, seq in enumerate(live):
+        case.packet(0, 200 + 40 * k, channel, LINE_A, seq)
+    missing = [101, 102, 104, 105, 107, 108] + list(range(110, 203))
+    for k, seq in enumerate(missing):
+        case.packet(1, 200 + 40 * len(live) + 100 + 40 * k, channel, LINE_B, seq)
+    case.check("lost", channel, 0)
+    case.check("counter", channel, 7, 0, 0)
+    case.param("exact", channel)
+    case.param("cover", "gap_merge discard_lost")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3907,6 +3928,7 @@ TESTS = {
     "reset_state_busy": t_reset_state_busy,
     "reset_state_first_seq": t_reset_state_first_seq, "session_first_seq": t_session_first_seq,
     "gap_expiry_sweep": t_gap_expiry_sweep,
+    "lost_merge_discard": t_lost_merge_discard,
 }
 
 

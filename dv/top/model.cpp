@@ -974,6 +974,10 @@ void Model::discard_behind(int channel, uint64_t from) {
     if (item.lost) {
       if (item.control) controls_used_--;
       else records_used_--;
+
+      // a discarded range makes no record, so it leaves LOST
+      channel_counter[channel][CH_LOST] -= item.end - item.start;
+      cover["discard_lost"]++;
     } else {
       st.held_cells -= item.cells;
       cells_held_ -= item.cells;
