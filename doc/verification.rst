@@ -128,6 +128,18 @@ held behind it, the gap is extended over the packet and H moves to the
 packet's end. This is not counted in ``GAPS``, and the channel stays exact. A
 packet that reveals a missing range opens its gap first and then extends it.
 
+A packet that overlaps an open gap and runs on into a later gap or above H
+fills every gap it covers, and H moves to its end. Only delivered, held and
+lost sequences are duplicates (Trimming, and ``DUPLICATES`` under Channel
+counters), so the packet is not clipped to the first gap it meets. The model
+holds it once, as one part for each run of its sequences that lie in gaps or
+above H, and releases the parts in sequence order. Its sequences inside held
+data or a queued lost range stay with those. The specification does not say
+which copy a message carries when a held packet and the later one both cover
+it, so either is accepted. Nor does it say whether such a packet counts in
+``DELIVERED`` or ``HELD``, so a test in which one occurs compares only the sum
+of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model.
+
 A queued lost range that a merge discards makes no record, so the model takes
 its sequences out of ``LOST`` again.
 
@@ -1121,6 +1133,30 @@ Tests
        ``LOST`` reads 0.
      - ``gap_merge``, ``discard_lost``
      - ``LOST`` of a discarded range
+   * - fill_above_h
+     - Channels with an 8-byte big-endian per-message sequence, joining at
+       the first packet, a 20 us line wait and a 40 us bound, three episodes
+       each. On A alone, a heartbeat opens a one-sequence gap and a packet
+       fills it and runs two sequences above H. On an A/B channel with two
+       gaps open and data held, B fills the later gap and runs two sequences
+       above H, and then fills the first gap. Records as the model, nothing
+       lost and ``LOST`` 0, with the run kept going past every gap's bound.
+     - ``fill_above_h``
+     - a packet that fills a gap, delivered beyond it
+   * - fill_two_gaps
+     - As fill_above_h. On A alone, one packet covers two gaps and the held
+       data between and behind them. On an A/B channel whose A copy of the
+       range above H is lost, B sends a packet over the gap at E, the held
+       packet behind it and two sequences above H.
+     - ``fill_over_held``, ``fill_above_h``
+     - a packet over gaps and held data
+   * - fill_edges
+     - As fill_above_h, an A/B channel with two gaps and data held behind
+       each. B sends a packet over the upper part of the first gap, the held
+       data and the lower part of the second gap, and then what is left of
+       both gaps.
+     - ``fill_over_held``
+     - a packet over the edges of two gaps
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -2357,6 +2393,13 @@ and does not fail the check.
    * - ``discard_lost``
      - M
      - A queued lost range is discarded and taken out of ``LOST``
+   * - ``fill_above_h``
+     - M
+     - A packet that fills a gap runs on above H
+   * - ``fill_over_held``
+     - M
+     - A packet covers held data or a queued lost range between the parts
+       that it fills
    * - ``snapshot_early``
      - M
      - A snapshot begins before any gap of the channel is past its line wait

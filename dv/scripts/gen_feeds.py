@@ -3851,6 +3851,75 @@ def t_gap_watermark_behind(case):
     case.param("exact", "410 411")
 
 
+def fill_channel(case, channel, ports):
+    fill = dict(recovery=RECOVERY_LOST, join=1, line_wait=20, gap_bound=40, quota=128)
+    case.channel(channel, "m64be", 0, **fill)
+    for line, port in zip((LINE_A, LINE_B), ports):
+        if port is not None:
+            case.key(channel, line, port)
+    case.check("lost", channel, 0)
+    case.check("counter", channel, 7, 0, 0)
+
+
+def fill_episodes(case, channel, ports, steps, width, episodes=3):
+    # each step is (line, first offset, count), or (line, next expected offset, 0) for a heartbeat,
+    # 100 cycles apart from a base sequence that moves on by width each episode
+    seq = 90
+    for episode in range(episodes):
+        base = 200 + 1500 * episode + ports[0]
+        for k, (line, offset, count) in enumerate(steps):
+            port = ports[0] if line == LINE_A else ports[1]
+            if count:
+                case.packet(port, base + 100 * k, channel, line, seq + offset, count)
+            else:
+                case.packet(port, base + 100 * k, channel, line, seq + offset, heartbeat=True)
+        seq += width
+
+    # a status read past every gap's bound keeps the run going until any gap left open in the
+    # block has become a lost range
+    case.event(200 + 1500 * episodes + 45 * US, "read", "0x10")
+
+
+def t_fill_above_h(case):
+    # a packet fills the gap that a heartbeat opened and runs on above H, and a b packet fills
+    # the later of two gaps and runs on above H
+    case.descriptor(0, "m64be")
+    fill_channel(case, 420, (0, None))
+    fill_channel(case, 421, (2, 3))
+    fill_episodes(case, 420, (0, None), ((LINE_A, 0, 10), (LINE_A, 11, 0), (LINE_A, 10, 3),
+                                         (LINE_A, 13, 1)), 14)
+    fill_episodes(case, 421, (2, 3), ((LINE_A, 0, 10), (LINE_A, 11, 2), (LINE_A, 14, 1),
+                                      (LINE_B, 13, 4), (LINE_A, 17, 2), (LINE_B, 10, 1)), 19)
+    case.param("exact", "420 421")
+    case.param("cover", "fill_above_h")
+
+
+def t_fill_two_gaps(case):
+    # one packet over two gaps and the held data between and behind them, on a alone, and a b
+    # packet over a gap, the held data behind it and the range above H, whose a copy is lost
+    case.descriptor(0, "m64be")
+    fill_channel(case, 422, (4, None))
+    fill_channel(case, 423, (5, 6))
+    fill_episodes(case, 422, (4, None), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_A, 16, 2),
+                                         (LINE_A, 10, 8), (LINE_A, 18, 1)), 19)
+    fill_episodes(case, 423, (5, 6), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_B, 10, 6),
+                                      (LINE_A, 16, 1)), 17)
+    case.param("exact", "422 423")
+    case.param("cover", "fill_over_held fill_above_h")
+
+
+def t_fill_edges(case):
+    # a b packet over the upper part of one gap, the held data after it and the lower part of
+    # the next gap, then b fills what is left of both
+    case.descriptor(0, "m64be")
+    fill_channel(case, 424, (0, 1))
+    fill_episodes(case, 424, (0, 1), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_A, 16, 2),
+                                      (LINE_B, 11, 4), (LINE_B, 10, 1), (LINE_B, 15, 1),
+                                      (LINE_A, 18, 1)), 19)
+    case.param("exact", "424")
+    case.param("cover", "fill_over_held")
+
+
 def t_lost_merge_discard(case):
     # a range wider than max_gap queues behind the fourth gap, a fifth gap merges into the
     # fourth and discards it, and b then sends every missing sequence
@@ -3928,6 +3997,7 @@ TESTS = {
     "reset_state_busy": t_reset_state_busy,
     "reset_state_first_seq": t_reset_state_first_seq, "session_first_seq": t_session_first_seq,
     "gap_expiry_sweep": t_gap_expiry_sweep,
+    "fill_above_h": t_fill_above_h, "fill_two_gaps": t_fill_two_gaps, "fill_edges": t_fill_edges,
     "lost_merge_discard": t_lost_merge_discard,
 }
 

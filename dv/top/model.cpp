@@ -694,6 +694,10 @@ void Model::walk(const Packet& packet, const ChannelConfig& config, const Descri
     record.timestamp = packet.timestamp;
     record.count = 1;
     record.message.assign(payload.begin() + offset, payload.begin() + offset + length);
+    if (walk_copies_)
+      for (const OtherCopy& copy : *walk_copies_)
+        if (copy.start <= seq && seq < copy.end)
+          record.other_copies.push_back({copy.line_port, copy.timestamp});
     emit(config, record);
   };
 
@@ -1038,7 +1042,9 @@ void Model::release(int channel) {
       record.opener_ns = item.opener_ns;
       emit(config, record);
     } else {
+      walk_copies_ = &item.other_copies;
       walk(item.packet, config, item.desc, item.first, item.count, from - item.first, true);
+      walk_copies_ = nullptr;
     }
     st.frontier = item.end;
     released = true;
@@ -1174,27 +1180,16 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
       st.high_mark = end;
       return CNT_HELD;
     }
-
-    // the range of a packet that may not be held stays inside a gap. Only a last gap that
-    // ends at H with nothing held behind it takes the range in one known way, and otherwise
-    // the model cannot tell which gap and timer the block gives it. A channel that already
-    // depends on timing may have other gaps in the block, so every refusal keeps its slack.
-    bool extends = !st.gaps.empty() && st.gaps.back().end == st.high_mark &&
-                   st.held.lower_bound(st.gaps.back().end) == st.held.end();
-    if (!extends || inexact.count(channel))
-      set_inexact(channel, "a packet refused for room", DUPLICATES_ANY | GAP_ONE);
-    if (extends) {
-      missing_history[channel].push_back({st.gaps.back().end, end});
-      st.gaps.back().end = end;
-      st.high_mark = end;
-      cover["no_room_extend"]++;
-    } else {
-      open_missing(packet, config, st.high_mark, end);
-    }
+    refuse_above(packet, config, end);
     return CNT_DROPPED;
   }
 
   Gap& gap = st.gaps[index];
+  bool beyond = end > gap.end && end > st.high_mark;
+  for (size_t other = index + 1; other < st.gaps.size(); other++)
+    if (end > gap.end && st.gaps[other].start < end) beyond = true;
+  if (beyond) return fill_gaps(packet, config, desc, first, end);
+
   uint64_t start = std::max(first, gap.start);
   uint64_t stop = std::min(end, gap.end);
   if (start > first) cover["trim"]++;
@@ -1233,6 +1228,118 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
   } else {
     gap.end = start;
   }
+  return CNT_HELD;
+}
+
+// the range of a packet that may not be held stays inside a gap. Only a last gap that ends at H
+// with nothing held behind it takes the range in one known way, and otherwise the model cannot
+// tell which gap and timer the block gives it. A channel that already depends on timing may have
+// other gaps in the block, so every refusal keeps its slack.
+void Model::refuse_above(const Packet& packet, const ChannelConfig& config, uint64_t end) {
+  int channel = packet.channel;
+  ChannelState& st = state[channel];
+  bool extends = !st.gaps.empty() && st.gaps.back().end == st.high_mark &&
+                 st.held.lower_bound(st.gaps.back().end) == st.held.end();
+  if (!extends || inexact.count(channel))
+    set_inexact(channel, "a packet refused for room", DUPLICATES_ANY | GAP_ONE);
+  if (extends) {
+    missing_history[channel].push_back({st.gaps.back().end, end});
+    st.gaps.back().end = end;
+    st.high_mark = end;
+    cover["no_room_extend"]++;
+  } else {
+    open_missing(packet, config, st.high_mark, end);
+  }
+}
+
+// A packet that overlaps an open gap and runs on into a later gap or above H fills every gap it
+// covers and moves H to its end. Its sequences in held data or in a queued lost range are
+// duplicates, and the held copy or the packet may carry such a message.
+int Model::fill_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                     uint64_t first, uint64_t end) {
+  int channel = packet.channel;
+  ChannelState& st = state[channel];
+  uint64_t* counters = channel_counter[channel];
+  cover["fill_beyond_gap"]++;
+
+  // the parts in gaps and above H, adjacent parts joined
+  std::vector<std::pair<uint64_t, uint64_t>> parts;
+  auto add = [&](uint64_t from, uint64_t to) {
+    if (from >= to) return;
+    if (!parts.empty() && parts.back().second == from)
+      parts.back().second = to;
+    else
+      parts.push_back({from, to});
+  };
+  for (const Gap& gap : st.gaps) add(std::max(first, gap.start), std::min(end, gap.end));
+  add(std::max(first, st.high_mark), end);
+  uint64_t kept = 0;
+  for (auto& part : parts) kept += part.second - part.first;
+  if (parts.size() > 1) cover["fill_over_held"]++;
+  if (end > st.high_mark) cover["fill_above_h"]++;
+
+  // the interface does not say whether such a packet counts as delivered or held
+  port_counters_inexact = true;
+
+  auto update_gaps = [&]() {
+    for (size_t i = st.gaps.size(); i-- > 0;) {
+      Gap& gap = st.gaps[i];
+      if (gap.end <= first || gap.start >= end) continue;
+      if (first <= gap.start && end >= gap.end)
+        close_gap(channel, i);
+      else if (first <= gap.start)
+        gap.start = end;
+      else
+        gap.end = first;
+    }
+    st.high_mark = std::max(st.high_mark, end);
+  };
+  bool recovered = packet.line == LINE_RETRANS || packet.line == LINE_SNAPSHOT;
+
+  bool direct = parts.size() == 1 && parts[0].first == st.frontier &&
+                st.held.lower_bound(0) == st.held.lower_bound(parts[0].first);
+  if (direct) {
+    uint64_t stop = parts[0].second;
+    direct_after_release(packet, config);
+    deliver(packet, config, desc, first, stop - first, parts[0].first - first);
+    if (recovered) counters[CH_RECOVERED] += kept;
+    update_gaps();
+    st.frontier = stop;
+    release(channel);
+    return CNT_DELIVERED;
+  }
+
+  unsigned cells = unsigned((32 + packet.payload.size() + 255) / 256);
+  if (!room(channel, config, cells)) {
+    if (end > st.high_mark) refuse_above(packet, config, end);
+    return CNT_DROPPED;
+  }
+  OtherCopy copy;
+  copy.line_port = uint8_t(packet.line | (packet.port << 2));
+  copy.timestamp = packet.timestamp;
+  for (auto& [start, item] : st.held) {
+    if (item.lost || item.end <= first || start >= end) continue;
+    copy.start = std::max(first, start);
+    copy.end = std::min(end, item.end);
+    item.other_copies.push_back(copy);
+  }
+  for (size_t k = 0; k < parts.size(); k++) {
+    Held item;
+    item.start = parts[k].first;
+    item.end = parts[k].second;
+    item.packet = packet;
+    item.desc = desc;
+    item.first = first;
+    item.count = parts[k].second - first;
+    item.cells = k ? 0 : cells;
+    st.held[item.start] = item;
+  }
+  st.held_cells += cells;
+  cells_held_ += cells;
+  if (recovered) counters[CH_RECOVERED] += kept;
+  cover["held"]++;
+  update_gaps();
+  release(channel);
   return CNT_HELD;
 }
 

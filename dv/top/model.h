@@ -89,6 +89,9 @@ struct Record {
   uint8_t opener_line_port = 0;
   uint64_t opener_ns = 0;
 
+  // model side only: another copy of the message, whose line, port and timestamp it may carry
+  std::vector<std::pair<uint8_t, uint64_t>> other_copies;
+
   uint64_t end() const;
   std::string str() const;
 };
@@ -156,6 +159,14 @@ struct Gap {
   uint64_t opener_ns = 0;
 };
 
+// a later packet that also covers part of a held packet, so that either may leave
+struct OtherCopy {
+  uint8_t line_port = 0;
+  uint64_t timestamp = 0;
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
 // held packet or queued lost range, released in sequence order
 struct Held {
   bool lost = false;
@@ -173,6 +184,7 @@ struct Held {
   uint64_t due_ns = 0;
   uint8_t opener_line_port = 0;
   uint64_t opener_ns = 0;
+  std::vector<OtherCopy> other_copies;
 };
 
 struct ChannelState {
@@ -345,6 +357,7 @@ class Model {
   uint64_t now_ns_ = 0;
   std::map<int, std::vector<std::pair<Gap, uint64_t>>> expired_;
   std::map<int, std::vector<std::pair<uint64_t, unsigned>>> freed_;
+  const std::vector<OtherCopy>* walk_copies_ = nullptr;
 
   int sequence_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
                     uint64_t first, uint64_t end, bool heartbeat);
@@ -357,6 +370,9 @@ class Model {
   void direct_after_release(const Packet& packet, const ChannelConfig& config);
   bool hold(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
             uint64_t first, uint64_t count, uint64_t skip);
+  int fill_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
+                uint64_t first, uint64_t end);
+  void refuse_above(const Packet& packet, const ChannelConfig& config, uint64_t end);
   void queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags, bool control,
                   bool origin_free, uint8_t flags_free);
   void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,
