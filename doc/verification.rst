@@ -942,6 +942,23 @@ Tests
      - session start and lost range ahead of the packet that restarts the
        session
      - session change with gaps open
+   * - session_slots
+     - Six single-line channels with a 4-byte big-endian sequence and a
+       4-byte session ID, one on each of ports 0 to 5, ``first_seq`` 500,
+       ``max_gap`` 300 and a 30 us line wait. Each has a gap open and a
+       packet held when a new session starts with 1500 and 1501, sent in the
+       same cycles on all six ports, so that the six restarts are decided in
+       adjacent pipeline slots, and the same again one session later. Every
+       channel must give the session-end range, the held packet, the session
+       start at 500, the lost range [500, 1500) and both packets each time.
+     - ``restart``
+     - session change that queues its start and a lost range, in adjacent
+       slots
+   * - session_four_gaps
+     - One channel as in session_slots with four gaps open and a packet held
+       behind each when the session changes, twice.
+     - ``restart``
+     - session change that closes four gaps
    * - gap_wrap32_recovered
      - A gap across 2^32 recovered from 32-bit replies.
      - recovered across the wrap

@@ -3920,6 +3920,63 @@ def t_fill_edges(case):
     case.param("cover", "fill_over_held")
 
 
+def session_episode(case, channel, port, start, held, session, restart, id_old, id_new):
+    # packets of the old session that leave a gap and held data, then the new session's first
+    # two packets far above first_seq
+    cycle = start
+    for seq in held:
+        case.packet(port, cycle, channel, LINE_A, seq, session=id_old)
+        cycle += 100
+    for seq in (restart, restart + 1):
+        case.packet(port, cycle, channel, LINE_A, seq, session=id_new)
+        cycle += 100
+    return cycle
+
+
+def session_channel(case, channel, port):
+    case.channel(channel, "s32be", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, first_seq=500,
+                 max_gap=300, line_wait=30, gap_bound=40, quota=128)
+    case.key(channel, LINE_A, port)
+
+
+def session_ids(*numbers):
+    return [struct.pack(">I", n) for n in numbers]
+
+
+def t_session_slots(case):
+    # six channels change session in the same cycle on six ports, each with a gap open and a
+    # packet held, so that their decisions take two control elements in consecutive slots
+    case.descriptor(0, "s32be")
+    one, two, three = session_ids(1, 2, 3)
+    for port in range(6):
+        channel = 430 + port
+        session_channel(case, channel, port)
+        cycle = session_episode(case, channel, port, 200, (500, 502), one, 1500, one, two)
+        session_episode(case, channel, port, cycle + 200, (1503,), two, 1500, two, three)
+        case.check("marker", channel, 501, 1, FLAG_SESSION_END)
+        case.check("marker", channel, 500, 1000, 0)
+        case.check("marker", channel, 1502, 1, FLAG_SESSION_END)
+        case.check("lost", channel, 2 + 2 * 1000)
+    case.param("exact", " ".join(str(430 + port) for port in range(6)))
+
+
+def t_session_four_gaps(case):
+    # a session change that closes four open gaps with a packet held behind each, at a packet
+    # whose range below it is wider than max_gap
+    case.descriptor(0, "s32be")
+    one, two, three = session_ids(1, 2, 3)
+    channel = 436
+    session_channel(case, channel, 0)
+    cycle = session_episode(case, channel, 0, 200, (500, 502, 504, 506, 508), one, 1500, one, two)
+    session_episode(case, channel, 0, cycle + 200, (1503, 1505, 1507, 1509), two, 1500, two,
+                    three)
+    for first in (501, 503, 505, 507, 1502, 1504, 1506, 1508):
+        case.check("marker", channel, first, 1, FLAG_SESSION_END)
+    case.check("marker", channel, 500, 1000, 0)
+    case.check("lost", channel, 8 + 2 * 1000)
+    case.param("exact", channel)
+
+
 def t_lost_merge_discard(case):
     # a range wider than max_gap queues behind the fourth gap, a fifth gap merges into the
     # fourth and discards it, and b then sends every missing sequence
@@ -3998,6 +4055,7 @@ TESTS = {
     "reset_state_first_seq": t_reset_state_first_seq, "session_first_seq": t_session_first_seq,
     "gap_expiry_sweep": t_gap_expiry_sweep,
     "fill_above_h": t_fill_above_h, "fill_two_gaps": t_fill_two_gaps, "fill_edges": t_fill_edges,
+    "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
     "lost_merge_discard": t_lost_merge_discard,
 }
 
