@@ -775,6 +775,19 @@ Tests
      - One reorder of 1 to 8 packets on four line-rate channels.
      - ``HELD`` frozen after the reorder
      - DR-5
+   * - line_rate_swaps
+     - Eight single-line ports of 60-byte frames at 37.2 Mpps (one per 10.32
+       cycles), 3,000 per port with an 8-byte little-endian per-packet
+       sequence, and the two frames of every eighth pair swapped, 187 swaps
+       per port. Quota 2,048 cells and ``WATERMARK`` at its reset value.
+       Records as the model, nothing lost, ``DROPPED`` and ``DUPLICATES``
+       zero, ``HELD`` at least 187 on every port, and the last ``o_out`` beat
+       within 200 cycles of the last frame as in line_rate. The last packet
+       before each swap must leave within 40 cycles of its last beat, as a
+       direct delivery does at line rate, so that every channel is back to
+       direct delivery after each swap.
+     - held packets released at line rate on eight ports
+     - line rate with reordering
    * - gap_quota_reply
      - A channel with a quota of 8 cells at its quota behind its first gap, retransmission.
      - reply delivered directly, no lost range

@@ -233,6 +233,8 @@ def ip_value(text):
 #       counter CHANNEL INDEX MIN MAX      channel counter at the end of the run
 #       port_counter PORT INDEX MIN MAX    port counter at the end of the run
 #       held_frozen PORT CYCLE      port counter HELD does not change after CYCLE
+#       latency_every CHANNEL FIRST STEP LIMIT   every STEP-th message from FIRST leaves within
+#                                   LIMIT cycles of its packet's last beat
 #       requests SESSION MIN MAX    request frames sent for the session
 #       request_count_max SESSION N every request asks for at most N sequences
 #       request_rate SESSION BURST REFILL_NS   no more than BURST + t / REFILL_NS in any window t
@@ -3977,6 +3979,37 @@ def t_session_four_gaps(case):
     case.param("exact", channel)
 
 
+def t_line_rate_swaps(case):
+    # eight ports of 60-byte frames at line rate, with the two frames of every eighth pair
+    # swapped, so that each channel holds a packet per swap and must be back to direct delivery
+    # before the next swap
+    case.descriptor(0, "p64le")
+    frames = 3000
+    swaps = 0
+    for port in range(8):
+        channel = 448 + port
+        case.channel(channel, "p64le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=20,
+                     gap_bound=100, quota=2048)
+        case.key(channel, LINE_A, port)
+        order = list(range(1, frames + 1))
+        swaps = 0
+        for pair in range(7, frames // 2, 8):
+            order[2 * pair], order[2 * pair + 1] = order[2 * pair + 1], order[2 * pair]
+            swaps += 1
+        for k, seq in enumerate(order):
+            case.packet(port, 100 + port + (k * 1032) // 100, channel, LINE_A, seq,
+                        sizes=(10, 10))
+        case.check("lost", channel, 0)
+        case.check("counter", channel, 4, 0, 0)
+        case.check("port_counter", port, 14, 0, 0)
+        case.check("port_counter", port, 13, swaps, frames)
+
+        # the last packet before each swap leaves as fast as a direct delivery at line rate
+        case.check("latency_every", channel, 14, 16, 40)
+    case.param("no_overflow", 1)
+    case.param("drain_limit", 200)
+
+
 def t_lost_merge_discard(case):
     # a range wider than max_gap queues behind the fourth gap, a fifth gap merges into the
     # fourth and discards it, and b then sends every missing sequence
@@ -4056,6 +4089,7 @@ TESTS = {
     "gap_expiry_sweep": t_gap_expiry_sweep,
     "fill_above_h": t_fill_above_h, "fill_two_gaps": t_fill_two_gaps, "fill_edges": t_fill_edges,
     "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
+    "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard,
 }
 

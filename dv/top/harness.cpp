@@ -3266,6 +3266,32 @@ void Bench::run_checks() {
         if (r.channel == int(arg(1)) && r.start < arg(3) && r.start + r.count > arg(2))
           error("check%s: request for [%" PRIu64 ", %" PRIu64 ")", text.c_str(), r.start,
                 r.start + r.count);
+    } else if (kind == "latency_every") {
+      // the message of every STEP-th sequence from FIRST leaves within LIMIT cycles of the last
+      // ingress beat of its packet
+      int channel = int(arg(1));
+      uint64_t first = arg(2), step = arg(3), limit = arg(4);
+      std::map<std::pair<int, uint64_t>, uint64_t> ingress;
+      for (auto& [port, list] : ingress_cycles_)
+        for (auto& [last, stamp] : list) ingress[{port, stamp}] = last;
+      auto& records = observed_[epoch_].stream[channel];
+      auto& cycles = observed_[epoch_].stream_cycle[channel];
+      uint64_t count = 0, worst = 0, late = 0;
+      for (size_t i = 0; i < records.size() && i < cycles.size(); i++) {
+        const Record& r = records[i];
+        if (r.type != REC_MESSAGE || r.seq < first || (r.seq - first) % step) continue;
+        auto it = ingress.find({r.line_port >> 2, r.timestamp});
+        if (it == ingress.end()) continue;
+        uint64_t latency = cycles[i] - it->second;
+        worst = std::max(worst, latency);
+        if (latency > limit) late++;
+        count++;
+      }
+      printf("measure%s: %" PRIu64 " messages, at most %" PRIu64 " cycles, %" PRIu64
+             " over the limit\n", text.c_str(), count, worst, late);
+      if (!count) error("check%s: no message", text.c_str());
+      if (late) error("check%s: %" PRIu64 " messages later than the limit, the latest after %" PRIu64
+                      " cycles", text.c_str(), late, worst);
     } else if (kind == "requests_valid") {
       if (!requests_) {
         error("check%s: no request frame was sent", text.c_str());
