@@ -135,6 +135,21 @@ held behind it, the gap is extended over the packet and H moves to the
 packet's end. This is not counted in ``GAPS``, and the channel stays exact. A
 packet that reveals a missing range opens its gap first and then extends it.
 
+A packet that overlaps an open gap and runs on into a later gap or above H
+fills every gap it covers, and H moves to its end. Only delivered, held and
+lost sequences are duplicates (Trimming, and ``DUPLICATES`` under Channel
+counters), so the packet is not clipped to the first gap it meets. The model
+holds it once, as one part for each run of its sequences that lie in gaps or
+above H, and releases the parts in sequence order. Its sequences inside held
+data or a queued lost range stay with those. The specification does not say
+which copy a message carries when a held packet and the later one both cover
+it, so either is accepted. Nor does it say whether such a packet counts in
+``DELIVERED`` or ``HELD``, so a test in which one occurs compares only the sum
+of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model.
+
+A queued lost range that a merge discards makes no record, so the model takes
+its sequences out of ``LOST`` again.
+
 With a pool of zero records every missing range is lost at once, as the
 specification states, and the model reads the pool size at the start of each
 test, so the same model serves a block with or without the gap path.
@@ -804,6 +819,19 @@ Tests
      - One reorder of 1 to 8 packets on four line-rate channels.
      - ``HELD`` frozen after the reorder
      - DR-5
+   * - line_rate_swaps
+     - Eight single-line ports of 60-byte frames at 37.2 Mpps (one per 10.32
+       cycles), 3,000 per port with an 8-byte little-endian per-packet
+       sequence, and the two frames of every eighth pair swapped, 187 swaps
+       per port. Quota 2,048 cells and ``WATERMARK`` at its reset value.
+       Records as the model, nothing lost, ``DROPPED`` and ``DUPLICATES``
+       zero, ``HELD`` at least 187 on every port, and the last ``o_out`` beat
+       within 200 cycles of the last frame as in line_rate. The last packet
+       before each swap must leave within 40 cycles of its last beat, as a
+       direct delivery does at line rate, so that every channel is back to
+       direct delivery after each swap.
+     - held packets released at line rate on eight ports
+     - line rate with reordering
    * - gap_quota_reply
      - A channel with a quota of 8 cells at its quota behind its first gap, retransmission.
      - reply delivered directly, no lost range
@@ -986,6 +1014,23 @@ Tests
      - session start and lost range ahead of the packet that restarts the
        session
      - session change with gaps open
+   * - session_slots
+     - Six single-line channels with a 4-byte big-endian sequence and a
+       4-byte session ID, one on each of ports 0 to 5, ``first_seq`` 500,
+       ``max_gap`` 300 and a 30 us line wait. Each has a gap open and a
+       packet held when a new session starts with 1500 and 1501, sent in the
+       same cycles on all six ports, so that the six restarts are decided in
+       adjacent pipeline slots, and the same again one session later. Every
+       channel must give the session-end range, the held packet, the session
+       start at 500, the lost range [500, 1500) and both packets each time.
+     - ``restart``
+     - session change that queues its start and a lost range, in adjacent
+       slots
+   * - session_four_gaps
+     - One channel as in session_slots with four gaps open and a packet held
+       behind each when the session changes, twice.
+     - ``restart``
+     - session change that closes four gaps
    * - gap_wrap32_recovered
      - A gap across 2^32 recovered from 32-bit replies.
      - recovered across the wrap
@@ -1168,6 +1213,39 @@ Tests
        the model.
      - ``gap_merge``
      - fifth gap merged into the last gap
+   * - lost_merge_discard
+     - An A/B channel with an 8-byte little-endian per-packet sequence,
+       ``max_gap`` 5 and a 60 us line wait. A sends 100, 103, 106, 109, 112,
+       200 and 203 40 cycles apart, so that [113, 200) is queued lost behind
+       the fourth gap and the fifth gap then merges into the fourth and
+       discards it. B then sends every missing sequence. Nothing is lost and
+       ``LOST`` reads 0.
+     - ``gap_merge``, ``discard_lost``
+     - ``LOST`` of a discarded range
+   * - fill_above_h
+     - Channels with an 8-byte big-endian per-message sequence, joining at
+       the first packet, a 20 us line wait and a 40 us bound, three episodes
+       each. On A alone, a heartbeat opens a one-sequence gap and a packet
+       fills it and runs two sequences above H. On an A/B channel with two
+       gaps open and data held, B fills the later gap and runs two sequences
+       above H, and then fills the first gap. Records as the model, nothing
+       lost and ``LOST`` 0, with the run kept going past every gap's bound.
+     - ``fill_above_h``
+     - a packet that fills a gap, delivered beyond it
+   * - fill_two_gaps
+     - As fill_above_h. On A alone, one packet covers two gaps and the held
+       data between and behind them. On an A/B channel whose A copy of the
+       range above H is lost, B sends a packet over the gap at E, the held
+       packet behind it and two sequences above H.
+     - ``fill_over_held``, ``fill_above_h``
+     - a packet over gaps and held data
+   * - fill_edges
+     - As fill_above_h, an A/B channel with two gaps and data held behind
+       each. B sends a packet over the upper part of the first gap, the held
+       data and the lower part of the second gap, and then what is left of
+       both gaps.
+     - ``fill_over_held``
+     - a packet over the edges of two gaps
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -2401,6 +2479,16 @@ and does not fail the check.
    * - ``discard``
      - M
      - Held data behind a new lost range is discarded
+   * - ``discard_lost``
+     - M
+     - A queued lost range is discarded and taken out of ``LOST``
+   * - ``fill_above_h``
+     - M
+     - A packet that fills a gap runs on above H
+   * - ``fill_over_held``
+     - M
+     - A packet covers held data or a queued lost range between the parts
+       that it fills
    * - ``snapshot_early``
      - M
      - A snapshot begins before any gap of the channel is past its line wait

@@ -52,8 +52,23 @@ SNAPSHOT_FORMATS = {
 }
 
 
+# per-packet 8-byte little-endian, per-message 8-byte big-endian with 2-byte lengths, and
+# per-packet 4-byte big-endian with a 4-byte session ID, also kept apart from FORMATS
+PLAIN_FORMATS = {
+    "p64le": dict(seq_offset=0, seq_64=1, first_msg_offset=8),
+    "m64be": dict(seq_offset=0, seq_64=1, seq_big_endian=1, per_message=1, count_offset=8,
+                  count_width=1, count_big_endian=1, hb_count_zero=1, first_msg_offset=12,
+                  len_offset=0, len_width=1, len_big_endian=1, len_adder=0),
+    "s32be": dict(seq_offset=4, seq_big_endian=1, session_offset=8, session_len=4,
+                  first_msg_offset=12),
+}
+
+
 def format_fields(name):
-    return FORMATS[name] if name in FORMATS else SNAPSHOT_FORMATS[name]
+    for table in (FORMATS, SNAPSHOT_FORMATS, PLAIN_FORMATS):
+        if name in table:
+            return table[name]
+    raise KeyError(name)
 
 
 def descriptor_words(f):
@@ -109,6 +124,8 @@ class Format:
             return bytes([0x41, len(body) + 2]) + body
         if n in ("pm64le", "snap64le"):
             return struct.pack("<H", len(body) + 2) + body
+        if n == "m64be":
+            return struct.pack(">H", len(body) + 2) + body
         if n == "pp64le" and body and (body[0] & 0xF0) == 0xE0:
             body = bytes([body[0] ^ 0x80]) + body[1:]
         return body
@@ -139,6 +156,13 @@ class Format:
             return struct.pack(">I", seq & 0xFFFFFFFF) + body
         if n == "snap64le":
             return struct.pack("<QQBH", seq64, last_applied, flags, count) + body
+        if n == "p64le":
+            return struct.pack("<Q", seq64) + body
+        if n == "m64be":
+            return struct.pack(">QH", seq64, count) + bytes(2) + body
+        if n == "s32be":
+            return (bytes(4) + struct.pack(">I", seq & 0xFFFFFFFF) + session.ljust(4, b"\0")[:4]
+                    + body)
         raise ValueError(n)
 
 
@@ -209,6 +233,8 @@ def ip_value(text):
 #       counter CHANNEL INDEX MIN MAX      channel counter at the end of the run
 #       port_counter PORT INDEX MIN MAX    port counter at the end of the run
 #       held_frozen PORT CYCLE      port counter HELD does not change after CYCLE
+#       latency_every CHANNEL FIRST STEP LIMIT   every STEP-th message from FIRST leaves within
+#                                   LIMIT cycles of its packet's last beat
 #       requests SESSION MIN MAX    request frames sent for the session
 #       request_count_max SESSION N every request asks for at most N sequences
 #       request_rate SESSION BURST REFILL_NS   no more than BURST + t / REFILL_NS in any window t
@@ -3929,6 +3955,184 @@ def t_gap_watermark_behind(case):
     case.param("exact", "410 411")
 
 
+def fill_channel(case, channel, ports):
+    fill = dict(recovery=RECOVERY_LOST, join=1, line_wait=20, gap_bound=40, quota=128)
+    case.channel(channel, "m64be", 0, **fill)
+    for line, port in zip((LINE_A, LINE_B), ports):
+        if port is not None:
+            case.key(channel, line, port)
+    case.check("lost", channel, 0)
+    case.check("counter", channel, 7, 0, 0)
+
+
+def fill_episodes(case, channel, ports, steps, width, episodes=3):
+    # each step is (line, first offset, count), or (line, next expected offset, 0) for a heartbeat,
+    # 100 cycles apart from a base sequence that moves on by width each episode
+    seq = 90
+    for episode in range(episodes):
+        base = 200 + 1500 * episode + ports[0]
+        for k, (line, offset, count) in enumerate(steps):
+            port = ports[0] if line == LINE_A else ports[1]
+            if count:
+                case.packet(port, base + 100 * k, channel, line, seq + offset, count)
+            else:
+                case.packet(port, base + 100 * k, channel, line, seq + offset, heartbeat=True)
+        seq += width
+
+    # a status read past every gap's bound keeps the run going until any gap left open in the
+    # block has become a lost range
+    case.event(200 + 1500 * episodes + 45 * US, "read", "0x10")
+
+
+def t_fill_above_h(case):
+    # a packet fills the gap that a heartbeat opened and runs on above H, and a b packet fills
+    # the later of two gaps and runs on above H
+    case.descriptor(0, "m64be")
+    fill_channel(case, 420, (0, None))
+    fill_channel(case, 421, (2, 3))
+    fill_episodes(case, 420, (0, None), ((LINE_A, 0, 10), (LINE_A, 11, 0), (LINE_A, 10, 3),
+                                         (LINE_A, 13, 1)), 14)
+    fill_episodes(case, 421, (2, 3), ((LINE_A, 0, 10), (LINE_A, 11, 2), (LINE_A, 14, 1),
+                                      (LINE_B, 13, 4), (LINE_A, 17, 2), (LINE_B, 10, 1)), 19)
+    case.param("exact", "420 421")
+    case.param("cover", "fill_above_h")
+
+
+def t_fill_two_gaps(case):
+    # one packet over two gaps and the held data between and behind them, on a alone, and a b
+    # packet over a gap, the held data behind it and the range above H, whose a copy is lost
+    case.descriptor(0, "m64be")
+    fill_channel(case, 422, (4, None))
+    fill_channel(case, 423, (5, 6))
+    fill_episodes(case, 422, (4, None), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_A, 16, 2),
+                                         (LINE_A, 10, 8), (LINE_A, 18, 1)), 19)
+    fill_episodes(case, 423, (5, 6), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_B, 10, 6),
+                                      (LINE_A, 16, 1)), 17)
+    case.param("exact", "422 423")
+    case.param("cover", "fill_over_held fill_above_h")
+
+
+def t_fill_edges(case):
+    # a b packet over the upper part of one gap, the held data after it and the lower part of
+    # the next gap, then b fills what is left of both
+    case.descriptor(0, "m64be")
+    fill_channel(case, 424, (0, 1))
+    fill_episodes(case, 424, (0, 1), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_A, 16, 2),
+                                      (LINE_B, 11, 4), (LINE_B, 10, 1), (LINE_B, 15, 1),
+                                      (LINE_A, 18, 1)), 19)
+    case.param("exact", "424")
+    case.param("cover", "fill_over_held")
+
+
+def session_episode(case, channel, port, start, held, session, restart, id_old, id_new):
+    # packets of the old session that leave a gap and held data, then the new session's first
+    # two packets far above first_seq
+    cycle = start
+    for seq in held:
+        case.packet(port, cycle, channel, LINE_A, seq, session=id_old)
+        cycle += 100
+    for seq in (restart, restart + 1):
+        case.packet(port, cycle, channel, LINE_A, seq, session=id_new)
+        cycle += 100
+    return cycle
+
+
+def session_channel(case, channel, port):
+    case.channel(channel, "s32be", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, first_seq=500,
+                 max_gap=300, line_wait=30, gap_bound=40, quota=128)
+    case.key(channel, LINE_A, port)
+
+
+def session_ids(*numbers):
+    return [struct.pack(">I", n) for n in numbers]
+
+
+def t_session_slots(case):
+    # six channels change session in the same cycle on six ports, each with a gap open and a
+    # packet held, so that their decisions take two control elements in consecutive slots
+    case.descriptor(0, "s32be")
+    one, two, three = session_ids(1, 2, 3)
+    for port in range(6):
+        channel = 430 + port
+        session_channel(case, channel, port)
+        cycle = session_episode(case, channel, port, 200, (500, 502), one, 1500, one, two)
+        session_episode(case, channel, port, cycle + 200, (1503,), two, 1500, two, three)
+        case.check("marker", channel, 501, 1, FLAG_SESSION_END)
+        case.check("marker", channel, 500, 1000, 0)
+        case.check("marker", channel, 1502, 1, FLAG_SESSION_END)
+        case.check("lost", channel, 2 + 2 * 1000)
+    case.param("exact", " ".join(str(430 + port) for port in range(6)))
+
+
+def t_session_four_gaps(case):
+    # a session change that closes four open gaps with a packet held behind each, at a packet
+    # whose range below it is wider than max_gap
+    case.descriptor(0, "s32be")
+    one, two, three = session_ids(1, 2, 3)
+    channel = 436
+    session_channel(case, channel, 0)
+    cycle = session_episode(case, channel, 0, 200, (500, 502, 504, 506, 508), one, 1500, one, two)
+    session_episode(case, channel, 0, cycle + 200, (1503, 1505, 1507, 1509), two, 1500, two,
+                    three)
+    for first in (501, 503, 505, 507, 1502, 1504, 1506, 1508):
+        case.check("marker", channel, first, 1, FLAG_SESSION_END)
+    case.check("marker", channel, 500, 1000, 0)
+    case.check("lost", channel, 8 + 2 * 1000)
+    case.param("exact", channel)
+
+
+def t_line_rate_swaps(case):
+    # eight ports of 60-byte frames at line rate, with the two frames of every eighth pair
+    # swapped, so that each channel holds a packet per swap and must be back to direct delivery
+    # before the next swap
+    case.descriptor(0, "p64le")
+    frames = 3000
+    swaps = 0
+    for port in range(8):
+        channel = 448 + port
+        case.channel(channel, "p64le", 0, arb=ARB_SINGLE, recovery=RECOVERY_LOST, line_wait=20,
+                     gap_bound=100, quota=2048)
+        case.key(channel, LINE_A, port)
+        order = list(range(1, frames + 1))
+        swaps = 0
+        for pair in range(7, frames // 2, 8):
+            order[2 * pair], order[2 * pair + 1] = order[2 * pair + 1], order[2 * pair]
+            swaps += 1
+        for k, seq in enumerate(order):
+            case.packet(port, 100 + port + (k * 1032) // 100, channel, LINE_A, seq,
+                        sizes=(10, 10))
+        case.check("lost", channel, 0)
+        case.check("counter", channel, 4, 0, 0)
+        case.check("port_counter", port, 14, 0, 0)
+        case.check("port_counter", port, 13, swaps, frames)
+
+        # the last packet before each swap leaves as fast as a direct delivery at line rate
+        case.check("latency_every", channel, 14, 16, 40)
+    case.param("no_overflow", 1)
+    case.param("drain_limit", 200)
+
+
+def t_lost_merge_discard(case):
+    # a range wider than max_gap queues behind the fourth gap, a fifth gap merges into the
+    # fourth and discards it, and b then sends every missing sequence
+    case.descriptor(0, "p64le")
+    channel = 440
+    case.channel(channel, "p64le", 0, recovery=RECOVERY_LOST, first_seq=100, max_gap=5,
+                 line_wait=60, gap_bound=70, quota=128)
+    case.key(channel, LINE_A, 0)
+    case.key(channel, LINE_B, 1)
+    live = (100, 103, 106, 109, 112, 200, 203)
+    for k, seq in enumerate(live):
+        case.packet(0, 200 + 40 * k, channel, LINE_A, seq)
+    missing = [101, 102, 104, 105, 107, 108] + list(range(110, 203))
+    for k, seq in enumerate(missing):
+        case.packet(1, 200 + 40 * len(live) + 100 + 40 * k, channel, LINE_B, seq)
+    case.check("lost", channel, 0)
+    case.check("counter", channel, 7, 0, 0)
+    case.param("exact", channel)
+    case.param("cover", "gap_merge discard_lost")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -3988,6 +4192,10 @@ TESTS = {
     "reset_state_busy": t_reset_state_busy,
     "reset_state_first_seq": t_reset_state_first_seq, "session_first_seq": t_session_first_seq,
     "gap_expiry_sweep": t_gap_expiry_sweep,
+    "fill_above_h": t_fill_above_h, "fill_two_gaps": t_fill_two_gaps, "fill_edges": t_fill_edges,
+    "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
+    "line_rate_swaps": t_line_rate_swaps,
+    "lost_merge_discard": t_lost_merge_discard,
 }
 
 

@@ -380,6 +380,13 @@ bool timer_origin(const Record& want, const Record& got) {
          (got.line_port == want.opener_line_port && got.timestamp == want.opener_ns);
 }
 
+// a message that a held packet and a later packet both cover may come from either
+bool other_copy_of(const Record& want, const Record& got) {
+  for (auto& [line_port, stamp] : want.other_copies)
+    if (got.line_port == line_port && got.timestamp == stamp) return true;
+  return false;
+}
+
 // a record of the model and one seen agree, copy and timestamp included
 bool same_record(const Record& want, const Record& got) {
   bool snapshot = want.type == REC_MESSAGE && (want.flags & FLAG_SNAPSHOT);
@@ -387,7 +394,9 @@ bool same_record(const Record& want, const Record& got) {
       got.channel != want.channel || got.length != want.length || got.count != want.count ||
       got.message != want.message || (got.seq != want.seq && !snapshot))
     return false;
-  if (want.type == REC_MESSAGE) return got.line_port == want.line_port && got.timestamp == want.timestamp;
+  if (want.type == REC_MESSAGE)
+    return (got.line_port == want.line_port && got.timestamp == want.timestamp) ||
+           other_copy_of(want, got);
   if ((want.type == REC_LOST && !want.origin_free) || want.type == REC_SESSION_START)
     return got.line_port == want.line_port && got.timestamp == want.timestamp;
   if (want.type == REC_LOST && want.due_ns) return timer_origin(want, got);
@@ -1808,6 +1817,10 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
     bool from_packet = want.type == REC_MESSAGE || want.type == REC_SESSION_START ||
                        (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free);
     bool other_copy = false;
+    if (want.type == REC_MESSAGE && origin_differs && other_copy_of(want, got)) {
+      cover_["held_other_copy"]++;
+      origin_differs = false;
+    }
     if (from_packet && origin_differs) {
       uint64_t copy_seq = want.type == REC_LOST ? want.end() : want.seq;
       if (order_free_ && copies_)
@@ -3268,6 +3281,32 @@ void Bench::run_checks() {
                 r.start + r.count);
     } else if (kind == "requests_cover") {
       requests_cover(int(arg(1)), text);
+    } else if (kind == "latency_every") {
+      // the message of every STEP-th sequence from FIRST leaves within LIMIT cycles of the last
+      // ingress beat of its packet
+      int channel = int(arg(1));
+      uint64_t first = arg(2), step = arg(3), limit = arg(4);
+      std::map<std::pair<int, uint64_t>, uint64_t> ingress;
+      for (auto& [port, list] : ingress_cycles_)
+        for (auto& [last, stamp] : list) ingress[{port, stamp}] = last;
+      auto& records = observed_[epoch_].stream[channel];
+      auto& cycles = observed_[epoch_].stream_cycle[channel];
+      uint64_t count = 0, worst = 0, late = 0;
+      for (size_t i = 0; i < records.size() && i < cycles.size(); i++) {
+        const Record& r = records[i];
+        if (r.type != REC_MESSAGE || r.seq < first || (r.seq - first) % step) continue;
+        auto it = ingress.find({r.line_port >> 2, r.timestamp});
+        if (it == ingress.end()) continue;
+        uint64_t latency = cycles[i] - it->second;
+        worst = std::max(worst, latency);
+        if (latency > limit) late++;
+        count++;
+      }
+      printf("measure%s: %" PRIu64 " messages, at most %" PRIu64 " cycles, %" PRIu64
+             " over the limit\n", text.c_str(), count, worst, late);
+      if (!count) error("check%s: no message", text.c_str());
+      if (late) error("check%s: %" PRIu64 " messages later than the limit, the latest after %" PRIu64
+                      " cycles", text.c_str(), late, worst);
     } else if (kind == "requests_valid") {
       if (!requests_) {
         error("check%s: no request frame was sent", text.c_str());
