@@ -72,6 +72,7 @@ rtl/dma/dfh_dma_admit.sv
 rtl/dma/dfh_dma_stage.sv
 rtl/dma/dfh_dma_axi.sv
 rtl/dma/dfh_dma_irq.sv
+rtl/dma/dfh_dma_quiesce.sv
 rtl/dma/dfh_dma.sv
 rtl/csr/dfh_csr_pkg.sv
 rtl/csr/dfh_csr_chan_cnt.sv

@@ -556,7 +556,10 @@ module dfh_top
   assign dma_clocked = unit_clk_en[UNIT_DMA] || i_test_mode;
   assign dma_ready = dma_beat_ready && dma_clocked;
 
-  // host rings
+  // host rings, which also hold a quiesce report until the records before it are written
+  logic ring_quiesced_valid;
+  logic [CHANNEL_W-1:0] ring_quiesced_channel;
+
   dfh_dma u_dma (
       .i_clk        (dma_clk),
       .i_rst_n      (i_rst_n),
@@ -567,6 +570,10 @@ module dfh_top
       .i_irq_ack    (ring_irq_ack),
       .o_ring_status(ring_status),
       .o_write_error(dma_error),
+      .i_quiesce_valid   (quiesced_valid),
+      .i_quiesce_channel (quiesced_channel),
+      .o_quiesced_valid  (ring_quiesced_valid),
+      .o_quiesced_channel(ring_quiesced_channel),
       .o_axi_awvalid(o_axi_awvalid),
       .i_axi_awready(i_axi_awready),
       .o_axi_awid   (o_axi_awid),
@@ -648,8 +655,8 @@ module dfh_top
       .o_regs_active     (regs_active),
       .i_status_valid    (status_valid),
       .i_status          (status),
-      .i_quiesced_valid  (quiesced_valid),
-      .i_quiesced_channel(quiesced_channel),
+      .i_quiesced_valid  (ring_quiesced_valid),
+      .i_quiesced_channel(ring_quiesced_channel),
       .i_halt_valid      (halt_valid),
       .i_halt_channel    (halt_channel),
       .i_cnt_valid       (cnt_valid),
@@ -722,7 +729,8 @@ module dfh_top
     unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
     unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || out_stall || quiesced_valid ||
         (direct_busy != '0);
-    unit_req[UNIT_DMA] = (dma_valid && dma_ready) || i_axi_bvalid || (ring_irq_ack != '0);
+    unit_req[UNIT_DMA] = (dma_valid && dma_ready) || i_axi_bvalid || (ring_irq_ack != '0) ||
+        quiesced_valid;
     unit_busy[UNIT_DMA] = dma_busy;
   end
 

@@ -7,6 +7,7 @@ rtl/dma/dfh_dma_admit.sv
 rtl/dma/dfh_dma_stage.sv
 rtl/dma/dfh_dma_axi.sv
 rtl/dma/dfh_dma_irq.sv
+rtl/dma/dfh_dma_quiesce.sv
 rtl/dma/dfh_dma.sv
 dv/dma/tb_dfh_dma.sv
 dv/formal/dfh_fifo_props.sv

@@ -65,6 +65,12 @@ module tb_dfh_dma;
   logic [AXI_STRB_W-1:0] dut_axi_wstrb;
   logic dut_axi_wlast;
   logic dut_axi_bready;
+  logic quiesce_valid;
+  logic [CHANNEL_W-1:0] quiesce_channel;
+  logic dut_quiesced_valid;
+  logic [CHANNEL_W-1:0] dut_quiesced_channel;
+  logic quiesced_valid;
+  logic [CHANNEL_W-1:0] quiesced_channel;
 
   dfh_dma #(
       .CYCLES_PER_US(CYCLES_PER_US)
@@ -78,6 +84,10 @@ module tb_dfh_dma;
       .i_irq_ack    (irq_ack),
       .o_ring_status(dut_ring_status),
       .o_write_error(dut_write_error),
+      .i_quiesce_valid(quiesce_valid),
+      .i_quiesce_channel(quiesce_channel),
+      .o_quiesced_valid(dut_quiesced_valid),
+      .o_quiesced_channel(dut_quiesced_channel),
       .o_axi_awvalid(dut_axi_awvalid),
       .i_axi_awready(axi_awready),
       .o_axi_awid   (dut_axi_awid),
@@ -114,6 +124,11 @@ module tb_dfh_dma;
     CASE_INPUT_STALL,
     CASE_OUTSTANDING_FULL,
     CASE_MARKER_CARRY,
+    CASE_OWED_START,
+    CASE_START_REPLACED,
+    CASE_REPEAT,
+    CASE_SKID,
+    CASE_QUIESCE_WAIT,
     CASES
   } case_e;
 
@@ -134,7 +149,7 @@ module tb_dfh_dma;
         case_count[CASE_MARKER_OTHER_RING]++;
       end
       if (dut.u_admit.marker_take && dut.u_admit.d_flush_r) case_count[CASE_MARKER_FLUSHED]++;
-      if (dut.u_admit.drop && dut.u_admit.entry.valid && dut.u_admit.covers) begin
+      if (dut.u_admit.drop && dut.u_admit.entry.valid && !dut.u_admit.is_start) begin
         case_count[CASE_RANGE_GROWS]++;
       end
       if (dut.u_admit.d_flush_r && dut.u_admit.queue_push) case_count[CASE_FLUSH_RETRY]++;
@@ -146,6 +161,18 @@ module tb_dfh_dma;
       if (beat_valid && !dut_beat_ready) case_count[CASE_INPUT_STALL]++;
       if (32'(dut.u_axi.pending_count) == AXI_MAX_OUTSTANDING) begin
         case_count[CASE_OUTSTANDING_FULL]++;
+      end
+      if (dut.u_admit.marker_take && dut.u_admit.part_start) case_count[CASE_OWED_START]++;
+      if (dut.u_admit.drop && dut.u_admit.is_start && dut.u_admit.entry.valid
+          && dut.u_admit.entry.range.has_start) begin
+        case_count[CASE_START_REPLACED]++;
+      end
+      if (dut.u_admit.again) case_count[CASE_REPEAT]++;
+      if (dut.u_quiesce.state_r != 2'd0 && beat_valid && dut_beat_ready) begin
+        case_count[CASE_QUIESCE_WAIT]++;
+      end
+      if (dut.u_admit.again && (dut.u_admit.accept || dut.u_admit.flush_go)) begin
+        case_count[CASE_SKID]++;
       end
     end
   end
@@ -179,6 +206,8 @@ module tb_dfh_dma;
     axi_wstrb = dut_axi_wstrb;
     axi_wlast = dut_axi_wlast;
     axi_bready = dut_axi_bready;
+    quiesced_valid = dut_quiesced_valid;
+    quiesced_channel = dut_quiesced_channel;
   end
 
   always @(negedge clk) begin
@@ -202,6 +231,9 @@ module tb_dfh_dma;
     byte unsigned bytes[];
     bit accepted;
     bit delivered;
+    bit restated;
+    bit forgotten;
+    longint quiesce_deadline;
     longint accept_cycle;
     int unsigned accept_consumer[NUM_RINGS];
   endclass
@@ -213,9 +245,10 @@ module tb_dfh_dma;
     longint unsigned count;
   endclass
 
-  // one record as read back from a ring
+  // one record as read back from a ring, a restated session start counts as a marker
   class Record;
     bit marker;
+    bit start;
     int channel;
     longint unsigned seq;
     longint unsigned count;
@@ -260,8 +293,16 @@ module tb_dfh_dma;
   bit model_valid[NUM_CHANNELS];
   bit model_queued[NUM_CHANNELS];
   int model_ring[NUM_CHANNELS];
+  // owed records of a channel in the order the ring gets them: the range dropped, a dropped
+  // session start, the range dropped after that start
+  bit model_has_range[NUM_CHANNELS];
   longint unsigned model_first[NUM_CHANNELS];
   longint unsigned model_end[NUM_CHANNELS];
+  bit model_has_start[NUM_CHANNELS];
+  longint unsigned model_start[NUM_CHANNELS];
+  bit model_has_next[NUM_CHANNELS];
+  longint unsigned model_next_first[NUM_CHANNELS];
+  longint unsigned model_next_end[NUM_CHANNELS];
   int model_queue[$];
   Record expected[NUM_RINGS][$];
 
@@ -278,11 +319,41 @@ module tb_dfh_dma;
   longint first_accept_cycle;
   longint release_cycle;
 
+  // A quiesce report of dfh_out comes between records and after two cycles without a beat. The
+  // records taken before it must be written, with their responses, before the block reports it.
+  int quiesce_request = -1;
+  int quiesce_idle = 0;
+  int quiesce_pending = -1;
+  int quiesce_reports = 0;
+  Message quiesce_waiting[$];
+
   always @(posedge clk) begin
+    if (!rst_n) begin
+      quiesce_pending = -1;
+      quiesce_waiting.delete();
+    end else if (quiesced_valid) begin
+      if (quiesce_pending < 0) $fatal(1, "quiesce report without a quiesce");
+      if (int'(quiesced_channel) != quiesce_pending) begin
+        $fatal(1, "quiesce report for channel %0d, sent %0d", quiesced_channel, quiesce_pending);
+      end
+      foreach (quiesce_waiting[i]) begin
+        if (quiesce_waiting[i].quiesce_deadline < 0) quiesce_waiting[i].quiesce_deadline = cycle;
+      end
+      quiesce_waiting.delete();
+      quiesce_pending = -1;
+      quiesce_reports++;
+      if (verbose) $display("%0d quiesced channel %0d", cycle, quiesced_channel);
+    end
+  end
+
+  always @(posedge clk) begin
+    quiesce_valid <= 1'b0;
     if (!rst_n && !releasing) begin
       beat_valid <= 1'b0;
       current = null;
       beat_index = 0;
+      quiesce_request = -1;
+      quiesce_idle = 0;
     end else begin
       if (releasing) begin
         releasing = 0;
@@ -308,7 +379,22 @@ module tb_dfh_dma;
           beat_index = 0;
         end
       end
-      if (!beat_valid || beat_ready) begin
+      if ((!beat_valid || beat_ready) && current == null && quiesce_request >= 0) begin
+        beat_valid <= 1'b0;
+        beat <= '0;
+        quiesce_idle++;
+        if (quiesce_idle == 2) begin
+          quiesce_valid <= 1'b1;
+          quiesce_channel <= CHANNEL_W'(quiesce_request);
+          quiesce_pending = quiesce_request;
+          foreach (sent[i]) begin
+            if (sent[i].accepted) quiesce_waiting.push_back(sent[i]);
+          end
+          quiesce_request = -1;
+          quiesce_idle = 0;
+          if (verbose) $display("%0d quiesce channel %0d", cycle, quiesce_pending);
+        end
+      end else if (!beat_valid || beat_ready) begin
         if (current == null && send_queue.size() != 0) begin
           current = send_queue.pop_front();
         end
@@ -502,6 +588,8 @@ module tb_dfh_dma;
     rst_n = 1'b0;
     beat_valid = 1'b0;
     beat = '0;
+    quiesce_valid = 1'b0;
+    quiesce_channel = '0;
     cfg_request = '0;
     ack_request = '0;
     releasing = 0;
@@ -588,6 +676,8 @@ module tb_dfh_dma;
     Bench::random_phase("after reset", 6000, 200);
 
     Bench::test_full_ring();
+    Bench::test_session_change();
+    Bench::test_quiesce();
     Bench::test_flush_bound();
     Bench::test_writeback_wait();
     Bench::test_disabled_ring();
@@ -623,6 +713,7 @@ module tb_dfh_dma;
       m.ring = ring;
       m.channel = channel;
       m.kind = kind;
+      m.quiesce_deadline = -1;
       m.seq = next_seq[channel];
       m.msg_len = msg_len;
       if (kind == REC_LOST) begin
@@ -728,13 +819,32 @@ module tb_dfh_dma;
       return ring_slots(r) - (model_reserved[r] - ring_consumer);
     endfunction
 
+    static function automatic bit model_multi(int c);
+      return model_valid[c] && (model_has_next[c] || (model_has_range[c] && model_has_start[c]));
+    endfunction
+
+    // the oldest owed record of a channel goes to its ring
     static function automatic void model_marker(int channel);
       Record e = new();
       int r = model_ring[channel];
       e.marker = 1;
       e.channel = channel;
-      e.seq = model_first[channel];
-      e.count = model_end[channel] - model_first[channel];
+      if (model_has_range[channel]) begin
+        e.start = 0;
+        e.seq = model_first[channel];
+        e.count = model_end[channel] - model_first[channel];
+        model_has_range[channel] = 0;
+      end else begin
+        e.start = 1;
+        e.seq = model_start[channel];
+        e.count = 0;
+        model_has_start[channel] = 0;
+        model_has_range[channel] = model_has_next[channel];
+        model_first[channel] = model_next_first[channel];
+        model_end[channel] = model_next_end[channel];
+        model_has_next[channel] = 0;
+      end
+      model_valid[channel] = model_has_range[channel] || model_has_start[channel];
       expected[r].push_back(e);
       model_reserved[r] += 1;
     endfunction
@@ -751,27 +861,45 @@ module tb_dfh_dma;
     endfunction
 
     static function automatic void model_drop(Message m, bit open);
+      int c = m.channel;
       model_dropped[m.ring]++;
-      if (m.kind == REC_SESSION_START) return;
       if (open) begin
-        model_valid[m.channel] = 1;
-        model_ring[m.channel]  = m.ring;
-        model_first[m.channel] = m.seq;
+        model_ring[c] = m.ring;
+        model_has_range[c] = 0;
+        model_has_start[c] = 0;
+        model_has_next[c] = 0;
       end
-      model_end[m.channel] = m.seq + m.count;
+      model_valid[c] = 1;
+      if (m.kind == REC_SESSION_START) begin
+        model_has_start[c] = 1;
+        model_start[c] = m.seq;
+        model_has_next[c] = 0;
+      end else if (model_has_start[c]) begin
+        if (!model_has_next[c]) model_next_first[c] = m.seq;
+        model_has_next[c] = 1;
+        model_next_end[c] = m.seq + m.count;
+      end else begin
+        if (!model_has_range[c]) model_first[c] = m.seq;
+        model_has_range[c] = 1;
+        model_end[c] = m.seq + m.count;
+      end
     endfunction
 
     static function automatic void model_message(Message m);
       int r = m.ring;
       int c = m.channel;
       int old = model_ring[c];
-      bit pending = model_valid[c];
+      bit pending;
+      // all but the last owed record go out ahead of the record while the old ring has room
+      while (model_multi(c) && model_active(old) && model_space(old, m.accept_consumer[old]) >= 1) begin
+        model_marker(c);
+      end
+      pending = model_valid[c];
       if (!model_active(r)) begin
         model_dropped[r]++;
       end else if (pending && old == r) begin
         if (model_space(r, m.accept_consumer[r]) >= 32'(m.slots + 1)) begin
           model_marker(c);
-          model_valid[c] = 0;
           model_write(m);
         end else begin
           model_drop(m, 0);
@@ -813,8 +941,8 @@ module tb_dfh_dma;
             model_queued[c] = 0;
           end else if (model_space(r, consumer[r]) >= 1) begin
             model_marker(c);
-            model_valid[c] = 0;
-            model_queued[c] = 0;
+            model_queued[c] = model_valid[c];
+            if (model_valid[c]) model_queue.push_back(c);
             progress = 1;
           end else begin
             model_queue.push_back(c);
@@ -983,7 +1111,35 @@ module tb_dfh_dma;
         rec.channel = channel;
         rec.seq = seq;
         rec.count = count;
-        if (kind == REC_LOST && flags == OVERFLOW_FLAGS) begin
+        rec.start = 0;
+        if (kind == REC_SESSION_START && flags == OVERFLOW_FLAGS) begin
+          // a session start that was dropped, restated with the new session's first sequence
+          longint unsigned key = message_key(channel, kind, seq);
+          Message m;
+          if (msg_len != 0 || head[4] != 0 || head[5] != 0 || count != 0) begin
+            $fatal(1, "ring %0d restated start at slot %0d has a length, line or count", r, slot);
+          end
+          for (int i = 16; i < 24; i++) begin
+            if (head[i] != 0) $fatal(1, "ring %0d restated start at slot %0d has a timestamp", r, slot);
+          end
+          for (int i = 32; i < 64; i++) begin
+            if (memory_byte(addr + i) != 0) begin
+              $fatal(1, "ring %0d restated start slot %0d is not zero past the record", r, slot);
+            end
+          end
+          if (!by_key.exists(key)) begin
+            $fatal(1, "ring %0d restated start channel %0d seq %0d was never sent", r, channel, seq);
+          end
+          m = by_key[key];
+          if (m.delivered || m.restated) begin
+            $fatal(1, "ring %0d restated start channel %0d seq %0d written twice", r, channel, seq);
+          end
+          if (!m.accepted) $fatal(1, "ring %0d start channel %0d seq %0d restated early", r, channel, seq);
+          m.restated = 1;
+          rec.marker = 1;
+          rec.start = 1;
+          markers_seen++;
+        end else if (kind == REC_LOST && flags == OVERFLOW_FLAGS) begin
           Marker mk = new();
           if (msg_len != 0 || head[4] != 0 || head[5] != 0) begin
             $fatal(1, "ring %0d marker at slot %0d has a length or line", r, slot);
@@ -1039,9 +1195,20 @@ module tb_dfh_dma;
           rec.marker  = 0;
           rec.message = m;
           messages_seen++;
+          if (m.quiesce_deadline >= 0) begin
+            longint unsigned last_slot = (longint'(r) << 32) | 32'(slot + m.slots - 1);
+            if (!record_done_cycle.exists(last_slot)
+                || record_done_cycle[last_slot] > m.quiesce_deadline) begin
+              $fatal(1, "channel %0d seq %0d taken before a quiesce that was reported at %0d, written at %0d",
+                     channel, seq, m.quiesce_deadline,
+                     record_done_cycle.exists(last_slot) ? record_done_cycle[last_slot] : -1);
+            end
+          end
         end
         order_key = (longint'(r) << 32) | channel;
-        if (ring_last_seq.exists(order_key) && seq < ring_last_seq[order_key]) begin
+        // a session start may restart the sequence space below the last one
+        if (ring_last_seq.exists(order_key) && seq < ring_last_seq[order_key]
+            && kind != REC_SESSION_START) begin
           $fatal(1, "ring %0d channel %0d seq %0d after %0d", r, channel, seq,
                  ring_last_seq[order_key]);
         end
@@ -1066,6 +1233,31 @@ module tb_dfh_dma;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         Message owner[longint unsigned];
         bit covered[longint unsigned];
+        bit vanished[int];
+        Message session;
+        // A session whose start was dropped and never restated must have been replaced by a later
+        // dropped start. Nothing of it reaches a ring, its records are only counted.
+        session = null;
+        foreach (channel_sent[c][i]) begin
+          Message m = channel_sent[c][i];
+          if (m.kind == REC_SESSION_START) begin
+            if (session != null && vanished.exists(session.seq) && m.delivered) begin
+              $fatal(1, "%s: channel %0d start %0d lost, start %0d written", phase, c, session.seq,
+                     m.seq);
+            end
+            session = m;
+            if (!m.delivered && !m.restated && ring_on[m.ring]) vanished[m.seq] = 1;
+          end else if (session != null && vanished.exists(session.seq)) begin
+            if (m.delivered) begin
+              $fatal(1, "%s: channel %0d seq %0d written after its lost start %0d", phase, c,
+                     m.seq, session.seq);
+            end
+            m.forgotten = 1;
+          end
+        end
+        if (session != null && vanished.exists(session.seq)) begin
+          $fatal(1, "%s: channel %0d last start %0d never restated", phase, c, session.seq);
+        end
         foreach (channel_sent[c][i]) begin
           Message m = channel_sent[c][i];
           sent_count[m.ring]++;
@@ -1075,6 +1267,13 @@ module tb_dfh_dma;
         end
         foreach (channel_markers[c][i]) begin
           Marker mk = channel_markers[c][i];
+          foreach (channel_sent[c][j]) begin
+            if (channel_sent[c][j].kind == REC_SESSION_START && channel_sent[c][j].seq > mk.first
+                && channel_sent[c][j].seq < mk.first + mk.count) begin
+              $fatal(1, "%s: marker of channel %0d [%0d,+%0d) spans the start at %0d", phase, c,
+                     mk.first, mk.count, channel_sent[c][j].seq);
+            end
+          end
           for (longint unsigned q = mk.first; q < mk.first + mk.count; q++) begin
             if (!owner.exists(q)) begin
               $fatal(1, "%s: marker of channel %0d covers seq %0d never sent", phase, c, q);
@@ -1090,7 +1289,7 @@ module tb_dfh_dma;
         end
         foreach (channel_sent[c][i]) begin
           Message m = channel_sent[c][i];
-          if (!m.delivered && ring_on[m.ring] && m.kind != REC_SESSION_START) begin
+          if (!m.delivered && !m.forgotten && ring_on[m.ring] && m.kind != REC_SESSION_START) begin
             for (longint unsigned q = m.seq; q < m.seq + m.count; q++) begin
               if (!covered.exists(q)) begin
                 $fatal(1, "%s: channel %0d seq %0d neither delivered nor in a marker", phase, c, q);
@@ -1143,7 +1342,7 @@ module tb_dfh_dma;
             moved = 1;
           end
         end
-        if (moved || !bus_idle()) quiet = 0;
+        if (moved || !bus_idle() || quiesce_pending >= 0 || quiesce_request >= 0) quiet = 0;
         else quiet++;
       end
     endtask
@@ -1277,15 +1476,30 @@ module tb_dfh_dma;
       $display("throughput: %0d records without a stall", messages);
     endtask
 
+    static task automatic quiesce_traffic();
+      while (!traffic_done && !stop_traffic) begin
+        repeat ($urandom_range(300, 3000)) @(posedge clk);
+        if (quiesce_pending < 0 && quiesce_request < 0) begin
+          quiesce_request = $urandom_range(RANDOM_CHANNELS - 1);
+        end
+      end
+    endtask
+
     static task automatic random_phase(string name, int messages, int period_max);
+      int reports = quiesce_reports;
       stop_traffic  = 0;
       traffic_done  = 0;
       valid_percent = 100;
       fork
         generate_traffic(messages);
         software(period_max);
+        quiesce_traffic();
       join
       drain(3000);
+      if (quiesce_pending >= 0 || quiesce_request >= 0) begin
+        $fatal(1, "%s: quiesce of channel %0d never reported", name, quiesce_pending);
+      end
+      if (quiesce_reports == reports) $fatal(1, "%s: no quiesce ran", name);
       reconcile(name);
       $display(
           "%s: %0d records sent, %0d messages and %0d markers read, %0d wraps, %0d outstanding at most",
@@ -1308,13 +1522,14 @@ module tb_dfh_dma;
             if (!got[r][k].marker) $fatal(1, "%s: ring %0d record %0d is not a marker", step, r, k);
             for (int e = i; e < j; e++) begin
               if (expected[r][e].channel == got[r][k].channel && expected[r][e].seq == got[r][k].seq
-                  && expected[r][e].count == got[r][k].count) begin
+                  && expected[r][e].count == got[r][k].count
+                  && expected[r][e].start == got[r][k].start) begin
                 found = 1;
               end
             end
             if (!found) begin
-              $fatal(1, "%s: ring %0d marker channel %0d seq %0d count %0d not in the model", step,
-                     r, got[r][k].channel, got[r][k].seq, got[r][k].count);
+              $fatal(1, "%s: ring %0d marker channel %0d seq %0d count %0d start %0d not in the model",
+                     step, r, got[r][k].channel, got[r][k].seq, got[r][k].count, got[r][k].start);
             end
           end
           i = j;
@@ -1458,6 +1673,196 @@ module tb_dfh_dma;
       model_on = 0;
       reconcile("full ring");
       $display("full ring: %0d markers", markers_seen);
+    endtask
+
+    static function automatic void queue_record(int r, int channel);
+      Message m = make_message(r, channel, REC_MESSAGE, 10, 0);
+      register_message(m);
+      send_queue.push_back(m);
+    endfunction
+
+    static task automatic send_record(int r, int channel, logic [7:0] kind, int gap);
+      Message m = make_message(r, channel, kind, 10, 2);
+      register_message(m);
+      send_queue.push_back(m);
+      wait_sent();
+      repeat (gap) @(posedge clk);
+      model_flush();
+    endtask
+
+    // a session start, then single-slot messages, until the ring has dropped `dropped` of them
+    static task automatic fill_session(int r, int channel, longint unsigned first, int dropped);
+      int dropped_before = model_dropped[r];
+      next_seq[channel] = first;
+      send_record(r, channel, REC_SESSION_START, 4);
+      while (model_dropped[r] - dropped_before < dropped) send_spaced(r, channel, 10, 4);
+    endtask
+
+    static task automatic new_session(int r, int channel, longint unsigned first, int messages);
+      next_seq[channel] = first;
+      send_record(r, channel, REC_SESSION_START, 4);
+      for (int i = 0; i < messages; i++) send_spaced(r, channel, 10, 4);
+    endtask
+
+    // the record `back` places before the end of what was read from ring r, as the interface gives it
+    static function automatic void expect_record(string step, int r, int back, int channel, bit start,
+                                                 longint unsigned seq, longint unsigned count);
+      Record g;
+      if (got[r].size() < back) $fatal(1, "%s: ring %0d holds only %0d records", step, r, got[r].size());
+      g = got[r][got[r].size()-back];
+      if (!g.marker || g.channel != channel || g.start != start || g.seq != seq || g.count != count)
+      begin
+        $fatal(1, "%s: ring %0d record -%0d is marker %0d start %0d channel %0d seq %0d count %0d", step,
+               r, back, g.marker, g.start, g.channel, g.seq, g.count);
+      end
+    endfunction
+
+    // A full ring across session changes. The ring gets the old session's range, the restated
+    // start and the new session's range, whether the new session restarts below or above.
+    static task automatic test_session_change();
+      int a = 130;
+      int b = 131;
+      int c = 132;
+      int d = 133;
+      int other = 134;
+      longint unsigned dropped_end;
+      directed_setup();
+      configure_ring(9, 12, 1);
+      configure_ring(10, 14, 1);
+      repeat (4) @(posedge clk);
+      model_on = 1;
+
+      // start and 1000 to 1062 fill the 64 slots, 1063 to 1069 are dropped
+      fill_session(9, a, 1000, 7);
+      new_session(9, a, 500, 3);
+      check_rings("session below, full");
+      consumer_step(9, 64);
+      check_rings("session below");
+      expect_record("session below", 9, 3, a, 0, 1063, 7);
+      expect_record("session below", 9, 2, a, 1, 500, 0);
+      expect_record("session below", 9, 1, a, 0, 500, 3);
+
+      // the new session above the old one claims nothing between them
+      fill_session(9, b, 1000, 4);
+      dropped_end = next_seq[b];
+      new_session(9, b, 5000, 3);
+      check_rings("session above, full");
+      consumer_step(9, 128);
+      check_rings("session above");
+      expect_record("session above", 9, 3, b, 0, dropped_end - 4, 4);
+      expect_record("session above", 9, 2, b, 1, 5000, 0);
+      expect_record("session above", 9, 1, b, 0, 5000, 3);
+
+      // two sessions start while the ring stays full, the one between leaves no record
+      fill_session(9, d, 200, 2);
+      dropped_end = next_seq[d];
+      new_session(9, d, 100, 2);
+      new_session(9, d, 7000, 2);
+      check_rings("two session changes, full");
+      consumer_step(9, 192);
+      check_rings("two session changes");
+      expect_record("two session changes", 9, 3, d, 0, dropped_end - 2, 2);
+      expect_record("two session changes", 9, 2, d, 1, 7000, 0);
+      expect_record("two session changes", 9, 1, d, 0, 7000, 2);
+
+      // A record meets three owed records as its ring gets room. Back-to-back records on another
+      // ring keep the flush engine out, so the record writes them, one per cycle, and the records
+      // behind it wait.
+      fill_session(9, c, 300, 3);
+      dropped_end = next_seq[c];
+      new_session(9, c, 50, 2);
+      check_rings("owed ahead of a record, full");
+      for (int i = 0; i < 8; i++) queue_record(10, other);
+      queue_record(9, c);
+      for (int i = 0; i < 4; i++) queue_record(10, other);
+      repeat (3) @(posedge clk);
+      set_consumer(9, 256);
+      wait_sent();
+      repeat (100) @(posedge clk);
+      model_flush();
+      check_rings("owed ahead of a record");
+      expect_record("owed ahead of a record", 9, 4, c, 0, dropped_end - 3, 3);
+      expect_record("owed ahead of a record", 9, 3, c, 1, 50, 0);
+      expect_record("owed ahead of a record", 9, 2, c, 0, 50, 2);
+      if (got[9][got[9].size()-1].marker || got[9][got[9].size()-1].seq != 52) begin
+        $fatal(1, "owed ahead of a record: message 52 is not last in ring 9");
+      end
+
+      // the channel moves to a ring with room while its old ring is full
+      fill_session(9, c, 400, 2);
+      new_session(9, c, 20, 1);
+      send_spaced(10, c, 10, 4);
+      check_rings("owed, other ring full");
+      for (int i = 0; i < 8; i++) queue_record(10, other);
+      queue_record(10, c);
+      for (int i = 0; i < 4; i++) queue_record(10, other);
+      repeat (3) @(posedge clk);
+      set_consumer(9, 320);
+      wait_sent();
+      repeat (100) @(posedge clk);
+      model_flush();
+      check_rings("owed, other ring");
+      expect_record("owed, other ring", 9, 2, c, 1, 20, 0);
+      expect_record("owed, other ring", 9, 1, c, 0, 20, 2);
+
+      drain(500);
+      model_on = 0;
+      reconcile("session change");
+      $display("session change: %0d markers", markers_seen);
+    endtask
+
+    static task automatic await_report(string step, int reports, int limit);
+      int waited = 0;
+      while (quiesce_reports == reports) begin
+        @(posedge clk);
+        if (++waited > limit) $fatal(1, "%s: no quiesce report after %0d cycles", step, limit);
+      end
+    endtask
+
+    // A quiesce is reported only once the records taken before it are written and their
+    // responses have returned, and a full ring's owed records do not hold it back.
+    static task automatic test_quiesce();
+      int q = 140;
+      int z = 141;
+      int reports;
+      directed_setup();
+      configure_ring(9, 14, 1);
+      configure_ring(10, 12, 1);
+      repeat (4) @(posedge clk);
+      model_on = 1;
+
+      awready_percent = 0;
+      wready_percent = 0;
+      for (int i = 0; i < 3; i++) queue_record(9, q);
+      wait_sent();
+      reports = quiesce_reports;
+      quiesce_request = q;
+      while (quiesce_request >= 0) @(posedge clk);
+      repeat (3000) @(posedge clk);
+      if (quiesce_reports != reports) $fatal(1, "quiesce: reported before any record was written");
+      awready_percent = 100;
+      wready_percent = 100;
+      hold_responses = 1;
+      repeat (1000) @(posedge clk);
+      if (outstanding == 0) $fatal(1, "quiesce: the records were not written");
+      if (quiesce_reports != reports) $fatal(1, "quiesce: reported before the write responses");
+      hold_responses = 0;
+      await_report("quiesce", reports, 2000);
+      check_rings("quiesce written");
+
+      for (int i = 0; i < 68; i++) send_spaced(10, z, 10, 4);
+      check_rings("quiesce, ring full");
+      if (model_dropped[10] == 0) $fatal(1, "quiesce: ring 10 never filled");
+      reports = quiesce_reports;
+      quiesce_request = z;
+      await_report("quiesce, ring full", reports, 2000);
+      consumer_step(10, 64);
+      check_rings("quiesce, ring full after");
+
+      drain(500);
+      model_on = 0;
+      reconcile("quiesce");
+      $display("quiesce: %0d reports", quiesce_reports);
     endtask
 
     // a waiting range is written within a bound under back-to-back single-beat records

@@ -18,6 +18,12 @@ module dfh_dma
     output ring_status_t [NUM_RINGS-1:0] o_ring_status,
     output logic                         o_write_error,
 
+    // a quiesce passes once every beat taken before it has been written or dropped
+    input  logic                 i_quiesce_valid,
+    input  logic [CHANNEL_W-1:0] i_quiesce_channel,
+    output logic                 o_quiesced_valid,
+    output logic [CHANNEL_W-1:0] o_quiesced_channel,
+
     // host memory
     output logic                  o_axi_awvalid,
     input  logic                  i_axi_awready,
@@ -221,6 +227,24 @@ module dfh_dma
     end
   end
 
+  // quiesce reports
+  logic quiesce_busy;
+
+  dfh_dma_quiesce u_quiesce (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_quiesce_valid   (i_quiesce_valid),
+      .i_quiesce_channel (i_quiesce_channel),
+      .i_row_valid       (row_valid),
+      .i_burst_pop       (burst_pop),
+      .i_burst_last_beat (burst.last_beat),
+      .i_issue_valid     (issue_valid),
+      .i_retire_valid    (retire_valid),
+      .o_quiesced_valid  (o_quiesced_valid),
+      .o_quiesced_channel(o_quiesced_channel),
+      .o_busy            (quiesce_busy)
+  );
+
   // interrupts and status
   logic [NUM_RINGS-1:0] irq;
   logic [NUM_RINGS-1:0] irq_busy;
@@ -267,13 +291,13 @@ module dfh_dma
   end
 
   // an enable or disable waiting to be taken counts as work, so a CONTROL write opens the clock
-  assign o_busy = admit_busy || stage_busy || axi_busy || (irq_busy != '0)
+  assign o_busy = admit_busy || stage_busy || axi_busy || quiesce_busy || (irq_busy != '0)
       || (enabled_nxt != enabled_r) || write_error_r;
 
 `ifndef SYNTHESIS
   property p_idle_stable;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (!o_busy && !i_beat_valid && !i_axi_bvalid && (i_irq_ack == '0)) |=> $stable(
+    (!o_busy && !i_beat_valid && !i_axi_bvalid && (i_irq_ack == '0) && !i_quiesce_valid) |=> $stable(
         {enabled_r, stopped_r, gen_r, write_error_r, inflight_r, o_ring_status, o_beat_ready}
     ) && $stable(
         {o_axi_awvalid, o_axi_wvalid, o_axi_bready, row_valid, burst_valid, data_valid, stage_free}
@@ -281,6 +305,16 @@ module dfh_dma
   endproperty
   a_idle_stable :
   assert property (p_idle_stable);
+
+  // the quiesce report of dfh_out comes two cycles after its last beat for the rings at the
+  // latest, which the settle time of the quiesce tracker counts on
+  property p_quiesce_after_beats;
+    @(posedge i_clk) disable iff (!i_rst_n) i_quiesce_valid |-> !i_beat_valid && $past(
+        !i_beat_valid
+    );
+  endproperty
+  a_quiesce_after_beats :
+  assert property (p_quiesce_after_beats);
 
   property p_pop_issue_ring;
     @(posedge i_clk) disable iff (!i_rst_n) burst_pop |-> (issue_ring == burst.ring);

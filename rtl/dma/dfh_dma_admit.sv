@@ -31,6 +31,32 @@ module dfh_dma_admit
     return (space[31:THRESHOLD_W] != '0) || (space[THRESHOLD_W-1:0] >= threshold);
   endfunction
 
+  // A dropped record joins what its channel owes. A session start closes the range before it and
+  // replaces a session start still owed, together with the range dropped behind that one.
+  function automatic range_t grow(input range_t owed, input logic start,
+                                  input logic [SEQ_W-1:0] seq, input logic [SEQ_W-1:0] end_seq);
+    range_t grown;
+    grown = owed;
+    if (start) begin
+      grown.has_start = 1'b1;
+      grown.start     = seq;
+      grown.has_next  = 1'b0;
+    end else if (owed.has_start) begin
+      grown.has_next = 1'b1;
+      grown.next_end = end_seq;
+      if (!owed.has_next) begin
+        grown.next_first = seq;
+      end
+    end else begin
+      grown.has_range = 1'b1;
+      grown.last_end  = end_seq;
+      if (!owed.has_range) begin
+        grown.first = seq;
+      end
+    end
+    return grown;
+  endfunction
+
   // input beat
   logic ready_r;
   logic accept;
@@ -51,8 +77,10 @@ module dfh_dma_admit
   logic [HALF_W:0] in_end_low;
 
   logic yield_r;
+  logic hold_r;
 
-  assign o_beat_ready = ready_r && !yield_r;
+  // a decision that repeats stops the stream for that cycle
+  assign o_beat_ready = ready_r && !yield_r && !hold_r;
   assign in_keep = i_beat.keep;
   assign in_beat_data = i_beat.data;
   assign accept = i_beat_valid && o_beat_ready;
@@ -98,7 +126,7 @@ module dfh_dma_admit
   logic [FLUSH_WAIT_W-1:0] flush_wait_r;
 
   // a flush borrows the lookup port in a cycle without a first beat
-  assign flush_go = queue_valid && ready_r && !(accept && first_beat);
+  assign flush_go = queue_valid && ready_r && !(accept && first_beat) && !hold_r;
 
   // an unbroken run of first beats would starve the flush, so the stream yields one cycle,
   // but only to a flush whose ring has room, because a full ring must not stall the stream
@@ -145,36 +173,91 @@ module dfh_dma_admit
   logic d_flag_queued_r;
   range_entry_t forward_entry_r;
   logic decide;
+  logic again;
 
   assign decide = (d_valid_r && d_first_r) || d_flush_r;
   assign d_end  = {d_seq_high_r + d_span_high_r + HALF_W'(d_end_carry_r), d_end_low_r};
 
+  // Skid registers. The beat or flush taken in the first cycle of a repeating decision waits here
+  // and enters the decision stage once that decision ends. The stream is stopped meanwhile, so
+  // one entry is enough. The lookup data of the waiting item stays in the range RAM output and
+  // the flag registers, because nothing else is looked up until then.
+  admit_beat_t in_stage;
+  admit_beat_t skid_r;
+  admit_beat_t next_stage;
+  logic skid_beat_r;
+  logic skid_flush_r;
+  logic skid_lookup_r;
+  logic [CHANNEL_W-1:0] skid_channel_r;
+  logic restore;
+
+  assign restore = (skid_beat_r || skid_flush_r) && !again;
+
+  always_comb begin
+    in_stage.first     = first_beat;
+    in_stage.last      = i_beat.last;
+    in_stage.ring      = i_beat.ring;
+    in_stage.data      = in_data;
+    in_stage.need      = NEED_W'(in_bytes >> SLOT_SHIFT);
+    in_stage.end_low   = in_end_low[HALF_W-1:0];
+    in_stage.end_carry = in_end_low[HALF_W];
+    in_stage.seq_high  = in_record.seq[SEQ_W-1:HALF_W];
+    in_stage.span_high = in_span[SEQ_W-1:HALF_W];
+    next_stage         = hold_r ? skid_r : in_stage;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      d_valid_r   <= 1'b0;
-      d_flush_r   <= 1'b0;
-      d_forward_r <= 1'b0;
+      d_valid_r     <= 1'b0;
+      d_flush_r     <= 1'b0;
+      d_forward_r   <= 1'b0;
+      hold_r        <= 1'b0;
+      skid_beat_r   <= 1'b0;
+      skid_flush_r  <= 1'b0;
+      skid_lookup_r <= 1'b0;
     end else begin
-      d_valid_r   <= accept;
-      d_flush_r   <= flush_go;
-      d_forward_r <= lookup && decide && (d_channel_r == lookup_channel);
+      hold_r        <= again;
+      skid_beat_r   <= again && (skid_beat_r || accept);
+      skid_flush_r  <= again && (skid_flush_r || flush_go);
+      skid_lookup_r <= again && (skid_lookup_r || lookup);
+      if (again) begin
+        d_valid_r   <= 1'b1;
+        d_flush_r   <= 1'b0;
+        d_forward_r <= 1'b1;
+      end else if (restore) begin
+        d_valid_r   <= skid_beat_r;
+        d_flush_r   <= skid_flush_r;
+        d_forward_r <= skid_lookup_r && (skid_channel_r == d_channel_r);
+      end else begin
+        d_valid_r   <= accept;
+        d_flush_r   <= flush_go;
+        d_forward_r <= lookup && decide && (d_channel_r == lookup_channel);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      d_first_r <= first_beat;
-      d_last_r <= i_beat.last;
-      d_ring_r <= i_beat.ring;
-      d_data_r <= in_data;
-      d_need_r <= NEED_W'(in_bytes >> SLOT_SHIFT);
-      d_end_low_r <= in_end_low[HALF_W-1:0];
-      d_end_carry_r <= in_end_low[HALF_W];
-      d_seq_high_r <= in_record.seq[SEQ_W-1:HALF_W];
-      d_span_high_r <= in_span[SEQ_W-1:HALF_W];
+      skid_r <= in_stage;
     end
     if (lookup) begin
-      d_channel_r     <= lookup_channel;
+      skid_channel_r <= lookup_channel;
+    end
+    if ((accept && !again) || (restore && skid_beat_r)) begin
+      d_first_r     <= next_stage.first;
+      d_last_r      <= next_stage.last;
+      d_ring_r      <= next_stage.ring;
+      d_data_r      <= next_stage.data;
+      d_need_r      <= next_stage.need;
+      d_end_low_r   <= next_stage.end_low;
+      d_end_carry_r <= next_stage.end_carry;
+      d_seq_high_r  <= next_stage.seq_high;
+      d_span_high_r <= next_stage.span_high;
+    end
+    if ((lookup && !again) || (restore && skid_lookup_r)) begin
+      d_channel_r <= hold_r ? skid_channel_r : lookup_channel;
+    end
+    if (lookup) begin
       d_flag_valid_r  <= range_valid_r[lookup_channel];
       d_flag_queued_r <= range_queued_r[lookup_channel];
     end
@@ -200,7 +283,6 @@ module dfh_dma_admit
   // decision
   range_entry_t entry;
   range_entry_t entry_nxt;
-  logic covers;
   logic [RING_W-1:0] ring;
   logic [RING_W-1:0] old_ring;
   logic [THRESHOLD_W-1:0] taken_ring;
@@ -220,11 +302,18 @@ module dfh_dma_admit
   logic message_take;
   logic drop;
   logic flush_blocked;
+  logic is_start;
+  logic multi;
+  logic part_start;
+  logic [SEQ_W-1:0] part_first;
+  logic [SEQ_W-1:0] part_end;
+  range_entry_t popped;
+  range_t fresh;
 
   assign entry = d_forward_r ? forward_entry_r : {d_flag_queued_r, d_flag_valid_r, range_rd_data};
 
   assign d_record = record_t'(d_data_r[RECORD_BYTES*8-1:0]);
-  assign covers = (d_record.rec_type != REC_SESSION_START);
+  assign is_start = (d_record.rec_type == REC_SESSION_START);
 
   assign ring = d_ring_r;
   assign old_ring = entry.range.ring;
@@ -260,6 +349,33 @@ module dfh_dma_admit
   // a flush marker must not land between the rows of an open message of its ring
   assign flush_blocked = keep_r && (open_ring_r == old_ring);
 
+  // owed records leave one per row, oldest first
+  assign multi = entry.valid && (entry.range.has_next
+      || (entry.range.has_range && entry.range.has_start));
+  assign part_start = !entry.range.has_range;
+  assign part_first = entry.range.has_range ? entry.range.first : entry.range.start;
+  assign part_end = entry.range.has_range ? entry.range.last_end : entry.range.start;
+
+  always_comb begin
+    popped = entry;
+    if (entry.range.has_range) begin
+      popped.range.has_range = 1'b0;
+    end else begin
+      popped.range.has_start = 1'b0;
+      popped.range.has_range = entry.range.has_next;
+      popped.range.first     = entry.range.next_first;
+      popped.range.last_end  = entry.range.next_end;
+      popped.range.has_next  = 1'b0;
+    end
+    popped.valid    = popped.range.has_range || popped.range.has_start;
+
+    fresh           = entry.range;
+    fresh.ring      = ring;
+    fresh.has_range = 1'b0;
+    fresh.has_start = 1'b0;
+    fresh.has_next  = 1'b0;
+  end
+
   always_comb begin
     entry_nxt    = entry;
     marker_take  = 1'b0;
@@ -267,40 +383,38 @@ module dfh_dma_admit
     message_take = 1'b0;
     drop         = 1'b0;
     queue_push   = 1'b0;
+    again        = 1'b0;
 
     if (d_valid_r && d_first_r) begin
-      if (!i_ring_active[ring]) begin
+      if (multi && i_ring_active[old_ring] && fits_old) begin
+        // all but the last owed record go out ahead of the decision, one per cycle
+        marker_take = 1'b1;
+        again       = 1'b1;
+        entry_nxt   = popped;
+      end else if (!i_ring_active[ring]) begin
         drop = 1'b1;
       end else if (entry.valid && (old_ring == ring)) begin
         if (fits_both) begin
-          marker_take     = 1'b1;
-          marker_same     = 1'b1;
-          message_take    = 1'b1;
-          entry_nxt.valid = 1'b0;
+          marker_take  = 1'b1;
+          marker_same  = 1'b1;
+          message_take = 1'b1;
+          entry_nxt    = popped;
         end else begin
           drop = 1'b1;
-          if (covers) begin
-            entry_nxt.range.last_end = d_end;
-          end
+          entry_nxt.range = grow(entry.range, is_start, d_record.seq, d_end);
         end
       end else if (entry.valid && i_ring_active[old_ring] && !fits_old) begin
         drop = 1'b1;
-        if (covers) begin
-          entry_nxt.range.last_end = d_end;
-        end
+        entry_nxt.range = grow(entry.range, is_start, d_record.seq, d_end);
       end else begin
         marker_take     = entry.valid && i_ring_active[old_ring];
         entry_nxt.valid = 1'b0;
         if (fits_message) begin
           message_take = 1'b1;
         end else begin
-          drop = 1'b1;
-          if (covers) begin
-            entry_nxt.valid          = 1'b1;
-            entry_nxt.range.ring     = ring;
-            entry_nxt.range.first    = d_record.seq;
-            entry_nxt.range.last_end = d_end;
-          end
+          drop            = 1'b1;
+          entry_nxt.valid = 1'b1;
+          entry_nxt.range = grow(fresh, is_start, d_record.seq, d_end);
         end
       end
       if (entry_nxt.valid && !entry_nxt.queued) begin
@@ -313,8 +427,9 @@ module dfh_dma_admit
         entry_nxt.queued = 1'b0;
       end else if (fits_old && !flush_blocked) begin
         marker_take      = 1'b1;
-        entry_nxt.valid  = 1'b0;
-        entry_nxt.queued = 1'b0;
+        entry_nxt        = popped;
+        entry_nxt.queued = popped.valid;
+        queue_push       = popped.valid;
       end else begin
         queue_push = 1'b1;
       end
@@ -373,9 +488,9 @@ module dfh_dma_admit
   // reservations and space
   logic space_refresh;
 
-  // every read of space_r follows a cycle with a beat or a queued flush, so space_r is
-  // refreshed only then and holds still while the block has no work
-  assign space_refresh = i_beat_valid || queue_valid;
+  // every read of space_r follows a cycle with a beat, a queued flush or a decision, so space_r
+  // is refreshed only then and holds still while the block has no work
+  assign space_refresh = i_beat_valid || queue_valid || d_valid_r;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -474,15 +589,14 @@ module dfh_dma_admit
   logic [HALF_W-1:0] count_high;
   record_t [1:0] out_record;
 
-  assign count_low = {1'b0, entry.range.last_end[HALF_W-1:0]}
-      - {1'b0, entry.range.first[HALF_W-1:0]};
+  assign count_low = {1'b0, part_end[HALF_W-1:0]} - {1'b0, part_first[HALF_W-1:0]};
 
   always_comb begin
     marker                 = '0;
-    marker.rec_type        = REC_LOST;
+    marker.rec_type        = part_start ? REC_SESSION_START : REC_LOST;
     marker.flags           = 8'(1 << FLAG_RING_OVERFLOW);
     marker.channel         = 16'(d_channel_r);
-    marker.seq             = entry.range.first;
+    marker.seq             = part_first;
     marker.count           = SEQ_W'(count_low[HALF_W-1:0]);
     marker_data            = OUT_DATA_W'(marker);
 
@@ -530,8 +644,8 @@ module dfh_dma_admit
       o_row_meta[1] <= data_meta;
     end
     if (marker_take) begin
-      marker_end_high_r   <= entry.range.last_end[SEQ_W-1:HALF_W];
-      marker_first_high_r <= entry.range.first[SEQ_W-1:HALF_W];
+      marker_end_high_r   <= part_end[SEQ_W-1:HALF_W];
+      marker_first_high_r <= part_first[SEQ_W-1:HALF_W];
       marker_borrow_r     <= count_low[HALF_W];
     end
   end
@@ -550,7 +664,8 @@ module dfh_dma_admit
   end
 
   // work in hand
-  assign o_busy = d_valid_r || d_flush_r || d_forward_r || queue_busy || yield_r
+  assign o_busy = d_valid_r || d_flush_r || d_forward_r || queue_busy || yield_r || hold_r
+      || skid_beat_r || skid_flush_r || skid_lookup_r
       || (flush_wait_r != '0) || taken_a_valid_r || taken_b_valid_r || (o_row_valid != '0)
       || (ready_r != (i_stage_free >= STAGE_PTR_W'(READY_FREE)));
 
@@ -574,10 +689,40 @@ module dfh_dma_admit
   assert property (p_one_decision);
 
   property p_flush_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) (yield_r && queue_valid && ready_r) |-> flush_go;
+    @(posedge i_clk) disable iff (!i_rst_n) (yield_r && queue_valid && ready_r && !hold_r) |-> flush_go;
   endproperty
   a_flush_bounded :
   assert property (p_flush_bounded);
+
+  // a valid entry owes its range or a session start, and a later range only behind a start
+  property p_owed_order;
+    @(posedge i_clk) disable iff (!i_rst_n) (decide && entry_nxt.valid)
+        |-> (entry_nxt.range.has_range || entry_nxt.range.has_start)
+        && (!entry_nxt.range.has_next || entry_nxt.range.has_start);
+  endproperty
+  a_owed_order :
+  assert property (p_owed_order);
+
+  // a record never goes out with more than one owed record ahead of it in the same decision
+  property p_one_owed_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n) (d_valid_r && d_first_r && marker_take && !again)
+        |-> !multi;
+  endproperty
+  a_one_owed_ahead :
+  assert property (p_one_owed_ahead);
+
+  // nothing is taken while a decision repeats, so the skid registers are never overwritten
+  property p_hold_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) hold_r |-> !accept && !flush_go;
+  endproperty
+  a_hold_quiet :
+  assert property (p_hold_quiet);
+
+  property p_skid_held;
+    @(posedge i_clk) disable iff (!i_rst_n) (skid_beat_r || skid_flush_r) |-> hold_r;
+  endproperty
+  a_skid_held :
+  assert property (p_skid_held);
 
   property p_queue_room;
     @(posedge i_clk) disable iff (!i_rst_n) queue_push |-> queue_push_ready;
@@ -610,6 +755,8 @@ module dfh_dma_admit
     @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_beat_valid && (i_ring_restart == '0))
         |=> $stable(
         {in_message_r, ready_r, flush_wait_r, yield_r, d_valid_r, d_flush_r, d_forward_r}
+    ) && $stable(
+        {hold_r, skid_beat_r, skid_flush_r, skid_lookup_r}
     ) && $stable(
         {range_valid_r, range_queued_r, reserved_r, space_r, dropped_r, keep_r}
     ) && $stable(

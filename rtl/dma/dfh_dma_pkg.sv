@@ -61,12 +61,33 @@ package dfh_dma_pkg;
     logic [ITEMS_W-1:0] records;
   } pending_t;
 
-  // dropped range of one channel, RAM part, end is one past the last dropped sequence
+  // Records a channel still owes its ring, RAM part, written in this order: the range dropped,
+  // a dropped session start, and the range dropped after that start. Ends are one past the last
+  // dropped sequence. The part flags mean something only while the entry is valid.
   typedef struct packed {
+    logic [SEQ_W-1:0]  next_end;
+    logic [SEQ_W-1:0]  next_first;
+    logic              has_next;
+    logic [SEQ_W-1:0]  start;
+    logic              has_start;
     logic [SEQ_W-1:0]  last_end;
     logic [SEQ_W-1:0]  first;
+    logic              has_range;
     logic [RING_W-1:0] ring;
   } range_t;
+
+  // input beat as the decision stage takes it, the range end added in two halves
+  typedef struct packed {
+    logic                  first;
+    logic                  last;
+    logic [RING_W-1:0]     ring;
+    logic [OUT_DATA_W-1:0] data;
+    logic [NEED_W-1:0]     need;
+    logic [SEQ_W/2-1:0]    end_low;
+    logic                  end_carry;
+    logic [SEQ_W/2-1:0]    seq_high;
+    logic [SEQ_W/2-1:0]    span_high;
+  } admit_beat_t;
 
   // dropped range with its flag bits
   typedef struct packed {
