@@ -878,7 +878,7 @@ themselves.
      - 512 x 512 bits
      - ``dfh_csr``
    * - DMA staging and ring-overflow ranges
-     - about 8 KiB, 512 entries
+     - about 29 KiB, 512 entries
      - ``dfh_dma``
 
 Synthesis maps every wrapper instance above 4,096 bits to a macro of its own

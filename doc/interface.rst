@@ -251,24 +251,34 @@ When every write up to a producer value has completed with OKAY, that value is
 written as a 32-bit word at ``WRITEBACK`` (4-byte aligned), and ``PRODUCER``
 shows it. A write-back never passes data that has not been acknowledged.
 
-A record that does not fit is dropped and counted in ``DROPPED``. The block
-remembers, per channel, the range of sequences dropped (a message covers its
-sequence, a lost range its own range, and a session start nothing). Once the
-ring has room, it writes one lost-range record with the ring-overflow flag for
-each such channel, always before that channel's next record in that ring. A
-full ring never stalls the stream or the other rings.
+A record that does not fit is dropped and counted in ``DROPPED``. For each
+channel the block keeps the records it owes the ring for what was dropped, at
+most three, in this order: a lost range for the sequences dropped (a message
+covers its sequence and a lost range its own range), a session start when a
+session-start record was dropped, and a lost range for the sequences dropped
+after that session start. A dropped session start closes the range before it,
+so no lost range covers sequences of two sessions. A session start dropped
+while another is still owed replaces it and the range behind it, and the
+records of the session between them are only counted in ``DROPPED``. Once the
+ring has room, the owed records are written in this order, always before that
+channel's next record in that ring. An owed range is a lost-range record with
+the ring-overflow flag, and an owed session start is a session-start record
+with the ring-overflow flag, the new session's first sequence and count zero.
+A full ring never stalls the stream or the other rings.
 
-A lost-range record for a full ring is written as soon as one slot is free,
-with line, port and timestamp zero. It waits for a cycle in which no record
-starts, and after 16 cycles of waiting for a ring with free slots, the block
-takes that cycle from the stream. While a channel has a pending range in one
-ring and sends a record to another, the pending lost-range record goes into the
-old ring first. If the old ring is still full, the record is dropped into the
-range and counted in ``DROPPED`` of the ring it was sent to.
+Owed records are written with line, port and timestamp zero, each as soon as
+one slot is free. They wait for a cycle in which no record starts, and after 16
+cycles of waiting for a ring with free slots, the block takes that cycle from
+the stream. A record of a channel that owes more than one record to a ring with
+a free slot stops the stream for one cycle for each owed record written ahead
+of it but the last. While a channel owes records in one ring and sends a record
+to another, the owed records go into the old ring first. If the old ring is
+still full, the record is dropped into what the channel owes and counted in
+``DROPPED`` of the ring it was sent to.
 
 A disabled ring discards its records, counting them in ``DROPPED``, and
-writes no lost-range record for them. A pending range of a disabled or stopped
-ring is discarded. Enabling a ring restarts ``PRODUCER`` and
+writes no lost-range record for them. The owed records of a disabled or
+stopped ring are discarded. Enabling a ring restarts ``PRODUCER`` and
 the reserved count at zero. The restart waits until every write of the ring's
 previous enable has received its response, and until then the ring behaves
 as disabled. A write response other than OKAY stops the ring
@@ -1182,7 +1192,10 @@ To change a channel's modes while others run, software clears ``enable``,
 writes the quiesce command, and waits for ``CH_COMMAND_STATUS`` done. The
 quiesce turns the channel's open gaps into lost ranges, releases what it
 holds, and completes once every record of the channel decided before it has
-left the block. The modes can then be changed, and setting ``enable`` resumes
+left the block. A record for a ring has left once the write response for its
+last slot has been received, or once it was dropped or discarded. The quiesce
+also waits for the write responses of records of other channels decided before
+it, but never for records that a full ring owes. The modes can then be changed, and setting ``enable`` resumes
 the channel with its sequence state. The reset-state command ends the
 session first, as a session change does: every open gap becomes a lost range
 with the session-end flag, in order, with line, port and timestamp zero, and
@@ -1283,13 +1296,14 @@ the clock stops.
    * - ``dfh_dma``
      - 15
      - A message beat offered, the register file clocked.
-     - A message beat taken, a write response, an interrupt acknowledgement.
+     - A message beat taken, a write response, an interrupt acknowledgement, a
+       quiesce report of ``dfh_out``.
      - A ring enable or disable not yet taken, an interrupt due, an interrupt
        timer of a ring with ``IRQ_TIME`` not zero between its first record and
        its interrupt (at most 2^24 us), a
        beat or lost-range record being admitted, a queued lost-range record, a
        staged row or burst, an address or data beat or write-back waiting, a
-       write response outstanding.
+       write response outstanding, a quiesce report waiting for its writes.
 
 A port keeps its input register and a buffer of four beats clocked at all
 times. The first beat of a frame at a gated port wakes the port as it enters
