@@ -122,6 +122,12 @@ module dfh_dma_quiesce
   assign o_busy = (state_r != Q_IDLE) || quiesced_r;
 
 `ifndef SYNTHESIS
+  logic [MARK_W-1:0] rows_staged;
+  logic [MARK_W-1:0] responses_due;
+
+  assign rows_staged   = rows_in_r - rows_out_r;
+  assign responses_due = issued_r - retired_r;
+
   // one channel command runs at a time, so a second report never arrives while one waits
   property p_one_quiesce;
     @(posedge i_clk) disable iff (!i_rst_n) i_quiesce_valid |-> (state_r == Q_IDLE);
@@ -132,13 +138,13 @@ module dfh_dma_quiesce
   // rows popped as bursts may have been read ahead into the data fifo, and the sign test needs the
   // distance to stay below half the count range
   property p_rows_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(MARK_W'(rows_in_r - rows_out_r)) <= STAGE_ROWS + 8;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(rows_staged) <= STAGE_ROWS + 8;
   endproperty
   a_rows_bounded :
   assert property (p_rows_bounded);
 
   property p_responses_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(MARK_W'(issued_r - retired_r)) <= AXI_MAX_OUTSTANDING + 1;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(responses_due) <= AXI_MAX_OUTSTANDING + 1;
   endproperty
   a_responses_bounded :
   assert property (p_responses_bounded);
