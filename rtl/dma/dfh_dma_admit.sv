@@ -395,10 +395,10 @@ module dfh_dma_admit
         drop = 1'b1;
       end else if (entry.valid && (old_ring == ring)) begin
         if (fits_both) begin
-          marker_take  = 1'b1;
-          marker_same  = 1'b1;
-          message_take = 1'b1;
-          entry_nxt    = popped;
+          marker_take     = 1'b1;
+          marker_same     = 1'b1;
+          message_take    = 1'b1;
+          entry_nxt.valid = 1'b0;
         end else begin
           drop = 1'b1;
           entry_nxt.range = grow(entry.range, is_start, d_record.seq, d_end);
