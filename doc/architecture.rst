@@ -1278,6 +1278,25 @@ stage. The lower half chooses between two sums of its upper 16 bits by the
 carry of its lower 16 bits, because the synthesized adders ripple and a 32-bit
 chain behind the input delay does not fit.
 
+The range RAM of ``dfh_dma_admit`` holds, per channel, the owed range, the
+owed session start and the range dropped after it, with a flag for each. Every
+written row takes the oldest owed record, so a flush writes one and requeues
+the channel while more are owed. A record whose decision finds more than one
+owed record and a free slot in their ring writes the oldest and repeats the
+decision in the next cycle. The input is stopped by a flop for that cycle, and
+the beat or flush taken in the first cycle of the repeat waits in skid
+registers, with its lookup data held in the RAM output and the flag registers.
+
+``dfh_dma_quiesce`` passes the quiesce report of ``dfh_out`` to the register
+file once the rows staged before it have left staging and every burst issued by
+then has its response. It keeps free-running counts of rows entering staging,
+rows leaving as bursts (written or discarded), bursts and write-backs issued
+and responses, and compares each with one mark through the sign of the
+difference. The rows are marked five cycles after the report. A beat is taken
+at least two cycles before the report, and its rows are counted at most
+seven cycles after it was taken, behind two repeated decisions of the record
+ahead and two of its own.
+
 The interrupt count of every ring in ``dfh_dma`` is updated by one shared
 adder, because write responses complete one ring per cycle. The in-flight
 count of each ring takes the rows entering staging, a burst leaving staging
