@@ -269,10 +269,10 @@ A full ring never stalls the stream or the other rings.
 Owed records are written with line, port and timestamp zero, each as soon as
 one slot is free. They wait for a cycle in which no record starts, and after 16
 cycles of waiting for a ring with free slots, the block takes that cycle from
-the stream. A record of a channel that owes more than one record to a ring with
-a free slot stops the stream for one cycle for each owed record written ahead
-of it but the last. While a channel owes records in one ring and sends a record
-to another, the owed records go into the old ring first. If the old ring is
+the stream. While a channel owes more than one record and their ring has a
+free slot, a record of the channel first writes the oldest owed record, one per
+cycle, and the stream stops for each of those cycles. While a channel owes
+records in one ring and sends a record to another, the owed records go into the old ring first. If the old ring is
 still full, the record is dropped into what the channel owes and counted in
 ``DROPPED`` of the ring it was sent to.
 
@@ -1195,8 +1195,8 @@ holds, and completes once every record of the channel decided before it has
 left the block. A record for a ring has left once the write response for its
 last slot has been received, or once it was dropped or discarded. The quiesce
 also waits for the write responses of records of other channels decided before
-it, but never for records that a full ring owes. The modes can then be changed, and setting ``enable`` resumes
-the channel with its sequence state. The reset-state command ends the
+it, but never for records that a full ring owes. The modes can then be
+changed, and setting ``enable`` resumes the channel with its sequence state. The reset-state command ends the
 session first, as a session change does: every open gap becomes a lost range
 with the session-end flag, in order, with line, port and timestamp zero, and
 the held data behind the gaps is released. It then clears the channel's
