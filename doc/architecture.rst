@@ -1131,11 +1131,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +653.1
      - +681.8
    * - ``dfh_dma``
-     - 118,309
-     - +80.3
+     - 123,035
+     - +16.3
      - no gate
-     - +617.6
-     - +563.5
+     - +577.9
+     - +257.1
    * - ``dfh_csr``
      - 51,867
      - +378.6
@@ -1699,7 +1699,7 @@ as counted here.
 
 The worst setup path of ``make synth-csr`` (+378.6 ps) runs out of the
 counter RAM into ``p2_row`` within ``dfh_csr_chan_cnt``, and that of
-``make synth-dma`` (+80.3 ps) from ``i_ring_cfg`` into ``space_r`` within
+``make synth-dma`` (+16.3 ps) from ``i_ring_cfg`` into ``space_r`` within
 ``dfh_dma_admit``. The worst path of ``make synth-lkp`` (+760.2 ps) runs from
 ``i_sum_valid`` to ``o_sum_ready`` through the own logic of ``dfh_lkp``, not
 through ``dfh_lkp_engine``. In ``make synth-rx`` every clock gate has
