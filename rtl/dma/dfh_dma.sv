@@ -306,8 +306,8 @@ module dfh_dma
   a_idle_stable :
   assert property (p_idle_stable);
 
-  // the quiesce report of dfh_out comes two cycles after its last beat for the rings at the
-  // latest, which the settle time of the quiesce tracker counts on
+  // the quiesce report of dfh_out comes at least two cycles after the last beat offered before
+  // it, which the settle time of the quiesce tracker counts on
   property p_quiesce_after_beats;
     @(posedge i_clk) disable iff (!i_rst_n) i_quiesce_valid |-> !i_beat_valid && $past(
         !i_beat_valid
