@@ -878,7 +878,7 @@ themselves.
      - 512 x 512 bits
      - ``dfh_csr``
    * - DMA staging and ring-overflow ranges
-     - about 8 KiB, 512 entries
+     - about 29 KiB, 512 entries
      - ``dfh_dma``
 
 Synthesis maps every wrapper instance above 4,096 bits to a macro of its own
@@ -1131,11 +1131,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +653.1
      - +681.8
    * - ``dfh_dma``
-     - 118,309
-     - +80.3
+     - 123,035
+     - +16.3
      - no gate
-     - +617.6
-     - +563.5
+     - +577.9
+     - +257.1
    * - ``dfh_csr``
      - 51,867
      - +378.6
@@ -1277,6 +1277,25 @@ two halves, the lower one in the input stage and the upper one in the decision
 stage. The lower half chooses between two sums of its upper 16 bits by the
 carry of its lower 16 bits, because the synthesized adders ripple and a 32-bit
 chain behind the input delay does not fit.
+
+The range RAM of ``dfh_dma_admit`` holds, per channel, the owed range, the
+owed session start and the range dropped after it, with a flag for each. Every
+written row takes the oldest owed record, so a flush writes one and requeues
+the channel while more are owed. A record whose decision finds more than one
+owed record and a free slot in their ring writes the oldest and repeats the
+decision in the next cycle. The input is stopped by a flop for that cycle, and
+the beat or flush taken in the first cycle of the repeat waits in skid
+registers, with its lookup data held in the RAM output and the flag registers.
+
+``dfh_dma_quiesce`` passes the quiesce report of ``dfh_out`` to the register
+file once the rows staged before it have left staging and every burst issued by
+then has its response. It keeps free-running counts of rows entering staging,
+rows leaving as bursts (written or discarded), bursts and write-backs issued
+and responses, and compares each with one mark through the sign of the
+difference. The rows are marked five cycles after the report. A beat is taken
+at least two cycles before the report, and its rows are counted at most
+seven cycles after it was taken, behind two repeated decisions of the record
+ahead and two of its own.
 
 The interrupt count of every ring in ``dfh_dma`` is updated by one shared
 adder, because write responses complete one ring per cycle. The in-flight
@@ -1680,7 +1699,7 @@ as counted here.
 
 The worst setup path of ``make synth-csr`` (+378.6 ps) runs out of the
 counter RAM into ``p2_row`` within ``dfh_csr_chan_cnt``, and that of
-``make synth-dma`` (+80.3 ps) from ``i_ring_cfg`` into ``space_r`` within
+``make synth-dma`` (+16.3 ps) from ``i_ring_cfg`` into ``space_r`` within
 ``dfh_dma_admit``. The worst path of ``make synth-lkp`` (+760.2 ps) runs from
 ``i_sum_valid`` to ``o_sum_ready`` through the own logic of ``dfh_lkp``, not
 through ``dfh_lkp_engine``. In ``make synth-rx`` every clock gate has
