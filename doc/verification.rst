@@ -120,12 +120,15 @@ they completed. It covers:
   A begin flag is taken only while a gap of the channel is past its line
   wait. Before that the snapshot is dropped.
 
-The specification does not say what a full ring does with a session start
-that it drops while the channel has an overflow range pending, or with the
-records of the new session that follow. The model ends the pending range at
-the session change and, once the ring has room, writes the old session's
-overflow range, then a session start with flags, line, port and timestamp zero,
-then the new session's overflow range, so that no range spans two sessions.
+A full ring is modelled as the specification gives it (Host memory): per
+channel at most three owed records, a range, a session start and a range, each
+with the ring-overflow flag and with line, port and timestamp zero. A second
+dropped session start replaces the owed one and the range behind it. Owed
+records are written as soon as one slot is free, ahead of the channel's next
+record in that ring, and a channel that owes records to one ring and sends a
+record to another first writes them to the old ring or, while it is still
+full, drops the record into what it owes. An owed range carries the
+ring-overflow flag alone.
 
 A packet that would pass the quota or the watermark is dropped as
 ``DROPPED``. The specification does not say what happens to its range, so the
@@ -460,8 +463,9 @@ running channel starts at the model's first record for it instead.
 When a quiesce command reports done, every stream record that the model
 expects of the channel must already have left the block, and no record of the
 channel may leave while its ``enable`` stays clear. A test that holds the write
-master (``quiesce_held``) also requires every ring slot that the model filled
-to have been written, burst address and data beats, before done.
+master (``quiesce_held``) also requires the write response of every slot that
+the model put in any ring before the command to have been received before
+done. Records that a full ring owes are not waited for.
 
 A test can require every sequence of the ranges that the model loses at a
 gap's retry limit to lie in a request frame of the channel
@@ -474,7 +478,9 @@ the channel's source sent with that sequence in that session, its line, port
 and timestamp those of a copy that reached the block, the recovered flag on
 exactly the retransmission line's messages, the snapshot flag on exactly the
 snapshot line's, and lost ranges with no flag outside snapshot-covered,
-malformed, gap bound, session end and quiesce. Every stream message of the
+malformed, gap bound, session end and quiesce. In a ring, a session start
+carries no flag but ring overflow, an owed range carries that flag alone, and
+both carry line, port and timestamp zero. Every stream message of the
 gap and recovery tests is also compared with the generator's source bytes.
 A test with the ``requests_valid`` check runs ``dv/scripts/check_requests.py``
 (tshark) on its request pcap, which must hold every request frame sent and
@@ -672,10 +678,15 @@ Tests
        session's start and its first three records. The new session restarts
        at 500 on one channel and at 5000 on another. Once ``CONSUMER`` moves,
        each ring must hold the old session's overflow range [1063, 1070), a
-       session start with line, port and timestamp zero, and the new session's
-       range of three, ahead of the new session's later records.
-     - dropped session start, no range across two sessions
-     - full ring across a session change
+       session start with the ring-overflow flag and line, port and timestamp
+       zero, and the new session's range of three, ahead of the new session's
+       later records. Two more channels change session twice while their
+       rings are full. Their rings must hold the first range, the start of
+       the third session and its range of four, with no record of the second
+       session and two session starts in all.
+     - dropped session start, replaced owed session start, no range across
+       two sessions
+     - full ring across session changes
    * - dma
      - Three rings of 4 KiB to 64 KiB, one shared by two channels, random
        AXI backpressure and latency, count and time interrupt moderation. The
@@ -705,13 +716,17 @@ Tests
        session after reset-state
      - run-time mode change
    * - quiesce_ring_stall
-     - The host holds ``awready`` and ``wready`` low from before a ring-only
-       channel's three packets, the channel is disabled and quiesced, and the
-       hold lasts 6,000 cycles. ``CH_COMMAND_STATUS`` must not show done while
-       any slot of the ring's records is unwritten, and after the host resumes
-       it must show done only once every slot has been written, address and
-       data.
-     - quiesce busy behind a held write master
+     - A ring-only channel first fills its 64-slot ring, whose consumer is
+       held, and owes it a range. The host then holds ``awready`` and
+       ``wready`` low from before the three packets of two other ring-only
+       channels, one of them is disabled and quiesced, the writes are held
+       for 6,000 cycles and their write responses for 2,000 more.
+       ``CH_COMMAND_STATUS`` must not show done before the write response of
+       every slot that the model put in a ring before the command has been
+       received, and it must show done while the full ring still owes its
+       range.
+     - quiesce busy until the write responses, never waiting for owed
+       records
      - quiesce completes after the records leave
    * - latency
      - One uncontended in-order packet every 400 cycles.

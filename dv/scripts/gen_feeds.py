@@ -1070,6 +1070,8 @@ def t_ring_session_full(case):
     # A ring of 64 slots fills in the middle of a session, drops its last records and the
     # start of the next session with that session's first records, and then gets room. The
     # new session restarts below the old one on channel 41 and above it on channel 42.
+    # Channels 43 and 44 change session twice while their rings stay full, so the second
+    # dropped start replaces the first and the range behind it.
     case.descriptor(0, "pm32be")
     case.sizes = (4, 20)
     for ch, ring, restart in ((41, 8, 500), (42, 9, 5000)):
@@ -1087,9 +1089,29 @@ def t_ring_session_full(case):
             case.packet(port, 9000 + 100 * i + 7 * port, ch, LINE_A, restart + i, 1,
                         session=b"S2")
         case.check("marker", ch, 1063, 7, 0x10)
+        case.check("session_start", ch, restart, 0x10)
         case.check("marker", ch, restart, 3, 0x10)
-    case.param("exact", "41 42")
-    case.param("cover", "ring_full_session overflow_marker")
+    for ch, ring, second, third in ((43, 10, 500, 3000), (44, 11, 5000, 200)):
+        port = ring - 8
+        case.channel(ch, "pm32be", 0, arb=ARB_SINGLE, join=1, stream=0, to_ring=1, ring=ring)
+        case.ring(ring, 0x900000000 + 0x10000 * port, 12, 0x7000240 + 0x40 * port)
+        case.key(ch, LINE_A, port)
+        case.param("consumer_%d" % ring, "hold")
+        for i in range(70):
+            case.packet(port, 200 + 100 * i + 7 * port, ch, LINE_A, 1000 + i, 1, session=b"S1")
+        for i in range(3):
+            case.packet(port, 7400 + 100 * i + 7 * port, ch, LINE_A, second + i, 1, session=b"S2")
+        for i in range(4):
+            case.packet(port, 7800 + 100 * i + 7 * port, ch, LINE_A, third + i, 1, session=b"S3")
+        case.event(8600, "consumer", ring, "follow")
+        for i in range(4, 20):
+            case.packet(port, 9000 + 100 * i + 7 * port, ch, LINE_A, third + i, 1, session=b"S3")
+        case.check("marker", ch, 1063, 7, 0x10)
+        case.check("session_start", ch, third, 0x10)
+        case.check("marker", ch, third, 4, 0x10)
+        case.check("session_starts", ch, 2)
+    case.param("exact", "41 42 43 44")
+    case.param("cover", "ring_full_session ring_full_session_replaced overflow_marker")
 
 
 def t_dma(case):
@@ -1182,19 +1204,36 @@ def t_quiesce(case):
 
 
 def t_quiesce_ring_stall(case):
-    # the host holds awready and wready low from before the channel's three packets until its
-    # quiesce has been busy for 6,000 cycles
+    # Channel 47 fills its 64-slot ring, whose consumer is held, and owes it a range. The host
+    # then holds awready and wready low from before the three packets of channels 40 and 46,
+    # channel 40 is disabled and quiesced, the writes are held for 6,000 cycles and their
+    # responses for 2,000 more. The quiesce waits for the records of both channels and not
+    # for the range owed to the full ring.
     case.descriptor(0, "pp32le")
+    case.sizes = (4, 20)
     case.channel(40, "pp32le", 0, arb=ARB_SINGLE, stream=0, to_ring=1, ring=7)
+    case.channel(46, "pp32le", 0, arb=ARB_SINGLE, stream=0, to_ring=1, ring=11)
+    case.channel(47, "pp32le", 0, arb=ARB_SINGLE, stream=0, to_ring=1, ring=12)
     case.ring(7, 0x800000000, 14, 0x7000200)
+    case.ring(11, 0x800100000, 14, 0x7000280)
+    case.ring(12, 0x800200000, 12, 0x70002C0)
     case.key(40, LINE_A, 0)
-    case.event(100, "axi_hold", 1)
+    case.key(46, LINE_A, 1)
+    case.key(47, LINE_A, 2)
+    case.param("consumer_12", "hold")
+    for i in range(70):
+        case.packet(2, 100 + 30 * i, 47, LINE_A, 1 + i)
+    start = 2600
+    case.event(start + 100, "axi_hold", 1)
     for i in range(3):
-        case.packet(0, 200 + 100 * i, 40, LINE_A, 1 + i)
+        case.packet(0, start + 200 + 100 * i, 40, LINE_A, 1 + i)
+        case.packet(1, start + 250 + 100 * i, 46, LINE_A, 1 + i)
     w0 = channel_words(arb=ARB_SINGLE, stream=0, to_ring=1, ring=7)[0]
-    case.event(700, "write", "0x%x" % (0x10000 + 0x20 * 40), "0x%x" % (w0 & ~1))
-    case.event(800, "quiesce_held", 40, 7, 6000)
-    case.param("exact", "40")
+    case.event(start + 700, "write", "0x%x" % (0x10000 + 0x20 * 40), "0x%x" % (w0 & ~1))
+    case.event(start + 800, "quiesce_held", 40, 7, 6000, 2000)
+    case.event(14000, "consumer", 12, "follow")
+    case.check("marker", 47, 64, 7, 0x10)
+    case.param("exact", "40 46 47")
 
 
 def t_latency(case):

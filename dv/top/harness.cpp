@@ -500,6 +500,7 @@ class Bench {
   int w_ready_pct_ = 100;
   bool req_hold_ = false;
   bool axi_hold_ = false;
+  bool response_hold_ = false;
   unsigned b_latency_min_ = 1;
   unsigned b_latency_max_ = 4;
   bool awready_ = false;
@@ -663,7 +664,7 @@ class Bench {
   void resume_check();
   void gating_latency_check();
   void reserved_checks();
-  void quiesce_held(int channel, int ring, uint64_t cycles);
+  void quiesce_held(int channel, int ring, uint64_t cycles, uint64_t response_cycles);
   void requests_cover(int channel, const std::string& text);
   bool exact(const Model& model, int channel) const;
   void check_invariants(const std::string& where, const Model& model,
@@ -843,7 +844,8 @@ void Bench::drive() {
   wready_ = chance(w_ready_pct_) && !axi_hold_;
   t.i_axi_awready = awready_;
   t.i_axi_wready = wready_;
-  bvalid_ = !b_queue_.empty() && b_queue_.front().ready <= cycle_;
+  // a response already offered stays offered through a hold
+  bvalid_ = !b_queue_.empty() && b_queue_.front().ready <= cycle_ && (!response_hold_ || bvalid_);
   t.i_axi_bvalid = bvalid_;
   t.i_axi_bid = bvalid_ ? 0 : uint8_t(rng_() & 0x3F);
   t.i_axi_bresp = bvalid_ ? (b_queue_.front().error ? 2 : 0) : uint8_t(rng_() & 3);
@@ -1037,6 +1039,7 @@ void Bench::sample() {
     on_b(b_queue_.front());
     b_queue_.pop_front();
     outstanding_--;
+    bvalid_ = false;
   }
 
   // interrupts
@@ -1650,7 +1653,7 @@ void Bench::run_event(const std::vector<std::string>& args) {
   } else if (op == "axi_hold") {
     axi_hold_ = number(1) != 0;
   } else if (op == "quiesce_held") {
-    quiesce_held(int(number(1)), int(number(2)), number(3));
+    quiesce_held(int(number(1)), int(number(2)), number(3), args.size() > 4 ? number(4) : 0);
   } else if (op == "remember") {
     remembered_[args.at(1)] = csr_read(number(1));
   } else if (op == "expect_unchanged") {
@@ -3149,8 +3152,22 @@ void Bench::run_checks() {
     } else if (kind == "marker") {
       bool found = false;
       for (auto& r : records_of(int(arg(1))))
-        if (r.type == REC_LOST && r.seq == arg(2) && r.count == arg(3) && r.flags == arg(4)) found = true;
+        if (r.type == REC_LOST && r.seq == arg(2) && r.count == arg(3) && r.flags == arg(4) &&
+            (!(r.flags & FLAG_RING_OVERFLOW) || (r.line_port == 0 && r.timestamp == 0)))
+          found = true;
       if (!found) error("check%s: no such lost range", text.c_str());
+    } else if (kind == "session_start") {
+      bool found = false;
+      for (auto& r : records_of(int(arg(1))))
+        if (r.type == REC_SESSION_START && r.seq == arg(2) && r.flags == arg(3) && r.count == 0 &&
+            (!(r.flags & FLAG_RING_OVERFLOW) || (r.line_port == 0 && r.timestamp == 0)))
+          found = true;
+      if (!found) error("check%s: no such session start", text.c_str());
+    } else if (kind == "session_starts") {
+      uint64_t starts = 0;
+      for (auto& r : records_of(int(arg(1))))
+        if (r.type == REC_SESSION_START) starts++;
+      if (starts != arg(2)) error("check%s: %" PRIu64 " session starts", text.c_str(), starts);
     } else if (kind == "marker_flag" || kind == "no_marker_flag") {
       uint64_t flags = arg(2), matching = 0, any = 0;
       for (auto& r : records_of(int(arg(1)))) {
@@ -3454,14 +3471,24 @@ void Bench::check_invariants(const std::string& where, const Model& model,
                              const std::vector<Record>& records) {
   int session_index = 0;
   bool started = false;
+  bool replaced = false;
   for (auto& r : records) {
+    if ((r.flags & FLAG_RING_OVERFLOW) && (r.line_port || r.timestamp))
+      error("%s: owed record with line, port or timestamp: %s", where.c_str(), r.str().c_str());
     if (r.type == REC_SESSION_START) {
       session_index += started;
       started = true;
+      // the sessions whose starts a full ring replaced are not in the ring
+      replaced = r.flags & FLAG_RING_OVERFLOW;
+      if ((r.flags & ~FLAG_RING_OVERFLOW) || r.count)
+        error("%s: session start with flags 0x%02x: %s", where.c_str(), r.flags, r.str().c_str());
+      continue;
     }
     if (r.type == REC_LOST) {
       if (r.flags & ~(LOST_FLAGS | FLAG_RING_OVERFLOW))
         error("%s: lost range with flags 0x%02x: %s", where.c_str(), r.flags, r.str().c_str());
+      if ((r.flags & FLAG_RING_OVERFLOW) && r.flags != FLAG_RING_OVERFLOW)
+        error("%s: owed range with flags 0x%02x: %s", where.c_str(), r.flags, r.str().c_str());
       continue;
     }
     if (r.type != REC_MESSAGE) continue;
@@ -3477,6 +3504,11 @@ void Bench::check_invariants(const std::string& where, const Model& model,
       return;
     }
     auto source = model.sources.find({r.channel, session_index, r.seq});
+    auto ids = model.session_ids.find(r.channel);
+    int sessions = ids == model.session_ids.end() ? 0 : int(ids->second.size());
+    while (replaced && source == model.sources.end() && session_index + 1 < sessions)
+      source = model.sources.find({r.channel, ++session_index, r.seq});
+    replaced = false;
     if (source == model.sources.end()) {
       error("%s: %s was never sent", where.c_str(), r.str().c_str());
       return;
@@ -3706,33 +3738,44 @@ void Bench::reserved_checks() {
   printf("measure reserved bits: %zu words written with ones and read back\n", words.size());
 }
 
-// A quiesce of a ring channel while the host holds awready and wready low must stay busy until
-// every record that the model put in the ring has been written, address and data, on the
-// AXI4 master. The hold ends after the given cycles or at done.
-void Bench::quiesce_held(int channel, int ring, uint64_t cycles) {
+// A quiesce of a ring channel must stay busy until the write response for every slot that the
+// model put in a ring before the command has been received, in its own ring and in the others,
+// but never waits for records that a full ring owes. The host first holds awready and wready
+// low, then lets the writes through and holds their responses back, each for the given cycles
+// or until done.
+void Bench::quiesce_held(int channel, int ring, uint64_t cycles, uint64_t response_cycles) {
   axi_hold_ = true;
   csr_write(0x60, uint32_t(channel) | 1u << 16);
-  uint32_t want = model_->rings[ring].reserved;
+  uint32_t want[NUM_RINGS];
+  for (int r = 0; r < NUM_RINGS; r++) want[r] = model_->rings[r].reserved;
   uint64_t start = cycle_;
-  bool done = false;
-  while (!done && cycle_ - start < cycles) {
-    done = (csr_read(0x64) & 3) == 2;
-    if (!done) wait(4);
-  }
-  uint32_t written = ring_[ring].written_slots;
-  printf("measure quiesce held: %s %" PRIu64 " cycles after the command, %u of %u ring slots "
-         "written\n", done ? "done" : "busy", cycle_ - start, written, want);
-  if (done && written < want)
-    error("quiesce of channel %d done %" PRIu64 " cycles after its command with %u of %u slots "
-          "of ring %d written", channel, cycle_ - start, written, want, ring);
+  auto phase = [&](const char* name, uint64_t limit) {
+    uint64_t from = cycle_;
+    bool done = false;
+    while (!done && cycle_ - from < limit) {
+      done = (csr_read(0x64) & 3) == 2;
+      if (!done) wait(4);
+    }
+    printf("measure quiesce held: %s, %s %" PRIu64 " cycles after the command, %u of %u slots "
+           "of ring %d written, %u acknowledged\n",
+           name, done ? "done" : "busy", cycle_ - start, ring_[ring].written_slots, want[ring],
+           ring, ring_[ring].acked_slots);
+    for (int r = 0; r < NUM_RINGS && done; r++)
+      if (ring_[r].configured && int32_t(ring_[r].acked_slots - want[r]) < 0)
+        error("quiesce of channel %d done %" PRIu64 " cycles after its command (%s) with write "
+              "responses for %u of %u slots of ring %d, %u written",
+              channel, cycle_ - start, name, ring_[r].acked_slots, want[r], r,
+              ring_[r].written_slots);
+    return done;
+  };
+
+  bool done = phase("writes held", cycles);
   axi_hold_ = false;
-  if (!done) {
-    if (!poll(0x64, 0x3, 0x2, 20000))
-      error("quiesce of channel %d did not complete after the host resumed", channel);
-    else if (ring_[ring].written_slots < want)
-      error("quiesce of channel %d done after the host resumed with %u of %u slots of ring %d "
-            "written", channel, ring_[ring].written_slots, want, ring);
-  }
+  response_hold_ = true;
+  if (!done) done = phase("responses held", response_cycles);
+  response_hold_ = false;
+  if (!done) done = phase("host resumed", 20000);
+  if (!done) error("quiesce of channel %d did not complete after the host resumed", channel);
   quiesced_at_[channel] = cycle_;
 }
 

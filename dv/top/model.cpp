@@ -339,8 +339,8 @@ void Model::csr_write(uint32_t addr, uint32_t data) {
         if (enable && !ring.enable) {
           ring.reserved = 0;
           ring.stopped = false;
-          ring.pending.clear();
         }
+        if (!enable) ring.pending.clear();
         ring.enable = enable;
         break;
       }
@@ -781,6 +781,19 @@ void Model::ring_accept(int ring_index, const Record& record) {
     ring.dropped++;
     return;
   }
+
+  // records still owed to the channel's previous ring go there first
+  for (int other = 0; other < NUM_RINGS; other++) {
+    auto owed = rings[other].pending.find(record.channel);
+    if (other == ring_index || owed == rings[other].pending.end() || owed->second.empty()) continue;
+    ring_flush(other);
+    if (owed->second.empty()) continue;
+    ring.dropped++;
+    cover["ring_change_owed"]++;
+    owe(owed->second, record);
+    return;
+  }
+
   // an overflow marker goes out as soon as one slot is free, so before the record and
   // again after a dropped record that needed more than the slot left
   ring_flush(ring_index);
@@ -793,12 +806,21 @@ void Model::ring_accept(int ring_index, const Record& record) {
   }
   ring.dropped++;
   cover["ring_full"]++;
+  owe(pending, record);
+  ring_flush(ring_index);
+}
 
-  // A dropped session start closes the old session's range and is made up for by a session
-  // start of its own, so that no range spans two sessions.
+// At most three owed records: the range before a dropped session start, that start, and the
+// range after it. A later dropped start replaces the owed start and the range behind it.
+void Model::owe(std::vector<Record>& pending, const Record& record) {
   Record marker;
   marker.channel = record.channel;
+  marker.flags = FLAG_RING_OVERFLOW;
   if (record.type == REC_SESSION_START) {
+    auto start = std::find_if(pending.begin(), pending.end(),
+                              [](const Record& owed) { return owed.type == REC_SESSION_START; });
+    if (start != pending.end()) cover["ring_full_session_replaced"]++;
+    pending.erase(start, pending.end());
     marker.type = REC_SESSION_START;
     marker.seq = record.seq;
     pending.push_back(marker);
@@ -807,12 +829,13 @@ void Model::ring_accept(int ring_index, const Record& record) {
     pending.back().count = record.end() - pending.back().seq;
   } else {
     marker.type = REC_LOST;
-    marker.flags = FLAG_RING_OVERFLOW;
     marker.seq = record.seq;
     marker.count = record.end() - record.seq;
     pending.push_back(marker);
   }
-  ring_flush(ring_index);
+  if (pending.size() > 3)
+    unsupported.push_back("channel " + std::to_string(record.channel) + " owes " +
+                          std::to_string(pending.size()) + " ring records");
 }
 
 void Model::ring_flush(int ring_index) {

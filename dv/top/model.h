@@ -233,8 +233,8 @@ struct RingState {
   uint32_t consumer = 0;
   uint32_t reserved = 0;
   uint32_t dropped = 0;
-  // records dropped for room and not yet made up for, by channel: ranges with the
-  // ring-overflow flag and the session starts between them, in the order they are written
+  // records dropped for room and not yet made up for, by channel, in the order they are
+  // written: a range, a session start and a range, each with the ring-overflow flag
   std::map<int, std::vector<Record>> pending;
 };
 
@@ -404,6 +404,7 @@ class Model {
   void emit(const ChannelConfig& config, const Record& record);
   void ring_accept(int ring, const Record& record);
   void ring_flush(int ring);
+  void owe(std::vector<Record>& pending, const Record& record);
   bool ring_fits(const RingState& ring, uint32_t slots) const;
 };
 
