@@ -418,6 +418,8 @@ module tb_dfh_rcv;
     records[record].previous_start = records[record].start;
     records[record].start = start;
     records[record].end_seq = end_seq;
+    // a raised end widens what requests of the record may cover
+    if (end_seq > records[record].open_end) records[record].open_end = end_seq;
     records[record].change_cycle = cycle;
     update_queue.push_back(new_update(GUPD_CHANGE, record));
   endfunction
@@ -580,14 +582,31 @@ module tb_dfh_rcv;
     end
   end
 
-  // request frames
+  // request frames, with the cycle of the first valid beat, which a held port does not delay
   logic [7:0] frame_bytes[$];
   longint frame_cycle;
+  longint frame_built;
+  bit frame_started;
   longint frames_checked;
   longint attempts_checked;
   longint stale_frames;
   longint session_frames[NUM_SESSIONS][$];
   int split_frames;
+
+  // sequences requested while their gap was open, per channel
+  bit requested[longint];
+
+  function automatic longint coverage_key(int channel, longint seq);
+    return (longint'(channel) << 40) + seq;
+  endfunction
+
+  function automatic void check_covered(int channel, longint first, longint last, string what);
+    for (longint seq = first; seq < last; seq++) begin
+      if (!requested.exists(coverage_key(channel, seq))) begin
+        $fatal(1, "%s: sequence %0d of channel %0d was never requested", what, seq, channel);
+      end
+    end
+  endfunction
 
   function automatic logic [15:0] word16(int index);
     return {frame_bytes[index], frame_bytes[index+1]};
@@ -729,6 +748,10 @@ module tb_dfh_rcv;
       end
     end
     if (record >= 0) seq = full_seq;
+    if ((record >= 0) && records[record].open && !records[record].final_seen) begin
+      for (longint index = 0; index < count; index++)
+      requested[coverage_key(channel, seq+index)] = 1'b1;
+    end
     if (record < 0) begin
       foreach (frame_bytes[index]) $write("%02h ", frame_bytes[index]);
       $display("");
@@ -761,12 +784,12 @@ module tb_dfh_rcv;
       if (!c.snapshot_request || (records[record].frames != 0) ||
           ((seq != records[record].start) &&
            ((seq != records[record].previous_start) ||
-            (cycle - records[record].change_cycle >= 64)))) begin
+            (frame_built - records[record].change_cycle >= 64)))) begin
         $fatal(1, "snapshot request");
       end
       if ((count != ((records[record].end_seq - seq < c.max_count) ?
                      records[record].end_seq - seq : c.max_count)) &&
-          (cycle - records[record].change_cycle >= 64)) begin
+          (frame_built - records[record].change_cycle >= 64)) begin
         $fatal(1, "snapshot request %0d+%0d for gap [%0d, %0d)", seq, count, records[record].start,
                records[record].end_seq);
       end
@@ -778,16 +801,19 @@ module tb_dfh_rcv;
       return;
     end
 
-    // a burst continues where it left off, or past what progress removed
-    if ((seq >= records[record].burst_next) && (records[record].burst_next < records[record].end_seq) &&
+    // a burst continues where it left off, or past what progress removed, and one built around a
+    // change can go on past the new end
+    if ((seq >= records[record].burst_next) &&
+        ((records[record].burst_next < records[record].end_seq) ||
+         (frame_built - records[record].change_cycle < 64)) &&
         (seq <= ((records[record].burst_next > records[record].start) ?
                  records[record].burst_next : records[record].start)) &&
         (records[record].attempts > 0)) begin
-      if ((seq < records[record].start) && (cycle - records[record].change_cycle > 64)) begin
+      if ((seq < records[record].start) && (frame_built - records[record].change_cycle > 64)) begin
         $fatal(1, "request below progress");
       end
     end else if ((seq == records[record].start) || ((seq == records[record].previous_start) &&
-                                                     (cycle - records[record].change_cycle < 64))) begin
+                                                     (frame_built - records[record].change_cycle < 64))) begin
       int attempt;
       attempt = records[record].attempts;
       if (records[record].timed) begin
@@ -803,7 +829,7 @@ module tb_dfh_rcv;
       end
       records[record].attempts = attempt + 1;
       records[record].attempt_cycle = frame_cycle;
-    end else if (cycle - records[record].split_cycle < 64) begin
+    end else if (frame_built - records[record].split_cycle < 64) begin
       // the lower part's request may be built from its bounds before the split
       stale_frames++;
       return;
@@ -813,7 +839,7 @@ module tb_dfh_rcv;
     end
     // a request built in the cycles around a change may still use the old bounds
     if ((count != c.max_count) && (seq + count != records[record].end_seq) &&
-        (cycle - records[record].change_cycle > 64)) begin
+        (frame_built - records[record].change_cycle > 64)) begin
       $fatal(1, "request %0d+%0d neither full nor reaching the end %0d", seq, count,
              records[record].end_seq);
     end
@@ -822,8 +848,13 @@ module tb_dfh_rcv;
   endfunction
 
   always @(posedge clk) begin
+    if (rst_n && req_tvalid && !frame_started) begin
+      frame_started = 1'b1;
+      frame_built   = cycle;
+    end
     if (!rst_n) begin
       frame_bytes.delete();
+      frame_started = 1'b0;
     end else if (req_tvalid && req_tready) begin
       if (frame_bytes.size() == 0) frame_cycle = cycle;
       if (!req_tkeep[0] || ((req_tkeep & (req_tkeep + 1'b1)) != 0))
@@ -836,6 +867,7 @@ module tb_dfh_rcv;
       if (req_tlast) begin
         check_frame(int'(req_tdest));
         frame_bytes.delete();
+        frame_started = 1'b0;
       end
     end
   end
@@ -1655,6 +1687,93 @@ module tb_dfh_rcv;
       if (split_due_now == 0) $fatal(1, "no split met an expiry in flight");
     end
     cases["split"]++;
+
+    // Parts added to a gap while its round waits for the request port, or after the round ended,
+    // are requested before the retry limit. Sessions 14 and 15 allow no retry.
+    make_session(14, 1'b0, 60, 0, 3, 0, 0, 1'b0);
+    make_session(15, 1'b0, 60, 0, 2, 0, 0, 1'b0);
+    program_session(14);
+    program_session(15);
+    req_ready_percent = 0;
+    begin
+      int parent;
+      int upper;
+      int record;
+      int gaps[4];
+
+      // a split after the line wait, with the first request held at the port
+      requested.delete();
+      parent = open_gap(440, 5_000_101, 5_000_140, 14, RECOVERY_RETRANS, 2, 300, 1'b0);
+      wait_us(5);
+      upper = split_gap(parent, 5_000_120, 5_000_121);
+      wait_us(6);
+      req_ready_percent = 100;
+      while (!records[parent].final_seen || !records[upper].final_seen) @(posedge clk);
+      check_covered(440, 5_000_101, 5_000_120, "lower part of a split");
+      check_covered(440, 5_000_121, 5_000_140, "upper part of a split");
+      wait_quiet(100);
+
+      // four gaps, and the last one takes in a fifth after the requests are built
+      requested.delete();
+      req_ready_percent = 0;
+      for (int index = 0; index < 4; index++) begin
+        gaps[index] = open_gap(441, 5_100_101 + 2 * index, 5_100_102 + 2 * index, 15,
+                               RECOVERY_RETRANS, 3, 400, 1'b0);
+      end
+      wait_us(8);
+      change_gap(gaps[3], 5_100_107, 5_100_112);
+      wait_us(4);
+      req_ready_percent = 100;
+      foreach (gaps[index]) while (!records[gaps[index]].final_seen) @(posedge clk);
+      for (int index = 0; index < 3; index++) begin
+        check_covered(441, 5_100_101 + 2 * index, 5_100_102 + 2 * index, "merge neighbour");
+      end
+      check_covered(441, 5_100_107, 5_100_112, "merged gap");
+      wait_quiet(100);
+
+      // a gap whose end rises after its only request is built
+      requested.delete();
+      req_ready_percent = 0;
+      record = open_gap(442, 5_200_101, 5_200_102, 15, RECOVERY_RETRANS, 3, 400, 1'b0);
+      wait_us(8);
+      change_gap(record, 5_200_101, 5_200_106);
+      wait_us(4);
+      req_ready_percent = 100;
+      while (!records[record].final_seen) @(posedge clk);
+      check_covered(442, 5_200_101, 5_200_106, "raised end");
+      wait_quiet(100);
+
+      // a raised end and a split at every point of the round, with the port ready
+      for (int lead = 0; lead < 24; lead++) begin
+        longint base;
+        longint deadline;
+        base = 5_300_000 + 1000 * lead;
+        requested.delete();
+        record = open_gap(443, base, base + 7, 15, RECOVERY_RETRANS, 3, 400, 1'b0);
+        repeat (16) @(posedge clk);
+        deadline = dut.u_wheel.shadow_r[record].timer.deadline;
+        while (now_us != deadline) @(posedge clk);
+        repeat (3 * lead) @(posedge clk);
+        change_gap(record, base, base + 13);
+        while (!records[record].final_seen) @(posedge clk);
+        check_covered(443, base, base + 13, "raised end in the round");
+
+        base = 5_400_000 + 1000 * lead;
+        requested.delete();
+        parent = open_gap(444, base, base + 30, 14, RECOVERY_RETRANS, 3, 400, 1'b0);
+        repeat (16) @(posedge clk);
+        deadline = dut.u_wheel.shadow_r[parent].timer.deadline;
+        while (now_us != deadline) @(posedge clk);
+        repeat (6 * lead) @(posedge clk);
+        upper = split_gap(parent, base + 12, base + 14);
+        while (!records[parent].final_seen || !records[upper].final_seen) @(posedge clk);
+        check_covered(444, base, base + 12, "lower part of a split in the round");
+        check_covered(444, base + 14, base + 30, "upper part of a split in the round");
+        wait_quiet(100);
+      end
+    end
+    req_ready_percent = 70;
+    cases["added_parts"]++;
 
     // a wide gap in requests of the maximum count, and progress while they go out
     begin
