@@ -509,9 +509,9 @@ Updates arrive from the intake queue one per cycle and pass three stages.
    * - Stage
      - Work
    * - Read
-     - The queue entry is read from its bank. The split flag and parent come
-       from a small flop table of the queue, and the parent's timer fields are
-       read from the RAM.
+     - The queue entry is read from its bank. A small flop table of the queue
+       names the record whose timer fields are read from the RAM, the parent
+       of a split or the record of a change.
    * - 1
      - Bounds and request fields are written to the builder's record RAMs. The
        parent's timer fields are forwarded (below). The target place of an open
@@ -522,7 +522,7 @@ Updates arrive from the intake queue one per cycle and pass three stages.
      - The list operation, the row write and the flag updates. A split whose
        parent's expiry is in flight (parent not armed, held by the walker, or
        past its deadline) goes to the due list with the current time as its
-       deadline.
+       deadline. A request job can be started here (below).
 
 .. list-table::
    :header-rows: 1
@@ -537,6 +537,19 @@ Updates arrive from the intake queue one per cycle and pass three stages.
    * - In stage 2
      - Not possible. The walker commits only without a stage-2 list operation,
        and stage 2 never writes a valid record.
+
+Two updates start a request job of their own, because the walker would only
+reach the record at its next deadline. A change of a retransmission record in
+``PHASE_RETRY`` whose round has ended (its want flag clear) sets the want flag,
+so the builder continues from the cursor and requests a raised end, and finds
+nothing to send otherwise. A split whose parent's expiry is not in flight and
+whose parent's round still runs sets the want and restart flags of the new
+record, which is then requested from its start. The change that comes with a
+split only lowers the parent's end, so a split right behind a change that
+started a job for its parent starts none. These jobs pass a queue of
+``KICK_DEPTH`` (8) entries ahead of the walker's jobs, because stage 2 cannot
+stall and a requeue of the builder takes the job queue first. The queue read is
+held while six jobs wait, so the two updates already read still fit.
 
 The wheel time moves only while the walker is free and neither stage 1 nor
 stage 2 holds an insert, so a place registered in stage 1 is still correct in
@@ -568,14 +581,15 @@ because the wheel time moves only in ``WALK_FREE``. A stage-2 list operation on
 the walked record, from the cycle of the pick on, marks the walk dead, and a
 dead walk ends in ``WALK_OP`` without a commit. Only an update that closes the
 record can do this, and a later reopen cannot revive the walk. The walker's
-copy of the row is therefore current at the commit, which writes the whole
-row back. A commit needs a cycle in which stage 2 holds no list operation. The
-walker therefore holds back the queue read two cycles ahead of its
-``WALK_OP``, in the cycle of a cascade's pick and in ``WALK_DECIDE`` of an
-expiry, so a burst of updates cannot starve the walk and the walk of 256
-records keeps its cycle count under any update load. A job decision waits for the job queue even when its record already
-has a queue entry, so the builder's acknowledgement reaches only the record
-flags and the job output, never the list writes.
+copy of the row is therefore current at the commit, which writes the whole row
+back. A commit needs a cycle in which stage 2 holds no update, so the record
+flags and the job output take one writer at a time. The walker therefore holds
+back the queue read two cycles ahead of its ``WALK_OP``, in the cycle of a
+cascade's pick and in ``WALK_DECIDE`` of an expiry, so a burst of updates
+cannot starve the walk and the walk of 256 records keeps its cycle count under
+any update load. A job decision waits for the job queue even when its record
+already has a queue entry, so the builder's acknowledgement reaches only the
+record flags and the job output, never the list writes.
 
 Ticks are compared by their signed difference. The decision takes the bound
 as reached when the bound minus the wheel time is at most zero, so a bound
@@ -593,16 +607,17 @@ The intake queue holds 128 updates in four RAM banks of 32. The updates of a
 decision are registered at the port, together with the microsecond time of
 their arrival, and written in the next cycle, so the deadline adds and the
 packing of lanes start from flops. The valid lanes of one decision are packed
-in lane order behind the write pointer, so the entry at position p goes to
-bank p mod 4 and each bank takes at most one write per cycle. An entry is read
-in the cycle after it is written and reaches stage 1 in the cycle after that,
-so stage 2 applies an update four cycles after its arrival when the queue is
-empty, or five when the walker holds back the read. The deadlines of an update
-are taken from the time of its arrival. The queue drains one update per cycle, and a decision can send up to
-four. A reorder pattern of splits (each with a change of its parent) sends 11
-updates per 8 packets, more than one per cycle at line rate, so the queue
-raises the issue stall (see Flow control) instead of relying on the average
-rate. ``a_no_overflow`` checks that the queue never overflows.
+in lane order behind the write pointer, so the entry at position p goes to bank
+p mod 4 and each bank takes at most one write per cycle. An entry is read in
+the cycle after it is written and reaches stage 1 in the cycle after that, so
+stage 2 applies an update four cycles after its arrival when the queue is
+empty, or five when the walker holds back the read. The read is also held while
+six jobs of updates wait (above). The deadlines of an update are taken from the
+time of its arrival. The queue drains one update per cycle, and a decision can
+send up to four. A reorder pattern of splits (each with a change of its parent)
+sends 11 updates per 8 packets, more than one per cycle at line rate, so the
+queue raises the issue stall (see Flow control) instead of relying on the
+average rate. ``a_no_overflow`` checks that the queue never overflows.
 
 Request builder
 ---------------
@@ -632,9 +647,11 @@ builder read.
        ``BUILD_SPAN`` on.
    * - ``BUILD_DECIDE``
      - 1
-     - Token, count, acknowledgement, requeue and cursor write. The IHL is
-       taken from the row, giving the IPv4 header end, the UDP offset and the
-       UDP length.
+     - Token, count, acknowledgement, requeue and cursor write. A
+       retransmission job whose bounds were written since the cycle of its
+       read is requeued instead of ending, so the next pass sees them. The IHL
+       is taken from the row, giving the IPv4 header end, the UDP offset and
+       the UDP length.
    * - ``BUILD_SCAN``
      - 1 to 4
      - One beat a cycle with its fields inserted and both checksum fields zero.

@@ -588,11 +588,16 @@ wait, up to ``retry_limit`` retries, with no wait above 16,711,680 us. A gap
 that is still open when the wait after its last retry ends expires at the retry
 limit. Requests made while the gap shrinks cover only what is still missing,
 except that a request built within a few cycles of a change can still use the
-old bounds. A gap in snapshot mode with ``snapshot_request`` set gets one
-request at its line wait, for ``min(end - start, max_count)`` sequences from
-its start. The upper part of a split gap keeps the lower part's opening time,
-retry count and backoff, and it is due at once when the split meets the lower
-part's expiry.
+old bounds. Sequences added to a retransmission gap after its line wait are
+requested in the round under way, also when its requests wait for the request
+port or for a token, or have all been built. A raised end is requested from the
+first sequence not yet requested. The upper part of a split is requested from
+its own start when the lower part's round had not built its last request, so it
+can repeat sequences that the round requested before the split. A gap in
+snapshot mode with ``snapshot_request`` set gets one request at its line wait,
+for ``min(end - start, max_count)`` sequences from its start. The upper part
+of a split gap keeps the lower part's opening time, retry count and backoff,
+and it is due at once when the split meets the lower part's expiry.
 
 Every request takes a token from its session. The bucket is empty after reset
 and after every write of word 5 of the session, and the write starts its

@@ -19,7 +19,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top dfh_rcv_wheel_wrap dfh_pkg.sv dfh_ram_1r1w.sv dfh_rcv_pkg.sv dfh_rcv_wheel_place.sv dfh_rcv_wheel_lists.sv dfh_rcv_wheel_update.sv dfh_rcv_wheel_walk.sv dfh_rcv_wheel.sv dfh_rcv_wheel_props.sv rcv_wheel_bind.sv dfh_rcv_wheel_lists_props.sv rcv_wheel_lists_bind.sv dfh_rcv_wheel_wrap.sv
+read_slang -D SYNTHESIS --top dfh_rcv_wheel_wrap dfh_pkg.sv dfh_ram_1r1w.sv dfh_fifo.sv dfh_rcv_pkg.sv dfh_rcv_wheel_place.sv dfh_rcv_wheel_lists.sv dfh_rcv_wheel_update.sv dfh_rcv_wheel_walk.sv dfh_rcv_wheel.sv dfh_rcv_wheel_props.sv rcv_wheel_bind.sv dfh_rcv_wheel_lists_props.sv rcv_wheel_lists_bind.sv dfh_rcv_wheel_wrap.sv
 prep -top dfh_rcv_wheel_wrap
 chformal -remove c:a_* c:*.a_*
 chformal -assert2assume c:past_invariants
@@ -38,6 +38,7 @@ not_early: chformal -remove c:*_check c:not_early_check %d
 [files]
 ../../rtl/dfh_pkg.sv
 ../../rtl/common/dfh_ram_1r1w.sv
+../../rtl/common/dfh_fifo.sv
 ../../rtl/rcv/dfh_rcv_pkg.sv
 ../../rtl/rcv/dfh_rcv_wheel_place.sv
 ../../rtl/rcv/dfh_rcv_wheel_lists.sv

@@ -49,8 +49,8 @@ module dfh_rcv
   // update queue
   logic upd_hold;
   logic upd_read;
-  logic upd_read_split;
-  logic [GAP_REC_W-1:0] upd_read_parent;
+  logic upd_read_timer;
+  logic [GAP_REC_W-1:0] upd_read_record;
   logic upd_valid;
   upd_entry_t upd;
   logic intake_busy;
@@ -63,8 +63,8 @@ module dfh_rcv
       .i_upd        (i_upd),
       .i_hold       (upd_hold),
       .o_read       (upd_read),
-      .o_read_split (upd_read_split),
-      .o_read_parent(upd_read_parent),
+      .o_read_timer (upd_read_timer),
+      .o_read_record(upd_read_record),
       .o_valid      (upd_valid),
       .o_entry      (upd),
       .o_stall      (o_stall),
@@ -138,8 +138,8 @@ module dfh_rcv
       .i_step       (i_step),
       .o_hold_update(upd_hold),
       .i_read       (upd_read),
-      .i_read_split (upd_read_split),
-      .i_read_parent(upd_read_parent),
+      .i_read_timer (upd_read_timer),
+      .i_read_record(upd_read_record),
       .i_upd_valid  (upd_valid),
       .i_upd        (upd),
       .o_event_valid(wheel_event_valid),
@@ -250,6 +250,8 @@ module dfh_rcv
       .o_rec_rd_addr   (rec_rd_addr),
       .i_bounds        (bounds_rd),
       .i_info          (info_rd),
+      .i_bounds_write  (bounds_wr_en),
+      .i_bounds_record (upd.record),
       .o_tpl_rd_en     (tpl_rd_en),
       .o_tpl_rd_session(tpl_rd_session),
       .i_tpl_data      (tpl_data),

@@ -22,11 +22,13 @@ module dfh_rcv_build
     input logic [NUM_GAP_RECORDS-1:0] i_rec_want,
     input logic [NUM_GAP_RECORDS-1:0] i_rec_restart,
 
-    // record rams
+    // record rams, and the bounds writes of updates
     output logic                        o_rec_rd_en,
     output logic        [GAP_REC_W-1:0] o_rec_rd_addr,
     input  rec_bounds_t                 i_bounds,
     input  rec_info_t                   i_info,
+    input  logic                        i_bounds_write,
+    input  logic        [GAP_REC_W-1:0] i_bounds_record,
 
     // template ram
     output logic                  o_tpl_rd_en,
@@ -165,6 +167,24 @@ module dfh_rcv_build
     end
   end
 
+  // Bounds written after the read of the pass, also in the cycle of the read, which returns the
+  // old row. A retransmission pass that would end goes round again with the new bounds.
+  logic moved_r;
+  logic moved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      moved_r <= 1'b0;
+    end else if (take) begin
+      moved_r <= i_bounds_write && (i_bounds_record == i_job);
+    end else if (i_bounds_write && (i_bounds_record == record_r)) begin
+      moved_r <= 1'b1;
+    end
+  end
+
+  assign moved = (moved_r || (i_bounds_write && (i_bounds_record == record_r))) &&
+      (info_r.mode != RECOVERY_SNAPSHOT);
+
   // decision on the fetched job
   logic drop;
   logic finish;
@@ -211,17 +231,18 @@ module dfh_rcv_build
       o_job_ack.valid = 1'b1;
       if (drop) begin
         o_job_ack.clear_pending = 1'b1;
-      end else if (finish && !i_rec_restart[record_r]) begin
+      end else if (finish && !i_rec_restart[record_r] && !moved) begin
         o_job_ack.clear_pending = 1'b1;
         o_job_ack.clear_want = 1'b1;
       end else if (finish || defer) begin
-        // an expiry since the fetch asks for another pass, so the job goes round again
+        // an expiry or new bounds since the fetch ask for another pass, so the job goes round again
         o_requeue_valid = 1'b1;
         cursor_wr_en = 1'b1;
         cursor_wr_data = seq_r;
       end else begin
         cursor_wr_en = 1'b1;
-        if (((info_r.mode != RECOVERY_SNAPSHOT) && (remaining_r > SEQ_W'(count))) || i_rec_restart[record_r]) begin
+        if (((info_r.mode != RECOVERY_SNAPSHOT) && (remaining_r > SEQ_W'(count))) ||
+            i_rec_restart[record_r] || moved) begin
           o_requeue_valid = 1'b1;
         end else begin
           o_job_ack.clear_pending = 1'b1;

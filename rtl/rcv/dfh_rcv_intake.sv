@@ -10,11 +10,11 @@ module dfh_rcv_intake
     input logic        [GAP_UPDATES-1:0] i_upd_valid,
     input gap_update_t [GAP_UPDATES-1:0] i_upd,
 
-    // the entry read in this cycle, which leaves in the next, unless the walker holds the slot
+    // the entry read in this cycle, which leaves in the next, unless the wheel holds the slot
     input  logic                 i_hold,
     output logic                 o_read,
-    output logic                 o_read_split,
-    output logic [GAP_REC_W-1:0] o_read_parent,
+    output logic                 o_read_timer,
+    output logic [GAP_REC_W-1:0] o_read_record,
 
     output logic       o_valid,
     output upd_entry_t o_entry,
@@ -34,8 +34,8 @@ module dfh_rcv_intake
   localparam int IN_COUNT_W = $clog2(GAP_UPDATES + 1);
 
   typedef struct packed {
-    logic                 split;
-    logic [GAP_REC_W-1:0] parent;
+    logic                 timer;
+    logic [GAP_REC_W-1:0] record;
   } side_t;
 
   logic [PTR_W-1:0] wr_ptr_r;
@@ -148,15 +148,21 @@ module dfh_rcv_intake
     );
   end
 
-  // split flag and parent, needed in the read cycle for the parent's timer read
+  // record whose timers the wheel reads in the read cycle, a split's parent or a changed record
   side_t side_r[BANKS][BANK_DEPTH];
 
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < BANKS; bank++) begin
       if (bank_wr_en[bank]) begin
         side_r[bank][bank_wr_row[bank]] <= '{
-            split: (bank_wr_data[bank].op == GUPD_SPLIT),
-            parent: bank_wr_data[bank].parent
+            timer: (bank_wr_data[bank].op == GUPD_SPLIT) || (bank_wr_data[bank].op == GUPD_CHANGE),
+            record:
+            (
+            bank_wr_data[bank].op == GUPD_SPLIT
+            ) ?
+            bank_wr_data[bank].parent
+            :
+            bank_wr_data[bank].record
         };
       end
     end
@@ -165,8 +171,8 @@ module dfh_rcv_intake
   // one entry a cycle, read once it is in its bank
   assign read = (count_r != '0) && !i_hold;
   assign o_read = read;
-  assign o_read_split = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].split;
-  assign o_read_parent = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].parent;
+  assign o_read_timer = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].timer;
+  assign o_read_record = side_r[rd_ptr_r[BANK_BITS-1:0]][rd_ptr_r[PTR_W-1:BANK_BITS]].record;
 
   // The stall counts the updates in the input register and those arriving as used. Its
   // threshold is compared for every arriving count ahead, so the port only selects.
@@ -224,10 +230,10 @@ module dfh_rcv_intake
 
   property p_side_matches;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> ($past(
-        o_read_parent
-    ) == o_entry.parent) && ($past(
-        o_read_split
-    ) == (o_entry.op == GUPD_SPLIT));
+        o_read_record
+    ) == ((o_entry.op == GUPD_SPLIT) ? o_entry.parent : o_entry.record)) && ($past(
+        o_read_timer
+    ) == ((o_entry.op == GUPD_SPLIT) || (o_entry.op == GUPD_CHANGE)));
   endproperty
   a_side_matches :
   assert property (p_side_matches);

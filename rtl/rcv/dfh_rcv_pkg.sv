@@ -12,6 +12,8 @@ package dfh_rcv_pkg;
   // the stall rises with room for 24 more decisions of four updates, those past the issue point
   localparam int UPDATE_STALL_FREE = 96;
   localparam int EVENT_DEPTH = 8;
+  // jobs of updates, held back at six so the two entries already read still fit
+  localparam int KICK_DEPTH = 8;
   localparam int JOB_DEPTH = NUM_GAP_RECORDS;
 
   localparam int TEMPLATE_BYTES = 64;

@@ -19,8 +19,8 @@ module dfh_rcv_wheel
     // gap updates in pipeline order, one a cycle
     output logic                       o_hold_update,
     input  logic                       i_read,
-    input  logic                       i_read_split,
-    input  logic       [GAP_REC_W-1:0] i_read_parent,
+    input  logic                       i_read_timer,
+    input  logic       [GAP_REC_W-1:0] i_read_record,
     input  logic                       i_upd_valid,
     input  upd_entry_t                 i_upd,
 
@@ -105,6 +105,8 @@ module dfh_rcv_wheel
   logic upd_open;
   logic upd_close;
   rec_row_t upd_row;
+  logic upd_kick;
+  logic upd_kick_restart;
   logic update_busy;
 
   logic walk_commit;
@@ -119,6 +121,9 @@ module dfh_rcv_wheel
   logic walk_held;
   logic walk_pending;
   logic walk_job_decided;
+  logic walk_job_valid;
+  logic walk_job_ready;
+  logic walk_hold_update;
   logic walk_busy;
 
   assign op_valid = upd_list_valid || walk_commit;
@@ -168,8 +173,8 @@ module dfh_rcv_wheel
       .i_step         (i_step),
       .i_wheel        (wheel),
       .i_read         (i_read),
-      .i_read_split   (i_read_split),
-      .i_read_parent  (i_read_parent),
+      .i_read_timer   (i_read_timer),
+      .i_read_record  (i_read_record),
       .i_valid        (i_upd_valid),
       .i_entry        (i_upd),
       .o_timer_rd_en  (timer_rd_en),
@@ -182,6 +187,7 @@ module dfh_rcv_wheel
       .i_op_record    (op_record),
       .i_op_insert    (op_insert),
       .i_rec_valid    (rec_valid_r),
+      .i_rec_want     (rec_want_r),
       .i_armed        (armed),
       .i_walk_held    (walk_held),
       .i_walk_record  (walk_record),
@@ -194,6 +200,8 @@ module dfh_rcv_wheel
       .o_open         (upd_open),
       .o_close        (upd_close),
       .o_row          (upd_row),
+      .o_kick         (upd_kick),
+      .o_kick_restart (upd_kick_restart),
       .o_busy         (update_busy)
   );
 
@@ -221,6 +229,7 @@ module dfh_rcv_wheel
       .i_s2_insert  (upd_list_valid && upd_list_insert),
       .i_s2_list    (upd_list_valid),
       .i_s2_record  (upd_record),
+      .i_s2_update  (update_busy),
       .o_commit     (walk_commit),
       .o_expire     (walk_expire),
       .o_record     (walk_record),
@@ -233,14 +242,45 @@ module dfh_rcv_wheel
       .i_event_ready(i_event_ready),
       .o_event      (o_event),
       .o_job_decided(walk_job_decided),
-      .o_job_valid  (o_job_valid),
-      .i_job_ready  (i_job_ready),
-      .o_hold_update(o_hold_update),
+      .o_job_valid  (walk_job_valid),
+      .i_job_ready  (walk_job_ready),
+      .o_hold_update(walk_hold_update),
       .o_wheel      (wheel),
       .o_busy       (walk_busy)
   );
 
-  assign o_job = walk_record;
+  // Jobs of updates wait in a small queue ahead of the walker's, since stage 2 cannot stall. The
+  // queue read is held while the entries already read could fill it.
+  logic kick_pending;
+  logic kick_push;
+  logic kick_push_ready;
+  logic kick_valid;
+  logic [REC_W-1:0] kick_record;
+  logic [$clog2(KICK_DEPTH+1)-1:0] kick_count;
+
+  assign kick_pending = rec_pending_r[upd_record] &&
+      !(i_job_ack.valid && i_job_ack.clear_pending && (ack_record == upd_record));
+  assign kick_push = upd_kick && !kick_pending;
+
+  dfh_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(KICK_DEPTH)
+  ) u_kick_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(kick_push),
+      .o_push_ready(kick_push_ready),
+      .i_push_data (upd_record),
+      .o_pop_valid (kick_valid),
+      .i_pop_ready (i_job_ready),
+      .o_pop_data  (kick_record),
+      .o_count     (kick_count)
+  );
+
+  assign walk_job_ready = i_job_ready && !kick_valid;
+  assign o_job_valid = kick_valid || walk_job_valid;
+  assign o_job = kick_valid ? kick_record : walk_record;
+  assign o_hold_update = walk_hold_update || (32'(kick_count) >= KICK_DEPTH - 2);
 
   // validity and job flags
   always_ff @(posedge i_clk) begin
@@ -271,13 +311,19 @@ module dfh_rcv_wheel
         rec_want_r[upd_record] <= 1'b0;
         open_count_r <= open_count_r - 1'b1;
       end
+      // after the open, which clears the flags of a split's new record
+      if (upd_kick) begin
+        rec_want_r[upd_record] <= 1'b1;
+        if (upd_kick_restart) rec_restart_r[upd_record] <= 1'b1;
+        if (kick_push) rec_pending_r[upd_record] <= 1'b1;
+      end
     end
   end
 
   assign o_rec_valid = rec_valid_r;
   assign o_rec_want = rec_want_r;
   assign o_rec_restart = rec_restart_r;
-  assign o_busy = update_busy || walk_busy || (open_count_r != '0);
+  assign o_busy = update_busy || walk_busy || kick_valid || (open_count_r != '0);
 
 `ifndef SYNTHESIS
   // rows as written, to check what the rams return
@@ -369,6 +415,20 @@ module dfh_rcv_wheel
   endproperty
   a_bound_met :
   assert property (p_bound_met);
+
+  // the hold leaves room for every kick of the entries already read
+  property p_kick_room;
+    @(posedge i_clk) disable iff (!i_rst_n) kick_push |-> kick_push_ready;
+  endproperty
+  a_kick_room :
+  assert property (p_kick_room);
+
+  // a kick and a walker decision never meet, so a record gets one job entry
+  property p_kick_alone;
+    @(posedge i_clk) disable iff (!i_rst_n) !(upd_kick && walk_job_decided);
+  endproperty
+  a_kick_alone :
+  assert property (p_kick_alone);
 
   property p_open_count;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(open_count_r) == $countones(

@@ -16,8 +16,8 @@ module dfh_rcv_wheel_update
 
     // queue read of the entry that arrives in the next cycle
     input logic                 i_read,
-    input logic                 i_read_split,
-    input logic [GAP_REC_W-1:0] i_read_parent,
+    input logic                 i_read_timer,
+    input logic [GAP_REC_W-1:0] i_read_record,
 
     input logic i_valid,
     // the range and reply fields go to the record rams, not to the wheel
@@ -25,7 +25,7 @@ module dfh_rcv_wheel_update
     input upd_entry_t i_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // parent timers, read a stage ahead
+    // timers of a split's parent or a changed record, read a stage ahead
     output logic                   o_timer_rd_en,
     output logic       [REC_W-1:0] o_timer_rd_addr,
     input  rec_timer_t             i_timer_rd_data,
@@ -39,6 +39,7 @@ module dfh_rcv_wheel_update
     input logic                   i_op_insert,
 
     input logic [RECORDS-1:0] i_rec_valid,
+    input logic [RECORDS-1:0] i_rec_want,
     input logic [RECORDS-1:0] i_armed,
     input logic               i_walk_held,
     input logic [  REC_W-1:0] i_walk_record,
@@ -53,6 +54,10 @@ module dfh_rcv_wheel_update
     output logic                   o_open,
     output logic                   o_close,
     output rec_row_t               o_row,
+
+    // a request round for the record of stage 2 outside the walker, from its start or its cursor
+    output logic o_kick,
+    output logic o_kick_restart,
 
     output logic o_busy
 );
@@ -71,16 +76,17 @@ module dfh_rcv_wheel_update
   logic [TICK_W-1:0] place_deadline;
   logic [PLACE_W-1:0] s1_target;
 
-  assign o_timer_rd_en   = i_read && i_read_split;
-  assign o_timer_rd_addr = i_read_parent[REC_W-1:0];
+  assign o_timer_rd_en   = i_read && i_read_timer;
+  assign o_timer_rd_addr = i_read_record[REC_W-1:0];
 
   always_ff @(posedge i_clk) begin
-    fwd_valid_r <= i_row_wr_en && (i_row_wr_addr == i_read_parent[REC_W-1:0]);
+    fwd_valid_r <= i_row_wr_en && (i_row_wr_addr == i_read_record[REC_W-1:0]);
     fwd_timer_r <= i_row_wr_timer;
   end
 
   assign s1_record = i_entry.record[REC_W-1:0];
-  assign s1_parent = i_entry.parent[REC_W-1:0];
+  // a change reads its own timers through the parent path
+  assign s1_parent = (i_entry.op == GUPD_CHANGE) ? s1_record : i_entry.parent[REC_W-1:0];
   assign s1_open = i_valid && (i_entry.op == GUPD_OPEN);
   assign s1_split = i_valid && (i_entry.op == GUPD_SPLIT);
   assign o_s1_insert = s1_open || s1_split;
@@ -164,7 +170,12 @@ module dfh_rcv_wheel_update
   logic s2_open;
   logic s2_split;
   logic s2_close;
+  logic s2_change;
   logic parent_in_flight;
+  logic resume;
+  logic join_round;
+  logic resumed_r;
+  logic [REC_W-1:0] resumed_record_r;
 
   assign s2_open = s2_valid_r && (s2_op_r == GUPD_OPEN);
   assign s2_split = s2_valid_r && (s2_op_r == GUPD_SPLIT);
@@ -194,6 +205,33 @@ module dfh_rcv_wheel_update
       o_row.timer.deadline = i_now_us;
     end
   end
+
+  // A change of a retransmission gap whose round has finished restarts the round from the
+  // cursor, so a raised end is requested. One whose round still runs needs nothing here, because
+  // the builder takes the new bounds at its next pass.
+  assign s2_change = s2_valid_r && (s2_op_r == GUPD_CHANGE) && i_rec_valid[s2_record_r];
+  assign resume = s2_change && (s2_mode_r == RECOVERY_RETRANS) &&
+      (s2_timer_r.phase == PHASE_RETRY) && !i_rec_want[s2_record_r];
+
+  // The upper part of a split joins its parent's running round from its own start. The change
+  // that comes with a split only lowers the parent's end, so a resume by it does not count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resumed_r <= 1'b0;
+    end else if (s2_valid_r) begin
+      resumed_r <= resume;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r) resumed_record_r <= s2_record_r;
+  end
+
+  assign join_round = s2_split && !parent_in_flight && (s2_mode_r == RECOVERY_RETRANS) &&
+      i_rec_want[s2_parent_r] && !(resumed_r && (resumed_record_r == s2_parent_r));
+
+  assign o_kick = resume || join_round;
+  assign o_kick_restart = join_round;
 
   assign o_busy = s2_valid_r;
 

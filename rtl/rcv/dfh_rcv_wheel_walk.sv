@@ -31,6 +31,7 @@ module dfh_rcv_wheel_walk
     input logic             i_s2_insert,
     input logic             i_s2_list,
     input logic [REC_W-1:0] i_s2_record,
+    input logic             i_s2_update,
 
     // list operation and record write of a decision
     output logic                   o_commit,
@@ -137,7 +138,7 @@ module dfh_rcv_wheel_walk
   // commit
   logic blocked;
 
-  assign blocked  = i_s2_list || (dec_event_r && !i_event_ready) || (dec_job_r && !i_job_ready);
+  assign blocked  = i_s2_update || (dec_event_r && !i_event_ready) || (dec_job_r && !i_job_ready);
   assign o_commit = (walk_r == WALK_OP) && !walk_dead_r && !blocked;
 
   // walk state
@@ -351,8 +352,8 @@ module dfh_rcv_wheel_walk
   assign o_job_decided = o_commit && dec_job_r;
   assign o_job_valid = o_job_decided && !i_pending;
 
-  // A commit needs a cycle without a stage-2 list operation, so the queue read that would meet it
-  // is skipped: the pick of a cascade and WALK_DECIDE of an expiry come two cycles before WALK_OP.
+  // A commit needs a cycle without a stage-2 update, so the queue read that would meet it is
+  // skipped: the pick of a cascade and WALK_DECIDE of an expiry come two cycles before WALK_OP.
   assign o_hold_update = (pick && i_due_head[REC_W] && (stage_r != STAGE_L0)) ||
       (walk_r == WALK_DECIDE);
 
