@@ -896,6 +896,9 @@ module tb_dfh_rcv;
   longint cascades_l2;
   longint split_due_now;
   longint token_waits;
+  longint rounds_resumed;
+  longint rounds_joined;
+  longint passes_moved;
   int picked_stage;
   always @(posedge clk) begin
     if (dut.u_wheel.u_walk.pick) picked_stage <= int'(dut.u_wheel.u_walk.stage_r);
@@ -907,6 +910,11 @@ module tb_dfh_rcv;
       split_due_now++;
     if (rst_n && (dut.u_build.state_r == dut.u_build.BUILD_DECIDE) && dut.u_build.defer)
       token_waits++;
+    if (rst_n && dut.u_wheel.u_update.resume) rounds_resumed++;
+    if (rst_n && dut.u_wheel.u_update.join_round) rounds_joined++;
+    if (rst_n && (dut.u_build.state_r == dut.u_build.BUILD_DECIDE) && dut.u_build.moved &&
+        dut.u_build.o_requeue_valid)
+      passes_moved++;
   end
 
   // backpressure
@@ -1502,6 +1510,9 @@ module tb_dfh_rcv;
     cascades_l2 = 0;
     split_due_now = 0;
     token_waits = 0;
+    rounds_resumed = 0;
+    rounds_joined = 0;
+    passes_moved = 0;
     open_gap_checks = 0;
     last_update_cycle = 0;
     split_frames = 0;
@@ -2020,10 +2031,13 @@ module tb_dfh_rcv;
     wait_us(10);
     $display("%0d level 1 and %0d level 2 cascades, %0d splits due at once, %0d token waits",
              cascades_l1, cascades_l2, split_due_now, token_waits);
+    $display("%0d rounds resumed by a change, %0d joined by a split, %0d passes with moved bounds",
+             rounds_resumed, rounds_joined, passes_moved);
     if ((events_checked < 300) || (frames_checked < 300) || (attempts_checked < 50) ||
         (split_frames < 20) || (bound_events < 50) || (retry_limit_events < 20) ||
         (snapshot_wait_events < 4) ||
-        (cascades_l1 < 20) || (cascades_l2 < 6) || (token_waits < 20) || (open_gap_checks < 100)) begin
+        (cascades_l1 < 20) || (cascades_l2 < 6) || (token_waits < 20) || (open_gap_checks < 100) ||
+        (rounds_resumed < 4) || (rounds_joined < 4) || (passes_moved < 2)) begin
       $fatal(1, "too few checks: %0d events, %0d frames, %0d attempts, %0d splits", events_checked,
              frames_checked, attempts_checked, split_frames);
     end
