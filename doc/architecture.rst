@@ -1070,8 +1070,7 @@ clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
 AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
-cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
-last change of its timer-wheel walk (152,702 cells now in ``make synth``).
+cells now in ``make synth``).
 
 No unit fails. The worst path of ``dfh_seq`` is its decision loop, from the
 outcome flops of the row copy (``u_loop.outcome_r``) into the row flops
@@ -1093,12 +1092,13 @@ the difference comes from the mapping of the whole netlist.
 
 ``dfh_rcv`` registers its gap updates at the port, so the deadline adds and
 the lane packing of the intake start from flops, and its paths into the intake
-RAMs have +255.2 ps (``make synth-rcv``). The register added 1,772 cells. The
+RAMs have +219.4 ps (``make synth-rcv``). The register added 1,772 cells. The
 worst path of the unit runs from the record of the wheel's update stage
-(``u_wheel.u_update.o_record``) into a back link of the wheel lists
-(``u_wheel.u_lists.prev_r``), 30 logic levels. The request builder keeps its
-checksums as carry-save pairs, and its worst path runs from the time port
-(``i_now_us``) into the token counts (``tokens_r``, +155.9 ps). Neither the
+(reported by the net ``u_wheel.u_kick_fifo.i_push_data`` that it drives) into a
+back link of the wheel lists (``u_wheel.u_lists.prev_r``), 28 logic levels. The
+request builder keeps its checksums as carry-save pairs, and its worst path
+runs from the time port (``i_now_us``) into the token counts (``tokens_r``,
++280.3 ps). Neither the
 wheel nor the builder changed with the register, and their worst paths had
 +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
 
@@ -1166,11 +1166,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,250.9
      - +1,724.7
    * - ``dfh_rcv``
-     - 153,953
-     - +104.5
+     - 156,600
+     - +208.3
      - no gate
-     - +255.2
-     - +714.2
+     - +219.4
+     - +515.5
    * - ``dfh_pmu``
      - 4,031
      - +724.0
