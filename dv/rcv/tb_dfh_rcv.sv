@@ -896,6 +896,7 @@ module tb_dfh_rcv;
   longint cascades_l2;
   longint split_due_now;
   longint token_waits;
+  longint split_cascades;
   longint rounds_resumed;
   longint rounds_joined;
   longint passes_moved;
@@ -908,6 +909,10 @@ module tb_dfh_rcv;
     end
     if (rst_n && dut.u_wheel.u_update.s2_split && dut.u_wheel.u_update.parent_in_flight)
       split_due_now++;
+    if (rst_n && dut.u_wheel.u_update.s2_split && dut.u_wheel.walk_held &&
+        !dut.u_wheel.u_walk.walk_act_r &&
+        (dut.u_wheel.walk_record == dut.u_wheel.u_update.s2_parent_r))
+      split_cascades++;
     if (rst_n && (dut.u_build.state_r == dut.u_build.BUILD_DECIDE) && dut.u_build.defer)
       token_waits++;
     if (rst_n && dut.u_wheel.u_update.resume) rounds_resumed++;
@@ -1510,6 +1515,7 @@ module tb_dfh_rcv;
     cascades_l2 = 0;
     split_due_now = 0;
     token_waits = 0;
+    split_cascades = 0;
     rounds_resumed = 0;
     rounds_joined = 0;
     passes_moved = 0;
@@ -1696,6 +1702,28 @@ module tb_dfh_rcv;
       end
       wait_quiet(600);
       if (split_due_now == 0) $fatal(1, "no split met an expiry in flight");
+
+      // splits that meet a cascade of the lower part, whose line wait the upper part keeps
+      for (int lead = 0; lead < 12; lead++) begin
+        longint deadline;
+        parent = open_gap(
+            460 + lead,
+            70_000 + 1000 * lead,
+            70_000 + 1000 * lead + 100,
+            2,
+            RECOVERY_RETRANS,
+            600,
+            3000,
+            1'b1
+        );
+        repeat (16) @(posedge clk);
+        deadline = dut.u_wheel.shadow_r[parent].timer.deadline;
+        while (now_us != (deadline & ~longint'(255)) - 1) @(posedge clk);
+        repeat (CYCLES_PER_US - 8 + lead) @(posedge clk);
+        upper = split_gap(parent, 70_000 + 1000 * lead + 40, 70_000 + 1000 * lead + 60);
+      end
+      wait_quiet(4000);
+      if (split_cascades == 0) $fatal(1, "no split met a cascade");
     end
     cases["split"]++;
 
@@ -2029,8 +2057,9 @@ module tb_dfh_rcv;
     event_ready_percent = 100;
     req_ready_percent   = 100;
     wait_us(10);
-    $display("%0d level 1 and %0d level 2 cascades, %0d splits due at once, %0d token waits",
-             cascades_l1, cascades_l2, split_due_now, token_waits);
+    $display(
+        "%0d level 1 and %0d level 2 cascades, %0d splits due at once, %0d during a cascade, %0d token waits",
+        cascades_l1, cascades_l2, split_due_now, split_cascades, token_waits);
     $display("%0d rounds resumed by a change, %0d joined by a split, %0d passes with moved bounds",
              rounds_resumed, rounds_joined, passes_moved);
     if ((events_checked < 300) || (frames_checked < 300) || (attempts_checked < 50) ||
