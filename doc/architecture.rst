@@ -520,9 +520,10 @@ Updates arrive from the intake queue one per cycle and pass three stages.
        deadline has passed by the next cycle and whether the parent is armed.
    * - 2
      - The list operation, the row write and the flag updates. A split whose
-       parent's expiry is in flight (parent not armed, held by the walker, or
-       past its deadline) goes to the due list with the current time as its
-       deadline. A request job can be started here (below).
+       parent's expiry is in flight (parent not armed, held by the walker for
+       its expiry, or past its deadline) goes to the due list with the current
+       time as its deadline. A parent held for a cascade keeps its deadline, so
+       the split is placed by it. A request job can be started here (below).
 
 .. list-table::
    :header-rows: 1

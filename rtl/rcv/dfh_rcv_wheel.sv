@@ -118,7 +118,11 @@ module dfh_rcv_wheel
   logic walk_insert;
   logic [PLACE_W-1:0] walk_target;
   rec_row_t walk_row;
+  // only the wheel properties read a hold for a cascade
+  /* verilator lint_off UNUSEDSIGNAL */
   logic walk_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic walk_expiring;
   logic walk_pending;
   logic walk_job_decided;
   logic walk_job_valid;
@@ -189,7 +193,7 @@ module dfh_rcv_wheel
       .i_rec_valid    (rec_valid_r),
       .i_rec_want     (rec_want_r),
       .i_armed        (armed),
-      .i_walk_held    (walk_held),
+      .i_walk_expiring(walk_expiring),
       .i_walk_record  (walk_record),
       .o_s1_insert    (s1_insert),
       .o_list_valid   (upd_list_valid),
@@ -237,6 +241,7 @@ module dfh_rcv_wheel
       .o_target     (walk_target),
       .o_row        (walk_row),
       .o_held       (walk_held),
+      .o_expiring   (walk_expiring),
       .i_pending    (walk_pending),
       .o_event_valid(o_event_valid),
       .i_event_ready(i_event_ready),

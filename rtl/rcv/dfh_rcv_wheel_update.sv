@@ -41,7 +41,7 @@ module dfh_rcv_wheel_update
     input logic [RECORDS-1:0] i_rec_valid,
     input logic [RECORDS-1:0] i_rec_want,
     input logic [RECORDS-1:0] i_armed,
-    input logic               i_walk_held,
+    input logic               i_walk_expiring,
     input logic [  REC_W-1:0] i_walk_record,
 
     // list operation and record write of stage 2
@@ -183,7 +183,7 @@ module dfh_rcv_wheel_update
 
   // the parent's expiry counts as in flight from its deadline until the walker re-arms it
   assign parent_in_flight = !s2_parent_armed_r || s2_parent_due_r ||
-      (i_walk_held && (i_walk_record == s2_parent_r));
+      (i_walk_expiring && (i_walk_record == s2_parent_r));
 
   assign o_list_valid = s2_open || s2_split || (s2_close && i_armed[s2_record_r]);
   assign o_list_remove = s2_close;

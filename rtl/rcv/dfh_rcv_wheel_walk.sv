@@ -41,6 +41,7 @@ module dfh_rcv_wheel_walk
     output logic     [PLACE_W-1:0] o_target,
     output rec_row_t               o_row,
     output logic                   o_held,
+    output logic                   o_expiring,
 
     // expiries and request jobs
     input  logic       i_pending,
@@ -333,7 +334,8 @@ module dfh_rcv_wheel_walk
   assign o_record = walk_record_r;
   assign o_insert = dec_insert_r;
   assign o_target = walk_target_r;
-  assign o_held   = (walk_r != WALK_FREE);
+  assign o_held = (walk_r != WALK_FREE);
+  assign o_expiring = (walk_r != WALK_FREE) && walk_act_r;
 
   logic [GAP_REC_W-1:0] event_record;
 
