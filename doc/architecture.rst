@@ -1091,17 +1091,16 @@ the 520 ps input delay. The same path had +169.2 ps in ``make synth-out`` on
 the RTL before the direct-busy flops, although its logic did not change, so
 the difference comes from the mapping of the whole netlist.
 
-``dfh_rcv`` registers its gap updates at the port, so the deadline adds and
-the lane packing of the intake start from flops, and its paths into the intake
-RAMs have +219.4 ps (``make synth-rcv``). The register added 1,772 cells. The
-worst path of the unit runs from the record of the wheel's update stage
-(reported by the net ``u_wheel.u_kick_fifo.i_push_data`` that it drives) into a
-back link of the wheel lists (``u_wheel.u_lists.prev_r``), 28 logic levels. The
-request builder keeps its checksums as carry-save pairs, and its worst path
-runs from the time port (``i_now_us``) into the token counts (``tokens_r``,
-+280.3 ps). Neither the
-wheel nor the builder changed with the register, and their worst paths had
-+229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
+``dfh_rcv`` registers its gap updates at the port, so the deadline adds and the
+lane packing of the intake start from flops, and its paths into the intake RAMs
+have +256.3 ps (``make synth-rcv``). The register added 1,772 cells. The worst
+path of the unit runs from the phase of the record that the walker decides
+(``u_wheel.u_walk.walk_phase``) into its next deadline
+(``u_wheel.u_walk.dec_deadline_r``), 35 logic levels. The request builder keeps
+its checksums as carry-save pairs, and its worst path is the 64-bit add of the
+cursor after a full request (``max_count_r`` into ``limit_r``, +226.6 ps).
+Neither the wheel nor the builder changed with the register, and their worst
+paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
 
 .. list-table::
    :header-rows: 1
@@ -1167,11 +1166,11 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,250.9
      - +1,724.7
    * - ``dfh_rcv``
-     - 156,600
-     - +208.3
+     - 166,433
+     - +150.8
      - no gate
-     - +219.4
-     - +515.5
+     - +256.3
+     - +479.9
    * - ``dfh_pmu``
      - 4,031
      - +724.0
