@@ -622,11 +622,16 @@ limit. Requests made while the gap shrinks cover only what is still missing,
 except that a request can still use the old bounds when its build starts no
 later than four cycles after the change's gap update reaches ``dfh_rcv``, or
 later while earlier gap updates wait in the engine's queue (see Recovery
-engine). A gap in snapshot mode with ``snapshot_request`` set gets one
-request at its line wait, for ``min(end - start, max_count)`` sequences from
-its start. The upper part of a split gap keeps the lower part's opening time,
-retry count and backoff, and it is due at once when the split meets the lower
-part's expiry.
+engine). Sequences added to a retransmission gap after its line wait are
+requested in the round under way, also when its requests wait for the request
+port or for a token, or have all been built. A raised end is requested from the
+first sequence not yet requested. The upper part of a split is requested from
+its own start when the lower part's round had not built its last request, so it
+can repeat sequences that the round requested before the split. A gap in
+snapshot mode with ``snapshot_request`` set gets one request at its line wait,
+for ``min(end - start, max_count)`` sequences from its start. The upper part
+of a split gap keeps the lower part's opening time, retry count and backoff,
+and it is due at once when the split meets the lower part's expiry.
 
 Every request takes a token from its session. The bucket is empty after reset
 and after every write of word 5 of the session, and the write starts its
@@ -1365,8 +1370,8 @@ Recovery engine
 
 The busy line of ``dfh_rcv`` is exact. A gap record is open from the ``OPEN``
 or ``SPLIT`` update that names it to the ``CLOSE`` update that names it, and an
-update is applied within five cycles of its arrival when no earlier updates
-are queued. With no gap record open, the engine's clock therefore stops
+update is applied within five cycles of its arrival when no earlier updates,
+and no request rounds restarted by earlier updates, are queued. With no gap record open, the engine's clock therefore stops
 ``PMU_IDLE`` cycles after the last of these: a gap update, a register access,
 the application of the update that closed the last open record, the
 ``o_req_tlast`` beat of the last request frame, and the acceptance of the last
