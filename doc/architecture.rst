@@ -290,9 +290,11 @@ gap record and its new tag from ``dfh_gap``, and a control element from
 ``dfh_gap``. A decision that needs an offer that is not valid takes the
 architecture's no-room path. The one exception is a session start that must
 queue and also marks a range lost, which takes two control elements.
-``dfh_gap`` therefore keeps one element as a spare beside its pool offer,
-offers the spare first and the pool offer as the second, and refills the spare
-from the pool in any cycle in which the pipeline takes no element. When the
+The control-element pool of ``dfh_gap`` therefore keeps two offers, the lowest
+and the highest free element of its bitmap. Both are refilled in the cycle
+after a take (the second moves up when only the first is taken), so every
+decision slot sees two offers while the pool holds two free elements, and the
+last free element is offered alone. When the
 start also closes four gaps, the command has no step left for the packet,
 which is dropped with H kept as if no control element were free. A held packet takes ``ceil((32 + payload_len) /
 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in

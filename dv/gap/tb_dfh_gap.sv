@@ -42,6 +42,9 @@ module tb_dfh_gap;
   logic                          ctrl_valid;
   logic       [      CTRL_W-1:0] ctrl;
   logic                          ctrl_take;
+  logic                          ctrl_second_valid;
+  logic       [      CTRL_W-1:0] ctrl_second;
+  logic                          ctrl_second_take;
   logic                          rd_valid;
   logic       [   CHANNEL_W-1:0] rd_channel;
   logic       [    APPEND_W-1:0] pop_count;
@@ -75,8 +78,9 @@ module tb_dfh_gap;
   longint                        gated_cycles;
   longint                        group_gated_cycles;
 
-  assign unit_request = cmd_valid || rec_take || ctrl_take || rd_valid || free_valid;
-  assign unit_clk_en  = !gating || !rst_n || unit_busy || unit_request || idle_open;
+  assign unit_request = cmd_valid || rec_take || ctrl_take || ctrl_second_take || rd_valid ||
+      free_valid;
+  assign unit_clk_en = !gating || !rst_n || unit_busy || unit_request || idle_open;
 
   dfh_clk_gate u_gate (
       .i_clk      (clk),
@@ -113,9 +117,9 @@ module tb_dfh_gap;
       .o_ctrl_valid       (ctrl_valid),
       .o_ctrl             (ctrl),
       .i_ctrl_take        (ctrl_take),
-      .o_ctrl_second_valid(),
-      .o_ctrl_second      (),
-      .i_ctrl_second_take (1'b0),
+      .o_ctrl_second_valid(ctrl_second_valid),
+      .o_ctrl_second      (ctrl_second),
+      .i_ctrl_second_take (ctrl_second_take),
       .i_rd_valid         (rd_valid),
       .i_rd_channel       (rd_channel),
       .o_pop_count        (pop_count),
@@ -350,9 +354,10 @@ module tb_dfh_gap;
     end
 
     cmd_valid = 1'b0;
-    rec_take  = 1'b0;
+    rec_take = 1'b0;
     ctrl_take = 1'b0;
-    rd_valid  = 1'b0;
+    ctrl_second_take = 1'b0;
+    rd_valid = 1'b0;
   endtask
 
   task automatic check_release();
@@ -582,6 +587,16 @@ module tb_dfh_gap;
       $fatal(1, "cycle %0d: control element %0d offered while allocated", cycle, index);
     ctrl_allocated[index] = 1;
     ctrl_take = 1'b1;
+    return index;
+  endfunction
+
+  function automatic int take_ctrl_second();
+    int index;
+    index = int'(ctrl_second);
+    if (ctrl_allocated[index])
+      $fatal(1, "cycle %0d: second control element %0d offered while allocated", cycle, index);
+    ctrl_allocated[index] = 1;
+    ctrl_second_take = 1'b1;
     return index;
   endfunction
 
@@ -941,6 +956,7 @@ module tb_dfh_gap;
     cmd_valid = 1'b0;
     rec_take = 1'b0;
     ctrl_take = 1'b0;
+    ctrl_second_take = 1'b0;
     rd_valid = 1'b0;
     free_valid = 1'b0;
     deq_ready = 1'b0;
@@ -1445,6 +1461,84 @@ module tb_dfh_gap;
     if (stalled != 0) $fatal(1, "split pattern at line rate raised o_stall in %0d cycles", stalled);
   endtask
 
+  // Session changes in consecutive pipeline slots, each taking a session start and a lost range.
+  // Both offers must stand in every slot while the pool holds two elements, and the last
+  // element is offered alone. The commands follow once the takes are done.
+  task automatic take_ctrl_run(int pairs, bit single_first, ref item_t items[$]);
+    if (single_first) begin
+      if (!ctrl_valid) $fatal(1, "cycle %0d: no control element offered", cycle);
+      items.push_back(ctrl_item(take_ctrl()));
+      step();
+    end
+    for (int pair = 0; pair < pairs; pair++) begin
+      int free_count;
+      free_count = 0;
+      for (int index = 0; index < NUM_CTRL_ELEMS; index++)
+      free_count += int'(!ctrl_allocated[index]);
+      if (!ctrl_valid || (!ctrl_second_valid && (free_count >= 2)))
+        $fatal(
+            1,
+            "cycle %0d: slot %0d of a run found %0d of 2 control elements with %0d free",
+            cycle,
+            pair,
+            int'(ctrl_valid) + int'(ctrl_second_valid),
+            free_count
+        );
+      if (ctrl_second_valid && (ctrl_second == ctrl))
+        $fatal(1, "cycle %0d: both offers name control element %0d", cycle, ctrl);
+      items.push_back(ctrl_item(take_ctrl()));
+      if (ctrl_second_valid) items.push_back(ctrl_item(take_ctrl_second()));
+      step();
+    end
+  endtask
+
+  task automatic append_ctrl_pairs(ref item_t items[$]);
+    int next;
+    next = 0;
+    while (items.size() != 0) begin
+      gap_cmd_t command;
+      int channel;
+      channel = ACTIVE[next%6];
+      next++;
+      command = new_cmd(channel, 0);
+      for (int index = 0; (index < 2) && (items.size() != 0); index++) begin
+        item_t item;
+        item = items.pop_front();
+        item.arrival = cycle + 1;
+        command = with_uop(command, make_uop(GOP_APPEND, 1, 0, 0, 0, item));
+        model_append(channel, 1, 0, item);
+      end
+      wait_ready();
+      send(command);
+    end
+  endtask
+
+  task automatic test_ctrl_pairs();
+    item_t items[$];
+    set_rates(0, 0, 100, 0, 4);
+    drain();
+    for (int round = 0; round < 4; round++) begin
+      take_ctrl_run(6, round[0], items);
+      repeat (round) step();
+      take_ctrl_run(3, 0, items);
+      append_ctrl_pairs(items);
+      settle();
+    end
+
+    // the whole pool in one run, the last element alone
+    drain();
+    take_ctrl_run(31, 1, items);
+    if (!ctrl_valid || ctrl_second_valid)
+      $fatal(1, "cycle %0d: the last control element is not offered alone", cycle);
+    items.push_back(ctrl_item(take_ctrl()));
+    step();
+    repeat (2) step();
+    if (ctrl_valid || ctrl_second_valid)
+      $fatal(1, "cycle %0d: a control element offered from an empty pool", cycle);
+    append_ctrl_pairs(items);
+    drain();
+  endtask
+
   // classes of busy channels change while their elements pop
   task automatic test_class_change();
     set_rates(3, 3, 90, 10, 6);
@@ -1480,6 +1574,7 @@ module tb_dfh_gap;
     cmd = '0;
     rec_take = 1'b0;
     ctrl_take = 1'b0;
+    ctrl_second_take = 1'b0;
     rd_valid = 1'b0;
     rd_channel = '0;
     deq_ready = 1'b0;
@@ -1525,6 +1620,7 @@ module tb_dfh_gap;
     test_two_records();
     test_split_close();
     test_split_rate();
+    test_ctrl_pairs();
     if (hits_fetch_at_append == 0) $fatal(1, "no fetch met an append to its queue");
     drain();
     test_class_change();

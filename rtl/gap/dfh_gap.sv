@@ -133,15 +133,12 @@ module dfh_gap
   logic [TAG_W-1:0] rec_tag_rd;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CTRL_W-1:0] ctrl_next;
+  logic rec_second_valid;
+  logic [GAP_REC_W-1:0] rec_second;
   logic node_next_valid;
   logic [NODE_W-1:0] node_next;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [$clog2(NUM_CTRL_ELEMS):0] ctrl_free_count;
-  logic pool_ctrl_valid;
-  logic [CTRL_W-1:0] pool_ctrl;
-  logic pool_ctrl_take;
-  logic ctrl_spare_valid_r;
-  logic [CTRL_W-1:0] ctrl_spare_r;
   logic recycled_valid;
   logic [NODE_W-1:0] recycled_node;
   logic [NODE_QUEUE_COUNT_W-1:0] recycled_count;
@@ -361,6 +358,9 @@ module dfh_gap
       .o_offer       (o_rec),
       .o_next_offer  (rec_next),
       .i_take        (i_rec_take),
+      .o_second_valid(rec_second_valid),
+      .o_second      (rec_second),
+      .i_second_take (1'b0),
       .i_free_a      (cmd_rec_free),
       .i_free_a_index(cmd_rec_free_index),
       .i_free_b      (rel_rec_free),
@@ -387,16 +387,22 @@ module dfh_gap
 
   assign o_rec_tag = rec_tag_rd + 1'b1;
 
+  // A session start behind queued elements and its lost range each need a control element in
+  // one decision, so the pool keeps two offers and refills both in the cycle after a take.
   dfh_gap_pool #(
-      .SIZE(NUM_CTRL_ELEMS)
+      .SIZE  (NUM_CTRL_ELEMS),
+      .SECOND(1'b1)
   ) u_ctrl_pool (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_enable      (init_done_r),
-      .o_offer_valid (pool_ctrl_valid),
-      .o_offer       (pool_ctrl),
+      .o_offer_valid (o_ctrl_valid),
+      .o_offer       (o_ctrl),
       .o_next_offer  (ctrl_next),
-      .i_take        (pool_ctrl_take),
+      .i_take        (i_ctrl_take),
+      .o_second_valid(o_ctrl_second_valid),
+      .o_second      (o_ctrl_second),
+      .i_second_take (i_ctrl_second_take),
       .i_free_a      (rel_ctrl_free),
       .i_free_a_index(rel_ctrl_free_index),
       .i_free_b      (1'b0),
@@ -404,25 +410,6 @@ module dfh_gap
       .o_free_count  (ctrl_free_count),
       .o_busy        (ctrl_busy)
   );
-
-  // A session start behind queued elements and its lost range each need a control element
-  // in one decision. One element is kept as a spare beside the pool offer, and the spare is
-  // always offered first, so a decision can take two.
-  assign o_ctrl_valid = ctrl_spare_valid_r || pool_ctrl_valid;
-  assign o_ctrl = ctrl_spare_valid_r ? ctrl_spare_r : pool_ctrl;
-  assign o_ctrl_second_valid = ctrl_spare_valid_r && pool_ctrl_valid;
-  assign o_ctrl_second = pool_ctrl;
-  assign pool_ctrl_take = ctrl_spare_valid_r ? i_ctrl_second_take : pool_ctrl_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_spare_valid_r <= 1'b0;
-      ctrl_spare_r       <= '0;
-    end else begin
-      ctrl_spare_valid_r <= !i_ctrl_take && (ctrl_spare_valid_r || pool_ctrl_valid);
-      if (!ctrl_spare_valid_r) ctrl_spare_r <= pool_ctrl;
-    end
-  end
 
   // untouched nodes from a counter, returned ones from a ram queue
   dfh_gap_queue #(
@@ -551,7 +538,7 @@ module dfh_gap
   // Busy covers every change that needs no input. Commands, offer takes, pipeline reads and
   // freed cells are requests, which the power manager serves in their own cycle.
   assign o_busy = !init_done_r || cmd_busy || rel_busy || node_busy || rec_busy || ctrl_busy ||
-      (!ctrl_spare_valid_r && pool_ctrl_valid) || o_pop_valid || free_r;
+      o_pop_valid || free_r;
 
   assign o_freed_total = freed_total_r;
 
@@ -617,15 +604,7 @@ module dfh_gap
     @(posedge i_clk) disable iff (!i_rst_n)
     (!o_busy && !i_cmd_valid && !i_rec_take && !i_ctrl_take && !i_rd_valid && !i_free_valid) |=>
         $stable(
-        {
-          init_done_r,
-          fresh_r,
-          freed_total_r,
-          o_pop_valid,
-          o_pop_channel,
-          free_r,
-          ctrl_spare_valid_r
-        }
+        {init_done_r, fresh_r, freed_total_r, o_pop_valid, o_pop_channel, free_r}
     );
   endproperty
   a_idle_stable :
@@ -640,7 +619,7 @@ module dfh_gap
 
   property p_ctrl_conserved;
     @(posedge i_clk) disable iff (!i_rst_n)
-    (int'(ctrl_free_count) + int'(ctrl_spare_valid_r) + ctrl_allocated_r) == NUM_CTRL_ELEMS;
+    (int'(ctrl_free_count) + ctrl_allocated_r) == NUM_CTRL_ELEMS;
   endproperty
   a_ctrl_conserved :
   assert property (p_ctrl_conserved);
