@@ -35,9 +35,8 @@ module dfh_gap_pool #(
   logic second_valid_r;
   logic [INDEX_W-1:0] second_r;
   logic second_load;
-  logic top_valid;
-  logic [INDEX_W-1:0] top_index;
   logic second_next_valid;
+  logic [INDEX_W-1:0] second_next;
 
   dfh_gap_pick #(
       .WIDTH(SIZE)
@@ -55,6 +54,8 @@ module dfh_gap_pool #(
   // the first offer is taken, the second moves up and the second refills.
   if (SECOND) begin : g_second
     logic [SIZE-1:0] reversed;
+    logic top_valid;
+    logic [INDEX_W-1:0] top_index;
 
     always_comb begin
       for (int entry = 0; entry < SIZE; entry++) begin
@@ -73,11 +74,11 @@ module dfh_gap_pool #(
 
     assign load_from_second = second_valid_r && !i_second_take;
     assign second_load = i_enable && (!second_valid_r || i_take);
+    assign second_next = INDEX_W'(SIZE - 1) - top_index;
     assign second_next_valid = top_valid &&
-        !(load && !load_from_second && (INDEX_W'(SIZE - 1) - top_index == next_index));
+        !(load && !load_from_second && (second_next == next_index));
   end else begin : g_single
-    assign top_valid = 1'b0;
-    assign top_index = '0;
+    assign second_next = '0;
     assign load_from_second = 1'b0;
     assign second_load = 1'b0;
     assign second_next_valid = 1'b0;
@@ -86,7 +87,7 @@ module dfh_gap_pool #(
   always_comb begin
     free_nxt = free_r;
     if (load && !load_from_second && next_valid) free_nxt[next_index] = 1'b0;
-    if (second_load && second_next_valid) free_nxt[INDEX_W'(SIZE-1)-top_index] = 1'b0;
+    if (second_load && second_next_valid) free_nxt[second_next] = 1'b0;
     if (i_free_a) free_nxt[i_free_a_index] = 1'b1;
     if (i_free_b) free_nxt[i_free_b_index] = 1'b1;
   end
@@ -122,7 +123,7 @@ module dfh_gap_pool #(
         second_valid_r <= second_next_valid;
       end
       if (second_load && second_next_valid) begin
-        second_r <= INDEX_W'(SIZE - 1) - top_index;
+        second_r <= second_next;
       end
     end
   end
