@@ -366,6 +366,42 @@ cell taken from the offer is followed by exactly one hold entry for it. A
 popped element is presented to ``dfh_out`` in the cycle after the pop, and the
 engine pops only on ``i_rel_room``.
 
+The release staging of ``dfh_out`` holds 16 entries per class. Its room flag is
+registered and is set while 14 or fewer entries are held, because the engine
+picks on the flag of one cycle and pops on that of the next, so two pops can be
+in flight that the flag does not show yet. A held packet's entry leaves the
+staging only when the packet's first row is in ``dfh_out_relrow``, so the room
+covers the loop from a pop through ``dfh_buf`` and back. For a one-row packet
+popped in cycle 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - pop, dequeue request into the engine's dequeue FIFO
+   * - 1
+     - release entry written into the staging, dequeue request taken by
+       ``dfh_buf``
+   * - 2 to 5
+     - packet length read, bank read, row realigned into the release FIFO
+   * - 6
+     - row at the ``dfh_buf`` port, written into the input register of
+       ``dfh_out_relrow``
+   * - 7
+     - row moved into a slot
+   * - 8
+     - row is the candidate, entry selected and taken from the staging
+   * - 9
+     - room flag set again
+
+An entry is counted from cycle 2 to cycle 8, which with the two pops in
+flight makes nine entries at one pop a cycle. The other seven entries absorb
+cycles in which the scheduler serves other work. The rows of ``dfh_buf`` enter
+a two-entry register in ``dfh_out_relrow`` whose ready comes from a flop, so
+no path runs through logic of both units at that port.
+
 The allocator of ``dfh_buf`` picks the banks for the offered first cell and the
 enqueue spare from registered state only: the free-list heads, the bank cell
 counts and the bank sleep state of the cycle before. A cell take and the

@@ -25,6 +25,10 @@ module tb_dfh_out;
   localparam int MIN_RATE_PCT = 90;
   localparam int POP_GUARD = 3;
   localparam int MIN_RELEASE_PCT = 80;
+  // dfh_buf presents a popped packet's first row five cycles after the release entry, and
+  // eight ports of minimum frames bring 0.78 packets a cycle
+  localparam int RELROW_DELAY = 5;
+  localparam int MIN_BACKLOG_PCT = 78;
   localparam int CROSS_DELAY = 400;
 
   // payload shapes
@@ -60,6 +64,7 @@ module tb_dfh_out;
     item_header_t header;
     logic [ROW_W-1:0] data;
     bit last;
+    longint ready_cycle;
   endclass
 
   // payload a port presents for one delivered packet
@@ -169,6 +174,13 @@ module tb_dfh_out;
   bit first_pop_taken;
   int pop_pct;
   int relrow_pct;
+  int relrow_delay;
+  bit room_pick;
+  logic [NUM_CLASSES-1:0] rel_room_before;
+  bit backlog_phase;
+  longint backlog_rows;
+  longint backlog_first;
+  longint backlog_last;
   longint pops;
   longint relrows_taken;
   longint release_records_checked;
@@ -793,6 +805,7 @@ module tb_dfh_out;
       row.first_cell = element.entry.first_cell;
       row.header = element.header;
       row.last = (r == rows - 1);
+      row.ready_cycle = cycle + relrow_delay;
       for (int i = 0; i < ROW_BYTES; i++) begin
         int at = 64 * r + i;
         row.data[8*i+:8] = (at < element.payload.size()) ? element.payload[at] : 8'($urandom);
@@ -1352,7 +1365,8 @@ module tb_dfh_out;
             && (eager_pop[index] ? (cycle > last_direct_cycle[index]) : (!direct_busy[channel]
             && cycle - last_direct_cycle[index] >= POP_GUARD))) begin
           element_c element = release_queue[index][0];
-          if (!rel_room[element.entry.class_id]) begin
+          if (!rel_room[element.entry.class_id] || (room_pick
+              && !rel_room_before[element.entry.class_id])) begin
             room_refusals++;
             continue;
           end
@@ -1374,9 +1388,17 @@ module tb_dfh_out;
       void'(relrow_queue.pop_front());
       relrows_taken++;
       last_progress = cycle;
+      if (backlog_phase) begin
+        if (backlog_rows == 0) backlog_first = cycle;
+        backlog_last = cycle;
+        backlog_rows++;
+      end
     end
+    rel_room_before = rel_room;
     if (!(relrow_valid && !relrow_ready && rst_n)) begin
-      if (rst_n && relrow_queue.size() != 0 && chance(relrow_pct)) begin
+      if (rst_n && relrow_queue.size() != 0 && relrow_queue[0].ready_cycle <= cycle && chance(
+              relrow_pct
+          )) begin
         relrow_valid  <= 1'b1;
         relrow_cell   <= relrow_queue[0].first_cell;
         relrow_header <= relrow_queue[0].header;
@@ -1745,6 +1767,56 @@ module tb_dfh_out;
     end
   endtask
 
+  // Eight class-0 channels with a backlog of one-row packets. The stand-in engine pops only on
+  // room in the pick cycle and the pop cycle, and the rows come RELROW_DELAY cycles after the
+  // pop, so the staging room covers the whole round trip of the release path.
+  task automatic backlog_rate_trial(int packets);
+    bit saved_release[CHANNELS];
+    logic [CLASS_W-1:0] saved_class[CHANNELS];
+    int rate_pct;
+    drain();
+    tready_pct = 100;
+    dma_ready_pct = 100;
+    pop_pct = 100;
+    relrow_pct = 100;
+    for (int i = 0; i < CHANNELS; i++) begin
+      saved_release[i] = channel_release[i];
+      saved_class[i] = channel_class[i];
+      channel_release[i] = (i < 8);
+      if (i < 8) begin
+        channel_class[i]  = '0;
+        channel_stream[i] = 1'b1;
+        if (!channel_session[i]) release_marker(i);
+      end
+    end
+    drain();
+    relrow_delay = RELROW_DELAY;
+    room_pick = 1'b1;
+    for (int n = 0; n < packets; n++) begin
+      release_packet(n % 8, SHAPE_SINGLE, 1'b0);
+    end
+    backlog_phase = 1'b1;
+    backlog_rows  = 0;
+    drain();
+    backlog_phase = 1'b0;
+    relrow_delay = 0;
+    room_pick = 1'b0;
+    rate_pct = int'(100 * backlog_rows / (backlog_last - backlog_first + 1));
+    $display("tb_dfh_out: class-0 backlog of eight channels, %0d rows at %0d%% of cycles",
+             backlog_rows, rate_pct);
+    if (backlog_rows != packets) begin
+      $fatal(1, "backlog of %0d one-row packets gave %0d rows", packets, backlog_rows);
+    end
+    if (rate_pct < MIN_BACKLOG_PCT) begin
+      $fatal(1, "release rows at %0d%% of cycles, expected at least %0d%%", rate_pct,
+             MIN_BACKLOG_PCT);
+    end
+    for (int i = 0; i < CHANNELS; i++) begin
+      channel_release[i] = saved_release[i];
+      channel_class[i]   = saved_class[i];
+    end
+  endtask
+
   // reset in the middle of release traffic, then a pop and a row in the first cycle out of reset
   task automatic release_reset_trial();
     release_traffic(pick(50, 300), 15);
@@ -1896,7 +1968,7 @@ module tb_dfh_out;
     sent_total = 0;
     sent_history.delete();
     stall_cycles = 0;
-    room_phase = 1'b1;
+    room_phase   = 1'b1;
     while (stall_cycles < 40) begin
       if (send_queue.size() < 2) begin
         send_queue.push_back(make_marker(index, 0));
@@ -2034,6 +2106,7 @@ module tb_dfh_out;
     end
     release_phase(4);
     release_rate_trial(600);
+    backlog_rate_trial(800);
     for (int round = 0; round < 4; round++) begin
       tready_pct = pick(30, 100);
       dma_ready_pct = pick(30, 100);

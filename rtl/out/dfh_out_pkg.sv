@@ -7,7 +7,7 @@ package dfh_out_pkg;
   localparam int DLV_SKID = 32;
 
   // release staging per class, and rows of released packets ahead of the window
-  localparam int STAGE_DEPTH = 4;
+  localparam int STAGE_DEPTH = 16;
   localparam int STAGE_ROOM = 2;
   localparam int RELROW_SLOTS = 2;
 

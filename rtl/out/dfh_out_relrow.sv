@@ -39,6 +39,16 @@ module dfh_out_relrow
 );
 
   localparam int SLOT_W = $clog2(RELROW_SLOTS);
+  localparam int INPUT_DEPTH = 2;
+  localparam int INPUT_W = $clog2(INPUT_DEPTH);
+  localparam int INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [CELL_W-1:0] first_cell;
+    item_header_t header;
+    logic [ROW_W-1:0] data;
+    logic last;
+  } input_row_t;
 
   typedef struct packed {
     logic [CELL_W-1:0] first_cell;
@@ -60,6 +70,16 @@ module dfh_out_relrow
   logic [RELROW_SLOTS-1:0] loaded_r;
   logic [RELROW_SLOTS-1:0] loaded_nxt;
   logic after_last_r;
+
+  input_row_t [INPUT_DEPTH-1:0] input_r;
+  logic [INPUT_W-1:0] input_wr_r;
+  logic [INPUT_W-1:0] input_rd_r;
+  logic [INPUT_COUNT_W-1:0] input_count_r;
+  logic [INPUT_COUNT_W-1:0] input_count_nxt;
+  logic input_ready_r;
+  logic input_write;
+  logic input_valid;
+  input_row_t input_head;
 
   logic push;
   slot_t push_slot;
@@ -90,22 +110,54 @@ module dfh_out_relrow
   logic straddle;
   logic [COUNT_W:0] extra;
 
-  assign o_relrow_ready = !valid_r[RELROW_SLOTS-1] || i_row_take;
-  assign push = i_relrow_valid && o_relrow_ready;
+  // Rows from dfh_buf land in flops, and the ready comes from a flop, so that no path runs
+  // through logic of both units.
+  assign o_relrow_ready = input_ready_r;
+  assign input_write = i_relrow_valid && input_ready_r;
+  assign input_valid = (input_count_r != '0);
+  assign input_head = input_r[input_rd_r];
+  assign input_count_nxt = input_count_r + INPUT_COUNT_W'(input_write) - INPUT_COUNT_W'(push);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      input_wr_r    <= '0;
+      input_rd_r    <= '0;
+      input_count_r <= '0;
+      input_ready_r <= 1'b1;
+    end else begin
+      input_wr_r    <= input_wr_r + input_write;
+      input_rd_r    <= input_rd_r + push;
+      input_count_r <= input_count_nxt;
+      input_ready_r <= (input_count_nxt != INPUT_COUNT_W'(INPUT_DEPTH));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (input_write) begin
+      input_r[input_wr_r] <= '{
+          first_cell: i_relrow_cell,
+          header: i_relrow_header,
+          data: i_relrow_data,
+          last: i_relrow_last
+      };
+    end
+  end
+
+  assign push = input_valid && (!valid_r[RELROW_SLOTS-1] || i_row_take);
 
   // the end of the packet is added in halves that run side by side
-  assign push_low = {1'b0, i_relrow_header.seq[31:0]} + 33'(i_relrow_header.count);
-  assign push_high_next = i_relrow_header.seq[63:32] + 1'b1;
+  assign push_low = {1'b0, input_head.header.seq[31:0]} + 33'(input_head.header.count);
+  assign push_high_next = input_head.header.seq[63:32] + 1'b1;
 
   always_comb begin
     push_slot = '0;
-    push_slot.first_cell = i_relrow_cell;
-    push_slot.header = i_relrow_header;
+    push_slot.first_cell = input_head.first_cell;
+    push_slot.header = input_head.header;
     push_slot.end_seq = {
-      push_low[32] ? push_high_next : i_relrow_header.seq[63:32], push_low[31:0]
+      push_low[32] ? push_high_next : input_head.header.seq[63:32], push_low[31:0]
     };
-    push_slot.data = i_relrow_data;
-    push_slot.last = i_relrow_last;
+    push_slot.data = input_head.data;
+    push_slot.last = input_head.last;
     push_slot.first = after_last_r;
   end
 
@@ -148,7 +200,7 @@ module dfh_out_relrow
       .i_wr_data (write_value),
       .i_wr_lanes(1'b1),
       .i_rd_en   (push),
-      .i_rd_addr (i_relrow_header.channel),
+      .i_rd_addr (input_head.header.channel),
       .o_rd_data (table_data)
   );
 
@@ -282,7 +334,7 @@ module dfh_out_relrow
       selected_r <= selected_nxt;
       loaded_r   <= loaded_nxt;
       if (push) begin
-        after_last_r <= i_relrow_last;
+        after_last_r <= input_head.last;
       end
     end
   end
@@ -297,6 +349,13 @@ module dfh_out_relrow
   assign o_row_last  = slot_r[0].last;
 
 `ifndef SYNTHESIS
+  property p_input_room;
+    @(posedge i_clk) disable iff (!i_rst_n)
+    input_write |-> (input_count_r < INPUT_COUNT_W'(INPUT_DEPTH));
+  endproperty
+  a_input_room :
+  assert property (p_input_room);
+
   property p_take_valid;
     @(posedge i_clk) disable iff (!i_rst_n) i_row_take |-> valid_r[0];
   endproperty
