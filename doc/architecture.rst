@@ -366,10 +366,13 @@ cell taken from the offer is followed by exactly one hold entry for it. A
 popped element is presented to ``dfh_out`` in the cycle after the pop, and the
 engine pops only on ``i_rel_room``.
 
-The release staging of ``dfh_out`` holds 16 entries per class. Its room flag is
-registered and is set while 14 or fewer entries are held, because the engine
-picks on the flag of one cycle and pops on that of the next, so two pops can be
-in flight that the flag does not show yet. A held packet's entry leaves the
+The release staging of ``dfh_out`` holds 16 entries per class, and the records
+of the markers and control elements among them in a table of 8 per class, so
+that a held packet, whose record fields come with its rows, takes no record
+slot. The room flag of a class is registered and is set while 14 or fewer
+entries and 6 or fewer records are held, because the engine picks on the flag
+of one cycle and pops on that of the next, so two pops can be in flight that
+the flag does not show yet. A held packet's entry leaves the
 staging only when the packet's first row is in ``dfh_out_relrow``, so the room
 covers the loop from a pop through ``dfh_buf`` and back. For a one-row packet
 popped in cycle 0:

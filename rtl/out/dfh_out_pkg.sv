@@ -6,8 +6,10 @@ package dfh_out_pkg;
   localparam int QUEUE_DEPTH = 64;
   localparam int DLV_SKID = 32;
 
-  // release staging per class, and rows of released packets ahead of the window
+  // release staging per class, and rows of released packets ahead of the window. Only markers
+  // and control elements carry a record, so records have a shallower table of their own.
   localparam int STAGE_DEPTH = 16;
+  localparam int STAGE_RECORDS = 8;
   localparam int STAGE_ROOM = 2;
   localparam int RELROW_SLOTS = 2;
 
