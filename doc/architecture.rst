@@ -1092,10 +1092,9 @@ with the 260 ps setup uncertainty: cells as Yosys counts them before
 buffering, the worst setup slack of any path (ports included), the worst
 clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
-AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
-from the RTL before its busy line left out a change of bank sleep (117,626
-cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
-last change of its timer-wheel walk (152,702 cells now in ``make synth``).
+AND sees the latch open at the falling edge. The figures of ``dfh_rcv`` come
+from the RTL before the last change of its timer-wheel walk (152,702 cells now
+in ``make synth``).
 
 No unit fails. The worst path of ``dfh_seq`` is its decision loop, from the
 outcome flops of the row copy (``u_loop.outcome_r``) into the row flops
@@ -1107,13 +1106,14 @@ reports name flops by their output nets, so the row flops of the loop appear as
 ``s3_view`` and ``u_loop.take_look``.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
-the pending data of the command queue (``pend_data_r``), +51.2 ps at 31 logic
+the pending data of the command queue (``pend_data_r``), +73.6 ps at 29 logic
 levels. It had +152.8 ps before the second control element.
-The worst path of ``dfh_out`` runs from the release row header
-(``i_relrow_header``) into the slots of ``dfh_out_relrow``, 33 levels behind
-the 520 ps input delay. The same path had +169.2 ps in ``make synth-out`` on
-the RTL before the direct-busy flops, although its logic did not change, so
-the difference comes from the mapping of the whole netlist.
+The worst path of ``dfh_out`` runs from the field address of the message walk
+(``u_walk.field_addr_r``) into its sequence index (``u_walk.index_r``), +328.8
+ps at 30 levels. The release rows of ``dfh_buf`` end in the input register of
+``dfh_out_relrow``, and its worst path runs from the leave flops of the
+per-channel counts (``u_track.leave_channel_r``) into the slot flags
+(``selected_r``), +568.5 ps.
 
 ``dfh_rcv`` registers its gap updates at the port, so the deadline adds and
 the lane packing of the intake start from flops, and its paths into the intake
@@ -1160,17 +1160,17 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,774.0
      - +363.5
    * - ``dfh_gap``
-     - 114,255
-     - +51.2
+     - 114,543
+     - +73.6
      - +981.5
-     - +366.8
-     - +406.1
+     - +251.8
+     - +424.8
    * - ``dfh_out``
-     - 195,167
-     - +87.4
+     - 225,276
+     - +328.8
      - +981.5
-     - +653.1
-     - +681.8
+     - +650.3
+     - +722.3
    * - ``dfh_dma``
      - 118,309
      - +80.3
@@ -1184,10 +1184,10 @@ wheel nor the builder changed with the register, and their worst paths had
      - +1,589.6
      - +378.6
    * - ``dfh_buf``
-     - 117,520
-     - +235.2
+     - 117,626
+     - +218.0
      - no gate
-     - +1,250.9
+     - +1,094.1
      - +1,724.7
    * - ``dfh_rcv``
      - 153,953
@@ -1757,8 +1757,8 @@ sub-module of ``dfh_rx`` holds it.
      - 159,831
      - 152,702
    * - ``dfh_out``
-     - 200,929
-     - 195,167
+     - 230,498
+     - 225,276
    * - ``dfh_dma``
      - 119,353
      - 118,309
@@ -2225,8 +2225,13 @@ the last column.
      - Macros
    * - ``u_track`` own logic
      - ``dfh_out_track``
-     - 62,319
+     - 62,304
      - 7,207
+     - 0
+   * - ``u_stage``
+     - ``dfh_out_stage``
+     - 41,522
+     - 9,252
      - 0
    * - ``g_class[*].u_queue``, x4
      - ``dfh_out_queue``
@@ -2235,24 +2240,19 @@ the last column.
      - 4
    * - ``u_emit``
      - ``dfh_out_emit``
-     - 20,044
+     - 20,046
      - 1,023
      - 0
-   * - ``u_stage``
-     - ``dfh_out_stage``
-     - 18,508
-     - 3,984
-     - 0
+   * - ``u_relrow``
+     - ``dfh_out_relrow``
+     - 17,899
+     - 3,516
+     - 1
    * - ``u_rows``
      - ``dfh_out_rows``
      - 16,743
      - 4,120
      - 0
-   * - ``u_relrow``
-     - ``dfh_out_relrow``
-     - 11,329
-     - 2,011
-     - 1
    * - ``u_beat_fifo``
      - ``dfh_fifo``
      - 10,927
@@ -2260,7 +2260,7 @@ the last column.
      - 0
    * - ``u_walk``
      - ``dfh_out_walk``
-     - 9,297
+     - 9,258
      - 511
      - 0
    * - own logic
@@ -2280,7 +2280,7 @@ the last column.
      - 0
    * - ``u_sched``
      - ``dfh_out_sched``
-     - 1,803
+     - 1,840
      - 188
      - 0
    * - ``u_read_fifo``
@@ -2295,8 +2295,8 @@ the last column.
      - 0
    * - Total
      - ``dfh_out``
-     - 200,924
-     - 31,878
+     - 230,493
+     - 38,651
      - 5
 
 .. list-table:: ``dfh_dma``
