@@ -188,7 +188,7 @@ module dfh_out_stage
     a_no_record_overflow :
     assert property (p_no_record_overflow);
 
-    // the records are exactly those of the entries that are not held packets
+    // a marker or control element at the head finds its record
     property p_record_head;
       @(posedge i_clk) disable iff (!i_rst_n) record_pop[c] |-> (record_count_r[c] != '0);
     endproperty
