@@ -290,9 +290,11 @@ gap record and its new tag from ``dfh_gap``, and a control element from
 ``dfh_gap``. A decision that needs an offer that is not valid takes the
 architecture's no-room path. The one exception is a session start that must
 queue and also marks a range lost, which takes two control elements.
-``dfh_gap`` therefore keeps one element as a spare beside its pool offer,
-offers the spare first and the pool offer as the second, and refills the spare
-from the pool in any cycle in which the pipeline takes no element. When the
+The control-element pool of ``dfh_gap`` therefore keeps two offers, the lowest
+and the highest free element of its bitmap. Both are refilled in the cycle
+after a take (the second moves up when only the first is taken), so every
+decision slot sees two offers while the pool holds two free elements, and the
+last free element is offered alone. When the
 start also closes four gaps, the command has no step left for the packet,
 which is dropped with H kept as if no control element were free. A held packet takes ``ceil((32 + payload_len) /
 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
@@ -363,6 +365,45 @@ four-entry queue, which stalls the hold streams while it is full. Every first
 cell taken from the offer is followed by exactly one hold entry for it. A
 popped element is presented to ``dfh_out`` in the cycle after the pop, and the
 engine pops only on ``i_rel_room``.
+
+The release staging of ``dfh_out`` holds 16 entries per class, and the records
+of the markers and control elements among them in a table of 8 per class, so
+that a held packet, whose record fields come with its rows, takes no record
+slot. The room flag of a class is registered and is set while 14 or fewer
+entries and 6 or fewer records are held, because the engine picks on the flag
+of one cycle and pops on that of the next, so two pops can be in flight that
+the flag does not show yet. A held packet's entry leaves the
+staging only when the packet's first row is in ``dfh_out_relrow``, so the room
+covers the loop from a pop through ``dfh_buf`` and back. For a one-row packet
+popped in cycle 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - pop, dequeue request into the engine's dequeue FIFO
+   * - 1
+     - release entry written into the staging, dequeue request taken by
+       ``dfh_buf``
+   * - 2 to 5
+     - packet length read, bank read, row realigned into the release FIFO
+   * - 6
+     - row at the ``dfh_buf`` port, written into the input register of
+       ``dfh_out_relrow``
+   * - 7
+     - row moved into a slot
+   * - 8
+     - row is the candidate, entry selected and taken from the staging
+   * - 9
+     - room flag set again
+
+An entry is counted from cycle 2 to cycle 8, which with the two pops in
+flight makes nine entries at one pop a cycle. The other seven entries absorb
+cycles in which the scheduler serves other work. The rows of ``dfh_buf`` enter
+a two-entry register in ``dfh_out_relrow`` whose ready comes from a flop, so
+no path runs through logic of both units at that port.
 
 The allocator of ``dfh_buf`` picks the banks for the offered first cell and the
 enqueue spare from registered state only: the free-list heads, the bank cell
@@ -1069,9 +1110,7 @@ with the 260 ps setup uncertainty: cells as Yosys counts them before
 buffering, the worst setup slack of any path (ports included), the worst
 clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
-AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
-from the RTL before its busy line left out a change of bank sleep (117,626
-cells now in ``make synth``).
+AND sees the latch open at the falling edge.
 
 No unit fails. The worst path of ``dfh_seq`` is its decision loop, from the
 outcome flops of the row copy (``u_loop.outcome_r``) into the row flops
@@ -1083,13 +1122,14 @@ reports name flops by their output nets, so the row flops of the loop appear as
 ``s3_view`` and ``u_loop.take_look``.
 
 The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
-the pending data of the command queue (``pend_data_r``), +51.2 ps at 31 logic
+the pending data of the command queue (``pend_data_r``), +73.6 ps at 29 logic
 levels. It had +152.8 ps before the second control element.
-The worst path of ``dfh_out`` runs from the release row header
-(``i_relrow_header``) into the slots of ``dfh_out_relrow``, 33 levels behind
-the 520 ps input delay. The same path had +169.2 ps in ``make synth-out`` on
-the RTL before the direct-busy flops, although its logic did not change, so
-the difference comes from the mapping of the whole netlist.
+The worst path of ``dfh_out`` runs from the field address of the message walk
+(``u_walk.field_addr_r``) into its sequence index (``u_walk.index_r``), +328.8
+ps at 30 levels. The release rows of ``dfh_buf`` end in the input register of
+``dfh_out_relrow``, and its worst path runs from the leave flops of the
+per-channel counts (``u_track.leave_channel_r``) into the slot flags
+(``selected_r``), +568.5 ps.
 
 ``dfh_rcv`` registers its gap updates at the port, so the deadline adds and the
 lane packing of the intake start from flops, and its paths into the intake RAMs
@@ -1136,17 +1176,17 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
      - +1,774.0
      - +363.5
    * - ``dfh_gap``
-     - 114,255
-     - +51.2
+     - 114,543
+     - +73.6
      - +981.5
-     - +366.8
-     - +406.1
+     - +251.8
+     - +424.8
    * - ``dfh_out``
-     - 195,167
-     - +87.4
+     - 225,276
+     - +328.8
      - +981.5
-     - +653.1
-     - +681.8
+     - +650.3
+     - +722.3
    * - ``dfh_dma``
      - 123,035
      - +16.3
@@ -1160,10 +1200,10 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
      - +1,589.6
      - +378.6
    * - ``dfh_buf``
-     - 117,520
-     - +235.2
+     - 117,626
+     - +218.0
      - no gate
-     - +1,250.9
+     - +1,094.1
      - +1,724.7
    * - ``dfh_rcv``
      - 166,433
@@ -1752,8 +1792,8 @@ sub-module of ``dfh_rx`` holds it.
      - 159,831
      - 152,702
    * - ``dfh_out``
-     - 200,929
-     - 195,167
+     - 230,498
+     - 225,276
    * - ``dfh_dma``
      - 119,353
      - 118,309
@@ -2220,8 +2260,13 @@ the last column.
      - Macros
    * - ``u_track`` own logic
      - ``dfh_out_track``
-     - 62,319
+     - 62,304
      - 7,207
+     - 0
+   * - ``u_stage``
+     - ``dfh_out_stage``
+     - 41,522
+     - 9,252
      - 0
    * - ``g_class[*].u_queue``, x4
      - ``dfh_out_queue``
@@ -2230,24 +2275,19 @@ the last column.
      - 4
    * - ``u_emit``
      - ``dfh_out_emit``
-     - 20,044
+     - 20,046
      - 1,023
      - 0
-   * - ``u_stage``
-     - ``dfh_out_stage``
-     - 18,508
-     - 3,984
-     - 0
+   * - ``u_relrow``
+     - ``dfh_out_relrow``
+     - 17,899
+     - 3,516
+     - 1
    * - ``u_rows``
      - ``dfh_out_rows``
      - 16,743
      - 4,120
      - 0
-   * - ``u_relrow``
-     - ``dfh_out_relrow``
-     - 11,329
-     - 2,011
-     - 1
    * - ``u_beat_fifo``
      - ``dfh_fifo``
      - 10,927
@@ -2255,7 +2295,7 @@ the last column.
      - 0
    * - ``u_walk``
      - ``dfh_out_walk``
-     - 9,297
+     - 9,258
      - 511
      - 0
    * - own logic
@@ -2275,7 +2315,7 @@ the last column.
      - 0
    * - ``u_sched``
      - ``dfh_out_sched``
-     - 1,803
+     - 1,840
      - 188
      - 0
    * - ``u_read_fifo``
@@ -2290,8 +2330,8 @@ the last column.
      - 0
    * - Total
      - ``dfh_out``
-     - 200,924
-     - 31,878
+     - 230,493
+     - 38,651
      - 5
 
 .. list-table:: ``dfh_dma``
