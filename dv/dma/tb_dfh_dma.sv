@@ -678,6 +678,7 @@ module tb_dfh_dma;
     Bench::test_full_ring();
     Bench::test_session_change();
     Bench::test_quiesce();
+    Bench::test_quiesce_repeats();
     Bench::test_flush_bound();
     Bench::test_writeback_wait();
     Bench::test_disabled_ring();
@@ -1863,6 +1864,59 @@ module tb_dfh_dma;
       model_on = 0;
       reconcile("quiesce");
       $display("quiesce: %0d reports", quiesce_reports);
+    endtask
+
+    // Two records meet three owed records each as their ring gets room, one right behind the
+    // other, and the quiesce report comes two cycles after the second is taken. Both decisions
+    // repeat twice, so the rows of the second reach staging at the end of the settle time.
+    static task automatic test_quiesce_repeats();
+      int first = 150;
+      int second = 151;
+      int other = 152;
+      int reports;
+      longint unsigned first_end;
+      longint unsigned second_start;
+      directed_setup();
+      configure_ring(9, 12, 1);
+      configure_ring(10, 14, 1);
+      repeat (4) @(posedge clk);
+      model_on = 1;
+
+      fill_session(9, first, 300, 3);
+      first_end = next_seq[first];
+      new_session(9, first, 50, 2);
+      second_start = next_seq[second];
+      for (int i = 0; i < 3; i++) send_spaced(9, second, 10, 4);
+      new_session(9, second, 70, 2);
+      check_rings("quiesce behind repeats, full");
+
+      awready_percent = 30;
+      for (int i = 0; i < 8; i++) queue_record(10, other);
+      queue_record(9, first);
+      queue_record(10, second);
+      repeat (3) @(posedge clk);
+      set_consumer(9, 64);
+      while (send_queue.size() != 0) @(negedge clk);
+      reports = quiesce_reports;
+      quiesce_request = second;
+      await_report("quiesce behind repeats", reports, 4000);
+      awready_percent = 100;
+      repeat (100) @(posedge clk);
+      model_flush();
+      check_rings("quiesce behind repeats");
+      expect_record("quiesce behind repeats", 9, 7, first, 0, first_end - 3, 3);
+      expect_record("quiesce behind repeats", 9, 6, first, 1, 50, 0);
+      expect_record("quiesce behind repeats", 9, 5, first, 0, 50, 2);
+      expect_record("quiesce behind repeats", 9, 3, second, 0, second_start, 3);
+      expect_record("quiesce behind repeats", 9, 2, second, 1, 70, 0);
+      expect_record("quiesce behind repeats", 9, 1, second, 0, 70, 2);
+      if (got[10][got[10].size()-1].marker || got[10][got[10].size()-1].seq != 72) begin
+        $fatal(1, "quiesce behind repeats: message 72 is not last in ring 10");
+      end
+
+      drain(500);
+      model_on = 0;
+      reconcile("quiesce behind repeats");
     endtask
 
     // a waiting range is written within a bound under back-to-back single-beat records
