@@ -968,7 +968,8 @@ the unit's folder, which is cleared as soon as the unit is done. Only the
 netlist, the macro views, the reports and the compressed log are kept. The run
 prints the cells, wall time, peak memory and peak and kept disk use of each
 unit and the wall time and disk use of the whole run. It fails if a unit
-fails or a report is missing.
+fails, if a report is missing, or if the worst setup slack is negative or
+cannot be read from ``tns.rpt``.
 
 Both targets time the design from ``syn/dfh_top.sdc``.
 
@@ -998,8 +999,10 @@ Both targets time the design from ``syn/dfh_top.sdc``.
      - The reset is not buffered before placement, so only data pins are
        timed.
 
-``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed or if a
-reported check lacks the uncertainty.
+``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed, if a
+reported check lacks the uncertainty, or if the worst setup slack is negative.
+It writes the signed worst slack as the last line of ``tns.rpt``, because
+``report_wns`` stops at zero.
 
 A clock gate (``dfh_clk_gate``) is a latch that is transparent while the clock
 is low, followed by an AND. Its enable is timed by the clock-gating check that

@@ -190,15 +190,31 @@ reports="unit_slack.rpt gate_slack.rpt worst_paths.rpt timing_max.rpt tns.rpt"
 for report in $reports; do
   rm -f "$out/$report"
 done
+sta_status=0
 SYNTH_TOP="$top" PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
   SYNTH_GROUP="$group" /usr/bin/time -v -o "$out/sta_time.txt" \
-  openroad -no_init -no_splash -exit syn/sta.tcl 2>&1 | grep -v STA-1212 | tee "$out/sta.log"
+  openroad -no_init -no_splash -exit syn/sta.tcl 2>&1 | grep -v STA-1212 | tee "$out/sta.log" || sta_status=$?
 for report in $reports; do
   if [ ! -s "$out/$report" ]; then
     echo "error: timing left no $report"
     exit 1
   fi
 done
+
+# the signed worst setup slack that syn/sta.tcl writes last into tns.rpt
+worst=$(sed -n 's/^worst slack max \(-\{0,1\}[0-9][0-9]*\.[0-9]\)$/\1/p' "$out/tns.rpt")
+if [ -z "$worst" ]; then
+  echo "error: no worst setup slack in $out/tns.rpt"
+  exit 1
+fi
+if [ "${worst#-}" != "$worst" ]; then
+  echo "error: setup slack $worst ps is negative, see $out/worst_paths.rpt"
+  exit 1
+fi
+if [ "$sta_status" -ne 0 ]; then
+  echo "error: timing failed with status $sta_status, see $out/sta.log"
+  exit 1
+fi
 if [ ${#units[@]} -eq 0 ]; then
   grep -E 'Chip area|cells$' "$out/area.rpt" | tail -n 2
 fi
@@ -207,4 +223,4 @@ echo "timing: $(awk -F': ' '/Elapsed/ {print $2}' "$out/sta_time.txt"), $(awk -F
   {printf "%.1f", $2 / 1048576}' "$out/sta_time.txt") GB peak"
 echo "run: $(($(date +%s) - start_run)) s, disk $(cat "$out/disk_peak" 2> /dev/null || echo 0) MB peak and" \
   "$(megabytes "$out") MB kept in $out"
-echo "reports in $out"
+echo "worst setup slack $worst ps, reports in $out"

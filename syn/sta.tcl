@@ -367,11 +367,22 @@ if {$checks == 0 || $uncertain != $checks} {
 }
 puts "setup clock uncertainty on $uncertain of $checks reported checks"
 
+# report_wns stops at zero, so the signed worst slack is written beside it for the check below
+set worst [worst_slack -max]
 report_tns > $out/tns.rpt
 report_wns >> $out/tns.rpt
+set summary [open $out/tns.rpt a]
+puts $summary [format "worst slack max %.1f" $worst]
+close $summary
 report_wns
 report_tns
 puts [exec cat $out/unit_slack.rpt]
 puts [exec cat $out/gate_slack.rpt]
 puts [exec cat $out/worst_paths.rpt]
+if {![string is double -strict $worst] || abs($worst) > 1e6} {
+  fail "no worst setup slack, every path unconstrained"
+}
+if {$worst < 0} {
+  fail [format "negative setup slack, worst %.1f ps" $worst]
+}
 exit
