@@ -971,7 +971,11 @@ unit and the wall time and disk use of the whole run. It fails if a unit
 fails, if a report is missing, or if the worst setup slack is negative or
 cannot be read from ``tns.rpt``.
 
-Both targets time the design from ``syn/dfh_top.sdc``.
+``make synth``, ``make synth-<unit>`` and ``make pnr`` all time the design from
+``syn/dfh.sdc``. Its port budgets depend on the module being timed. The block
+(``dfh_top``) gets the delays of its own ports, and a unit, or a sub-module laid
+out alone, gets those of its ports from a table in the SDC, which names every
+port whose delay is not half the period.
 
 .. list-table::
    :header-rows: 1
@@ -986,18 +990,52 @@ Both targets time the design from ``syn/dfh_top.sdc``.
      - 260 ps
      - Stands in for wire delay and clock skew before placement. It applies to
        every path, those between units and into clock gates included.
-   * - Input and output delay on every data port
-     - 520 ps
-     - A unit alone faces flops of the neighbouring units. In ``make synth``
-       only the block's own ports get these delays.
+   * - Input and output delay on every port of ``dfh_top``, ``i_rst_n``
+       included, and on a unit port tied straight to one of them
+     - 520 ps maximum, 52 ps minimum input and -52 ps minimum output delay
+     - The neighbours of the block (MAC clients, stream sinks, host
+       interconnect, register bus, time source and the reset synchronizer)
+       register their side of every port. The 520 ps cover that flop and the
+       wire to the block's edge.
+   * - Output and input delay at the two ends of a net between two units, or
+       between two sub-modules of a unit
+     - 1,302 ps at each end
+     - The two delays add up to the period, so two units that meet their own
+       budgets also meet the joined path.
+   * - The same net, where the logic at one end fits in 520 ps (a flop with
+       its buffers, or a gate or two before or after one)
+     - 2,084 ps at that end's port and 520 ps at the other end's port
+     - The short end takes what a neighbour of the block takes and leaves the
+       rest of the period to the other end.
+   * - Input delay of a port reached through gates of the top glue
+     - 130 ps more
+     - Time for those gates, so that the two ends and the glue add up to the
+       period.
+   * - ``i_rst_n`` of a unit
+     - 780 ps
+     - The block's reset port and 260 ps for the upper levels of its buffer
+       tree. The synchronous reset must act in one cycle and
+       ``repair_design`` buffers it like any other net, so it is timed like
+       data.
+   * - Load on every output port
+     - 5 fF
+     - About 25 um of route and the input of a buffer on the other side.
    * - ``i_test_mode``
      - case analysis 0
      - A static scan pin that opens every clock gate. It never toggles in
        mission mode.
-   * - ``i_rst_n``
-     - false path
-     - The reset is not buffered before placement, so only data pins are
-       timed.
+
+Every delay is counted from the clock at one of the design's own flops
+(``-reference_pin``), because the ports face flops on the same clock tree.
+Counted from the clock port instead, every input flop of a layout would need
+the whole insertion delay of the tree as hold buffers. The table was set from
+the unit netlists of ``make synth-<unit>`` and the sub-module netlists of
+``make synth-split``, timed with zero port delays (the worst path from each
+input port to a flop or RAM and from a flop or RAM to each output port), and
+from the connections in ``dfh_top`` and in the unit. A port with a path
+straight through its unit to an output never counts as a short end. A change
+of the logic at a port can move it to another row, so the table is set again
+when that logic changes.
 
 ``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed, if a
 reported check lacks the uncertainty, or if the worst setup slack is negative.
@@ -1287,15 +1325,12 @@ count of each ring takes the rows entering staging, a burst leaving staging
 together with its issue as one change, and the response that retires it.
 
 ``make pnr UNIT=<unit>`` lays out one unit with the stock OpenROAD flow from
-``syn/pnr/config.mk`` and ``syn/pnr/dfh.sdc``: the slang front end, the macro
-views above, the slow corner for optimization, and both corners for the sign-off
-figures. The SDC times every port, the reset included, with 520 ps of maximum
-and 52 ps of minimum input delay and with output delays of 520 ps maximum and
--52 ps minimum. The ports face flops of the neighbouring units on the same
-clock tree, so these delays count from the clock at one of the unit's own
-flops (``-reference_pin``). Counted from the clock port instead, every input
-flop would need the whole insertion delay of the tree as hold buffers. A unit
-whose router would not fit in the machine's memory is laid out as the
+``syn/pnr/config.mk`` and ``syn/dfh.sdc``: the slang front end, the macro
+views above, the slow corner for optimization, both corners for the sign-off
+figures, and hold repair with 20 ps of margin (``HOLD_SLACK_MARGIN``) from the
+clock tree on. The ports get the budgets that the SDC gives the unit or
+sub-module (constraint table above), and the reset is timed like the other
+ports. A unit whose router would not fit in the machine's memory is laid out as the
 sub-module that holds its worst setup path (``PNR_TOP=<module>``, see Cells by
 sub-module). ``PNR_STEP=grt`` stops a layout after global routing, so that the
 steps before the router can run beside another layout's router. ``syn/pnr/report.py`` reads the

@@ -191,7 +191,7 @@ for report in $reports; do
   rm -f "$out/$report"
 done
 sta_status=0
-SYNTH_TOP="$top" PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh_top.sdc \
+SYNTH_TOP="$top" PLATFORM="$platform" SYNTH_LIBS="$libs" SYNTH_OUT="$out" SYNTH_SDC=syn/dfh.sdc \
   SYNTH_GROUP="$group" /usr/bin/time -v -o "$out/sta_time.txt" \
   openroad -no_init -no_splash -exit syn/sta.tcl 2>&1 | grep -v STA-1212 | tee "$out/sta.log" || sta_status=$?
 for report in $reports; do

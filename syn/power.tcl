@@ -12,7 +12,7 @@ link_design $top
 # A unit alone is clocked by a gated clock of the block, whose traced activity OpenSTA would not
 # take on a clock port, so its clock is virtual and the port is annotated as an input.
 if {$scope eq ""} {
-  read_sdc syn/dfh_top.sdc
+  read_sdc syn/dfh.sdc
 } else {
   create_clock -name core_clock -period 2604
 }

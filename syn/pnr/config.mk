@@ -3,7 +3,7 @@ export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_TOP)
 
 export VERILOG_FILES = $(addprefix $(DFH_ROOT)/,$(shell cat $(WORK_HOME)/rtl.f))
-export SDC_FILE = $(DFH_ROOT)/syn/pnr/dfh.sdc
+export SDC_FILE = $(DFH_ROOT)/syn/dfh.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -21,6 +21,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Hold is repaired with 20 ps of margin from the clock tree on, because the routed parasitics take
+# a few picoseconds of the slack that the repair leaves at the fast corner.
+export HOLD_SLACK_MARGIN ?= 20
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

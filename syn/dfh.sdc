@@ -1,0 +1,141 @@
+# 384 MHz, asap7 units are picoseconds
+set clk_period 2604
+create_clock -name core_clock -period $clk_period [get_ports i_clk]
+
+# Before placement there are no wires and no clock tree, so 260 ps of setup uncertainty stands in
+# for wire delay and skew. Paths between units inside dfh_top get the same margin.
+set_clock_uncertainty -setup 260 [get_clocks core_clock]
+
+# The test mode is a static pin that forces every clock gate open during scan. It never toggles
+# in mission mode, so it is held at 0 for timing.
+if {[llength [get_ports -quiet i_test_mode]] > 0} {
+  set_case_analysis 0 [get_ports i_test_mode]
+}
+
+# The neighbours of dfh_top register their side of every port, so 520 ps cover that flop and the
+# wire to the block's edge. The two ends of a net between units, or between sub-modules of one
+# unit, get delays that add up to the period. Each end gets half of it, unless the logic at one end
+# fits in those same 520 ps (a flop with its buffers, or a gate or two before or after one), which
+# then leaves the rest to the other end. A port behind gates of the top glue gives them 130 ps
+# more. The synchronous reset must act in one cycle and is buffered like any other net, so it is
+# timed like data, 260 ps after the block's port for the upper levels of its tree.
+set flop 520
+set half [expr {$clk_period / 2}]
+set logic [expr {$clk_period - $flop}]
+set glue 130
+set flop_glue [expr {$flop + $glue}]
+set half_glue [expr {$half + $glue}]
+set reset [expr {$flop + 260}]
+
+# Ports whose delay is not half the period, as module, delay and ports. A delay is the time taken
+# outside the port, so it is $flop where the other end is the short one and $logic where this
+# end is.
+set budgets [list \
+  dfh_top $flop {*} \
+  dfh_csr $flop {\
+    i_cnt i_cnt_valid i_csr_araddr i_csr_arprot i_csr_arvalid i_csr_awaddr i_csr_awprot \
+    i_csr_awvalid i_csr_bready i_csr_rready i_csr_wdata i_csr_wstrb i_csr_wvalid i_free_records \
+    i_halt_channel i_halt_valid i_lkp_cmd_ready i_lkp_entries i_lkp_reply i_lkp_reply_valid \
+    i_pmu_status i_port_cnt_inc i_status i_status_valid i_tbl_rdata i_tbl_rvalid o_csr_arready \
+    o_csr_awready o_csr_bresp o_csr_bvalid o_csr_rdata o_csr_rresp o_csr_rvalid o_csr_wready \
+    o_init_done o_irq \
+  } \
+  dfh_csr $flop_glue {o_regs_active} \
+  dfh_csr $reset {i_rst_n} \
+  dfh_csr $half_glue {i_units_init_done} \
+  dfh_csr $logic {\
+    o_class_share o_event o_event_valid o_lkp_cmd o_lkp_cmd_valid o_pmu_control o_pmu_idle \
+    o_rcv_reg_addr o_rcv_reg_valid o_rcv_reg_wdata o_rcv_reg_write o_ring_cfg o_ring_irq_ack \
+    o_tbl_desc o_tbl_index o_tbl_valid o_tbl_wdata o_tbl_word o_tbl_write o_watermark \
+  } \
+  dfh_gap $flop {i_cmd i_cmd_valid o_freed_cells} \
+  dfh_gap $flop_glue {o_group_clk_en} \
+  dfh_gap $reset {i_rst_n} \
+  dfh_gap $logic {\
+    i_rd_channel o_ctrl o_ctrl_second o_ctrl_second_valid o_ctrl_valid o_deq_valid \
+    o_free_records o_freed_total o_init_done o_pop_channel o_pop_valid o_rec o_rec_valid \
+    o_rel_valid o_stall \
+  } \
+  dfh_hdr $flop {\
+    i_event i_event_valid i_res i_res_valid i_tbl_desc i_tbl_index i_tbl_valid i_tbl_wdata \
+    i_tbl_word i_tbl_write \
+  } \
+  dfh_hdr $reset {i_rst_n} \
+  dfh_hdr $half_glue {i_stall} \
+  dfh_hdr $logic {o_init_done o_pkt o_pkt_valid o_tbl_rdata o_tbl_rvalid} \
+  dfh_lkp $flop {i_cmd i_cmd_valid i_sum_valid o_sum_ready} \
+  dfh_lkp $reset {i_rst_n} \
+  dfh_lkp $half_glue {i_stall} \
+  dfh_lkp $logic {i_sum o_cmd_ready o_entries o_init_done o_reply o_reply_valid o_res o_res_valid} \
+  dfh_pmu $flop {i_control i_idle_cycles} \
+  dfh_pmu $flop_glue {o_port_recent o_unit_recent} \
+  dfh_pmu $reset {i_rst_n} \
+  dfh_pmu $half_glue {i_unit_busy i_unit_req} \
+  dfh_pmu $logic {i_group_clk_en i_port_wake i_unit_wake o_status} \
+  dfh_rx $flop {\
+    i_dec i_ptp_time_ns i_rx_tdata i_rx_tkeep i_rx_tlast i_rx_tuser i_rx_tvalid o_sum o_wake \
+  } \
+  dfh_rx $flop_glue {i_dec_valid} \
+  dfh_rx $reset {i_rst_n} \
+  dfh_rx $logic {i_init_done i_sum_ready o_cnt_inc o_sum_valid} \
+  dfh_seq $flop {\
+    i_ctrl i_ctrl_second i_ctrl_second_valid i_ctrl_valid i_freed_total i_pkt i_pkt_valid \
+    i_pop_channel i_pop_valid i_rec i_rec_valid i_watermark o_gap_rd_channel \
+  } \
+  dfh_seq $reset {i_rst_n} \
+  dfh_seq $logic {\
+    i_freed_cells o_cnt o_cnt_valid o_dec o_dec_valid o_dlv o_dlv_valid o_gap_cmd \
+    o_gap_cmd_valid o_gap_upd o_gap_upd_valid o_halt_channel o_halt_valid o_hold o_hold_valid \
+    o_init_done o_status o_status_valid \
+  } \
+  dfh_rx_store $flop {\
+    i_chunk i_chunk_valid i_frame_done i_free_ptr i_rewind_row o_wr_data o_wr_en \
+  } \
+  dfh_rx_store $reset {i_rst_n} \
+  dfh_rx_store $half_glue {o_wr_ptr} \
+  dfh_rx_store $logic {o_first_row_data o_frame_first_row o_frame_wrote o_room_fail o_wr_addr} \
+  dfh_csr_chan_cnt $flop {\
+    i_cnt i_cnt_valid i_read_channel i_read_counter i_read_valid o_read_ready o_read_value \
+  } \
+  dfh_csr_chan_cnt $reset {i_rst_n} \
+  dfh_csr_chan_cnt $logic {o_read_done o_walk_done} \
+]
+
+# Every delay is counted from the clock at one of the design's own flops, because the ports face
+# flops on the same clock tree. Counted from the clock port instead, each input flop would need the
+# whole insertion delay of the tree in hold buffers.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
+# about 25 um of route at 0.17 fF/um and the input of a buffer, in fF
+set_load 5 [all_outputs]
+
+set design [current_design]
+set groups [dict create]
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  regsub {\[.*} $name {} name
+  if {$name eq "i_clk"} {
+    continue
+  }
+  set delay $half
+  foreach {module value patterns} $budgets {
+    if {$module eq $design} {
+      foreach pattern $patterns {
+        if {[string match $pattern $name]} {
+          set delay $value
+        }
+      }
+    }
+  }
+  dict lappend groups [list [get_property $port direction] $delay] $port
+}
+dict for {key group} $groups {
+  lassign $key direction delay
+  if {$direction eq "input"} {
+    set_input_delay -max $delay -clock core_clock -reference_pin $reference $group
+    set_input_delay -min 52 -clock core_clock -reference_pin $reference $group
+  } else {
+    set_output_delay -max $delay -clock core_clock -reference_pin $reference $group
+    set_output_delay -min -52 -clock core_clock -reference_pin $reference $group
+  }
+}
