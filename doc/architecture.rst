@@ -986,10 +986,11 @@ port whose delay is not half the period.
    * - Clock ``core_clock`` on ``i_clk``
      - 2,604 ps
      - 384 MHz
-   * - Setup clock uncertainty
+   * - Setup clock uncertainty, in ``make synth`` and ``make synth-<unit>``
      - 260 ps
      - Stands in for wire delay and clock skew before placement. It applies to
-       every path, those between units and into clock gates included.
+       every path, those between units and into clock gates included. A
+       layout times its own wires and clock tree instead.
    * - Input and output delay on every port of ``dfh_top``, ``i_rst_n``
        included, and on a unit port tied straight to one of them
      - 520 ps maximum, 52 ps minimum input and -52 ps minimum output delay
@@ -1007,6 +1008,11 @@ port whose delay is not half the period.
      - 2,084 ps at that end's port and 520 ps at the other end's port
      - The short end takes what a neighbour of the block takes and leaves the
        rest of the period to the other end.
+   * - ``o_bank_sleep`` of ``dfh_pmu`` and ``i_bank_sleep`` of ``dfh_buf``
+     - 1,132 ps and 1,472 ps
+     - The sleep decision of ``dfh_pmu`` runs straight from the bank counts
+       of ``dfh_buf``, which are flops, back into its free lists, so the
+       net gives ``dfh_pmu`` 170 ps more than half the period.
    * - Input delay of a port reached through gates of the top glue
      - 130 ps more
      - Time for those gates, so that the two ends and the glue add up to the

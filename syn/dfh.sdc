@@ -3,8 +3,11 @@ set clk_period 2604
 create_clock -name core_clock -period $clk_period [get_ports i_clk]
 
 # Before placement there are no wires and no clock tree, so 260 ps of setup uncertainty stands in
-# for wire delay and skew. Paths between units inside dfh_top get the same margin.
-set_clock_uncertainty -setup 260 [get_clocks core_clock]
+# for wire delay and skew. Paths between units inside dfh_top get the same margin. A layout, which
+# the flow runs with RESULTS_DIR set, times its own wires and clock tree instead.
+if {![info exists ::env(RESULTS_DIR)]} {
+  set_clock_uncertainty -setup 260 [get_clocks core_clock]
+}
 
 # The test mode is a static pin that forces every clock gate open during scan. It never toggles
 # in mission mode, so it is held at 0 for timing.
@@ -27,11 +30,58 @@ set flop_glue [expr {$flop + $glue}]
 set half_glue [expr {$half + $glue}]
 set reset [expr {$flop + 260}]
 
+# The sleep decision of dfh_pmu runs straight from the bank counts of dfh_buf, which are flops, back
+# into the free lists of dfh_buf, so its net gives dfh_pmu 170 ps more than half the period.
+set sleep 170
+
 # Ports whose delay is not half the period, as module, delay and ports. A delay is the time taken
 # outside the port, so it is $flop where the other end is the short one and $logic where this
 # end is.
 set budgets [list \
   dfh_top $flop {*} \
+  dfh_rx $flop {\
+    i_dec i_ptp_time_ns i_rx_tdata i_rx_tkeep i_rx_tlast i_rx_tuser i_rx_tvalid o_hold_data \
+    o_hold_last o_sum o_wake \
+  } \
+  dfh_rx $flop_glue {i_dec_valid} \
+  dfh_rx $reset {i_rst_n} \
+  dfh_rx $logic {i_hold_ready i_init_done i_sum_ready o_cnt_inc o_sum_valid} \
+  dfh_lkp $flop {i_cmd i_cmd_valid i_sum_valid o_sum_ready} \
+  dfh_lkp $reset {i_rst_n} \
+  dfh_lkp $half_glue {i_stall} \
+  dfh_lkp $logic {i_sum o_cmd_ready o_entries o_init_done o_reply o_reply_valid o_res o_res_valid} \
+  dfh_hdr $flop {\
+    i_event i_event_valid i_res i_res_valid i_tbl_desc i_tbl_index i_tbl_valid i_tbl_wdata \
+    i_tbl_word i_tbl_write \
+  } \
+  dfh_hdr $reset {i_rst_n} \
+  dfh_hdr $half_glue {i_stall} \
+  dfh_hdr $logic {o_init_done o_pkt o_pkt_valid o_tbl_rdata o_tbl_rvalid} \
+  dfh_seq $flop {\
+    i_cell i_cell_valid i_ctrl i_ctrl_second i_ctrl_second_valid i_ctrl_valid i_freed_total \
+    i_pkt i_pkt_valid i_pop_channel i_pop_valid i_rec i_rec_valid i_watermark o_gap_rd_channel \
+  } \
+  dfh_seq $reset {i_rst_n} \
+  dfh_seq $logic {\
+    i_freed_cells o_cnt o_cnt_valid o_dec o_dec_valid o_dlv o_dlv_valid o_gap_cmd \
+    o_gap_cmd_valid o_gap_upd o_gap_upd_valid o_halt_channel o_halt_valid o_hold o_hold_valid \
+    o_init_done o_status o_status_valid \
+  } \
+  dfh_gap $flop {i_cmd i_cmd_valid i_free i_free_valid o_deq_cell o_deq_discard o_freed_cells} \
+  dfh_gap $flop_glue {o_group_clk_en} \
+  dfh_gap $reset {i_rst_n} \
+  dfh_gap $logic {\
+    i_deq_ready i_rd_channel o_ctrl o_ctrl_second o_ctrl_second_valid o_ctrl_valid o_deq_valid \
+    o_free_records o_freed_total o_init_done o_pop_channel o_pop_valid o_rec o_rec_valid \
+    o_rel_valid o_stall \
+  } \
+  dfh_buf $flop {i_deq_valid i_hold i_hold_valid o_deq_ready o_port_ready} \
+  dfh_buf $reset {i_rst_n} \
+  dfh_buf $logic {\
+    i_deq_cell i_deq_discard i_port_data i_port_last o_bank_cells o_bank_wake_req o_cell \
+    o_cell_valid o_free o_free_valid o_init_done o_rel_valid \
+  } \
+  dfh_buf [expr {$half + $sleep}] {i_bank_sleep} \
   dfh_csr $flop {\
     i_cnt i_cnt_valid i_csr_araddr i_csr_arprot i_csr_arvalid i_csr_awaddr i_csr_awprot \
     i_csr_awvalid i_csr_bready i_csr_rready i_csr_wdata i_csr_wstrb i_csr_wvalid i_free_records \
@@ -48,46 +98,12 @@ set budgets [list \
     o_rcv_reg_addr o_rcv_reg_valid o_rcv_reg_wdata o_rcv_reg_write o_ring_cfg o_ring_irq_ack \
     o_tbl_desc o_tbl_index o_tbl_valid o_tbl_wdata o_tbl_word o_tbl_write o_watermark \
   } \
-  dfh_gap $flop {i_cmd i_cmd_valid o_freed_cells} \
-  dfh_gap $flop_glue {o_group_clk_en} \
-  dfh_gap $reset {i_rst_n} \
-  dfh_gap $logic {\
-    i_rd_channel o_ctrl o_ctrl_second o_ctrl_second_valid o_ctrl_valid o_deq_valid \
-    o_free_records o_freed_total o_init_done o_pop_channel o_pop_valid o_rec o_rec_valid \
-    o_rel_valid o_stall \
-  } \
-  dfh_hdr $flop {\
-    i_event i_event_valid i_res i_res_valid i_tbl_desc i_tbl_index i_tbl_valid i_tbl_wdata \
-    i_tbl_word i_tbl_write \
-  } \
-  dfh_hdr $reset {i_rst_n} \
-  dfh_hdr $half_glue {i_stall} \
-  dfh_hdr $logic {o_init_done o_pkt o_pkt_valid o_tbl_rdata o_tbl_rvalid} \
-  dfh_lkp $flop {i_cmd i_cmd_valid i_sum_valid o_sum_ready} \
-  dfh_lkp $reset {i_rst_n} \
-  dfh_lkp $half_glue {i_stall} \
-  dfh_lkp $logic {i_sum o_cmd_ready o_entries o_init_done o_reply o_reply_valid o_res o_res_valid} \
-  dfh_pmu $flop {i_control i_idle_cycles} \
+  dfh_pmu $flop {i_bank_cells i_bank_wake_req i_control i_idle_cycles} \
   dfh_pmu $flop_glue {o_port_recent o_unit_recent} \
   dfh_pmu $reset {i_rst_n} \
   dfh_pmu $half_glue {i_unit_busy i_unit_req} \
   dfh_pmu $logic {i_group_clk_en i_port_wake i_unit_wake o_status} \
-  dfh_rx $flop {\
-    i_dec i_ptp_time_ns i_rx_tdata i_rx_tkeep i_rx_tlast i_rx_tuser i_rx_tvalid o_sum o_wake \
-  } \
-  dfh_rx $flop_glue {i_dec_valid} \
-  dfh_rx $reset {i_rst_n} \
-  dfh_rx $logic {i_init_done i_sum_ready o_cnt_inc o_sum_valid} \
-  dfh_seq $flop {\
-    i_ctrl i_ctrl_second i_ctrl_second_valid i_ctrl_valid i_freed_total i_pkt i_pkt_valid \
-    i_pop_channel i_pop_valid i_rec i_rec_valid i_watermark o_gap_rd_channel \
-  } \
-  dfh_seq $reset {i_rst_n} \
-  dfh_seq $logic {\
-    i_freed_cells o_cnt o_cnt_valid o_dec o_dec_valid o_dlv o_dlv_valid o_gap_cmd \
-    o_gap_cmd_valid o_gap_upd o_gap_upd_valid o_halt_channel o_halt_valid o_hold o_hold_valid \
-    o_init_done o_status o_status_valid \
-  } \
+  dfh_pmu [expr {$half - $sleep}] {o_bank_sleep} \
   dfh_rx_store $flop {\
     i_chunk i_chunk_valid i_frame_done i_free_ptr i_rewind_row o_wr_data o_wr_en \
   } \
