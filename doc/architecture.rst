@@ -1004,10 +1004,11 @@ port whose delay is not half the period.
      - The two delays add up to the period, so two units that meet their own
        budgets also meet the joined path.
    * - The same net, where the logic at one end fits in 520 ps (a flop with
-       its buffers, or a gate or two before or after one)
-     - 2,084 ps at that end's port and 520 ps at the other end's port
-     - The short end takes what a neighbour of the block takes and leaves the
-       rest of the period to the other end.
+       its buffers) or in 780 ps (a few gates before or after a flop)
+     - 2,084 ps or 1,824 ps at that end's port, and 520 ps or 780 ps at the
+       other end's port
+     - The short end leaves the rest of the period to the other end. A flop
+       end takes what a neighbour of the block takes.
    * - ``o_bank_sleep`` of ``dfh_pmu`` and ``i_bank_sleep`` of ``dfh_buf``
      - 1,132 ps and 1,472 ps
      - The sleep decision of ``dfh_pmu`` runs straight from the bank counts

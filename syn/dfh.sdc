@@ -18,15 +18,18 @@ if {[llength [get_ports -quiet i_test_mode]] > 0} {
 # The neighbours of dfh_top register their side of every port, so 520 ps cover that flop and the
 # wire to the block's edge. The two ends of a net between units, or between sub-modules of one
 # unit, get delays that add up to the period. Each end gets half of it, unless the logic at one end
-# fits in those same 520 ps (a flop with its buffers, or a gate or two before or after one), which
-# then leaves the rest to the other end. A port behind gates of the top glue gives them 130 ps
-# more. The synchronous reset must act in one cycle and is buffered like any other net, so it is
-# timed like data, 260 ps after the block's port for the upper levels of its tree.
+# fits in those same 520 ps (a flop with its buffers) or in 780 ps (a few gates before or after a
+# flop), which then leaves the rest to the other end. A port behind gates of the top glue gives
+# them 130 ps more. The synchronous reset must act in one cycle and is buffered like any other net,
+# so it is timed like data, 260 ps after the block's port for the upper levels of its tree.
 set flop 520
+set gates 780
 set half [expr {$clk_period / 2}]
-set logic [expr {$clk_period - $flop}]
+set beyond_flop [expr {$clk_period - $flop}]
+set beyond_gates [expr {$clk_period - $gates}]
 set glue 130
 set flop_glue [expr {$flop + $glue}]
+set gates_glue [expr {$gates + $glue}]
 set half_glue [expr {$half + $glue}]
 set reset [expr {$flop + 260}]
 
@@ -35,8 +38,8 @@ set reset [expr {$flop + 260}]
 set sleep 170
 
 # Ports whose delay is not half the period, as module, delay and ports. A delay is the time taken
-# outside the port, so it is $flop where the other end is the short one and $logic where this
-# end is.
+# outside the port, so it is $flop or $gates where the other end is the short one, and
+# $beyond_flop or $beyond_gates where this end is.
 set budgets [list \
   dfh_top $flop {*} \
   dfh_rx $flop {\
@@ -45,24 +48,31 @@ set budgets [list \
   } \
   dfh_rx $flop_glue {i_dec_valid} \
   dfh_rx $reset {i_rst_n} \
-  dfh_rx $logic {i_hold_ready i_init_done i_sum_ready o_cnt_inc o_sum_valid} \
+  dfh_rx $beyond_gates {\
+    i_clk_en o_dlv_data o_dlv_last o_dlv_tag o_dlv_valid o_hold_tag o_hold_valid \
+  } \
+  dfh_rx $beyond_flop {i_hold_ready i_init_done i_sum_ready o_cnt_inc o_sum_valid} \
   dfh_lkp $flop {i_cmd i_cmd_valid i_sum_valid o_sum_ready} \
   dfh_lkp $reset {i_rst_n} \
   dfh_lkp $half_glue {i_stall} \
-  dfh_lkp $logic {i_sum o_cmd_ready o_entries o_init_done o_reply o_reply_valid o_res o_res_valid} \
+  dfh_lkp $beyond_flop {\
+    i_sum o_cmd_ready o_entries o_init_done o_reply o_reply_valid o_res o_res_valid \
+  } \
   dfh_hdr $flop {\
-    i_event i_event_valid i_res i_res_valid i_tbl_desc i_tbl_index i_tbl_valid i_tbl_wdata \
-    i_tbl_word i_tbl_write \
+    i_event i_event_valid i_rcv_event_valid i_res i_res_valid i_tbl_desc i_tbl_index i_tbl_valid \
+    i_tbl_wdata i_tbl_word i_tbl_write \
   } \
   dfh_hdr $reset {i_rst_n} \
+  dfh_hdr $gates {o_event_ready o_tbl_ready} \
   dfh_hdr $half_glue {i_stall} \
-  dfh_hdr $logic {o_init_done o_pkt o_pkt_valid o_tbl_rdata o_tbl_rvalid} \
+  dfh_hdr $beyond_flop {i_rcv_event o_init_done o_pkt o_pkt_valid o_tbl_rdata o_tbl_rvalid} \
   dfh_seq $flop {\
     i_cell i_cell_valid i_ctrl i_ctrl_second i_ctrl_second_valid i_ctrl_valid i_freed_total \
     i_pkt i_pkt_valid i_pop_channel i_pop_valid i_rec i_rec_valid i_watermark o_gap_rd_channel \
   } \
   dfh_seq $reset {i_rst_n} \
-  dfh_seq $logic {\
+  dfh_seq $gates {i_pop_count i_rec_tag o_ctrl_second_take} \
+  dfh_seq $beyond_flop {\
     i_freed_cells o_cnt o_cnt_valid o_dec o_dec_valid o_dlv o_dlv_valid o_gap_cmd \
     o_gap_cmd_valid o_gap_upd o_gap_upd_valid o_halt_channel o_halt_valid o_hold o_hold_valid \
     o_init_done o_status o_status_valid \
@@ -70,30 +80,43 @@ set budgets [list \
   dfh_gap $flop {i_cmd i_cmd_valid i_free i_free_valid o_deq_cell o_deq_discard o_freed_cells} \
   dfh_gap $flop_glue {o_group_clk_en} \
   dfh_gap $reset {i_rst_n} \
-  dfh_gap $logic {\
+  dfh_gap $beyond_gates {i_ctrl_second_take i_written o_pop_count o_rec_tag o_rel} \
+  dfh_gap $beyond_flop {\
     i_deq_ready i_rd_channel o_ctrl o_ctrl_second o_ctrl_second_valid o_ctrl_valid o_deq_valid \
     o_free_records o_freed_total o_init_done o_pop_channel o_pop_valid o_rec o_rec_valid \
     o_rel_valid o_stall \
   } \
   dfh_buf $flop {i_deq_valid i_hold i_hold_valid o_deq_ready o_port_ready} \
   dfh_buf $reset {i_rst_n} \
-  dfh_buf $logic {\
+  dfh_buf $gates {i_port_tag i_port_valid o_written} \
+  dfh_buf $beyond_gates {o_rel_cell o_rel_data o_rel_header o_rel_last} \
+  dfh_buf $beyond_flop {\
     i_deq_cell i_deq_discard i_port_data i_port_last o_bank_cells o_bank_wake_req o_cell \
     o_cell_valid o_free o_free_valid o_init_done o_rel_valid \
   } \
   dfh_buf [expr {$half + $sleep}] {i_bank_sleep} \
+  dfh_rcv $flop {\
+    i_long_stop i_now_us i_reg_addr i_reg_valid i_reg_wdata i_reg_write i_req_tready i_upd \
+    i_upd_valid o_event o_req_tdata o_req_tdest o_req_tkeep o_req_tlast o_req_tvalid \
+  } \
+  dfh_rcv $flop_glue {i_step} \
+  dfh_rcv $reset {i_rst_n} \
+  dfh_rcv $gates {o_reg_ready} \
+  dfh_rcv $half_glue {i_event_ready} \
+  dfh_rcv $beyond_gates {o_busy} \
+  dfh_rcv $beyond_flop {o_event_valid o_init_done o_reg_rdata o_reg_rvalid o_stall} \
   dfh_csr $flop {\
     i_cnt i_cnt_valid i_csr_araddr i_csr_arprot i_csr_arvalid i_csr_awaddr i_csr_awprot \
     i_csr_awvalid i_csr_bready i_csr_rready i_csr_wdata i_csr_wstrb i_csr_wvalid i_free_records \
     i_halt_channel i_halt_valid i_lkp_cmd_ready i_lkp_entries i_lkp_reply i_lkp_reply_valid \
-    i_pmu_status i_port_cnt_inc i_status i_status_valid i_tbl_rdata i_tbl_rvalid o_csr_arready \
-    o_csr_awready o_csr_bresp o_csr_bvalid o_csr_rdata o_csr_rresp o_csr_rvalid o_csr_wready \
-    o_init_done o_irq \
+    i_pmu_status i_port_cnt_inc i_rcv_reg_rdata i_rcv_reg_rvalid i_status i_status_valid \
+    i_tbl_rdata i_tbl_rvalid o_csr_arready o_csr_awready o_csr_bresp o_csr_bvalid o_csr_rdata \
+    o_csr_rresp o_csr_rvalid o_csr_wready o_init_done o_irq \
   } \
-  dfh_csr $flop_glue {o_regs_active} \
+  dfh_csr $flop_glue {i_units_init_done o_regs_active} \
   dfh_csr $reset {i_rst_n} \
-  dfh_csr $half_glue {i_units_init_done} \
-  dfh_csr $logic {\
+  dfh_csr $beyond_gates {i_event_ready i_rcv_reg_ready i_tbl_ready} \
+  dfh_csr $beyond_flop {\
     o_class_share o_event o_event_valid o_lkp_cmd o_lkp_cmd_valid o_pmu_control o_pmu_idle \
     o_rcv_reg_addr o_rcv_reg_valid o_rcv_reg_wdata o_rcv_reg_write o_ring_cfg o_ring_irq_ack \
     o_tbl_desc o_tbl_index o_tbl_valid o_tbl_wdata o_tbl_word o_tbl_write o_watermark \
@@ -101,20 +124,24 @@ set budgets [list \
   dfh_pmu $flop {i_bank_cells i_bank_wake_req i_control i_idle_cycles} \
   dfh_pmu $flop_glue {o_port_recent o_unit_recent} \
   dfh_pmu $reset {i_rst_n} \
+  dfh_pmu $gates {o_port_clk_en} \
   dfh_pmu $half_glue {i_unit_busy i_unit_req} \
-  dfh_pmu $logic {i_group_clk_en i_port_wake i_unit_wake o_status} \
+  dfh_pmu $beyond_flop {i_group_clk_en i_port_wake i_unit_wake o_status} \
   dfh_pmu [expr {$half - $sleep}] {o_bank_sleep} \
   dfh_rx_store $flop {\
     i_chunk i_chunk_valid i_frame_done i_free_ptr i_rewind_row o_wr_data o_wr_en \
   } \
   dfh_rx_store $reset {i_rst_n} \
   dfh_rx_store $half_glue {o_wr_ptr} \
-  dfh_rx_store $logic {o_first_row_data o_frame_first_row o_frame_wrote o_room_fail o_wr_addr} \
+  dfh_rx_store $beyond_gates {i_rewind} \
+  dfh_rx_store $beyond_flop {\
+    o_first_row_data o_frame_first_row o_frame_wrote o_room_fail o_wr_addr \
+  } \
   dfh_csr_chan_cnt $flop {\
     i_cnt i_cnt_valid i_read_channel i_read_counter i_read_valid o_read_ready o_read_value \
   } \
   dfh_csr_chan_cnt $reset {i_rst_n} \
-  dfh_csr_chan_cnt $logic {o_read_done o_walk_done} \
+  dfh_csr_chan_cnt $beyond_flop {o_read_done o_walk_done} \
 ]
 
 # Every delay is counted from the clock at one of the design's own flops, because the ports face
