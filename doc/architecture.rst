@@ -1044,6 +1044,53 @@ straight through its unit to an output never counts as a short end. A change
 of the logic at a port can move it to another row, so the table is set again
 when that logic changes.
 
+On the RTL of this build the budgets cannot time the nets below in the runs of
+the units alone, because their two ends together need more than the period
+less the setup uncertainty of both runs (2,084 ps), or because a path runs
+through a unit from one of its input ports to one of its outputs and meets
+the budgets of both. Each needs a register at the unit boundary. The figures
+are the worst paths of the unit netlists with zero port delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Driving end
+     - Receiving end
+   * - ``o_rec_take`` of ``dfh_seq`` to ``i_rec_take`` of ``dfh_gap``
+     - 1,588 ps, 27 levels from the decision loop
+     - 760 ps, 11 levels
+   * - ``o_cell_take`` of ``dfh_seq`` to ``i_cell_take`` of ``dfh_buf``
+     - 1,563 ps, 26 levels
+     - 692 ps, 12 levels
+   * - ``o_rel_header`` of ``dfh_buf`` to ``i_relrow_header`` of ``dfh_out``
+     - 515 ps, 3 levels from the release read pointer
+     - 1,737 ps, 33 levels into the release row slots
+   * - ``o_ctrl_second_take`` of ``dfh_seq`` to ``i_ctrl_second_take`` of
+       ``dfh_gap``
+     - 1,669 ps, 27 levels
+     - 467 ps, 9 levels
+   * - ``o_pop_channel`` of ``dfh_gap`` through ``dfh_seq`` to the take
+       outputs above
+     - a flop of ``dfh_gap``
+     - 599 ps to 662 ps through ``dfh_seq``, on top of the take nets
+   * - ``o_written_cell`` of ``dfh_gap`` through ``dfh_buf`` (``o_written``)
+       back to ``i_written`` of ``dfh_gap``
+     - 601 ps, 6 levels
+     - 768 ps through ``dfh_buf`` and 390 ps in ``dfh_gap``
+   * - ``o_busy`` of ``dfh_gap`` to the unit requests of ``dfh_pmu``
+     - 1,400 ps, 22 levels
+     - the glue and 33 ps through ``dfh_pmu`` to its recent flags
+   * - ``o_ring_cfg`` of ``dfh_csr`` through ``dfh_dma`` (``o_busy``) to the
+       unit requests of ``dfh_pmu``
+     - a flop of ``dfh_csr``
+     - 784 ps through ``dfh_dma``, then the glue and 33 ps through
+       ``dfh_pmu`` to its recent flags
+   * - ``o_rel_room`` of ``dfh_out`` to ``i_rel_room`` of ``dfh_gap``
+     - 125 ps, but gated by the reset, which reaches the port 136 ps after
+       ``i_rst_n``
+     - 1,371 ps, 25 levels
+
 ``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed, if a
 reported check lacks the uncertainty, or if the worst setup slack is negative.
 It writes the signed worst slack as the last line of ``tns.rpt``, because

@@ -51,10 +51,10 @@ set budgets [list \
   dfh_rx $beyond_gates {\
     i_clk_en o_dlv_data o_dlv_last o_dlv_tag o_dlv_valid o_hold_tag o_hold_valid \
   } \
-  dfh_rx $beyond_flop {i_hold_ready i_init_done i_sum_ready o_cnt_inc o_sum_valid} \
+  dfh_rx $beyond_flop {i_dlv_ready i_hold_ready i_init_done i_sum_ready o_cnt_inc o_sum_valid} \
   dfh_lkp $flop {i_cmd i_cmd_valid i_sum_valid o_sum_ready} \
+  dfh_lkp $flop_glue {i_stall} \
   dfh_lkp $reset {i_rst_n} \
-  dfh_lkp $half_glue {i_stall} \
   dfh_lkp $beyond_flop {\
     i_sum o_cmd_ready o_entries o_init_done o_reply o_reply_valid o_res o_res_valid \
   } \
@@ -62,9 +62,9 @@ set budgets [list \
     i_event i_event_valid i_rcv_event_valid i_res i_res_valid i_tbl_desc i_tbl_index i_tbl_valid \
     i_tbl_wdata i_tbl_word i_tbl_write \
   } \
+  dfh_hdr $flop_glue {i_stall} \
   dfh_hdr $reset {i_rst_n} \
   dfh_hdr $gates {o_event_ready o_tbl_ready} \
-  dfh_hdr $half_glue {i_stall} \
   dfh_hdr $beyond_flop {i_rcv_event o_init_done o_pkt o_pkt_valid o_tbl_rdata o_tbl_rvalid} \
   dfh_seq $flop {\
     i_cell i_cell_valid i_ctrl i_ctrl_second i_ctrl_second_valid i_ctrl_valid i_freed_total \
@@ -77,7 +77,9 @@ set budgets [list \
     o_gap_cmd_valid o_gap_upd o_gap_upd_valid o_halt_channel o_halt_valid o_hold o_hold_valid \
     o_init_done o_status o_status_valid \
   } \
-  dfh_gap $flop {i_cmd i_cmd_valid i_free i_free_valid o_deq_cell o_deq_discard o_freed_cells} \
+  dfh_gap $flop {\
+    i_cmd i_cmd_valid i_direct_busy i_free i_free_valid o_deq_cell o_deq_discard o_freed_cells \
+  } \
   dfh_gap $flop_glue {o_group_clk_en} \
   dfh_gap $reset {i_rst_n} \
   dfh_gap $beyond_gates {i_ctrl_second_take i_written o_pop_count o_rec_tag o_rel} \
@@ -86,10 +88,12 @@ set budgets [list \
     o_free_records o_freed_total o_init_done o_pop_channel o_pop_valid o_rec o_rec_valid \
     o_rel_valid o_stall \
   } \
-  dfh_buf $flop {i_deq_valid i_hold i_hold_valid o_deq_ready o_port_ready} \
+  dfh_buf $flop {\
+    i_deq_valid i_hold i_hold_valid o_deq_ready o_port_ready o_rel_cell o_rel_data o_rel_last \
+  } \
   dfh_buf $reset {i_rst_n} \
   dfh_buf $gates {i_port_tag i_port_valid o_written} \
-  dfh_buf $beyond_gates {o_rel_cell o_rel_data o_rel_header o_rel_last} \
+  dfh_buf $beyond_gates {i_rel_ready o_rel_header} \
   dfh_buf $beyond_flop {\
     i_deq_cell i_deq_discard i_port_data i_port_last o_bank_cells o_bank_wake_req o_cell \
     o_cell_valid o_free o_free_valid o_init_done o_rel_valid \
@@ -105,13 +109,35 @@ set budgets [list \
   dfh_rcv $half_glue {i_event_ready} \
   dfh_rcv $beyond_gates {o_busy} \
   dfh_rcv $beyond_flop {o_event_valid o_init_done o_reg_rdata o_reg_rvalid o_stall} \
+  dfh_out $flop {\
+    i_class_share i_dlv i_dlv_valid i_out_tready i_rel_valid i_relrow_valid o_out_tdata \
+    o_out_tkeep o_out_tlast o_port_ready \
+  } \
+  dfh_out $flop_glue {o_group_clk_en} \
+  dfh_out $reset {i_rst_n} \
+  dfh_out $gates {\
+    i_port_data i_port_last i_port_tag i_port_valid i_rel i_relrow_header o_relrow_ready \
+  } \
+  dfh_out $half_glue {i_dma_ready} \
+  dfh_out $beyond_flop {\
+    i_relrow_cell i_relrow_data i_relrow_last o_direct_busy o_dlv_stall o_dma o_quiesced_channel \
+    o_quiesced_valid \
+  } \
+  dfh_dma $flop {\
+    i_axi_awready i_axi_bid i_axi_bresp i_axi_bvalid i_axi_wready i_beat i_irq_ack i_ring_cfg \
+    o_axi_awaddr o_axi_awburst o_axi_awcache o_axi_awid o_axi_awlen o_axi_awprot o_axi_awsize \
+    o_axi_awvalid o_axi_bready o_axi_wdata o_axi_wlast o_axi_wstrb o_axi_wvalid \
+  } \
+  dfh_dma $reset {i_rst_n} \
+  dfh_dma $beyond_flop {o_beat_ready o_ring_status o_write_error} \
   dfh_csr $flop {\
     i_cnt i_cnt_valid i_csr_araddr i_csr_arprot i_csr_arvalid i_csr_awaddr i_csr_awprot \
-    i_csr_awvalid i_csr_bready i_csr_rready i_csr_wdata i_csr_wstrb i_csr_wvalid i_free_records \
-    i_halt_channel i_halt_valid i_lkp_cmd_ready i_lkp_entries i_lkp_reply i_lkp_reply_valid \
-    i_pmu_status i_port_cnt_inc i_rcv_reg_rdata i_rcv_reg_rvalid i_status i_status_valid \
-    i_tbl_rdata i_tbl_rvalid o_csr_arready o_csr_awready o_csr_bresp o_csr_bvalid o_csr_rdata \
-    o_csr_rresp o_csr_rvalid o_csr_wready o_init_done o_irq \
+    i_csr_awvalid i_csr_bready i_csr_rready i_csr_wdata i_csr_wstrb i_csr_wvalid i_dma_error \
+    i_free_records i_halt_channel i_halt_valid i_lkp_cmd_ready i_lkp_entries i_lkp_reply \
+    i_lkp_reply_valid i_pmu_status i_port_cnt_inc i_quiesced_channel i_quiesced_valid \
+    i_rcv_reg_rdata i_rcv_reg_rvalid i_ring_status i_status i_status_valid i_tbl_rdata \
+    i_tbl_rvalid o_csr_arready o_csr_awready o_csr_bresp o_csr_bvalid o_csr_rdata o_csr_rresp \
+    o_csr_rvalid o_csr_wready o_init_done o_irq \
   } \
   dfh_csr $flop_glue {i_units_init_done o_regs_active} \
   dfh_csr $reset {i_rst_n} \
@@ -137,6 +163,11 @@ set budgets [list \
   dfh_rx_store $beyond_flop {\
     o_first_row_data o_frame_first_row o_frame_wrote o_room_fail o_wr_addr \
   } \
+  dfh_rx_sum $flop {i_desc i_first_row_data i_row_data i_window_mask o_sum} \
+  dfh_rx_sum $flop_glue {o_row_addr} \
+  dfh_rx_sum $reset {i_rst_n} \
+  dfh_rx_sum $beyond_gates {i_accept i_row_grant} \
+  dfh_rx_sum $beyond_flop {i_sum_ready o_commit_ptr o_row_req o_sum_valid} \
   dfh_csr_chan_cnt $flop {\
     i_cnt i_cnt_valid i_read_channel i_read_counter i_read_valid o_read_ready o_read_value \
   } \
