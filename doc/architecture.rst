@@ -1150,10 +1150,22 @@ AND sees the latch open at the falling edge. The figures of ``dfh_buf`` come
 from the RTL before its busy line left out a change of bank sleep (117,626
 cells now in ``make synth``), and those of ``dfh_rcv`` from the RTL before the
 last change of its timer-wheel walk (152,702 cells now in ``make synth``).
+The rows of ``dfh_rx``, ``dfh_lkp``, ``dfh_csr`` and ``dfh_pmu`` come from
+the port budgets of ``syn/dfh.sdc``. The other rows come from the earlier
+constraints, with 520 ps on every data port and the reset untimed, and were
+not run with the budgets, under which the nets listed above fail.
 
-No unit fails. The worst path of ``dfh_seq`` is its decision loop, from the
-outcome flops of the row copy (``u_loop.outcome_r``) into the row flops
-(``s3_view``), with +13.8 ps (see Sequencing stages). The path from the packet
+With the budgets, the worst path of ``dfh_rx`` runs from ``i_hold_ready`` into
+the output count of ``u_drain`` (+38.9 ps, 5 levels), and its clock gates
+have +436.4 ps behind the clock enable of ``dfh_pmu``. ``dfh_lkp`` has
++74.3 ps from ``o_init_done`` to ``o_cmd_ready``, ``dfh_csr`` +63.3 ps from
+the state of its table bridge to ``o_tbl_valid``, and ``dfh_pmu`` +70.9 ps
+from ``i_rst_n`` to its unit clock enables. Each of these is a short end of
+its net, which gets 520 ps or 780 ps.
+
+No unit failed with the earlier constraints. The worst path of ``dfh_seq`` is
+its decision loop, from the outcome flops of the row copy
+(``u_loop.outcome_r``) into the row flops (``s3_view``), with +13.8 ps (see Sequencing stages). The path from the packet
 port into L + 1 of stage 0 (``u_read.last_plus_r``) has +35.5 ps behind the
 520 ps input delay, and the worst path into stage 4 (``u_write``) +245.4 ps. The end sequence is added in stage 1, because its carry
 chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
@@ -1191,13 +1203,13 @@ wheel nor the builder changed with the register, and their worst paths had
      - Out of RAMs (ps)
    * - ``dfh_rx``
      - 50,805
-     - +981.5
-     - +981.5
+     - +38.9
+     - +436.4
      - +1,225.7
      - +1,596.4
    * - ``dfh_lkp``
      - 41,581
-     - +760.2
+     - +74.3
      - no gate
      - +1,339.4
      - +1,360.7
@@ -1233,8 +1245,8 @@ wheel nor the builder changed with the register, and their worst paths had
      - +563.5
    * - ``dfh_csr``
      - 51,867
-     - +378.6
-     - +981.5
+     - +63.3
+     - +771.8
      - +1,589.6
      - +378.6
    * - ``dfh_buf``
@@ -1251,13 +1263,13 @@ wheel nor the builder changed with the register, and their worst paths had
      - +714.2
    * - ``dfh_pmu``
      - 4,031
-     - +724.0
+     - +70.9
      - +981.5
      - no RAM
      - no RAM
 
 ``make synth`` times the whole block as one netlist in the same flow. On
-this RTL it gave 1,338,831 cells before buffering and 179,426 buffers added by
+this RTL, with the earlier constraints and the reset untimed, it gave 1,338,831 cells before buffering and 179,426 buffers added by
 ``repair_design``, with +63.0 ps of worst slack and no negative slack, so the
 block meets timing. Each unit's row below is taken in place, with its
 neighbours instead of port delays, so a path between units counts for the unit
@@ -1555,6 +1567,17 @@ this build are longer than those of the machine alone. A layout passes
 with every net routed, no DRC violation, and setup slack at the slow corner and
 hold slack at the fast corner at or above zero with the extracted parasitics.
 
+The layouts named with port budgets time their ports with the budgets of
+``syn/dfh.sdc`` and repair hold with 20 ps of margin. The others were made
+with 520 ps of input and output delay on every port, no output load, and hold
+repair without margin unless their target sets it. ``dfh_pmu`` passes with the
+budgets. Its worst setup path runs from ``i_rst_n`` into the enable latch of
+its status clock gate. It was laid out before the ports whose logic fits in
+780 ps had a budget of their own, so its ``o_port_clk_en`` had 1,302 ps of
+output delay instead of 780 ps. ``dfh_rx_store`` passes with its worst setup
+path from ``i_rewind`` into the write pointer and its worst hold path at the
+first row data port.
+
 ``dfh_pmu`` and ``dfh_hdr`` are laid out whole and pass. Of the units whose
 router needs more than the machine, the sub-modules that hold their worst setup
 paths were laid out (Cells by sub-module gives the paths): ``dfh_out_relrow``
@@ -1618,6 +1641,22 @@ of the smaller layouts suggest.
      - Cells
      - Peak memory, wall time
      - Target
+   * - ``dfh_pmu``, port budgets
+     - routed, passes
+     - +113.0 (WC)
+     - +24.0 (BC)
+     - 0
+     - 6,799
+     - 3.6 GB, 13.2 min
+     - ``make pnr UNIT=pmu``
+   * - ``dfh_rx_store`` (``dfh_rx``), port budgets
+     - routed, passes
+     - +266.4 (WC)
+     - +15.6 (BC)
+     - 0
+     - 6,490
+     - 3.4 GB, 11.0 min
+     - ``make pnr UNIT=rx PNR_TOP=dfh_rx_store``
    * - ``dfh_pmu``
      - routed, passes
      - +276.2 (WC)
@@ -1770,15 +1809,18 @@ elaborates a module at its default parameters, so a row whose instance
 overrides them (``dfh_out_queue``, ``dfh_fifo`` and others) is not laid out
 as counted here.
 
-The worst setup path of ``make synth-csr`` (+378.6 ps) runs out of the
-counter RAM into ``p2_row`` within ``dfh_csr_chan_cnt``, and that of
+The sub-modules were chosen with 520 ps of delay on every port, before the
+port budgets. Then the worst setup path of ``make synth-csr`` (+378.6 ps) ran
+out of the counter RAM into ``p2_row`` within ``dfh_csr_chan_cnt``, and that of
 ``make synth-dma`` (+80.3 ps) from ``i_ring_cfg`` into ``space_r`` within
-``dfh_dma_admit``. The worst path of ``make synth-lkp`` (+760.2 ps) runs from
+``dfh_dma_admit``. The worst path of ``make synth-lkp`` (+760.2 ps) ran from
 ``i_sum_valid`` to ``o_sum_ready`` through the own logic of ``dfh_lkp``, not
-through ``dfh_lkp_engine``. In ``make synth-rx`` every clock gate has
-+981.5 ps, and the worst flop path (+1,019.9 ps) runs from
+through ``dfh_lkp_engine``. In ``make synth-rx`` every clock gate had
++981.5 ps, and the worst flop path (+1,019.9 ps) ran from
 ``u_check.ip_acc_r`` into the write pointer of ``u_store``, so no single
-sub-module of ``dfh_rx`` holds it.
+sub-module of ``dfh_rx`` holds it. With the budgets, the worst paths of these
+units run between a port and the flops next to it (see Synthesis and
+layout).
 
 .. list-table::
    :header-rows: 1
