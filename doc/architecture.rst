@@ -1139,7 +1139,8 @@ and capacitance. The reports are written into ``build/synth`` or
      - The full reports of those paths and of the worst flop path of each
        row.
    * - ``tns.rpt``
-     - Total and worst negative slack.
+     - Total and worst negative slack, and the signed worst setup slack on
+       its last line.
 
 The table gives the figures of this build, each from ``make synth-<unit>``
 with the 260 ps setup uncertainty: cells as Yosys counts them before
