@@ -1577,7 +1577,10 @@ its status clock gate. It was laid out before the ports whose logic fits in
 780 ps had a budget of their own, so its ``o_port_clk_en`` had 1,302 ps of
 output delay instead of 780 ps. ``dfh_rx_store`` passes with its worst setup
 path from ``i_rewind`` into the write pointer and its worst hold path at the
-first row data port.
+first row data port. ``dfh_csr_chan_cnt`` passes at the first attempt with the
+hold margin of the config, with its worst setup path from the walk done flop
+to its port and its worst hold path into the write data of the counter RAM
+(``u_rows``).
 
 ``dfh_pmu`` and ``dfh_hdr`` are laid out whole and pass. Of the units whose
 router needs more than the machine, the sub-modules that hold their worst setup
@@ -1658,6 +1661,14 @@ of the smaller layouts suggest.
      - 6,490
      - 3.4 GB, 11.0 min
      - ``make pnr UNIT=rx PNR_TOP=dfh_rx_store``
+   * - ``dfh_csr_chan_cnt`` (``dfh_csr``), port budgets
+     - routed, passes
+     - +281.4 (WC)
+     - +4.1 (BC)
+     - 0
+     - 11,285 and 1 macro
+     - 6.0 GB, 15.5 min
+     - ``make pnr UNIT=csr PNR_TOP=dfh_csr_chan_cnt``
    * - ``dfh_pmu``
      - routed, passes
      - +276.2 (WC)
