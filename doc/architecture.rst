@@ -1270,19 +1270,23 @@ wheel nor the builder changed with the register, and their worst paths had
      - no RAM
 
 ``make synth`` times the whole block as one netlist in the same flow. On
-this RTL, with the earlier constraints and the reset untimed, it gave 1,338,831 cells before buffering and 179,426 buffers added by
-``repair_design``, with +63.0 ps of worst slack and no negative slack, so the
-block meets timing. Each unit's row below is taken in place, with its
-neighbours instead of port delays, so a path between units counts for the unit
-that holds its endpoint.
+this RTL, with ``syn/dfh.sdc`` and the reset timed, it gave 1,351,043 cells
+before buffering and 182,544 buffers added by ``repair_design``, and it fails
+by -50.9 ps worst and -333.5 ps total. Each unit's row below is taken in place,
+with its neighbours instead of port delays, so a path between units counts for
+the unit that holds its endpoint.
 
-The ten worst paths all run between units. Eight run from the release read
-pointer of ``dfh_buf`` (``u_deq.rel_rd_r``) into the release row slots of
-``dfh_out`` (``u_relrow.slot_r``), +63.0 ps to +112.6 ps at 33 to 35 levels.
-The other two run from ``take_outcome_r`` of the ``dfh_seq`` decision loop
-into the record tag read of ``dfh_gap`` (+121.9 ps and +123.3 ps, 36 and 35
-levels). In place, ``dfh_seq`` has +142.7 ps, on the decision loop from
-``u_loop.outcome_r`` into ``s3_view``.
+All eight failing paths run from ``take_outcome_r`` of the ``dfh_seq``
+decision loop into the record tag read of ``dfh_gap`` (``rec_tag_rd``),
+-50.9 ps to -33.6 ps at 36 to 38 levels. That is the first net of the table of
+nets that no budget can time. The next path lies within ``dfh_gap``, from the
+command step into the pending data of the command queue (+51.2 ps, 31
+levels). The release rows of ``dfh_out`` have +63.0 ps behind the release read
+pointer of ``dfh_buf``, and ``dfh_seq`` has +74.5 ps in place, on the decision
+loop from ``u_loop.outcome_r`` into ``s3_view``. The worst flop path of
+``dfh_hdr`` starts at ``i_rst_n`` (+1,518.5 ps). The run before the second
+control element and the reset timing passed with +63.0 ps on the release
+rows, and +121.9 ps on the path into ``rec_tag_rd``.
 
 The run before the last change of ``dfh_seq`` failed in that unit only, by
 -43.8 ps worst and -354.8 ps total. Its ten worst paths ran from the stage-5
@@ -1296,14 +1300,15 @@ each arrival and leave in its own cycle (see Gap path), so the port leaves the
 flops without logic.
 
 Every clock-gate enable of the block has +981.5 ps, and the worst output port
-+1,503.5 ps. A run from no netlists took 79 minutes for the units and 36
-minutes for the timing of the block (7.2 GB at its peak), on eight cores at a
++1,086.8 ps (``o_csr_rvalid``). The run of this build kept every unit
+netlist, synthesized the glue and took 15.4 minutes at 7.65 GB, beside other
+work. A run from no netlists took 79 minutes for the units and 36 minutes for the timing of the block (7.2 GB at its peak), on eight cores at a
 load average of about 20 with two units side by side. The units took about
 4,400 s of processor time and the timing about 2,000 s in one thread, so on
 two cores the run would take at least 70 minutes. It was not measured there.
-The run of this build resynthesized ``dfh_seq`` (8 minutes at 3.2 GB) and the
-glue and kept the netlists of the other units, whose elaborated RTL had not
-changed. It took 22 minutes, 13.5 of them for the timing of the block at
+The run before the second control element resynthesized ``dfh_seq``
+(8 minutes at 3.2 GB) and the glue and kept the netlists of the other units,
+whose elaborated RTL had not changed. It took 22 minutes, 13.5 of them for the timing of the block at
 7.2 GB, beside a layout on the same machine.
 
 .. list-table::
@@ -1325,22 +1330,22 @@ changed. It took 22 minutes, 13.5 of them for the timing of the block at
      - +1,360.7
      - ``u_engine.head_r`` to ``u_engine.vertex_r``
    * - ``u_hdr``
-     - +1,608.7
+     - +1,518.5
      - +1,541.6
      - +1,669.6
-     - ``u_csr`` table bridge to ``s1_r``
+     - ``i_rst_n`` to ``desc_answer_r``
    * - ``u_seq``
-     - +142.7
+     - +74.5
      - +1,893.1
-     - +670.2
+     - +677.4
      - ``u_loop.outcome_r`` to ``s3_view``
    * - ``u_gap``
-     - +121.9
-     - +357.7
-     - +461.1
+     - -50.9
+     - +366.9
+     - +406.1
      - ``u_seq`` ``take_outcome_r`` to the record tag read
    * - ``u_buf``
-     - +167.9
+     - +60.7
      - +1,094.1
      - +1,724.7
      - ``u_seq`` ``take_outcome_r`` to the ``u_alloc`` bank counts
@@ -1365,12 +1370,12 @@ changed. It took 22 minutes, 13.5 of them for the timing of the block at
      - +378.6
      - channel-counter row read to ``p2_row``
    * - ``u_pmu``
-     - +413.3
+     - +385.5
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to a unit enable
    * - top glue
-     - +809.8
+     - +674.9
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
