@@ -1300,16 +1300,17 @@ each arrival and leave in its own cycle (see Gap path), so the port leaves the
 flops without logic.
 
 Every clock-gate enable of the block has +981.5 ps, and the worst output port
-+1,086.8 ps (``o_csr_rvalid``). The run of this build kept every unit
-netlist, synthesized the glue and took 15.4 minutes at 7.65 GB, beside other
-work. A run from no netlists took 79 minutes for the units and 36 minutes for the timing of the block (7.2 GB at its peak), on eight cores at a
-load average of about 20 with two units side by side. The units took about
-4,400 s of processor time and the timing about 2,000 s in one thread, so on
-two cores the run would take at least 70 minutes. It was not measured there.
-The run before the second control element resynthesized ``dfh_seq``
-(8 minutes at 3.2 GB) and the glue and kept the netlists of the other units,
-whose elaborated RTL had not changed. It took 22 minutes, 13.5 of them for the timing of the block at
-7.2 GB, beside a layout on the same machine.
++1,086.8 ps (``o_csr_rvalid``). The run of this build kept every unit netlist,
+synthesized the glue and took 15.4 minutes at 7.65 GB, beside other work. A run
+from no netlists took 79 minutes for the units and 36 minutes for the timing of
+the block (7.2 GB at its peak), on eight cores at a load average of about 20
+with two units side by side. The units took about 4,400 s of processor time and
+the timing about 2,000 s in one thread, so on two cores the run would take at
+least 70 minutes. It was not measured there. The run before the second control
+element resynthesized ``dfh_seq`` (8 minutes at 3.2 GB) and the glue and kept
+the netlists of the other units, whose elaborated RTL had not changed. It took
+22 minutes, 13.5 of them for the timing of the block at 7.2 GB, beside a layout
+on the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -1397,20 +1398,20 @@ count of each ring takes the rows entering staging, a burst leaving staging
 together with its issue as one change, and the response that retires it.
 
 ``make pnr UNIT=<unit>`` lays out one unit with the stock OpenROAD flow from
-``syn/pnr/config.mk`` and ``syn/dfh.sdc``: the slang front end, the macro
-views above, the slow corner for optimization, both corners for the sign-off
-figures, and hold repair with 20 ps of margin (``HOLD_SLACK_MARGIN``) from the
-clock tree on. The ports get the budgets that the SDC gives the unit or
-sub-module (constraint table above), and the reset is timed like the other
-ports. A unit whose router would not fit in the machine's memory is laid out as the
+``syn/pnr/config.mk`` and ``syn/dfh.sdc``: the slang front end, the macro views
+above, the slow corner for optimization, both corners for the sign-off figures,
+and hold repair with 20 ps of margin (``HOLD_SLACK_MARGIN``) from the clock
+tree on. The ports get the budgets that the SDC gives the unit or sub-module
+(constraint table above), and the reset is timed like the other ports. A unit
+whose router would not fit in the machine's memory is laid out as the
 sub-module that holds its worst setup path (``PNR_TOP=<module>``, see Cells by
 sub-module). ``PNR_STEP=grt`` stops a layout after global routing, so that the
-steps before the router can run beside another layout's router. ``syn/pnr/report.py`` reads the
-flow's reports into one line per layout: the worst setup slack at the slow
-corner and hold slack at the fast corner after routing (from
-``syn/pnr/corners.tcl`` on the routed design with its extracted parasitics),
-the router's DRC count, area, utilization and cell count. A layout passes with
-every slack at or above zero and no DRC violation.
+steps before the router can run beside another layout's router.
+``syn/pnr/report.py`` reads the flow's reports into one line per layout: the
+worst setup slack at the slow corner and hold slack at the fast corner after
+routing (from ``syn/pnr/corners.tcl`` on the routed design with its extracted
+parasitics), the router's DRC count, area, utilization and cell count. A layout
+passes with every slack at or above zero and no DRC violation.
 
 Detailed routing sets the time and the memory of every layout. Its first
 pass is the longest and largest step, and the router's peak memory is about
