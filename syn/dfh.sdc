@@ -173,6 +173,42 @@ set budgets [list \
   } \
   dfh_csr_chan_cnt $reset {i_rst_n} \
   dfh_csr_chan_cnt $beyond_flop {o_read_done o_walk_done} \
+  dfh_out_relrow $flop {\
+    i_sel_channel i_sel_count i_sel_end i_sel_held i_sel_seq i_sel_valid o_cand_end \
+  } \
+  dfh_out_relrow $reset {i_rst_n} \
+  dfh_out_relrow $gates {i_relrow_header} \
+  dfh_out_relrow $gates_glue {i_relrow_valid o_relrow_ready} \
+  dfh_out_relrow $half_glue {i_cand_select} \
+  dfh_out_relrow $beyond_gates {i_row_take} \
+  dfh_out_relrow $beyond_flop {\
+    i_relrow_cell i_relrow_data i_relrow_last o_row_data o_row_last o_row_valid \
+  } \
+  dfh_dma_admit $flop {i_beat i_ring_cfg i_ring_gen i_stage_free o_row_data} \
+  dfh_dma_admit $flop_glue {i_ring_active i_ring_restart} \
+  dfh_dma_admit $reset {i_rst_n} \
+  dfh_dma_admit $half_glue {o_busy} \
+  dfh_dma_admit $beyond_flop {o_beat_ready o_dropped o_row_meta o_row_valid} \
+  dfh_buf_alloc $flop {i_free_cell i_free_valid} \
+  dfh_buf_alloc $reset {i_rst_n} \
+  dfh_buf_alloc $half_glue {o_busy} \
+  dfh_buf_alloc $beyond_flop {\
+    i_spare_take o_bank_cells o_bank_wake_req o_cell o_cell_valid o_init_done o_spare_cell \
+    o_spare_valid \
+  } \
+  dfh_gap_cmd $flop {\
+    i_cmd i_cmd_valid i_init_channel i_init_done o_content o_ctrl_content_index o_link_wr_data \
+    o_link_wr_node o_rec_content_index o_rec_free_index o_wake_anchor o_wake_appends o_wake_link \
+    o_wake_pops \
+  } \
+  dfh_gap_cmd $flop_glue {\
+    i_init_wr i_node i_node_valid o_ctrl_content_wr o_dest_wr o_link_wr o_rec_content_wr \
+  } \
+  dfh_gap_cmd $reset {i_rst_n} \
+  dfh_gap_cmd $gates {o_group_clk_en o_rec_free o_wake} \
+  dfh_gap_cmd $gates_glue {o_node_take} \
+  dfh_gap_cmd $half_glue {o_busy} \
+  dfh_gap_cmd $beyond_flop {o_class o_cmd_groups o_dest o_dest_channel o_discard_appends o_stall} \
 ]
 
 # Every delay is counted from the clock at one of the design's own flops, because the ports face
