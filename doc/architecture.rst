@@ -1042,7 +1042,11 @@ input port to a flop or RAM and from a flop or RAM to each output port), and
 from the connections in ``dfh_top`` and in the unit. A port with a path
 straight through its unit to an output never counts as a short end. A change
 of the logic at a port can move it to another row, so the table is set again
-when that logic changes.
+when that logic changes. The table covers every unit and the sub-modules
+``dfh_rx_store``, ``dfh_rx_sum``, ``dfh_csr_chan_cnt``, ``dfh_out_relrow``,
+``dfh_dma_admit``, ``dfh_buf_alloc`` and ``dfh_gap_cmd``. Any other module,
+``dfh_rcv_wheel_update`` and ``dfh_seq_loop`` among them, gets half the period
+on every port but the reset.
 
 On the RTL of this build the budgets cannot time the nets below in the runs of
 the units alone, because their two ends together need more than the period
