@@ -1046,7 +1046,7 @@ when that logic changes. The table covers every unit and the sub-modules
 ``dfh_rx_store``, ``dfh_rx_sum``, ``dfh_csr_chan_cnt``, ``dfh_out_relrow``,
 ``dfh_dma_admit``, ``dfh_buf_alloc`` and ``dfh_gap_cmd``. Any other module,
 ``dfh_rcv_wheel_update`` and ``dfh_seq_loop`` among them, gets half the period
-on every port but the reset.
+on every port, the reset included.
 
 On the RTL of this build the budgets cannot time the nets below in the runs of
 the units alone, because their two ends together need more than the period
