@@ -1579,18 +1579,18 @@ with every net routed, no DRC violation, and setup slack at the slow corner and
 hold slack at the fast corner at or above zero with the extracted parasitics.
 
 The layouts named with port budgets time their ports with the budgets of
-``syn/dfh.sdc`` and repair hold with 20 ps of margin. The others were made
-with 520 ps of input and output delay on every port, no output load, and hold
-repair without margin unless their target sets it. ``dfh_pmu`` passes with the
+``syn/dfh.sdc`` and repair hold with 20 ps of margin. The others were made with
+520 ps of input and output delay on every port, no output load, and hold repair
+without margin unless their target sets it. ``dfh_pmu`` passes with the
 budgets. Its worst setup path runs from ``i_rst_n`` into the enable latch of
-its status clock gate. It was laid out before the ports whose logic fits in
-780 ps had a budget of their own, so its ``o_port_clk_en`` had 1,302 ps of
-output delay instead of 780 ps. ``dfh_rx_store`` passes with its worst setup
-path from ``i_rewind`` into the write pointer and its worst hold path at the
-first row data port. ``dfh_csr_chan_cnt`` passes at the first attempt with the
-hold margin of the config, with its worst setup path from the walk done flop
-to its port and its worst hold path into the write data of the counter RAM
-(``u_rows``).
+its status clock gate. Its first layout with the budgets came before the ports
+whose logic fits in 780 ps had a budget of their own, so its ``o_port_clk_en``
+had 1,302 ps of output delay instead of 780 ps. ``dfh_rx_store`` passes with
+its worst setup path from ``i_rewind`` into the write pointer and its worst
+hold path at the first row data port. ``dfh_csr_chan_cnt`` passes at the first
+attempt with the hold margin of the config, with its worst setup path from the
+walk done flop to its port and its worst hold path into the write data of the
+counter RAM (``u_rows``).
 
 ``dfh_pmu`` and ``dfh_hdr`` are laid out whole and pass. Of the units whose
 router needs more than the machine, the sub-modules that hold their worst setup
@@ -1656,6 +1656,14 @@ of the smaller layouts suggest.
      - Peak memory, wall time
      - Target
    * - ``dfh_pmu``, port budgets
+     - routed, passes
+     - +101.6 (WC)
+     - +24.4 (BC)
+     - 0
+     - 6,799
+     - 3.6 GB, 10.4 min
+     - ``make pnr UNIT=pmu``
+   * - ``dfh_pmu``, port budgets before the 780 ps ends
      - routed, passes
      - +113.0 (WC)
      - +24.0 (BC)
