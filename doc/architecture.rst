@@ -1027,9 +1027,14 @@ the unit's folder, which is cleared as soon as the unit is done. Only the
 netlist, the macro views, the reports and the compressed log are kept. The run
 prints the cells, wall time, peak memory and peak and kept disk use of each
 unit and the wall time and disk use of the whole run. It fails if a unit
-fails or a report is missing.
+fails, if a report is missing, or if the worst setup slack is negative or
+cannot be read from ``tns.rpt``.
 
-Both targets time the design from ``syn/dfh_top.sdc``.
+``make synth``, ``make synth-<unit>`` and ``make pnr`` all time the design from
+``syn/dfh.sdc``. Its port budgets depend on the module being timed. The block
+(``dfh_top``) gets the delays of its own ports, and a unit, or a sub-module laid
+out alone, gets those of its ports from a table in the SDC, which names every
+port whose delay is not half the period.
 
 .. list-table::
    :header-rows: 1
@@ -1040,25 +1045,119 @@ Both targets time the design from ``syn/dfh_top.sdc``.
    * - Clock ``core_clock`` on ``i_clk``
      - 2,604 ps
      - 384 MHz
-   * - Setup clock uncertainty
+   * - Setup clock uncertainty, in ``make synth`` and ``make synth-<unit>``
      - 260 ps
      - Stands in for wire delay and clock skew before placement. It applies to
-       every path, those between units and into clock gates included.
-   * - Input and output delay on every data port
-     - 520 ps
-     - A unit alone faces flops of the neighbouring units. In ``make synth``
-       only the block's own ports get these delays.
+       every path, those between units and into clock gates included. A
+       layout times its own wires and clock tree instead.
+   * - Input and output delay on every port of ``dfh_top``, ``i_rst_n``
+       included, and on a unit port tied straight to one of them
+     - 520 ps maximum, 52 ps minimum input and -52 ps minimum output delay
+     - The neighbours of the block (MAC clients, stream sinks, host
+       interconnect, register bus, time source and the reset synchronizer)
+       register their side of every port. The 520 ps cover that flop and the
+       wire to the block's edge.
+   * - Output and input delay at the two ends of a net between two units, or
+       between two sub-modules of a unit
+     - 1,302 ps at each end
+     - The two delays add up to the period, so two units that meet their own
+       budgets also meet the joined path.
+   * - The same net, where the logic at one end fits in 520 ps (a flop with
+       its buffers) or in 780 ps (a few gates before or after a flop)
+     - 2,084 ps or 1,824 ps at that end's port, and 520 ps or 780 ps at the
+       other end's port
+     - The short end leaves the rest of the period to the other end. A flop
+       end takes what a neighbour of the block takes.
+   * - ``o_bank_sleep`` of ``dfh_pmu`` and ``i_bank_sleep`` of ``dfh_buf``
+     - 1,132 ps and 1,472 ps
+     - The sleep decision of ``dfh_pmu`` runs straight from the bank counts
+       of ``dfh_buf``, which are flops, back into its free lists, so the
+       net gives ``dfh_pmu`` 170 ps more than half the period.
+   * - Input delay of a port reached through gates of the top glue
+     - 130 ps more
+     - Time for those gates, so that the two ends and the glue add up to the
+       period.
+   * - ``i_rst_n`` of a unit
+     - 780 ps
+     - The block's reset port and 260 ps for the upper levels of its buffer
+       tree. The synchronous reset must act in one cycle and
+       ``repair_design`` buffers it like any other net, so it is timed like
+       data.
+   * - Load on every output port
+     - 5 fF
+     - About 25 um of route and the input of a buffer on the other side.
    * - ``i_test_mode``
      - case analysis 0
      - A static scan pin that opens every clock gate. It never toggles in
        mission mode.
-   * - ``i_rst_n``
-     - false path
-     - The reset is not buffered before placement, so only data pins are
-       timed.
 
-``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed or if a
-reported check lacks the uncertainty.
+Every delay is counted from the clock at one of the design's own flops
+(``-reference_pin``), because the ports face flops on the same clock tree.
+Counted from the clock port instead, every input flop of a layout would need
+the whole insertion delay of the tree as hold buffers. The table was set from
+the unit netlists of ``make synth-<unit>`` and the sub-module netlists of
+``make synth-split``, timed with zero port delays (the worst path from each
+input port to a flop or RAM and from a flop or RAM to each output port), and
+from the connections in ``dfh_top`` and in the unit. A port with a path
+straight through its unit to an output never counts as a short end. A change
+of the logic at a port can move it to another row, so the table is set again
+when that logic changes. The table covers every unit and the sub-modules
+``dfh_rx_store``, ``dfh_rx_sum``, ``dfh_csr_chan_cnt``, ``dfh_out_relrow``,
+``dfh_dma_admit``, ``dfh_buf_alloc`` and ``dfh_gap_cmd``. Any other module,
+``dfh_rcv_wheel_update`` and ``dfh_seq_loop`` among them, gets half the period
+on every port, the reset included.
+
+On the RTL of this build the budgets cannot time the nets below in the runs of
+the units alone, because their two ends together need more than the period
+less the setup uncertainty of both runs (2,084 ps), or because a path runs
+through a unit from one of its input ports to one of its outputs and meets
+the budgets of both. Each needs a register at the unit boundary. The figures
+are the worst paths of the unit netlists with zero port delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Driving end
+     - Receiving end
+   * - ``o_rec_take`` of ``dfh_seq`` to ``i_rec_take`` of ``dfh_gap``
+     - 1,588 ps, 27 levels from the decision loop
+     - 760 ps, 11 levels
+   * - ``o_cell_take`` of ``dfh_seq`` to ``i_cell_take`` of ``dfh_buf``
+     - 1,563 ps, 26 levels
+     - 692 ps, 12 levels
+   * - ``o_rel_header`` of ``dfh_buf`` to ``i_relrow_header`` of ``dfh_out``
+     - 515 ps, 3 levels from the release read pointer
+     - 1,737 ps, 33 levels into the release row slots
+   * - ``o_ctrl_second_take`` of ``dfh_seq`` to ``i_ctrl_second_take`` of
+       ``dfh_gap``
+     - 1,669 ps, 27 levels
+     - 467 ps, 9 levels
+   * - ``o_pop_channel`` of ``dfh_gap`` through ``dfh_seq`` to the take
+       outputs above
+     - a flop of ``dfh_gap``
+     - 599 ps to 662 ps through ``dfh_seq``, on top of the take nets
+   * - ``o_written_cell`` of ``dfh_gap`` through ``dfh_buf`` (``o_written``)
+       back to ``i_written`` of ``dfh_gap``
+     - 601 ps, 6 levels
+     - 768 ps through ``dfh_buf`` and 390 ps in ``dfh_gap``
+   * - ``o_busy`` of ``dfh_gap`` to the unit requests of ``dfh_pmu``
+     - 1,400 ps, 22 levels
+     - the glue and 33 ps through ``dfh_pmu`` to its recent flags
+   * - ``o_ring_cfg`` of ``dfh_csr`` through ``dfh_dma`` (``o_busy``) to the
+       unit requests of ``dfh_pmu``
+     - a flop of ``dfh_csr``
+     - 784 ps through ``dfh_dma``, then the glue and 33 ps through
+       ``dfh_pmu`` to its recent flags
+   * - ``o_rel_room`` of ``dfh_out`` to ``i_rel_room`` of ``dfh_gap``
+     - 125 ps, but gated by the reset, which reaches the port 136 ps after
+       ``i_rst_n``
+     - 1,371 ps, 25 levels
+
+``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed, if a
+reported check lacks the uncertainty, or if the worst setup slack is negative.
+It writes the signed worst slack as the last line of ``tns.rpt``, because
+``report_wns`` stops at zero.
 
 A clock gate (``dfh_clk_gate``) is a latch that is transparent while the clock
 is low, followed by an AND. Its enable is timed by the clock-gating check that
@@ -1103,18 +1202,31 @@ and capacitance. The reports are written into ``build/synth`` or
      - The full reports of those paths and of the worst flop path of each
        row.
    * - ``tns.rpt``
-     - Total and worst negative slack.
+     - Total and worst negative slack, and the signed worst setup slack on
+       its last line.
 
 The table gives the figures of this build, each from ``make synth-<unit>``
 with the 260 ps setup uncertainty: cells as Yosys counts them before
 buffering, the worst setup slack of any path (ports included), the worst
 clock-gate enable check, and the worst slack of the paths into the RAM macros
 and out of their read data. A gate check cannot exceed +981.5 ps, because the
-AND sees the latch open at the falling edge.
+AND sees the latch open at the falling edge. The rows of ``dfh_rx``,
+``dfh_lkp``, ``dfh_csr`` and ``dfh_pmu`` come from the port budgets of
+``syn/dfh.sdc``. The other rows come from the earlier constraints, with 520 ps
+on every data port and the reset untimed, and were not run with the budgets,
+under which the nets listed above fail.
 
-No unit fails. The worst path of ``dfh_seq`` is its decision loop, from the
-outcome flops of the row copy (``u_loop.outcome_r``) into the row flops
-(``s3_view``), with +13.8 ps (see Sequencing stages). The path from the packet
+With the budgets, the worst path of ``dfh_rx`` runs from ``i_hold_ready`` into
+the output count of ``u_drain`` (+38.9 ps, 5 levels), and its clock gates
+have +436.4 ps behind the clock enable of ``dfh_pmu``. ``dfh_lkp`` has
++74.3 ps from ``o_init_done`` to ``o_cmd_ready``, ``dfh_csr`` +63.3 ps from
+the state of its table bridge to ``o_tbl_valid``, and ``dfh_pmu`` +70.9 ps
+from ``i_rst_n`` to its unit clock enables. Each of these is a short end of
+its net, which gets 520 ps or 780 ps.
+
+No unit failed with the earlier constraints. The worst path of ``dfh_seq`` is
+its decision loop, from the outcome flops of the row copy
+(``u_loop.outcome_r``) into the row flops (``s3_view``), with +13.8 ps (see Sequencing stages). The path from the packet
 port into L + 1 of stage 0 (``u_read.last_plus_r``) has +35.5 ps behind the
 520 ps input delay, and the worst path into stage 4 (``u_write``) +245.4 ps. The end sequence is added in stage 1, because its carry
 chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
@@ -1153,13 +1265,13 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
      - Out of RAMs (ps)
    * - ``dfh_rx``
      - 50,805
-     - +981.5
-     - +981.5
+     - +38.9
+     - +436.4
      - +1,225.7
      - +1,596.4
    * - ``dfh_lkp``
      - 41,581
-     - +760.2
+     - +74.3
      - no gate
      - +1,339.4
      - +1,360.7
@@ -1195,8 +1307,8 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
      - +257.1
    * - ``dfh_csr``
      - 51,867
-     - +378.6
-     - +981.5
+     - +63.3
+     - +771.8
      - +1,589.6
      - +378.6
    * - ``dfh_buf``
@@ -1213,25 +1325,29 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
      - +479.9
    * - ``dfh_pmu``
      - 4,031
-     - +724.0
+     - +70.9
      - +981.5
      - no RAM
      - no RAM
 
 ``make synth`` times the whole block as one netlist in the same flow. On
-this RTL it gave 1,338,831 cells before buffering and 179,426 buffers added by
-``repair_design``, with +63.0 ps of worst slack and no negative slack, so the
-block meets timing. Each unit's row below is taken in place, with its
-neighbours instead of port delays, so a path between units counts for the unit
-that holds its endpoint.
+this RTL, with ``syn/dfh.sdc`` and the reset timed, it gave 1,351,043 cells
+before buffering and 182,544 buffers added by ``repair_design``, and it fails
+by -50.9 ps worst and -333.5 ps total. Each unit's row below is taken in place,
+with its neighbours instead of port delays, so a path between units counts for
+the unit that holds its endpoint.
 
-The ten worst paths all run between units. Eight run from the release read
-pointer of ``dfh_buf`` (``u_deq.rel_rd_r``) into the release row slots of
-``dfh_out`` (``u_relrow.slot_r``), +63.0 ps to +112.6 ps at 33 to 35 levels.
-The other two run from ``take_outcome_r`` of the ``dfh_seq`` decision loop
-into the record tag read of ``dfh_gap`` (+121.9 ps and +123.3 ps, 36 and 35
-levels). In place, ``dfh_seq`` has +142.7 ps, on the decision loop from
-``u_loop.outcome_r`` into ``s3_view``.
+All eight failing paths run from ``take_outcome_r`` of the ``dfh_seq``
+decision loop into the record tag read of ``dfh_gap`` (``rec_tag_rd``),
+-50.9 ps to -33.6 ps at 36 to 38 levels. That is the first net of the table of
+nets that no budget can time. The next path lies within ``dfh_gap``, from the
+command step into the pending data of the command queue (+51.2 ps, 31
+levels). The release rows of ``dfh_out`` have +63.0 ps behind the release read
+pointer of ``dfh_buf``, and ``dfh_seq`` has +74.5 ps in place, on the decision
+loop from ``u_loop.outcome_r`` into ``s3_view``. The worst flop path of
+``dfh_hdr`` starts at ``i_rst_n`` (+1,518.5 ps). The run before the second
+control element and the reset timing passed with +63.0 ps on the release
+rows, and +121.9 ps on the path into ``rec_tag_rd``.
 
 The run before the last change of ``dfh_seq`` failed in that unit only, by
 -43.8 ps worst and -354.8 ps total. Its ten worst paths ran from the stage-5
@@ -1245,15 +1361,17 @@ each arrival and leave in its own cycle (see Gap path), so the port leaves the
 flops without logic.
 
 Every clock-gate enable of the block has +981.5 ps, and the worst output port
-+1,503.5 ps. A run from no netlists took 79 minutes for the units and 36
-minutes for the timing of the block (7.2 GB at its peak), on eight cores at a
-load average of about 20 with two units side by side. The units took about
-4,400 s of processor time and the timing about 2,000 s in one thread, so on
-two cores the run would take at least 70 minutes. It was not measured there.
-The run of this build resynthesized ``dfh_seq`` (8 minutes at 3.2 GB) and the
-glue and kept the netlists of the other units, whose elaborated RTL had not
-changed. It took 22 minutes, 13.5 of them for the timing of the block at
-7.2 GB, beside a layout on the same machine.
++1,086.8 ps (``o_csr_rvalid``). The run of this build kept every unit netlist,
+synthesized the glue and took 15.4 minutes at 7.65 GB, beside other work. A run
+from no netlists took 79 minutes for the units and 36 minutes for the timing of
+the block (7.2 GB at its peak), on eight cores at a load average of about 20
+with two units side by side. The units took about 4,400 s of processor time and
+the timing about 2,000 s in one thread, so on two cores the run would take at
+least 70 minutes. It was not measured there. The run before the second control
+element resynthesized ``dfh_seq`` (8 minutes at 3.2 GB) and the glue and kept
+the netlists of the other units, whose elaborated RTL had not changed. It took
+22 minutes, 13.5 of them for the timing of the block at 7.2 GB, beside a layout
+on the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -1274,22 +1392,22 @@ changed. It took 22 minutes, 13.5 of them for the timing of the block at
      - +1,360.7
      - ``u_engine.head_r`` to ``u_engine.vertex_r``
    * - ``u_hdr``
-     - +1,608.7
+     - +1,518.5
      - +1,541.6
      - +1,669.6
-     - ``u_csr`` table bridge to ``s1_r``
+     - ``i_rst_n`` to ``desc_answer_r``
    * - ``u_seq``
-     - +142.7
+     - +74.5
      - +1,893.1
-     - +670.2
+     - +677.4
      - ``u_loop.outcome_r`` to ``s3_view``
    * - ``u_gap``
-     - +121.9
-     - +357.7
-     - +461.1
+     - -50.9
+     - +366.9
+     - +406.1
      - ``u_seq`` ``take_outcome_r`` to the record tag read
    * - ``u_buf``
-     - +167.9
+     - +60.7
      - +1,094.1
      - +1,724.7
      - ``u_seq`` ``take_outcome_r`` to the ``u_alloc`` bank counts
@@ -1314,12 +1432,12 @@ changed. It took 22 minutes, 13.5 of them for the timing of the block at
      - +378.6
      - channel-counter row read to ``p2_row``
    * - ``u_pmu``
-     - +413.3
+     - +385.5
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to a unit enable
    * - top glue
-     - +809.8
+     - +674.9
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
@@ -1360,23 +1478,20 @@ count of each ring takes the rows entering staging, a burst leaving staging
 together with its issue as one change, and the response that retires it.
 
 ``make pnr UNIT=<unit>`` lays out one unit with the stock OpenROAD flow from
-``syn/pnr/config.mk`` and ``syn/pnr/dfh.sdc``: the slang front end, the macro
-views above, the slow corner for optimization, and both corners for the sign-off
-figures. The SDC times every port, the reset included, with 520 ps of maximum
-and 52 ps of minimum input delay and with output delays of 520 ps maximum and
--52 ps minimum. The ports face flops of the neighbouring units on the same
-clock tree, so these delays count from the clock at one of the unit's own
-flops (``-reference_pin``). Counted from the clock port instead, every input
-flop would need the whole insertion delay of the tree as hold buffers. A unit
+``syn/pnr/config.mk`` and ``syn/dfh.sdc``: the slang front end, the macro views
+above, the slow corner for optimization, both corners for the sign-off figures,
+and hold repair with 20 ps of margin (``HOLD_SLACK_MARGIN``) from the clock
+tree on. The ports get the budgets that the SDC gives the unit or sub-module
+(constraint table above), and the reset is timed like the other ports. A unit
 whose router would not fit in the machine's memory is laid out as the
 sub-module that holds its worst setup path (``PNR_TOP=<module>``, see Cells by
 sub-module). ``PNR_STEP=grt`` stops a layout after global routing, so that the
-steps before the router can run beside another layout's router. ``syn/pnr/report.py`` reads the
-flow's reports into one line per layout: the worst setup slack at the slow
-corner and hold slack at the fast corner after routing (from
-``syn/pnr/corners.tcl`` on the routed design with its extracted parasitics),
-the router's DRC count, area, utilization and cell count. A layout passes with
-every slack at or above zero and no DRC violation.
+steps before the router can run beside another layout's router.
+``syn/pnr/report.py`` reads the flow's reports into one line per layout: the
+worst setup slack at the slow corner and hold slack at the fast corner after
+routing (from ``syn/pnr/corners.tcl`` on the routed design with its extracted
+parasitics), the router's DRC count, area, utilization and cell count. A layout
+passes with every slack at or above zero and no DRC violation.
 
 Detailed routing sets the time and the memory of every layout. Its first
 pass is the longest and largest step, and the router's peak memory is about
@@ -1539,6 +1654,20 @@ this build are longer than those of the machine alone. A layout passes
 with every net routed, no DRC violation, and setup slack at the slow corner and
 hold slack at the fast corner at or above zero with the extracted parasitics.
 
+The layouts named with port budgets time their ports with the budgets of
+``syn/dfh.sdc`` and repair hold with 20 ps of margin. The others were made with
+520 ps of input and output delay on every port, no output load, and hold repair
+without margin unless their target sets it. ``dfh_pmu`` passes with the
+budgets. Its worst setup path runs from ``i_rst_n`` into the enable latch of
+its status clock gate. Its first layout with the budgets came before the ports
+whose logic fits in 780 ps had a budget of their own, so its ``o_port_clk_en``
+had 1,302 ps of output delay instead of 780 ps. ``dfh_rx_store`` passes with
+its worst setup path from ``i_rewind`` into the write pointer and its worst
+hold path at the first row data port. ``dfh_csr_chan_cnt`` passes at the first
+attempt with the hold margin of the config, with its worst setup path from the
+walk done flop to its port and its worst hold path into the write data of the
+counter RAM (``u_rows``).
+
 ``dfh_pmu`` and ``dfh_hdr`` are laid out whole and pass. Of the units whose
 router needs more than the machine, the sub-modules that hold their worst setup
 paths were laid out (Cells by sub-module gives the paths): ``dfh_out_relrow``
@@ -1602,6 +1731,38 @@ of the smaller layouts suggest.
      - Cells
      - Peak memory, wall time
      - Target
+   * - ``dfh_pmu``, port budgets
+     - routed, passes
+     - +101.6 (WC)
+     - +24.4 (BC)
+     - 0
+     - 6,799
+     - 3.6 GB, 10.4 min
+     - ``make pnr UNIT=pmu``
+   * - ``dfh_pmu``, port budgets before the 780 ps ends
+     - routed, passes
+     - +113.0 (WC)
+     - +24.0 (BC)
+     - 0
+     - 6,799
+     - 3.6 GB, 13.2 min
+     - ``make pnr UNIT=pmu``
+   * - ``dfh_rx_store`` (``dfh_rx``), port budgets
+     - routed, passes
+     - +266.4 (WC)
+     - +15.6 (BC)
+     - 0
+     - 6,490
+     - 3.4 GB, 11.0 min
+     - ``make pnr UNIT=rx PNR_TOP=dfh_rx_store``
+   * - ``dfh_csr_chan_cnt`` (``dfh_csr``), port budgets
+     - routed, passes
+     - +281.4 (WC)
+     - +4.1 (BC)
+     - 0
+     - 11,285 and 1 macro
+     - 6.0 GB, 15.5 min
+     - ``make pnr UNIT=csr PNR_TOP=dfh_csr_chan_cnt``
    * - ``dfh_pmu``
      - routed, passes
      - +276.2 (WC)
@@ -1754,15 +1915,18 @@ elaborates a module at its default parameters, so a row whose instance
 overrides them (``dfh_out_queue``, ``dfh_fifo`` and others) is not laid out
 as counted here.
 
-The worst setup path of ``make synth-csr`` (+378.6 ps) runs out of the
-counter RAM into ``p2_row`` within ``dfh_csr_chan_cnt``, and that of
+The sub-modules were chosen with 520 ps of delay on every port, before the
+port budgets. Then the worst setup path of ``make synth-csr`` (+378.6 ps) ran
+out of the counter RAM into ``p2_row`` within ``dfh_csr_chan_cnt``, and that of
 ``make synth-dma`` (+16.3 ps) from ``i_ring_cfg`` into ``space_r`` within
-``dfh_dma_admit``. The worst path of ``make synth-lkp`` (+760.2 ps) runs from
+``dfh_dma_admit``. The worst path of ``make synth-lkp`` (+760.2 ps) ran from
 ``i_sum_valid`` to ``o_sum_ready`` through the own logic of ``dfh_lkp``, not
-through ``dfh_lkp_engine``. In ``make synth-rx`` every clock gate has
-+981.5 ps, and the worst flop path (+1,019.9 ps) runs from
+through ``dfh_lkp_engine``. In ``make synth-rx`` every clock gate had
++981.5 ps, and the worst flop path (+1,019.9 ps) ran from
 ``u_check.ip_acc_r`` into the write pointer of ``u_store``, so no single
-sub-module of ``dfh_rx`` holds it.
+sub-module of ``dfh_rx`` holds it. With the budgets, the worst paths of these
+units run between a port and the flops next to it (see Synthesis and
+layout).
 
 .. list-table::
    :header-rows: 1
