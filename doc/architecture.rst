@@ -100,8 +100,8 @@ may leave, and one held segment behind each open gap. An element is a held
 packet (named by its first cell), a gap record that has become a marker, or a
 control element (a lost range, a session start or a quiesce that had to queue).
 ``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
-element count of each gap's segment and a bit that marks the gap as waiting
-for a snapshot, the cells it has reserved for the channel, the channel's
+element count of each gap's segment, a bit that is set while that segment holds
+a marker or control element, a bit that marks the gap as waiting for a snapshot, the cells it has reserved for the channel, the channel's
 release-queue append count, and whether a snapshot is in progress with its
 C = L + 1. It sends ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a
 list. A command is a short ordered list of steps (``gap_uop_t``), each on the
@@ -132,6 +132,14 @@ channel's release queue or on the segment behind one gap record:
      - The segment behind ``record`` is discarded. Its packets are read out
        and freed in order like released ones but emit nothing. The gap stays
        open.
+
+A packet that runs on from a gap through held segments (see Trimming in the
+interface) closes the gaps that it runs through behind its first one into
+that gap's segment and discards the segment with one ``GOP_DISCARD``. A gap
+that stops the run but is covered whole is then closed into the same segment,
+whose elements stay behind the packet, and the packet takes the place of the
+first gap as a filling packet would. This takes at most five steps and four
+updates.
 
 A marker's or control element's record (``elem_record_t``) travels in its
 step. The steps of one command are applied in order, and commands in pipeline
@@ -414,8 +422,11 @@ packet ahead has just written, that match is taken from its flops at the start
 of stage 3. Stage 3 then only selects among these results by the bound sources
 that the decision ahead reports. The widened sequence is still added in stage 3,
 but no decision waits for it. The segment counts of the new row are sums of the
-row as read (each segment plus one or two, and each segment joined with the one
-behind it), taken beside the decision, which only picks one of them. Such a sum
+row as read (each segment plus one or two, each segment joined with the one
+behind it, and each segment joined with a packet and any later segment), taken
+beside the decision, which only picks one of them. Whether a packet runs on
+through a gap and which gap stops it are read in the view from the compares of
+stage 2 and the marked bits of the row. Such a sum
 is right only while the step that stores it adds to a gap whose segment no
 earlier step of the same decision changed, and while the decision has the open
 gap count of the row as read. The assertion ``a_sums_current`` in

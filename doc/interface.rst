@@ -1089,7 +1089,17 @@ there.
 
 Trimming works at message granularity. A packet that straddles E is delivered
 from the first message at or above E, and the skipped messages are not walked
-out. Messages of a delivered packet carry sequences ``s + i``.
+out. A packet that overlaps an open gap keeps its messages in that gap. When it
+also covers the whole held segment behind the gap, and no marker or control
+element is held there, it runs on: it takes the place of that segment, whose
+packets are discarded, and keeps its messages in the next gap, or above H when
+the gap is the last one, in which case H moves to ``e``. The run goes on through
+later gaps and segments in the same way and stops short of a segment that holds
+a marker or control element or that the packet covers only in part. Every gap
+that the kept range covers whole closes, and a gap that it covers in part keeps
+the rest. The other messages of the packet were already delivered, held or
+marked lost and are not kept. Messages of a delivered packet carry sequences
+``s + i``.
 
 Arbitration
 ~~~~~~~~~~~

@@ -113,6 +113,7 @@ module tb_dfh_seq;
     int record;
     int tag;
     logic [APPEND_W-1:0] segment;
+    bit marked;
     bit waiting;
   } model_gap_t;
 
@@ -206,6 +207,7 @@ module tb_dfh_seq;
   longint holds;
   longint opens;
   longint fills[4];
+  longint runs;
   longint merges;
   longint queued_lost;
   longint start_lost;
@@ -450,9 +452,21 @@ module tb_dfh_seq;
              ));
     add_update(p, GUPD_CLOSE, g.record, g.tag, 0, g.start, g.stop);
     if (k == 0) st.appends += 1 + g.segment;
-    else st.gaps[k-1].segment += 1 + g.segment;
+    else begin
+      st.gaps[k-1].segment += 1 + g.segment;
+      st.gaps[k-1].marked = 1;
+    end
     remove_gap(st, k);
     free_record(g.record);
+  endfunction
+
+  // a packet runs through gap k when it covers the rest of the gap and the whole held segment
+  // behind it, and no marker or control element is held there
+  function automatic bit runs_through(model_state_t st, int k, longint unsigned last);
+    longint unsigned segment_end;
+    if (k >= st.open) return 0;
+    segment_end = (k + 1 < st.open) ? st.gaps[k+1].start : st.high;
+    return (last > st.gaps[k].stop) && (last >= segment_end) && !st.gaps[k].marked;
   endfunction
 
   function automatic void remove_gap(ref model_state_t st, input int k);
@@ -826,6 +840,7 @@ module tb_dfh_seq;
               record: o.rec,
               tag: o.rec_tag,
               segment: 0,
+              marked: 0,
               waiting: 0
           };
           add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
@@ -837,6 +852,7 @@ module tb_dfh_seq;
           add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
           st.gaps[st.open-1].stop = first;
           st.gaps[st.open-1].segment = 0;
+          st.gaps[st.open-1].marked = 0;
           add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                      st.gaps[st.open-1].start, first);
           merges++;
@@ -860,6 +876,7 @@ module tb_dfh_seq;
             st.frontier = first;
           end else begin
             st.gaps[st.open-1].segment++;
+            st.gaps[st.open-1].marked = 1;
           end
           st.high = first;
         end else begin
@@ -877,6 +894,79 @@ module tb_dfh_seq;
         d.value.reason = DROP_DUPLICATE;
         c.value.duplicate = 1;
         duplicates++;
+      end else if ((target >= 0) && runs_through(st, target, last)) begin
+        model_gap_t g;
+        int far_gap;
+        bit far_front;
+        bit far_close;
+        int low;
+        int removed;
+        logic [APPEND_W-1:0] far_segment;
+        bit far_marked;
+        g = st.gaps[target];
+        far_gap = target + 1;
+        while (runs_through(st, far_gap, last)) far_gap++;
+        far_close = (far_gap < st.open) && (last >= st.gaps[far_gap].stop);
+        far_front = (far_gap < st.open) && (last > st.gaps[far_gap].start) &&
+            (last < st.gaps[far_gap].stop);
+        far_segment = far_close ? st.gaps[far_gap].segment : 0;
+        far_marked = far_close ? st.gaps[far_gap].marked : 0;
+        kept_start = (first <= g.start) ? g.start : first;
+        kept_end = far_close ? st.gaps[far_gap].stop : last;
+        kept = 1;
+        if ((target == 0) && (first <= g.start) && queue_empty) begin
+          deliver = 1;
+        end else if (can_hold) begin
+          hold = 1;
+        end else begin
+          d.value.reason = DROP_NO_ROOM;
+          no_room++;
+          kept = 0;
+        end
+        if (deliver || hold) begin
+          runs++;
+          for (int k = target + 1; k < far_gap; k++) begin
+            add_step(GOP_CLOSE, 0, g.record, st.gaps[k].record, 0, ELEM_NONE, 0);
+            add_update(p, GUPD_CLOSE, st.gaps[k].record, st.gaps[k].tag, 0, st.gaps[k].start,
+                       st.gaps[k].stop);
+            free_record(st.gaps[k].record);
+          end
+          add_step(GOP_DISCARD, 0, 0, g.record, 0, ELEM_NONE, 0);
+          if (far_close) begin
+            add_step(GOP_CLOSE, 0, g.record, st.gaps[far_gap].record, 0, ELEM_NONE, 0);
+            add_update(p, GUPD_CLOSE, st.gaps[far_gap].record, st.gaps[far_gap].tag, 0,
+                       st.gaps[far_gap].start, st.gaps[far_gap].stop);
+            free_record(st.gaps[far_gap].record);
+          end
+          if (first > g.start) begin
+            add_step(GOP_PREPEND, 0, 0, g.record, 0, ELEM_HELD, o.first_cell);
+            st.gaps[target].stop = first;
+            st.gaps[target].segment = 1 + far_segment;
+            st.gaps[target].marked = far_marked;
+            add_update(p, GUPD_CHANGE, g.record, g.tag, 0, g.start, first);
+            low = target + 1;
+          end else begin
+            add_step(GOP_CLOSE, target == 0, (target == 0) ? 0 : st.gaps[target-1].record,
+                     g.record, 0, deliver ? ELEM_NONE : ELEM_HELD, deliver ? 0 : o.first_cell);
+            add_update(p, GUPD_CLOSE, g.record, g.tag, 0, g.start, g.stop);
+            free_record(g.record);
+            if (target == 0) begin
+              st.appends += far_segment + (deliver ? 0 : 1);
+            end else begin
+              st.gaps[target-1].segment += 1 + far_segment;
+              st.gaps[target-1].marked |= far_marked;
+            end
+            low = target;
+          end
+          if (far_front) begin
+            st.gaps[far_gap].start = last;
+            add_update(p, GUPD_CHANGE, st.gaps[far_gap].record, st.gaps[far_gap].tag, 0, last,
+                       st.gaps[far_gap].stop);
+          end
+          if (far_gap == st.open) st.high = last;
+          removed = (far_close ? far_gap + 1 : far_gap) - low;
+          for (int k = 0; k < removed; k++) remove_gap(st, low);
+        end
       end else if (target >= 0) begin
         model_gap_t g;
         bit front;
@@ -903,7 +993,10 @@ module tb_dfh_seq;
             add_step(GOP_CLOSE, target == 0, (target == 0) ? 0 : st.gaps[target-1].record, g.record,
                      0, ELEM_HELD, o.first_cell);
             if (target == 0) st.appends += 1 + g.segment;
-            else st.gaps[target-1].segment += 1 + g.segment;
+            else begin
+              st.gaps[target-1].segment += 1 + g.segment;
+              st.gaps[target-1].marked |= g.marked;
+            end
           end else if (front) begin
             add_step(GOP_APPEND, target == 0, (target == 0) ? 0 : st.gaps[target-1].record, 0, 0,
                      ELEM_HELD, o.first_cell);
@@ -940,10 +1033,12 @@ module tb_dfh_seq;
                 record: o.rec,
                 tag: o.rec_tag,
                 segment: g.segment,
+                marked: g.marked,
                 waiting: g.waiting
             };
             st.gaps[target].stop = first;
             st.gaps[target].segment = 1;
+            st.gaps[target].marked = 0;
             st.open++;
           end
         end
@@ -976,6 +1071,7 @@ module tb_dfh_seq;
               record: o.rec,
               tag: o.rec_tag,
               segment: 0,
+              marked: 0,
               waiting: 0
           };
           add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
@@ -987,6 +1083,7 @@ module tb_dfh_seq;
           add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
           st.gaps[st.open-1].stop = last;
           st.gaps[st.open-1].segment = 0;
+          st.gaps[st.open-1].marked = 0;
           add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                      st.gaps[st.open-1].start, last);
           refused_merges++;
@@ -1026,6 +1123,7 @@ module tb_dfh_seq;
                 record: o.rec,
                 tag: o.rec_tag,
                 segment: 1,
+                marked: 0,
                 waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
@@ -1041,6 +1139,7 @@ module tb_dfh_seq;
                 record: o.rec,
                 tag: o.rec_tag,
                 segment: 0,
+                marked: 0,
                 waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
@@ -1053,6 +1152,7 @@ module tb_dfh_seq;
             add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
             st.gaps[st.open-1].stop = last;
             st.gaps[st.open-1].segment = 0;
+            st.gaps[st.open-1].marked = 0;
             add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                        st.gaps[st.open-1].start, last);
             extended = 1;
@@ -1062,6 +1162,7 @@ module tb_dfh_seq;
             add_step(GOP_APPEND, 0, st.gaps[st.open-1].record, 0, 0, ELEM_HELD, o.first_cell);
             st.gaps[st.open-1].stop = first;
             st.gaps[st.open-1].segment = 1;
+            st.gaps[st.open-1].marked = 0;
             add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                        st.gaps[st.open-1].start, first);
             merges++;
@@ -1082,7 +1183,10 @@ module tb_dfh_seq;
           add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
                    ELEM_HELD, o.first_cell);
           if (st.open == 0) st.appends += 2;
-          else st.gaps[st.open-1].segment += 2;
+          else begin
+            st.gaps[st.open-1].segment += 2;
+            st.gaps[st.open-1].marked = 1;
+          end
         end
         if (deliver || hold || extended) begin
           if (st.open == 0) st.frontier = last;
@@ -2309,6 +2413,105 @@ module tb_dfh_seq;
     drain();
   endtask
 
+  // two gaps [110,112) and [114,116) with [112,114) and [116,118) held, H 118
+  task automatic two_gaps(int channel);
+    set_gap_channel(channel, 0, 100, 1000);
+    send(channel, LINE_A, 100, 10);
+    send(channel, LINE_A, 112, 2);
+    send(channel, LINE_A, 116, 2);
+    check_state(channel, 110, 118, 2);
+  endtask
+
+  // packets that run through a gap into the held data, gaps and free range behind it
+  task automatic test_gap_runs();
+    longint runs_before;
+    set_offers(100, 100, 100);
+    pop_pct    = 0;
+    fixed_len  = 100;
+    runs_before = runs;
+
+    // a fill that runs on above H
+    set_gap_channel(80, 0, 100, 1000);
+    send(80, LINE_A, 100, 10);
+    heartbeat(80, LINE_A, 111);
+    check_state(80, 110, 111, 1);
+    send(80, LINE_A, 110, 3);
+    check_state(80, 113, 113, 0);
+    send(80, LINE_A, 113, 1);
+    check_state(80, 114, 114, 0);
+
+    // both gaps and the held data between them
+    two_gaps(81);
+    send(81, LINE_B, 110, 8);
+    check_state(81, 118, 118, 0);
+
+    // the first gap's upper edge and the next gap's lower edge
+    two_gaps(82);
+    send(82, LINE_B, 111, 4);
+    check_state(82, 110, 118, 2);
+    send(82, LINE_A, 110, 1);
+    check_state(82, 115, 118, 1);
+    send(82, LINE_A, 115, 1);
+    check_state(82, 118, 118, 0);
+
+    // a fill of the later gap that runs above H
+    two_gaps(83);
+    send(83, LINE_B, 114, 6);
+    check_state(83, 110, 120, 1);
+    send(83, LINE_A, 110, 2);
+    check_state(83, 120, 120, 0);
+
+    // a b copy over a gap, held data and above H
+    set_gap_channel(84, 0, 100, 1000);
+    send(84, LINE_A, 100, 10);
+    send(84, LINE_A, 112, 2);
+    send(84, LINE_B, 110, 6);
+    check_state(84, 116, 116, 0);
+
+    // the far gap closes and its part-covered segment stays behind the packet
+    two_gaps(85);
+    send(85, LINE_A, 120, 2);
+    send(85, LINE_B, 111, 6);
+    check_state(85, 110, 122, 2);
+    send(85, LINE_A, 110, 1);
+    check_state(85, 118, 122, 1);
+
+    // a held marker stops the run, the rest is a copy
+    two_gaps(86);
+    timer(86, 1, 0, EXPIRE_BOUND);
+    check_state(86, 110, 118, 1);
+    send(86, LINE_B, 110, 8);
+    check_state(86, 118, 118, 0);
+
+    // four gaps in one packet
+    set_gap_channel(87, 0, 100, 1000);
+    send(87, LINE_A, 100, 10);
+    for (int index = 0; index < 4; index++) send(87, LINE_A, 111 + 2 * index, 1);
+    check_state(87, 110, 118, 4);
+    send(87, LINE_B, 110, 8);
+    check_state(87, 118, 118, 0);
+
+    // held behind the gap before the target, the far gap trimmed
+    two_gaps(88);
+    send(88, LINE_A, 120, 2);
+    send(88, LINE_B, 114, 5);
+    check_state(88, 110, 122, 2);
+    send(88, LINE_A, 110, 2);
+    send(88, LINE_A, 119, 1);
+    check_state(88, 122, 122, 0);
+
+    // a held packet ahead in the release queue, the packet is held at its tail
+    two_gaps(89);
+    send(89, LINE_A, 110, 1);
+    send(89, LINE_B, 111, 7);
+    check_state(89, 118, 118, 0);
+
+    if (runs - runs_before != 9) $fatal(1, "%0d runs, expected 9", runs - runs_before);
+    pop_pct   = 50;
+    fixed_len = 0;
+    drain();
+  endtask
+
   task automatic test_gap_limits();
     // quota reached: the frontier packet still closes the first gap directly
     set_offers(100, 100, 100);
@@ -2681,6 +2884,7 @@ module tb_dfh_seq;
     // gaps, holds and the release queue
     do_reset(2);
     test_gap_rows();
+    test_gap_runs();
     test_gap_limits();
     test_gap_sessions();
     test_gap_forwarding();
@@ -2713,6 +2917,7 @@ module tb_dfh_seq;
     $display("refused at H, last gap extended %0d, gap opened %0d, merged %0d", refused_extends,
              refused_opens, refused_merges);
     $display("lost ranges behind a queued session start %0d", start_lost);
+    $display("runs through a gap and held data %0d", runs);
     $display("list commands %0d timer markers %0d stale timers %0d", checked_cmd, timer_markers,
              stale_timers);
     $display("snapshot waits %0d, session %0d early %0d stale %0d inactive %0d cover %0d drops",
@@ -2724,6 +2929,7 @@ module tb_dfh_seq;
     if ((trims == 0) || (restarts == 0) || (stale_drops == 0) || (skews == 0) || (markers == 0) ||
         (holds == 0) || (merges == 0) || (queued_lost == 0) || (start_lost == 0) ||
         (no_room == 0) || (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0) ||
+        (runs == 0) ||
         (snapshot_waits == 0) ||
         (snap_session == 0) || (snap_early == 0) || (snap_stale == 0) || (snap_inactive == 0) ||
         (snap_cover_stale == 0) || (snap_delivered == 0) || (snap_held == 0) ||

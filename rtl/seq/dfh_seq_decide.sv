@@ -41,6 +41,7 @@ module dfh_seq_decide
 );
 
   localparam logic [OPEN_GAPS_W-1:0] MAX_OPEN = OPEN_GAPS_W'(GAPS_PER_CHANNEL);
+  localparam int PAIRS = GAPS_PER_CHANNEL * GAPS_PER_CHANNEL;
 
   seq_prep_t                                         prep;
   logic                                              is_packet;
@@ -64,6 +65,10 @@ module dfh_seq_decide
   logic                                              in_gap;
   logic         [                 1:0]               target;
   seq_fill_e                                         fill;
+  logic                                              run;
+  logic         [     OPEN_GAPS_W-1:0]               far_gap;
+  logic                                              far_front;
+  logic                                              far_close;
 
   // quiesce, timer, reset-state and snapshot steps
   seq_steps_t                                        event_steps;
@@ -122,6 +127,15 @@ module dfh_seq_decide
   logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_one;
   logic         [GAPS_PER_CHANNEL-2:0][APPEND_W-1:0] segment_merge;
   logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_front;
+  logic         [           PAIRS-1:0][APPEND_W-1:0] segment_pair;
+  logic         [        APPEND_W-1:0]               far_segment;
+  logic         [        APPEND_W-1:0]               far_one;
+  logic         [        APPEND_W-1:0]               run_front;
+  logic                                              far_marked;
+  logic         [     OPEN_GAPS_W-1:0]               run_low;
+  logic         [     OPEN_GAPS_W-1:0]               run_removed;
+  seq_gap_t     [GAPS_PER_CHANNEL-1:0]               run_gaps;
+  logic         [      NUM_BOUNDS-1:0][  CAND_W-1:0] run_source;
   logic         [        APPEND_W-1:0]               last_one;
   logic         [        APPEND_W-1:0]               last_two;
   logic                                              last_at_high;
@@ -190,6 +204,10 @@ module dfh_seq_decide
     overlap             = i_look.overlap;
     target              = i_look.target;
     fill                = i_look.fill;
+    run                 = i_look.run;
+    far_gap             = i_look.far_gap;
+    far_front           = i_look.far_front;
+    far_close           = i_look.far_close;
     cover_le            = i_look.cover_le;
     cover_lt            = i_look.cover_lt;
     cover_stale         = i_look.cover_stale;
@@ -211,6 +229,35 @@ module dfh_seq_decide
     segment_front[0] = '0;
     for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
       segment_front[gap] = segment_one[gap-1];
+    end
+
+    // a run's packet and the far gap's segment, behind the gap before the target
+    for (int low = 0; low < GAPS_PER_CHANNEL; low++) begin
+      for (int high = 0; high < GAPS_PER_CHANNEL; high++) begin
+        segment_pair[low*GAPS_PER_CHANNEL+high] =
+            view.gaps[low].segment + 1'b1 + view.gaps[high].segment;
+      end
+    end
+    far_segment = '0;
+    far_one = APPEND_W'(1);
+    far_marked = 1'b0;
+    run_front = '0;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+        far_segment = view.gaps[gap].segment;
+        far_one = segment_one[gap];
+        far_marked = view.gaps[gap].marked;
+      end
+    end
+    for (int low = 0; low < GAPS_PER_CHANNEL; low++) begin
+      if (OPEN_GAPS_W'(low + 1) == OPEN_GAPS_W'(target)) begin
+        run_front = segment_one[low];
+        for (int high = 0; high < GAPS_PER_CHANNEL; high++) begin
+          if (far_close && (OPEN_GAPS_W'(high) == far_gap)) begin
+            run_front = segment_pair[low*GAPS_PER_CHANNEL+high];
+          end
+        end
+      end
     end
 
     last_one = '0;
@@ -284,6 +331,10 @@ module dfh_seq_decide
     s_point = first_seq;
     e_point = end_seq;
     behind = OPEN_GAPS_W'(target);
+    run_gaps = view.gaps;
+    run_source = steps.source;
+    run_low = '0;
+    run_removed = '0;
 `ifndef SYNTHESIS
     gaps_stepped = '0;
     sums_current = 1'b1;
@@ -403,6 +454,167 @@ module dfh_seq_decide
         end else if (!relevant || (!(start ? 1'b0 : (overlap != '0)) && !end_above_high)) begin
           verdict.reason = DROP_DUPLICATE;
 
+        end else if (!start && run) begin
+
+          // Through a gap and the unmarked segments that it covers whole. The packet takes the
+          // place of those segments, the gaps it covers close, and the far gap is trimmed or
+          // closed. The segments are merged into the target's and discarded in one step.
+          verdict.kept = 1'b1;
+          verdict.kept_start = (fill == FILL_CLOSE) ? steps.gaps[target].start : s_point;
+          verdict.kept_end = e_point;
+          for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+            if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+              verdict.kept_end = steps.gaps[gap].end_seq;
+            end
+          end
+          if ((target == '0) && (fill == FILL_CLOSE) && queue_empty_work) begin
+            verdict.deliver = 1'b1;
+          end else if (can_hold) begin
+            verdict.hold = 1'b1;
+          end else begin
+            verdict.reason = DROP_NO_ROOM;
+            verdict.kept   = 1'b0;
+          end
+
+          if (verdict.deliver || verdict.hold) begin
+            run_gaps   = steps.gaps;
+            run_source = steps.source;
+
+            // covered gaps merge into the target's segment, which is then discarded
+            for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+              if ((gap > int'(target)) && (OPEN_GAPS_W'(gap) < far_gap)) begin
+                steps = add_step(
+                  steps,
+                  make_uop(
+                    GOP_CLOSE,
+                    1'b0,
+                    run_gaps[target].record,
+                    run_gaps[gap].record,
+                    '0,
+                    ELEM_NONE,
+                    '0,
+                    '0
+                  ),
+                  1'b0
+                );
+                steps = add_update(steps, close_update(run_gaps[gap]));
+              end
+            end
+            steps = add_step(
+              steps,
+              make_uop(
+                GOP_DISCARD, 1'b0, '0, run_gaps[target].record, '0, ELEM_NONE, '0, '0
+              ),
+              1'b0
+            );
+
+            // the far gap's own segment stays behind the packet
+            for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+              if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+                steps = add_step(
+                  steps,
+                  make_uop(
+                    GOP_CLOSE,
+                    1'b0,
+                    run_gaps[target].record,
+                    run_gaps[gap].record,
+                    '0,
+                    ELEM_NONE,
+                    '0,
+                    '0
+                  ),
+                  1'b0
+                );
+                steps = add_update(steps, close_update(run_gaps[gap]));
+              end
+            end
+
+            // the packet, at the head of the target's segment or behind the gap before it
+            if (fill == FILL_BACK) begin
+              steps = add_step(
+                steps,
+                make_uop(
+                  GOP_PREPEND, 1'b0, '0, run_gaps[target].record, '0, ELEM_HELD, ELEM_W'(i_cell), '0
+                ),
+                1'b0
+              );
+              run_gaps[target].end_seq = s_point;
+              run_gaps[target].segment = far_one;
+              run_gaps[target].marked = far_marked;
+              run_source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
+              steps = add_update(steps, change_update(run_gaps[target]));
+            end else begin
+              steps = add_step(
+                steps,
+                make_uop(
+                  GOP_CLOSE,
+                  target == '0,
+                  (target == '0) ? '0 : run_gaps[target-1].record,
+                  run_gaps[target].record,
+                  '0,
+                  verdict.deliver ? ELEM_NONE : ELEM_HELD,
+                  verdict.deliver ? '0 : ELEM_W'(i_cell),
+                  '0
+                ),
+                1'b0
+              );
+              steps = add_update(steps, close_update(run_gaps[target]));
+              if (target == '0) begin
+                steps.appends  = steps.appends + (verdict.deliver ? far_segment : far_one);
+                steps.appended = !verdict.deliver || far_close;
+              end else begin
+                run_gaps[target-1].segment = run_front;
+                run_gaps[target-1].marked  = run_gaps[target-1].marked || far_marked;
+              end
+            end
+
+            for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+              if (far_front && (OPEN_GAPS_W'(gap) == far_gap)) begin
+                run_gaps[gap].start = e_point;
+                run_source[BOUND_START+gap] = CAND_W'(CAND_END);
+                steps = add_update(steps, change_update(run_gaps[gap]));
+              end
+            end
+
+            // the closed gaps leave the row, those behind them move up
+            run_low = (fill == FILL_CLOSE) ? OPEN_GAPS_W'(target) : (OPEN_GAPS_W'(target) + 1'b1);
+            run_removed = (far_close ? (far_gap + 1'b1) : far_gap) - run_low;
+            for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+              if (OPEN_GAPS_W'(gap) >= run_low) begin
+                steps.gaps[gap] = '0;
+                steps.source[BOUND_START+gap] = CAND_W'(BOUND_START + gap);
+                steps.source[BOUND_END+gap] = CAND_W'(BOUND_END + gap);
+                for (int from = 0; from < GAPS_PER_CHANNEL; from ++) begin
+                  if (OPEN_GAPS_W'(from) == OPEN_GAPS_W'(gap) + run_removed) begin
+                    steps.gaps[gap] = run_gaps[from];
+                    steps.source[BOUND_START+gap] = run_source[BOUND_START+from];
+                    steps.source[BOUND_END+gap] = run_source[BOUND_END+from];
+                  end
+                end
+              end else begin
+                steps.gaps[gap] = run_gaps[gap];
+                steps.source[BOUND_START+gap] = run_source[BOUND_START+gap];
+                steps.source[BOUND_END+gap] = run_source[BOUND_END+gap];
+              end
+            end
+            steps.open = steps.open - run_removed;
+
+            // H follows a packet that ran past the last gap, and E the first gap left
+            if (far_gap == view.open_gaps) begin
+              steps.high_mark = e_point;
+              steps.source[BOUND_H] = CAND_W'(CAND_END);
+            end
+            if (run_low == '0) begin
+              if (steps.open == '0) begin
+                steps.frontier = steps.high_mark;
+                steps.source[BOUND_E] = steps.source[BOUND_H];
+              end else begin
+                steps.frontier = steps.gaps[0].start;
+                steps.source[BOUND_E] = steps.source[BOUND_START];
+              end
+            end
+          end
+
         end else if (!start && (overlap != '0)) begin
 
           // inside an open gap
@@ -454,6 +666,8 @@ module dfh_seq_decide
                   steps.appended = 1'b1;
                 end else begin
                   steps.gaps[target-1].segment = segment_merge[target-1];
+                  steps.gaps[target-1].marked = steps.gaps[target-1].marked ||
+                      steps.gaps[target].marked;
                 end
               end
               FILL_FRONT: begin
@@ -573,12 +787,14 @@ module dfh_seq_decide
                     start: e_point,
                     end_seq: steps.gaps[target].end_seq,
                     segment: steps.gaps[target].segment,
+                    marked: steps.gaps[target].marked,
                     waiting: steps.gaps[target].waiting
                 };
                 steps.source[BOUND_START+int'(target)+1] = CAND_W'(CAND_END);
                 steps.source[BOUND_END+int'(target)+1] = steps.source[BOUND_END+int'(target)];
                 steps.gaps[target].end_seq = s_point;
                 steps.gaps[target].segment = 1;
+                steps.gaps[target].marked = 1'b0;
                 steps.source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
                 steps.open = steps.open + 1'b1;
               end

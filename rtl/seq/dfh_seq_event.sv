@@ -169,6 +169,7 @@ module dfh_seq_event
         end else begin
           steps.gaps[timer_gap-1].segment =
               steps.gaps[timer_gap-1].segment + 1'b1 + steps.gaps[timer_gap].segment;
+          steps.gaps[timer_gap-1].marked = 1'b1;
         end
         steps = remove_gap(steps, timer_gap);
       end

@@ -7,13 +7,15 @@ package dfh_seq_pkg;
   localparam int OPEN_GAPS_W = 3;
   localparam int NEED_W = PACKET_CELLS_W;
 
-  // one open gap [start, end_seq) and the held segment behind it
+  // one open gap [start, end_seq) and the held segment behind it, marked once a marker or
+  // control element is held there
   typedef struct packed {
     logic [GAP_REC_W-1:0] record;
     logic [TAG_W-1:0]     tag;
     logic [SEQ_W-1:0]     start;
     logic [SEQ_W-1:0]     end_seq;
     logic [APPEND_W-1:0]  segment;
+    logic                 marked;
     logic                 waiting;
   } seq_gap_t;
 
@@ -179,6 +181,10 @@ package dfh_seq_pkg;
     logic [GAPS_PER_CHANNEL-1:0] overlap;
     logic [1:0]                  target;
     seq_fill_e                   fill;
+    logic                        run;
+    logic [OPEN_GAPS_W-1:0]      far_gap;
+    logic                        far_front;
+    logic                        far_close;
     logic [NUM_BOUNDS-1:0]       cover_le;
     logic [NUM_BOUNDS-1:0]       cover_lt;
     logic                        cover_stale;
@@ -431,6 +437,9 @@ package dfh_seq_pkg;
       steps.appended = 1'b1;
     end else begin
       steps.gaps[ahead-1].segment = grown;
+      if (kind != ELEM_HELD) begin
+        steps.gaps[ahead-1].marked = 1'b1;
+      end
     end
     return steps;
   endfunction
@@ -464,6 +473,7 @@ package dfh_seq_pkg;
         start: steps.high_mark,
         end_seq: end_seq,
         segment: segment,
+        marked: 1'b0,
         waiting: 1'b0
     };
     steps.source[BOUND_START+int'(steps.open)] = steps.source[BOUND_H];
@@ -486,6 +496,7 @@ package dfh_seq_pkg;
     );
     steps.gaps[steps.open-1].end_seq = end_seq;
     steps.gaps[steps.open-1].segment = segment;
+    steps.gaps[steps.open-1].marked = 1'b0;
     steps.source[BOUND_END+int'(steps.open)-1] = end_source;
     steps = add_update(steps, change_update(steps.gaps[steps.open-1]));
     return steps;

@@ -54,6 +54,11 @@ module dfh_seq_view
   logic      [GAPS_PER_CHANNEL-1:0]             ends_inside;
   logic      [                 1:0]             target;
   seq_fill_e                                    fill;
+  logic      [GAPS_PER_CHANNEL-1:0]             passed;
+  logic                                         run;
+  logic      [     OPEN_GAPS_W-1:0]             far_gap;
+  logic                                         far_front;
+  logic                                         far_close;
   logic                                         s_cover_le;
   logic                                         s_cover_lt;
   logic                                         end_cover_le;
@@ -209,6 +214,34 @@ module dfh_seq_view
       2'b10:   fill = FILL_BACK;
       default: fill = FILL_SPLIT;
     endcase
+
+    // a packet that runs through a gap and the whole unmarked segment behind it
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      passed[gap] = (OPEN_GAPS_W'(gap) < view.open_gaps) && e_above[BOUND_END+gap] &&
+          !view.gaps[gap].marked;
+      if (OPEN_GAPS_W'(gap + 1) < view.open_gaps) begin
+        passed[gap] = passed[gap] && !e_below[BOUND_START+gap+1];
+      end else begin
+        passed[gap] = passed[gap] && !e_below[BOUND_H];
+      end
+    end
+    run = (overlap != '0) && passed[target];
+
+    // the first gap behind the target that the packet does not run through
+    far_gap = view.open_gaps;
+    for (int gap = GAPS_PER_CHANNEL - 1; gap >= 0; gap--) begin
+      if ((gap > int'(target)) && !passed[gap]) begin
+        far_gap = OPEN_GAPS_W'(gap);
+      end
+    end
+    far_front = 1'b0;
+    far_close = 1'b0;
+    for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+      if ((OPEN_GAPS_W'(gap) == far_gap) && (far_gap < view.open_gaps)) begin
+        far_front = e_above[BOUND_START+gap] && e_below[BOUND_END+gap];
+        far_close = !e_below[BOUND_END+gap];
+      end
+    end
   end
 
 
@@ -229,6 +262,10 @@ module dfh_seq_view
   assign o_look.overlap = overlap;
   assign o_look.target = target;
   assign o_look.fill = fill;
+  assign o_look.run = run;
+  assign o_look.far_gap = far_gap;
+  assign o_look.far_front = far_front;
+  assign o_look.far_close = far_close;
   assign o_look.cover_stale = prep.cover_ahead && !i_view_outcome.cover_set;
   assign o_prep = prep;
 
