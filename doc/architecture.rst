@@ -300,10 +300,10 @@ architecture's no-room path. The one exception is a session start that must
 queue and also marks a range lost, which takes two control elements.
 ``dfh_gap`` therefore keeps one element as a spare beside its pool offer,
 offers the spare first and the pool offer as the second, and refills the spare
-from the pool in any cycle in which the pipeline takes no element. When the
-start also closes four gaps, the command has no step left for the packet,
-which is dropped with H kept as if no control element were free. A held packet takes ``ceil((32 + payload_len) /
-256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
+from the pool in any cycle in which the pipeline takes no element. A command
+holds up to seven steps, enough for such a start that also closes four gaps:
+four markers, the session start, the lost range and the packet. A held packet
+takes ``ceil((32 + payload_len) / 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
 total as wrapping counts, and ``dfh_gap`` keeps the cells freed per channel and
 in total, read in stage 1. The difference is the held figure, late only upward.
 
@@ -486,7 +486,7 @@ The 64-bit sums and compares are split into two words, with the high word
 selected by the low word's carry. This holds for L + 1 in stage 0, the end
 sequence in stage 1 (from the registered packet, clear of the port delay), the
 widening of L in stage 1, the compares of stage 2 and the range lengths of
-stage 5. The lost count of a decision adds up to seven ranges in carry-save
+stage 5. The lost count of a decision adds up to eight ranges in carry-save
 form. Stage 4 takes the terms from the output copy and reduces them by one
 level, and stage 5 finishes the sum and its one carry chain.
 

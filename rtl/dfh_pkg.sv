@@ -510,7 +510,7 @@ package dfh_pkg;
     elem_record_t         content;
   } gap_uop_t;
 
-  localparam int GAP_CMD_UOPS = 6;
+  localparam int GAP_CMD_UOPS = 7;
   localparam int GAP_UOP_COUNT_W = 3;
 
   // everything one decision does to the channel's lists

@@ -208,6 +208,7 @@ module tb_dfh_seq;
   longint opens;
   longint fills[4];
   longint runs;
+  longint full_commands;
   longint merges;
   longint queued_lost;
   longint start_lost;
@@ -481,6 +482,7 @@ module tb_dfh_seq;
     exp_cmd_t  c;
     exp_hold_t h;
     exp_upd_t  u;
+    if (cmd_now.uop_count == GAP_CMD_UOPS) full_commands++;
     if (cmd_now.uop_count != 0) begin
       c.due   = due;
       c.value = cmd_now;
@@ -541,7 +543,6 @@ module tb_dfh_seq;
     bit rec_ok;
     bit ctrl_left;
     logic [CTRL_W-1:0] ctrl_lost;
-    bit lost_fits;
     bit deliver;
     bit hold;
     bit gap_found;
@@ -809,11 +810,9 @@ module tb_dfh_seq;
     end
 
     rec_ok = o.rec_valid && (start ? (closed < GAPS_PER_CHANNEL) : (st.open < GAPS_PER_CHANNEL));
-    // a queued session start has the first control element and its lost range the second,
-    // and with four gaps closed a command has no step left for both the range and the packet
+    // a queued session start has the first control element and its lost range the second
     ctrl_left = (start && start_queued) ? o.ctrl_second_valid : o.ctrl_valid;
     ctrl_lost = (start && start_queued) ? o.ctrl_second : o.ctrl;
-    lost_fits = !(start && start_queued) || (closed < GAPS_PER_CHANNEL);
     if (start && start_queued) queue_empty = 0;
     deliver = 0;
     hold = 0;
@@ -1171,7 +1170,7 @@ module tb_dfh_seq;
           deliver = 1;
           entry.lost_before = first - st.high;
           lost_now += first - st.high;
-        end else if (ctrl_left && can_hold && lost_fits) begin
+        end else if (ctrl_left && can_hold) begin
           hold = 1;
           tk.ctrl = 1;
           tk.ctrl_second = start && start_queued;
@@ -2565,6 +2564,7 @@ module tb_dfh_seq;
   endtask
 
   task automatic test_gap_sessions();
+    longint full_before;
     set_offers(100, 100, 100);
     pop_pct = 0;
     // restart in the middle of gaps
@@ -2592,6 +2592,17 @@ module tb_dfh_seq;
     send(69, LINE_B, 52, 1, 'h2);
     send(69, LINE_A, 51, 1, 'h2);
     check_state(69, 53, 53, 0);
+
+    // four gaps closed by a change that also queues its start, a lost range and the packet
+    set_gap_channel(90, 0, 500, 300);
+    for (int index = 0; index < 5; index++) send(90, LINE_A, 500 + 2 * index, 1, 'h1);
+    check_state(90, 501, 509, 4);
+    full_before = full_commands;
+    send(90, LINE_A, 1500, 1, 'h2);
+    check_state(90, 1501, 1501, 0);
+    if (full_commands != full_before + 1) $fatal(1, "the change did not take every step");
+    send(90, LINE_A, 1501, 1, 'h2);
+    check_state(90, 1502, 1502, 0);
 
     // halt policy with gaps open
     set_gap_channel(62, 0, 10, 500);

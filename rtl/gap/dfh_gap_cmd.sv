@@ -639,11 +639,14 @@ module dfh_gap_cmd
   a_no_command_in_init :
   assert property (p_no_command_in_init);
 
-  property p_uop_count;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> (32'(i_cmd.uop_count) <= GAP_CMD_UOPS);
-  endproperty
-  a_uop_count :
-  assert property (p_uop_count);
+  // a count that can exceed the steps of a command is checked against them
+  if ((1 << GAP_UOP_COUNT_W) - 1 > GAP_CMD_UOPS) begin : g_uop_count
+    property p_uop_count;
+      @(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> (32'(i_cmd.uop_count) <= GAP_CMD_UOPS);
+    endproperty
+    a_uop_count :
+    assert property (p_uop_count);
+  end
 
   property p_queue_room;
     @(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> (32'(cmd_count) < CMD_DEPTH);

@@ -439,12 +439,20 @@ module dfh_seq
   assert property (p_held_not_delivered);
 
   property p_step_count;
-    @(posedge i_clk) disable iff (!i_rst_n)
-    o_gap_cmd_valid |-> ((o_gap_cmd.uop_count != '0) &&
-                         (o_gap_cmd.uop_count <= GAP_UOP_COUNT_W'(GAP_CMD_UOPS)));
+    @(posedge i_clk) disable iff (!i_rst_n) o_gap_cmd_valid |-> (o_gap_cmd.uop_count != '0);
   endproperty
   a_step_count :
   assert property (p_step_count);
+
+  // a count that can exceed the steps of a command is checked against them
+  if ((1 << GAP_UOP_COUNT_W) - 1 > GAP_CMD_UOPS) begin : g_step_limit
+    property p_step_limit;
+      @(posedge i_clk) disable iff (!i_rst_n)
+      o_gap_cmd_valid |-> (o_gap_cmd.uop_count <= GAP_UOP_COUNT_W'(GAP_CMD_UOPS));
+    endproperty
+    a_step_limit :
+    assert property (p_step_limit);
+  end
 
   property p_updates_packed;
     @(posedge i_clk) disable iff (!i_rst_n) (o_gap_upd_valid & (o_gap_upd_valid + 1'b1)) == '0;

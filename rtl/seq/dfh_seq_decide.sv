@@ -118,7 +118,6 @@ module dfh_seq_decide
   logic                                              rec_ok;
   logic                                              ctrl_left;
   logic         [          CTRL_W-1:0]               ctrl_lost;
-  logic                                              lost_fits;
   logic                                              queue_empty_work;
   logic         [           SEQ_W-1:0]               s_point;
   logic         [           SEQ_W-1:0]               e_point;
@@ -341,12 +340,9 @@ module dfh_seq_decide
 `endif
 
     queue_empty_work = queue_empty && !start_queued;
-    // A queued session start has the first control element, so its lost range takes the
-    // second. Four closed gaps, the start, the range and the packet would need seven steps, one
-    // more than a command holds, so that packet is dropped as if no element were free.
+    // a queued session start has the first control element, so its lost range takes the second
     ctrl_left = start_queued ? i_ctrl_second_valid : i_ctrl_valid;
     ctrl_lost = start_queued ? i_ctrl_second : i_ctrl;
-    lost_fits = !start_queued || (closed < MAX_OPEN);
     rec_ok = i_rec_valid && (start ? (closed < MAX_OPEN) : (view.open_gaps < MAX_OPEN));
 
     if (is_packet) begin
@@ -912,7 +908,7 @@ module dfh_seq_decide
             verdict.deliver = 1'b1;
             verdict.dlv_lost = 1'b1;
             verdict.lost_start = steps.high_mark;
-          end else if (ctrl_left && can_hold && lost_fits) begin
+          end else if (ctrl_left && can_hold) begin
             verdict.hold = 1'b1;
             take_ctrl = 1'b1;
             take_ctrl_second = start_queued;

@@ -56,7 +56,8 @@ module dfh_seq_write
     output gap_update_t    [GAP_UPDATES-1:0] o_gap_upd
 );
 
-  localparam int NUM_TERMS = 2 * GAP_CMD_UOPS + 3;
+  // a count word, two words per step range and two for a direct range, padded to threes
+  localparam int NUM_TERMS = (2 * GAP_CMD_UOPS + 5) / 3 * 3;
   localparam int NUM_NODES = 3 * NUM_TERMS - 4;
   localparam int FIRST_STEPS = NUM_TERMS / 3;
   localparam int FIRST_WORDS = 2 * FIRST_STEPS;
@@ -228,11 +229,12 @@ module dfh_seq_write
     end
   end
 
-  // The lost count sums up to seven ranges. Each range adds its end and the complement of its
+  // The lost count sums up to eight ranges. Each range adds its end and the complement of its
   // start, and the terms are reduced in carry-save form, so only one carry chain follows the
   // subtractions. The terms are taken from the output copy in stage 4 and reduced by one level
   // there, because the whole sum does not fit the cycle of stage 5.
   always_comb begin
+    lost_term = '{default: '0};
     for (int index = 0; index < GAP_CMD_UOPS; index++) begin
       lost_term[2*index+1] = '0;
       lost_term[2*index+2] = '0;
