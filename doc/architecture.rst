@@ -101,8 +101,7 @@ packet (named by its first cell), a gap record that has become a marker, or a
 control element (a lost range, a session start or a quiesce that had to queue).
 ``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
 element count of each gap's segment, a bit that is set while that segment holds
-a marker or control element and the number of sequences those cover, a bit that
-marks the gap as waiting for a snapshot, the cells it has reserved for the channel, the channel's
+a marker or control element, a bit that marks the gap as waiting for a snapshot, the cells it has reserved for the channel, the channel's
 release-queue append count, and whether a snapshot is in progress with its
 C = L + 1. It sends ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a
 list. A command is a short ordered list of steps (``gap_uop_t``), each on the
@@ -488,7 +487,7 @@ selected by the low word's carry. This holds for L + 1 in stage 0, the end
 sequence in stage 1 (from the registered packet, clear of the port delay), the
 widening of L in stage 1, the compares of stage 2 and the range lengths of
 stage 5. The lost count of a decision adds up to eight ranges in carry-save
-form, less the lost sequences of a segment that a merge discards. Stage 4 takes the terms from the output copy and reduces them by one
+form. Stage 4 takes the terms from the output copy and reduces them by one
 level, and stage 5 finishes the sum and its one carry chain.
 
 Timer wheel

@@ -127,11 +127,6 @@ module dfh_seq_decide
   logic         [GAPS_PER_CHANNEL-2:0][APPEND_W-1:0] segment_merge;
   logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_front;
   logic         [           PAIRS-1:0][APPEND_W-1:0] segment_pair;
-  logic         [           PAIRS-1:0][   SEQ_W-1:0] lost_pair;
-  logic         [           SEQ_W-1:0]               lost_base;
-  logic         [           SEQ_W-1:0]               lost_grown;
-  logic         [           SEQ_W-1:0]               far_lost;
-  logic         [           SEQ_W-1:0]               run_front_lost;
   logic         [        APPEND_W-1:0]               far_segment;
   logic         [        APPEND_W-1:0]               far_one;
   logic         [        APPEND_W-1:0]               run_front;
@@ -242,36 +237,23 @@ module dfh_seq_decide
             view.gaps[low].segment + 1'b1 + view.gaps[high].segment;
       end
     end
-    // lost counts of two segments joined, for a merge or a run
-    lost_pair = '0;
-    for (int low = 0; low < GAPS_PER_CHANNEL; low++) begin
-      for (int high = low + 1; high < GAPS_PER_CHANNEL; high++) begin
-        lost_pair[low*GAPS_PER_CHANNEL+high] = wide_add(view.gaps[low].lost, view.gaps[high].lost);
-      end
-    end
-
     far_segment = '0;
     far_one = APPEND_W'(1);
     far_marked = 1'b0;
-    far_lost = '0;
     run_front = '0;
-    run_front_lost = '0;
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
       if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
         far_segment = view.gaps[gap].segment;
         far_one = segment_one[gap];
         far_marked = view.gaps[gap].marked;
-        far_lost = view.gaps[gap].lost;
       end
     end
     for (int low = 0; low < GAPS_PER_CHANNEL; low++) begin
       if (OPEN_GAPS_W'(low + 1) == OPEN_GAPS_W'(target)) begin
         run_front = segment_one[low];
-        run_front_lost = view.gaps[low].lost;
         for (int high = 0; high < GAPS_PER_CHANNEL; high++) begin
           if (far_close && (OPEN_GAPS_W'(high) == far_gap)) begin
             run_front = segment_pair[low*GAPS_PER_CHANNEL+high];
-            run_front_lost = lost_pair[low*GAPS_PER_CHANNEL+high];
           end
         end
       end
@@ -287,10 +269,6 @@ module dfh_seq_decide
         last_gap = view.gaps[gap];
       end
     end
-
-    // a lost range queued behind the last gap adds its length there
-    lost_base = wide_sub(last_gap.lost, view.high_mark);
-    lost_grown = wide_add(lost_base, first_seq);
 
     // A refused packet may extend the last gap when it ends at H with nothing held behind
     // it. The test is taken here from the row as read, off the decision path, and holds
@@ -451,16 +429,8 @@ module dfh_seq_decide
 `ifndef SYNTHESIS
               gaps_stepped = steps.gaps;
 `endif
-              steps = append_lost(
-                steps,
-                ctrl_lost,
-                i_pkt.line,
-                i_pkt.port,
-                i_pkt.timestamp,
-                s_point,
-                last_one,
-                lost_grown
-              );
+              steps = append_lost(steps, ctrl_lost, i_pkt.line, i_pkt.port, i_pkt.timestamp,
+                                  s_point, last_one);
 `ifndef SYNTHESIS
               sums_current &= segment_grown(gaps_stepped, steps.gaps, steps.open, APPEND_W'(1));
 `endif
@@ -567,7 +537,6 @@ module dfh_seq_decide
               run_gaps[target].end_seq = s_point;
               run_gaps[target].segment = far_one;
               run_gaps[target].marked = far_marked;
-              run_gaps[target].lost = far_lost;
               run_source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
               steps = add_update(steps, change_update(run_gaps[target]));
             end else begin
@@ -592,7 +561,6 @@ module dfh_seq_decide
               end else begin
                 run_gaps[target-1].segment = run_front;
                 run_gaps[target-1].marked  = run_gaps[target-1].marked || far_marked;
-                run_gaps[target-1].lost    = run_front_lost;
               end
             end
 
@@ -696,11 +664,6 @@ module dfh_seq_decide
                   steps.gaps[target-1].segment = segment_merge[target-1];
                   steps.gaps[target-1].marked = steps.gaps[target-1].marked ||
                       steps.gaps[target].marked;
-                  for (int low = 0; low < GAPS_PER_CHANNEL - 1; low++) begin
-                    if (OPEN_GAPS_W'(low + 1) == OPEN_GAPS_W'(target)) begin
-                      steps.gaps[target-1].lost = lost_pair[low*GAPS_PER_CHANNEL+low+1];
-                    end
-                  end
                 end
               end
               FILL_FRONT: begin
@@ -821,7 +784,6 @@ module dfh_seq_decide
                     end_seq: steps.gaps[target].end_seq,
                     segment: steps.gaps[target].segment,
                     marked: steps.gaps[target].marked,
-                    lost: steps.gaps[target].lost,
                     waiting: steps.gaps[target].waiting
                 };
                 steps.source[BOUND_START+int'(target)+1] = CAND_W'(CAND_END);
@@ -829,7 +791,6 @@ module dfh_seq_decide
                 steps.gaps[target].end_seq = s_point;
                 steps.gaps[target].segment = 1;
                 steps.gaps[target].marked = 1'b0;
-                steps.gaps[target].lost = '0;
                 steps.source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
                 steps.open = steps.open + 1'b1;
               end
@@ -881,9 +842,8 @@ module dfh_seq_decide
 `ifndef SYNTHESIS
             gaps_stepped = steps.gaps;
 `endif
-            // only reached with no gap open, so the range joins the release queue
             steps = append_lost(steps, ctrl_lost, i_pkt.line, i_pkt.port, i_pkt.timestamp, e_point,
-                                last_one, '0);
+                                last_one);
 `ifndef SYNTHESIS
             sums_current &= segment_grown(gaps_stepped, steps.gaps, steps.open, APPEND_W'(1));
 `endif
@@ -955,16 +915,8 @@ module dfh_seq_decide
 `ifndef SYNTHESIS
             gaps_stepped = steps.gaps;
 `endif
-            steps = append_lost(
-              steps,
-              ctrl_lost,
-              i_pkt.line,
-              i_pkt.port,
-              i_pkt.timestamp,
-              s_point,
-              last_one,
-              lost_grown
-            );
+            steps = append_lost(steps, ctrl_lost, i_pkt.line, i_pkt.port, i_pkt.timestamp, s_point,
+                                last_one);
             steps = append_elem(steps, steps.open, ELEM_HELD, ELEM_W'(i_cell), '0, 1'b0, last_two);
 `ifndef SYNTHESIS
             sums_current &= segment_grown(gaps_stepped, steps.gaps, steps.open, APPEND_W'(2));

@@ -45,7 +45,6 @@ module dfh_seq_event
   logic         [                 1:0]               timer_gap;
   logic                                              timer_reason;
   logic                                              wait_match;
-  logic         [           SEQ_W-1:0]               timer_lost;
 
   // snapshot
   logic                                              waiting;
@@ -72,7 +71,6 @@ module dfh_seq_event
     quiesce_direct = 1'b0;
     timer_match = 1'b0;
     timer_gap = '0;
-    timer_lost = '0;
     timer_reason = 1'b0;
     wait_match = 1'b0;
     deliver = 1'b0;
@@ -172,9 +170,6 @@ module dfh_seq_event
           steps.gaps[timer_gap-1].segment =
               steps.gaps[timer_gap-1].segment + 1'b1 + steps.gaps[timer_gap].segment;
           steps.gaps[timer_gap-1].marked = 1'b1;
-          timer_lost = wide_add(steps.gaps[timer_gap-1].lost, steps.gaps[timer_gap].lost);
-          steps.gaps[timer_gap-1].lost = wide_add(
-              timer_lost, wide_sub(steps.gaps[timer_gap].end_seq, steps.gaps[timer_gap].start));
         end
         steps = remove_gap(steps, timer_gap);
       end

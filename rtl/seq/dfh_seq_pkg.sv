@@ -7,9 +7,8 @@ package dfh_seq_pkg;
   localparam int OPEN_GAPS_W = 3;
   localparam int NEED_W = PACKET_CELLS_W;
 
-  // One open gap [start, end_seq) and the held segment behind it, marked once a marker or
-  // control element is held there. Lost counts the sequences of those markers and elements,
-  // which LOST has counted and gives back when the segment is discarded.
+  // one open gap [start, end_seq) and the held segment behind it, marked once a marker or
+  // control element is held there
   typedef struct packed {
     logic [GAP_REC_W-1:0] record;
     logic [TAG_W-1:0]     tag;
@@ -17,7 +16,6 @@ package dfh_seq_pkg;
     logic [SEQ_W-1:0]     end_seq;
     logic [APPEND_W-1:0]  segment;
     logic                 marked;
-    logic [SEQ_W-1:0]     lost;
     logic                 waiting;
   } seq_gap_t;
 
@@ -156,7 +154,6 @@ package dfh_seq_pkg;
     logic [SEQ_W-1:0]              kept_start;
     logic [SEQ_W-1:0]              kept_end;
     logic [SEQ_W-1:0]              first_seq;
-    logic [SEQ_W-1:0]              discarded;
   } seq_gap_out_t;
 
   // where a packet lands inside the gap it fills
@@ -211,7 +208,6 @@ package dfh_seq_pkg;
     logic [UPD_COUNT_W-1:0]            upd_count;
     logic                              appended;
     logic                              markers;
-    logic [SEQ_W-1:0]                  discarded;
   } seq_steps_t;
 
   // what a decision does with the packet
@@ -448,15 +444,11 @@ package dfh_seq_pkg;
     return steps;
   endfunction
 
-  // A lost range from the high mark up to upto, as a marker in a control element behind the
-  // last gap, whose lost count becomes lost.
+  // a lost range from the high mark up to upto, as a marker in a control element behind the last gap
   function automatic seq_steps_t append_lost(
       input seq_steps_t steps, input logic [CTRL_W-1:0] ctrl, input line_e line,
       input logic [PORT_W-1:0] port, input logic [TIME_W-1:0] stamp, input logic [SEQ_W-1:0] upto,
-      input logic [APPEND_W-1:0] grown, input logic [SEQ_W-1:0] lost);
-    if (steps.open != '0) begin
-      steps.gaps[steps.open-1].lost = lost;
-    end
+      input logic [APPEND_W-1:0] grown);
     return append_elem(
         steps,
         steps.open,
@@ -482,7 +474,6 @@ package dfh_seq_pkg;
         end_seq: end_seq,
         segment: segment,
         marked: 1'b0,
-        lost: '0,
         waiting: 1'b0
     };
     steps.source[BOUND_START+int'(steps.open)] = steps.source[BOUND_H];
@@ -506,8 +497,6 @@ package dfh_seq_pkg;
     steps.gaps[steps.open-1].end_seq = end_seq;
     steps.gaps[steps.open-1].segment = segment;
     steps.gaps[steps.open-1].marked = 1'b0;
-    steps.discarded = steps.gaps[steps.open-1].lost;
-    steps.gaps[steps.open-1].lost = '0;
     steps.source[BOUND_END+int'(steps.open)-1] = end_source;
     steps = add_update(steps, change_update(steps.gaps[steps.open-1]));
     return steps;

@@ -225,7 +225,6 @@ module dfh_seq_result
     o_gap.kept_start = i_verdict.kept_start;
     o_gap.kept_end   = i_verdict.kept_end;
     o_gap.first_seq  = i_first_seq;
-    o_gap.discarded  = i_steps.discarded;
   end
 
   // counter row update, lost and recovered counts are added in the output stage
