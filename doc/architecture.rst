@@ -101,11 +101,12 @@ packet (named by its first cell), a gap record that has become a marker, or a
 control element (a lost range, a session start or a quiesce that had to queue).
 ``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
 element count of each gap's segment, a bit that is set while that segment holds
-a marker or control element, a bit that marks the gap as waiting for a snapshot, the cells it has reserved for the channel, the channel's
-release-queue append count, and whether a snapshot is in progress with its
-C = L + 1. It sends ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a
-list. A command is a short ordered list of steps (``gap_uop_t``), each on the
-channel's release queue or on the segment behind one gap record:
+a marker or control element, a bit that marks the gap as waiting for a snapshot,
+the cells it has reserved for the channel, the channel's release-queue append
+count, and whether a snapshot is in progress with its C = L + 1. It sends
+``dfh_gap`` one ``gap_cmd_t`` per decision that changes a list. A command is a
+short ordered list of steps (``gap_uop_t``), each on the channel's release queue
+or on the segment behind one gap record:
 
 .. list-table::
    :header-rows: 1
@@ -297,15 +298,16 @@ keep ready, at most one of each per decision: a first cell from ``dfh_buf``, a
 gap record and its new tag from ``dfh_gap``, and a control element from
 ``dfh_gap``. A decision that needs an offer that is not valid takes the
 architecture's no-room path. The one exception is a session start that must
-queue and also marks a range lost, which takes two control elements.
-``dfh_gap`` therefore keeps one element as a spare beside its pool offer,
-offers the spare first and the pool offer as the second, and refills the spare
-from the pool in any cycle in which the pipeline takes no element. A command
-holds up to seven steps, enough for such a start that also closes four gaps:
-four markers, the session start, the lost range and the packet. A held packet
-takes ``ceil((32 + payload_len) / 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
-total as wrapping counts, and ``dfh_gap`` keeps the cells freed per channel and
-in total, read in stage 1. The difference is the held figure, late only upward.
+queue and also marks a range lost, which takes two control elements. ``dfh_gap``
+therefore keeps one element as a spare beside its pool offer, offers the spare
+first and the pool offer as the second, and refills the spare from the pool in
+any cycle in which the pipeline takes no element. A command holds up to seven
+steps, enough for such a start that also closes four gaps: four markers, the
+session start, the lost range and the packet. A held packet takes ``ceil((32 +
+payload_len) / 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per
+channel and in total as wrapping counts, and ``dfh_gap`` keeps the cells freed
+per channel and in total, read in stage 1. The difference is the held figure,
+late only upward.
 
 A hold decision sends a ``hold_entry_t`` to ``dfh_buf`` in the cycle its port
 decision leaves. ``dfh_buf`` writes the item header into the first 32 bytes of
@@ -426,15 +428,15 @@ row as read (each segment plus one or two, each segment joined with the one
 behind it, and each segment joined with a packet and any later segment), taken
 beside the decision, which only picks one of them. Whether a packet runs on
 through a gap and which gap stops it are read in the view from the compares of
-stage 2 and the marked bits of the row. Such a sum
-is right only while the step that stores it adds to a gap whose segment no
-earlier step of the same decision changed, and while the decision has the open
-gap count of the row as read. The assertion ``a_sums_current`` in
-``dfh_seq_decide`` checks in every simulation that each of these steps grows its
-segment by exactly the elements that it adds. Whether a packet refused for room
-can extend the channel's last gap, which needs that gap to end at H with nothing
-held behind it, is also read from the row. The output copy of the decision
-finishes in stage 4, and stage 5 turns range ends into counts.
+stage 2 and the marked bits of the row. Such a sum is right only while the step
+that stores it adds to a gap whose segment no earlier step of the same decision
+changed, and while the decision has the open gap count of the row as read. The
+assertion ``a_sums_current`` in ``dfh_seq_decide`` checks in every simulation
+that each of these steps grows its segment by exactly the elements that it adds.
+Whether a packet refused for room can extend the channel's last gap, which needs
+that gap to end at H with nothing held behind it, is also read from the row. The
+output copy of the decision finishes in stage 4, and stage 5 turns range ends
+into counts.
 
 The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
 walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and

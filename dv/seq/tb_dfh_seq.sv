@@ -208,6 +208,7 @@ module tb_dfh_seq;
   longint opens;
   longint fills[4];
   longint runs;
+  longint last_pop_empties;
   longint full_commands;
   longint merges;
   longint queued_lost;
@@ -590,6 +591,9 @@ module tb_dfh_seq;
     tk = '{default: 0};
     begin_slot(p);
     queue_empty  = (st.appends == seen_pops(p.channel, due - LATENCY));
+    // a queue of one emptied by the pop reported in the decision cycle itself
+    if (queue_empty && (pop_at.exists(due - LATENCY + 2) && (pop_at[due-LATENCY+2] == p.channel)))
+      last_pop_empties++;
     markers_made = 0;
 
     if (p.kind == EVENT_STATUS_READ) begin
@@ -2412,6 +2416,35 @@ module tb_dfh_seq;
     drain();
   endtask
 
+  // One held packet is released by a fill, and the next packet follows at a growing distance and
+  // phase until the pop of that packet is reported in the next one's decision.
+  task automatic test_gap_last_pop();
+    longint empties_before;
+    set_offers(100, 100, 100);
+    fixed_len = 100;
+    empties_before = last_pop_empties;
+    for (int index = 0; (index < 192) && (last_pop_empties == empties_before); index++) begin
+      int channel;
+      channel = 200 + index;
+      pop_pct = 0;
+      set_gap_channel(channel, 0, 100, 1000);
+      send(channel, LINE_A, 100, 1);
+      send(channel, LINE_A, 102, 1);
+      align();
+      idle(index / 24);
+      pop_pct = 100;
+      send(channel, LINE_A, 101, 1);
+      idle(index % 24);
+      send(channel, LINE_A, 103, 1);
+      check_state(channel, 104, 104, 0);
+      idle(LATENCY);
+    end
+    if (last_pop_empties == empties_before) $fatal(1, "no pop was reported in a decision cycle");
+    pop_pct   = 50;
+    fixed_len = 0;
+    drain();
+  endtask
+
   // two gaps [110,112) and [114,116) with [112,114) and [116,118) held, H 118
   task automatic two_gaps(int channel);
     set_gap_channel(channel, 0, 100, 1000);
@@ -2896,6 +2929,7 @@ module tb_dfh_seq;
     do_reset(2);
     test_gap_rows();
     test_gap_runs();
+    test_gap_last_pop();
     test_gap_limits();
     test_gap_sessions();
     test_gap_forwarding();

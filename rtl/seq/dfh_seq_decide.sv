@@ -67,6 +67,7 @@ module dfh_seq_decide
   seq_fill_e                                         fill;
   logic                                              run;
   logic         [     OPEN_GAPS_W-1:0]               far_gap;
+  logic         [                 1:0]               ahead_gap;
   logic                                              far_front;
   logic                                              far_close;
 
@@ -207,6 +208,8 @@ module dfh_seq_decide
     far_gap             = i_look.far_gap;
     far_front           = i_look.far_front;
     far_close           = i_look.far_close;
+    // the gap in front of the target, kept to two bits so that no index leaves the row
+    ahead_gap           = target - 1'b1;
     cover_le            = i_look.cover_le;
     cover_lt            = i_look.cover_lt;
     cover_stale         = i_look.cover_stale;
@@ -545,7 +548,7 @@ module dfh_seq_decide
                 make_uop(
                   GOP_CLOSE,
                   target == '0,
-                  (target == '0) ? '0 : run_gaps[target-1].record,
+                  (target == '0) ? '0 : run_gaps[ahead_gap].record,
                   run_gaps[target].record,
                   '0,
                   verdict.deliver ? ELEM_NONE : ELEM_HELD,
@@ -559,8 +562,8 @@ module dfh_seq_decide
                 steps.appends  = steps.appends + (verdict.deliver ? far_segment : far_one);
                 steps.appended = !verdict.deliver || far_close;
               end else begin
-                run_gaps[target-1].segment = run_front;
-                run_gaps[target-1].marked  = run_gaps[target-1].marked || far_marked;
+                run_gaps[ahead_gap].segment = run_front;
+                run_gaps[ahead_gap].marked  = run_gaps[ahead_gap].marked || far_marked;
               end
             end
 
@@ -662,7 +665,7 @@ module dfh_seq_decide
                   steps.appended = 1'b1;
                 end else begin
                   steps.gaps[target-1].segment = segment_merge[target-1];
-                  steps.gaps[target-1].marked = steps.gaps[target-1].marked ||
+                  steps.gaps[ahead_gap].marked = steps.gaps[ahead_gap].marked ||
                       steps.gaps[target].marked;
                 end
               end
