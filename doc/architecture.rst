@@ -101,9 +101,11 @@ packet (named by its first cell), a gap record that has become a marker, or a
 control element (a lost range, a session start or a quiesce that had to queue).
 ``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
 element count of each gap's segment, a bit that is set while that segment holds
-a marker or control element, a bit that marks the gap as waiting for a snapshot,
-the cells it has reserved for the channel, the channel's release-queue append
-count, and whether a snapshot is in progress with its C = L + 1. It sends
+a marker or control element, the sequences that those cover (counted in
+``LOST`` and taken out again when a merge discards the segment), a bit that
+marks the gap as waiting for a snapshot, the cells it has reserved for the
+channel, the channel's release-queue append count, and whether a snapshot is in
+progress with its C = L + 1. It sends
 ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a list. A command is a
 short ordered list of steps (``gap_uop_t``), each on the channel's release queue
 or on the segment behind one gap record:
@@ -428,15 +430,19 @@ row as read (each segment plus one or two, each segment joined with the one
 behind it, and each segment joined with a packet and any later segment), taken
 beside the decision, which only picks one of them. Whether a packet runs on
 through a gap and which gap stops it are read in the view from the compares of
-stage 2 and the marked bits of the row. Such a sum is right only while the step
-that stores it adds to a gap whose segment no earlier step of the same decision
-changed, and while the decision has the open gap count of the row as read. The
-assertion ``a_sums_current`` in ``dfh_seq_decide`` checks in every simulation
-that each of these steps grows its segment by exactly the elements that it adds.
-Whether a packet refused for room can extend the channel's last gap, which needs
-that gap to end at H with nothing held behind it, is also read from the row. The
-output copy of the decision finishes in stage 4, and stage 5 turns range ends
-into counts.
+stage 2 and the marked bits of the row. The lost counts of the segments are not
+moved by the decision. It leaves a tag per gap that names the gaps of the row as
+read whose counts the segment now holds and whether its own lost range joins
+them, with the two ends of that range, and the view of the next decision adds
+them up from its flops. Such a sum is right only while the step that stores it
+adds to a gap whose segment no earlier step of the same decision changed, and
+while the decision has the open gap count of the row as read. The assertion
+``a_sums_current`` in ``dfh_seq_decide`` checks in every simulation that each of
+these steps grows its segment by exactly the elements that it adds. Whether a
+packet refused for room can extend the channel's last gap, which needs that gap
+to end at H with nothing held behind it, is also read from the row. The output
+copy of the decision finishes in stage 4, and stage 5 turns range ends into
+counts.
 
 The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
 walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and
@@ -489,8 +495,9 @@ selected by the low word's carry. This holds for L + 1 in stage 0, the end
 sequence in stage 1 (from the registered packet, clear of the port delay), the
 widening of L in stage 1, the compares of stage 2 and the range lengths of
 stage 5. The lost count of a decision adds up to eight ranges in carry-save
-form. Stage 4 takes the terms from the output copy and reduces them by one
-level, and stage 5 finishes the sum and its one carry chain.
+form, less the lost sequences of a segment that a merge discards. Stage 4 takes
+the terms from the output copy and reduces them by one level, and stage 5
+finishes the sum and its one carry chain.
 
 Timer wheel
 -----------

@@ -892,7 +892,10 @@ between these bounds the order of a read and an update is free.
 
 A lost range made by a timer expiry, a quiesce or a session change is counted
 in ``LOST`` by the decision that makes its record, so the rule above holds for
-it as for a range that a packet revealed. Once ``CH_COMMAND_STATUS`` shows a
+it as for a range that a packet revealed. A lost range that waits behind a gap
+is counted when it is made. When a merge into the last gap later discards it
+with the held data, it makes no record, and the decision of that merge takes
+its sequences out of ``LOST`` again. Once ``CH_COMMAND_STATUS`` shows a
 quiesce done, every read sees the ``LOST`` of the ranges that the quiesce made.
 
 .. list-table::

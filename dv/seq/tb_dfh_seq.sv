@@ -114,6 +114,7 @@ module tb_dfh_seq;
     int tag;
     logic [APPEND_W-1:0] segment;
     bit marked;
+    longint unsigned lost;
     bit waiting;
   } model_gap_t;
 
@@ -209,6 +210,7 @@ module tb_dfh_seq;
   longint fills[4];
   longint runs;
   longint last_pop_empties;
+  longint unsigned lost_sum[NUM_CHANNELS];
   longint full_commands;
   longint merges;
   longint queued_lost;
@@ -457,6 +459,7 @@ module tb_dfh_seq;
     else begin
       st.gaps[k-1].segment += 1 + g.segment;
       st.gaps[k-1].marked = 1;
+      st.gaps[k-1].lost += g.lost + (g.stop - g.start);
     end
     remove_gap(st, k);
     free_record(g.record);
@@ -635,6 +638,7 @@ module tb_dfh_seq;
         c.value.line = p.line;
         c.value.lost = lost_now;
         exp_cnt.push_back(c);
+        lost_sum[p.channel] += c.value.lost;
       end
     end
     if (p.kind == EVENT_TIMER) begin
@@ -659,6 +663,7 @@ module tb_dfh_seq;
         c.value.line = p.line;
         c.value.lost = lost_now;
         exp_cnt.push_back(c);
+        lost_sum[p.channel] += c.value.lost;
       end else if ((why == EXPIRE_SNAPSHOT_WAIT) && (k >= 0)) begin
         st.gaps[k].waiting = 1;
         snapshot_waits++;
@@ -684,6 +689,7 @@ module tb_dfh_seq;
         c.value.line = p.line;
         c.value.lost = lost_now;
         exp_cnt.push_back(c);
+        lost_sum[p.channel] += c.value.lost;
       end
     end
     if (p.kind != EVENT_NONE) begin
@@ -844,6 +850,7 @@ module tb_dfh_seq;
               tag: o.rec_tag,
               segment: 0,
               marked: 0,
+              lost: 0,
               waiting: 0
           };
           add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
@@ -856,6 +863,8 @@ module tb_dfh_seq;
           st.gaps[st.open-1].stop = first;
           st.gaps[st.open-1].segment = 0;
           st.gaps[st.open-1].marked = 0;
+          lost_now -= st.gaps[st.open-1].lost;
+          st.gaps[st.open-1].lost = 0;
           add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                      st.gaps[st.open-1].start, first);
           merges++;
@@ -880,6 +889,7 @@ module tb_dfh_seq;
           end else begin
             st.gaps[st.open-1].segment++;
             st.gaps[st.open-1].marked = 1;
+            st.gaps[st.open-1].lost += first - st.high;
           end
           st.high = first;
         end else begin
@@ -906,6 +916,7 @@ module tb_dfh_seq;
         int removed;
         logic [APPEND_W-1:0] far_segment;
         bit far_marked;
+        longint unsigned far_lost;
         g = st.gaps[target];
         far_gap = target + 1;
         while (runs_through(st, far_gap, last)) far_gap++;
@@ -914,6 +925,7 @@ module tb_dfh_seq;
             (last < st.gaps[far_gap].stop);
         far_segment = far_close ? st.gaps[far_gap].segment : 0;
         far_marked = far_close ? st.gaps[far_gap].marked : 0;
+        far_lost = far_close ? st.gaps[far_gap].lost : 0;
         kept_start = (first <= g.start) ? g.start : first;
         kept_end = far_close ? st.gaps[far_gap].stop : last;
         kept = 1;
@@ -946,6 +958,7 @@ module tb_dfh_seq;
             st.gaps[target].stop = first;
             st.gaps[target].segment = 1 + far_segment;
             st.gaps[target].marked = far_marked;
+            st.gaps[target].lost = far_lost;
             add_update(p, GUPD_CHANGE, g.record, g.tag, 0, g.start, first);
             low = target + 1;
           end else begin
@@ -958,6 +971,7 @@ module tb_dfh_seq;
             end else begin
               st.gaps[target-1].segment += 1 + far_segment;
               st.gaps[target-1].marked |= far_marked;
+              st.gaps[target-1].lost += far_lost;
             end
             low = target;
           end
@@ -999,6 +1013,7 @@ module tb_dfh_seq;
             else begin
               st.gaps[target-1].segment += 1 + g.segment;
               st.gaps[target-1].marked |= g.marked;
+              st.gaps[target-1].lost += g.lost;
             end
           end else if (front) begin
             add_step(GOP_APPEND, target == 0, (target == 0) ? 0 : st.gaps[target-1].record, 0, 0,
@@ -1037,11 +1052,13 @@ module tb_dfh_seq;
                 tag: o.rec_tag,
                 segment: g.segment,
                 marked: g.marked,
+                lost: g.lost,
                 waiting: g.waiting
             };
             st.gaps[target].stop = first;
             st.gaps[target].segment = 1;
             st.gaps[target].marked = 0;
+            st.gaps[target].lost = 0;
             st.open++;
           end
         end
@@ -1075,6 +1092,7 @@ module tb_dfh_seq;
               tag: o.rec_tag,
               segment: 0,
               marked: 0,
+              lost: 0,
               waiting: 0
           };
           add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
@@ -1087,6 +1105,8 @@ module tb_dfh_seq;
           st.gaps[st.open-1].stop = last;
           st.gaps[st.open-1].segment = 0;
           st.gaps[st.open-1].marked = 0;
+          lost_now -= st.gaps[st.open-1].lost;
+          st.gaps[st.open-1].lost = 0;
           add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                      st.gaps[st.open-1].start, last);
           refused_merges++;
@@ -1127,6 +1147,7 @@ module tb_dfh_seq;
                 tag: o.rec_tag,
                 segment: 1,
                 marked: 0,
+                lost: 0,
                 waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
@@ -1143,6 +1164,7 @@ module tb_dfh_seq;
                 tag: o.rec_tag,
                 segment: 0,
                 marked: 0,
+                lost: 0,
                 waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
@@ -1156,6 +1178,8 @@ module tb_dfh_seq;
             st.gaps[st.open-1].stop = last;
             st.gaps[st.open-1].segment = 0;
             st.gaps[st.open-1].marked = 0;
+            lost_now -= st.gaps[st.open-1].lost;
+            st.gaps[st.open-1].lost = 0;
             add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                        st.gaps[st.open-1].start, last);
             extended = 1;
@@ -1166,6 +1190,8 @@ module tb_dfh_seq;
             st.gaps[st.open-1].stop = first;
             st.gaps[st.open-1].segment = 1;
             st.gaps[st.open-1].marked = 0;
+            lost_now -= st.gaps[st.open-1].lost;
+            st.gaps[st.open-1].lost = 0;
             add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                        st.gaps[st.open-1].start, first);
             merges++;
@@ -1189,6 +1215,7 @@ module tb_dfh_seq;
           else begin
             st.gaps[st.open-1].segment += 2;
             st.gaps[st.open-1].marked = 1;
+            st.gaps[st.open-1].lost += first - st.high;
           end
         end
         if (deliver || hold || extended) begin
@@ -1381,6 +1408,7 @@ module tb_dfh_seq;
     make_visible(p.channel, due, appends_before, st.appends, hold ? need : 0);
     exp_dec.push_back(d);
     exp_cnt.push_back(c);
+    lost_sum[p.channel] += c.value.lost;
     model[p.channel] = st;
   endfunction
 
@@ -2598,6 +2626,7 @@ module tb_dfh_seq;
 
   task automatic test_gap_sessions();
     longint full_before;
+    longint unsigned lost_before;
     set_offers(100, 100, 100);
     pop_pct = 0;
     // restart in the middle of gaps
@@ -2636,6 +2665,24 @@ module tb_dfh_seq;
     if (full_commands != full_before + 1) $fatal(1, "the change did not take every step");
     send(90, LINE_A, 1501, 1, 'h2);
     check_state(90, 1502, 1502, 0);
+
+    // a merge discards a queued lost range, which leaves LOST again once all arrives
+    set_gap_channel(91, 0, 100, 5);
+    lost_before = lost_sum[91];
+    for (int index = 0; index < 5; index++) send(91, LINE_A, 100 + 3 * index, 1);
+    send(91, LINE_A, 200, 1);
+    check_state(91, 101, 201, 4);
+    if (lost_sum[91] - lost_before != 87)
+      $fatal(1, "LOST %0d behind the fourth gap, expected 87", lost_sum[91] - lost_before);
+    send(91, LINE_A, 203, 1);
+    check_state(91, 101, 204, 4);
+    if (lost_sum[91] != lost_before)
+      $fatal(1, "LOST %0d after the merge, expected 0", lost_sum[91] - lost_before);
+    for (int index = 0; index < 3; index++) send(91, LINE_B, 101 + 3 * index, 2);
+    send(91, LINE_B, 110, 93);
+    check_state(91, 204, 204, 0);
+    if (lost_sum[91] != lost_before)
+      $fatal(1, "LOST %0d with every message in, expected 0", lost_sum[91] - lost_before);
 
     // halt policy with gaps open
     set_gap_channel(62, 0, 10, 500);

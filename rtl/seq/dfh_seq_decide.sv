@@ -81,6 +81,10 @@ module dfh_seq_decide
   logic                                              event_snap_active;
   logic         [           SEQ_W-1:0]               event_snap_cover;
   logic                                              event_cover_set;
+  logic         [           SEQ_W-1:0]               event_timer_start;
+  logic         [           SEQ_W-1:0]               event_timer_end;
+  logic         [           SEQ_W-1:0]               lost_from;
+  logic         [           SEQ_W-1:0]               lost_upto;
   logic         [      NUM_BOUNDS-1:0]               cover_le;
   logic         [      NUM_BOUNDS-1:0]               cover_lt;
   logic                                              cover_stale;
@@ -185,8 +189,15 @@ module dfh_seq_decide
       .o_reason        (event_reason),
       .o_snap_active   (event_snap_active),
       .o_snap_cover    (event_snap_cover),
-      .o_cover_set     (event_cover_set)
+      .o_cover_set     (event_cover_set),
+      .o_timer_start   (event_timer_start),
+      .o_timer_end     (event_timer_end)
   );
+
+  // The range that a queued lost range or a timer marker adds to a segment's lost count. Its
+  // ends are kept and subtracted by the next decision, because the first sequence comes late.
+  assign lost_from = (i_pkt.kind == EVENT_TIMER) ? event_timer_start : view.high_mark;
+  assign lost_upto = (i_pkt.kind == EVENT_TIMER) ? event_timer_end : first_seq;
 
   always_comb begin
     view                = i_look.view;
@@ -540,6 +551,12 @@ module dfh_seq_decide
               run_gaps[target].end_seq = s_point;
               run_gaps[target].segment = far_one;
               run_gaps[target].marked = far_marked;
+              run_gaps[target].lost_tag = '0;
+              for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+                if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+                  run_gaps[target].lost_tag = run_gaps[gap].lost_tag;
+                end
+              end
               run_source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
               steps = add_update(steps, change_update(run_gaps[target]));
             end else begin
@@ -563,7 +580,9 @@ module dfh_seq_decide
                 steps.appended = !verdict.deliver || far_close;
               end else begin
                 run_gaps[ahead_gap].segment = run_front;
-                run_gaps[ahead_gap].marked  = run_gaps[ahead_gap].marked || far_marked;
+                run_gaps[ahead_gap].marked = run_gaps[ahead_gap].marked || far_marked;
+                run_gaps[ahead_gap].lost_tag.second_valid = far_close;
+                run_gaps[ahead_gap].lost_tag.second = far_gap[1:0];
               end
             end
 
@@ -667,6 +686,8 @@ module dfh_seq_decide
                   steps.gaps[target-1].segment = segment_merge[target-1];
                   steps.gaps[ahead_gap].marked = steps.gaps[ahead_gap].marked ||
                       steps.gaps[target].marked;
+                  steps.gaps[ahead_gap].lost_tag.second_valid = steps.gaps[target].lost_tag.first_valid;
+                  steps.gaps[ahead_gap].lost_tag.second = steps.gaps[target].lost_tag.first;
                 end
               end
               FILL_FRONT: begin
@@ -787,6 +808,7 @@ module dfh_seq_decide
                     end_seq: steps.gaps[target].end_seq,
                     segment: steps.gaps[target].segment,
                     marked: steps.gaps[target].marked,
+                    lost_tag: steps.gaps[target].lost_tag,
                     waiting: steps.gaps[target].waiting
                 };
                 steps.source[BOUND_START+int'(target)+1] = CAND_W'(CAND_END);
@@ -794,6 +816,7 @@ module dfh_seq_decide
                 steps.gaps[target].end_seq = s_point;
                 steps.gaps[target].segment = 1;
                 steps.gaps[target].marked = 1'b0;
+                steps.gaps[target].lost_tag = '0;
                 steps.source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
                 steps.open = steps.open + 1'b1;
               end
@@ -990,6 +1013,8 @@ module dfh_seq_decide
       .i_first_hi    (first_hi_sel),
       .i_end_hi      (end_hi_sel),
       .i_first_seq   (first_seq),
+      .i_lost_from   (lost_from),
+      .i_lost_upto   (lost_upto),
       .i_start_seq   (start_seq),
       .i_cell        (i_cell),
       .o_core        (o_core),

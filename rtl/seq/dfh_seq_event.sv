@@ -35,7 +35,9 @@ module dfh_seq_event
     output drop_reason_e             o_reason,
     output logic                     o_snap_active,
     output logic         [SEQ_W-1:0] o_snap_cover,
-    output logic                     o_cover_set
+    output logic                     o_cover_set,
+    output logic         [SEQ_W-1:0] o_timer_start,
+    output logic         [SEQ_W-1:0] o_timer_end
 );
 
   seq_steps_t                                        steps;
@@ -170,6 +172,9 @@ module dfh_seq_event
           steps.gaps[timer_gap-1].segment =
               steps.gaps[timer_gap-1].segment + 1'b1 + steps.gaps[timer_gap].segment;
           steps.gaps[timer_gap-1].marked = 1'b1;
+          steps.gaps[timer_gap-1].lost_tag.second_valid = 1'b1;
+          steps.gaps[timer_gap-1].lost_tag.second = timer_gap;
+          steps.gaps[timer_gap-1].lost_tag.ranged = 1'b1;
         end
         steps = remove_gap(steps, timer_gap);
       end
@@ -358,6 +363,18 @@ module dfh_seq_event
   end
 
   assign o_steps = steps;
+
+  // the range of the gap that a timer expiry turns into a marker
+  always_comb begin
+    o_timer_start = '0;
+    o_timer_end   = '0;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (2'(gap) == timer_gap) begin
+        o_timer_start = i_view.gaps[gap].start;
+        o_timer_end   = i_view.gaps[gap].end_seq;
+      end
+    end
+  end
   assign o_take_ctrl = take_ctrl;
   assign o_quiesce_direct = quiesce_direct;
   assign o_deliver = deliver;

@@ -7,6 +7,17 @@ package dfh_seq_pkg;
   localparam int OPEN_GAPS_W = 3;
   localparam int NEED_W = PACKET_CELLS_W;
 
+  // Where the lost count of a held segment comes from: the counts of up to two gaps of the row
+  // that the decision read, and the lost range of that decision. The counts are added when the
+  // next decision reads the row, so the decision itself only moves these few bits.
+  typedef struct packed {
+    logic       first_valid;
+    logic [1:0] first;
+    logic       second_valid;
+    logic [1:0] second;
+    logic       ranged;
+  } seq_lost_tag_t;
+
   // one open gap [start, end_seq) and the held segment behind it, marked once a marker or
   // control element is held there
   typedef struct packed {
@@ -16,29 +27,34 @@ package dfh_seq_pkg;
     logic [SEQ_W-1:0]     end_seq;
     logic [APPEND_W-1:0]  segment;
     logic                 marked;
+    seq_lost_tag_t        lost_tag;
     logic                 waiting;
   } seq_gap_t;
 
   // fields that are final when the decision stage ends
   typedef struct packed {
-    logic                            session_valid;
-    logic                            previous_valid;
-    logic                            halted;
-    logic [SESSION_ID_W-1:0]         current_id;
-    logic [SESSION_ID_W-1:0]         previous_id;
-    logic [SEQ_W-1:0]                frontier;
-    logic [SEQ_W-1:0]                high_mark;
-    logic [OPEN_GAPS_W-1:0]          open_gaps;
-    seq_gap_t [GAPS_PER_CHANNEL-1:0] gaps;
-    logic [CELL_COUNT_W-1:0]         reserved;
-    logic [APPEND_W-1:0]             appends;
-    logic                            a_seen;
-    logic                            b_seen;
-    logic                            a_stale;
-    logic [TIME_W-1:0]               last_a_ns;
-    logic [TIME_W-1:0]               last_b_ns;
-    logic                            snap_active;
-    logic [SEQ_W-1:0]                snap_cover;
+    logic                                   session_valid;
+    logic                                   previous_valid;
+    logic                                   halted;
+    logic [SESSION_ID_W-1:0]                current_id;
+    logic [SESSION_ID_W-1:0]                previous_id;
+    logic [SEQ_W-1:0]                       frontier;
+    logic [SEQ_W-1:0]                       high_mark;
+    logic [OPEN_GAPS_W-1:0]                 open_gaps;
+    seq_gap_t [GAPS_PER_CHANNEL-1:0]        gaps;
+    // sequences of the markers and lost ranges held behind each gap, counted in LOST
+    logic [GAPS_PER_CHANNEL-1:0][SEQ_W-1:0] lost;
+    logic [SEQ_W-1:0]                       lost_from;
+    logic [SEQ_W-1:0]                       lost_upto;
+    logic [CELL_COUNT_W-1:0]                reserved;
+    logic [APPEND_W-1:0]                    appends;
+    logic                                   a_seen;
+    logic                                   b_seen;
+    logic                                   a_stale;
+    logic [TIME_W-1:0]                      last_a_ns;
+    logic [TIME_W-1:0]                      last_b_ns;
+    logic                                   snap_active;
+    logic [SEQ_W-1:0]                       snap_cover;
   } seq_core_t;
 
   // fields that are final one stage later, after the skew sample
@@ -154,6 +170,7 @@ package dfh_seq_pkg;
     logic [SEQ_W-1:0]              kept_start;
     logic [SEQ_W-1:0]              kept_end;
     logic [SEQ_W-1:0]              first_seq;
+    logic [SEQ_W-1:0]              discarded;
   } seq_gap_out_t;
 
   // where a packet lands inside the gap it fills
@@ -208,6 +225,7 @@ package dfh_seq_pkg;
     logic [UPD_COUNT_W-1:0]            upd_count;
     logic                              appended;
     logic                              markers;
+    seq_lost_tag_t                     discard_tag;
   } seq_steps_t;
 
   // what a decision does with the packet
@@ -265,6 +283,25 @@ package dfh_seq_pkg;
     return {
       ({HALF_W{low[HALF_W]}} & high_borrow) | ({HALF_W{!low[HALF_W]}} & high), low[HALF_W-1:0]
     };
+  endfunction
+
+  // a + b + upto - from, reduced in carry-save form ahead of one split sum, with the one that
+  // completes the negated start in the free low bit of a carry word
+  function automatic logic [SEQ_W-1:0] wide_add_range(
+      input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b, input logic [SEQ_W-1:0] upto,
+      input logic [SEQ_W-1:0] from, input logic ranged);
+    logic [SEQ_W-1:0] sum;
+    logic [SEQ_W-1:0] carry;
+    logic [SEQ_W-1:0] minus;
+    logic [SEQ_W-1:0] step_sum;
+    logic [SEQ_W-1:0] step_carry;
+    minus = ranged ? ~from : '0;
+    sum = a ^ b ^ upto;
+    carry = ((a & b) | (a & upto) | (b & upto)) << 1;
+    step_sum = sum ^ carry ^ minus;
+    step_carry = ((sum & carry) | (sum & minus) | (carry & minus)) << 1;
+    step_carry[0] = ranged;
+    return wide_add(step_sum, step_carry);
   endfunction
 
   // 64-bit compares are taken word by word for the same reason
@@ -349,6 +386,9 @@ package dfh_seq_pkg;
     steps.appends = view.appends;
     for (int bound = 0; bound < NUM_BOUNDS; bound++) begin
       steps.source[bound] = CAND_W'(bound);
+    end
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      steps.gaps[gap].lost_tag = '{first_valid: 1'b1, first: 2'(gap), default: '0};
     end
     return steps;
   endfunction
@@ -449,6 +489,9 @@ package dfh_seq_pkg;
       input seq_steps_t steps, input logic [CTRL_W-1:0] ctrl, input line_e line,
       input logic [PORT_W-1:0] port, input logic [TIME_W-1:0] stamp, input logic [SEQ_W-1:0] upto,
       input logic [APPEND_W-1:0] grown);
+    if (steps.open != '0) begin
+      steps.gaps[steps.open-1].lost_tag.ranged = 1'b1;
+    end
     return append_elem(
         steps,
         steps.open,
@@ -474,6 +517,7 @@ package dfh_seq_pkg;
         end_seq: end_seq,
         segment: segment,
         marked: 1'b0,
+        lost_tag: '0,
         waiting: 1'b0
     };
     steps.source[BOUND_START+int'(steps.open)] = steps.source[BOUND_H];
@@ -497,6 +541,8 @@ package dfh_seq_pkg;
     steps.gaps[steps.open-1].end_seq = end_seq;
     steps.gaps[steps.open-1].segment = segment;
     steps.gaps[steps.open-1].marked = 1'b0;
+    steps.discard_tag = steps.gaps[steps.open-1].lost_tag;
+    steps.gaps[steps.open-1].lost_tag = '0;
     steps.source[BOUND_END+int'(steps.open)-1] = end_source;
     steps = add_update(steps, change_update(steps.gaps[steps.open-1]));
     return steps;

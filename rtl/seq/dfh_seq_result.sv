@@ -31,6 +31,8 @@ module dfh_seq_result
     input seq_hi_e              i_first_hi,
     input seq_hi_e              i_end_hi,
     input logic    [ SEQ_W-1:0] i_first_seq,
+    input logic    [ SEQ_W-1:0] i_lost_from,
+    input logic    [ SEQ_W-1:0] i_lost_upto,
     input logic    [ SEQ_W-1:0] i_start_seq,
     input logic    [CELL_W-1:0] i_cell,
 
@@ -127,6 +129,12 @@ module dfh_seq_result
       o_outcome.held = 1'b0;
       o_outcome.appended = 1'b0;
     end
+
+    // Lost counts pass as read whatever the decision, and only the tags of the gaps say how
+    // they move, which keeps the wide counts off the decision selects. A reset clears the tags.
+    o_core.lost = i_view.lost;
+    o_core.lost_from = i_lost_from;
+    o_core.lost_upto = i_lost_upto;
   end
 
   assign o_first_seq = i_first_seq;
@@ -220,11 +228,12 @@ module dfh_seq_result
       o_gap.upd[index].cfg = i_pkt.cfg;
     end
 
-    o_gap.dlv_lost   = i_verdict.dlv_lost;
+    o_gap.dlv_lost = i_verdict.dlv_lost;
     o_gap.kept_valid = i_verdict.kept && (deliver || hold);
     o_gap.kept_start = i_verdict.kept_start;
-    o_gap.kept_end   = i_verdict.kept_end;
-    o_gap.first_seq  = i_first_seq;
+    o_gap.kept_end = i_verdict.kept_end;
+    o_gap.first_seq = i_first_seq;
+    o_gap.discarded = i_steps.discard_tag.first_valid ? i_view.lost[i_steps.discard_tag.first] : '0;
   end
 
   // counter row update, lost and recovered counts are added in the output stage

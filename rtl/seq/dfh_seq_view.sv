@@ -54,6 +54,10 @@ module dfh_seq_view
   logic      [GAPS_PER_CHANNEL-1:0]             ends_inside;
   logic      [                 1:0]             target;
   seq_fill_e                                    fill;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_first;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_second;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_range;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] resolved;
   logic      [GAPS_PER_CHANNEL-1:0]             passed;
   logic                                         run;
   logic      [     OPEN_GAPS_W-1:0]             far_gap;
@@ -63,6 +67,32 @@ module dfh_seq_view
   logic                                         s_cover_lt;
   logic                                         end_cover_le;
   logic                                         end_cover_lt;
+
+  // the lost counts that the decision ahead left as tags
+  always_comb begin
+    resolved = i_view.lost;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      lost_first[gap]  = '0;
+      lost_second[gap] = '0;
+      lost_range[gap]  = '0;
+      if (i_view.gaps[gap].lost_tag.first_valid) begin
+        lost_first[gap] = i_view.lost[i_view.gaps[gap].lost_tag.first];
+      end
+      if (i_view.gaps[gap].lost_tag.second_valid) begin
+        lost_second[gap] = i_view.lost[i_view.gaps[gap].lost_tag.second];
+      end
+      if (i_view.gaps[gap].lost_tag.ranged) begin
+        lost_range[gap] = i_view.lost_upto;
+      end
+      resolved[gap] = wide_add_range(
+        lost_first[gap],
+        lost_second[gap],
+        lost_range[gap],
+        i_view.lost_from,
+        i_view.gaps[gap].lost_tag.ranged
+      );
+    end
+  end
 
   // a pop reported in the decision cycle empties a queue of one
   always_comb begin
@@ -74,9 +104,13 @@ module dfh_seq_view
   // state after the packet one stage ahead, and the compare set of each of its bounds
   always_comb begin
     view = i_view;
+    view.lost = resolved;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      view.gaps[gap].lost_tag = '{first_valid: 1'b1, first: 2'(gap), default: '0};
+    end
 
     // the range of the packet ahead, at the high words its own decision picked
-    s_cmp = prep.cmp[CAND_S];
+    s_cmp   = prep.cmp[CAND_S];
     end_cmp = prep.cmp[CAND_END];
     if (i_view_outcome.narrow) begin
       s_cmp   = prep.cmp[CAND_S_HI+int'(i_view_outcome.first_hi)];

@@ -56,8 +56,10 @@ module dfh_seq_write
     output gap_update_t    [GAP_UPDATES-1:0] o_gap_upd
 );
 
-  // a count word, two words per step range and two for a direct range, padded to threes
-  localparam int NUM_TERMS = (2 * GAP_CMD_UOPS + 5) / 3 * 3;
+  // a count word, two words per step range, one for a discarded lost count and two for a direct
+  // range, padded to threes
+  localparam int NUM_TERMS = (2 * GAP_CMD_UOPS + 6) / 3 * 3;
+  localparam int DISCARD_TERM = 2 * GAP_CMD_UOPS + 1;
   localparam int NUM_NODES = 3 * NUM_TERMS - 4;
   localparam int FIRST_STEPS = NUM_TERMS / 3;
   localparam int FIRST_WORDS = 2 * FIRST_STEPS;
@@ -88,7 +90,10 @@ module dfh_seq_write
   logic                                        cnt_valid_r;
   cnt_event_t                                  cnt_r;
   logic                                        halt_r;
+  // the discarded lost count is taken in stage 4 only
+  /* verilator lint_off UNUSEDSIGNAL */
   seq_gap_out_t                                gap_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   gap_cmd_t                                    cmd;
   hold_entry_t                                 hold;
   dlv_entry_t                                  dlv;
@@ -257,8 +262,11 @@ module dfh_seq_write
       lost_entry = 1'b0;
     end
 
-    // the ones that complete the negated starts
-    lost_term[0] = SEQ_W'($countones({lost_entry, i_gap.cmd_range}));
+    // lost ranges that a merge discarded leave the count again
+    lost_term[DISCARD_TERM] = ~i_gap.discarded;
+
+    // the ones that complete the negated starts and the discarded count
+    lost_term[0] = SEQ_W'($countones({1'b1, lost_entry, i_gap.cmd_range}));
 
     // each step replaces three terms by their sum and carry words
     for (int index = 0; index < NUM_TERMS; index++) begin
