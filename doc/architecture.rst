@@ -100,12 +100,15 @@ may leave, and one held segment behind each open gap. An element is a held
 packet (named by its first cell), a gap record that has become a marker, or a
 control element (a lost range, a session start or a quiesce that had to queue).
 ``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
-element count of each gap's segment and a bit that marks the gap as waiting
-for a snapshot, the cells it has reserved for the channel, the channel's
-release-queue append count, and whether a snapshot is in progress with its
-C = L + 1. It sends ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a
-list. A command is a short ordered list of steps (``gap_uop_t``), each on the
-channel's release queue or on the segment behind one gap record:
+element count of each gap's segment, a bit that is set while that segment holds
+a marker or control element, the sequences that those cover (counted in
+``LOST`` and taken out again when a merge discards the segment), a bit that
+marks the gap as waiting for a snapshot, the cells it has reserved for the
+channel, the channel's release-queue append count, and whether a snapshot is in
+progress with its C = L + 1. It sends
+``dfh_gap`` one ``gap_cmd_t`` per decision that changes a list. A command is a
+short ordered list of steps (``gap_uop_t``), each on the channel's release queue
+or on the segment behind one gap record:
 
 .. list-table::
    :header-rows: 1
@@ -132,6 +135,14 @@ channel's release queue or on the segment behind one gap record:
      - The segment behind ``record`` is discarded. Its packets are read out
        and freed in order like released ones but emit nothing. The gap stays
        open.
+
+A packet that runs on from a gap through held segments (see Trimming in the
+interface) closes the gaps that it runs through behind its first one into
+that gap's segment and discards the segment with one ``GOP_DISCARD``. A gap
+that stops the run but is covered whole is then closed into the same segment,
+whose elements stay behind the packet, and the packet takes the place of the
+first gap as a filling packet would. This takes at most five steps and four
+updates.
 
 A marker's or control element's record (``elem_record_t``) travels in its
 step. The steps of one command are applied in order, and commands in pipeline
@@ -294,9 +305,9 @@ The control-element pool of ``dfh_gap`` therefore keeps two offers, the lowest
 and the highest free element of its bitmap. Both are refilled in the cycle
 after a take (the second moves up when only the first is taken), so every
 decision slot sees two offers while the pool holds two free elements, and the
-last free element is offered alone. When the
-start also closes four gaps, the command has no step left for the packet,
-which is dropped with H kept as if no control element were free. A held packet takes ``ceil((32 + payload_len) /
+last free element is offered alone. A command holds up to seven steps, enough
+for such a start that also closes four gaps: four markers, the session start,
+the lost range and the packet. A held packet takes ``ceil((32 + payload_len) /
 256)`` cells. ``dfh_seq`` keeps the cells it has reserved per channel and in
 total as wrapping counts, and ``dfh_gap`` keeps the cells freed per channel and
 in total, read in stage 1. The difference is the held figure, late only upward.
@@ -455,16 +466,23 @@ packet ahead has just written, that match is taken from its flops at the start
 of stage 3. Stage 3 then only selects among these results by the bound sources
 that the decision ahead reports. The widened sequence is still added in stage 3,
 but no decision waits for it. The segment counts of the new row are sums of the
-row as read (each segment plus one or two, and each segment joined with the one
-behind it), taken beside the decision, which only picks one of them. Such a sum
-is right only while the step that stores it adds to a gap whose segment no
-earlier step of the same decision changed, and while the decision has the open
-gap count of the row as read. The assertion ``a_sums_current`` in
-``dfh_seq_decide`` checks in every simulation that each of these steps grows its
-segment by exactly the elements that it adds. Whether a packet refused for room
-can extend the channel's last gap, which needs that gap to end at H with nothing
-held behind it, is also read from the row. The output copy of the decision
-finishes in stage 4, and stage 5 turns range ends into counts.
+row as read (each segment plus one or two, each segment joined with the one
+behind it, and each segment joined with a packet and any later segment), taken
+beside the decision, which only picks one of them. Whether a packet runs on
+through a gap and which gap stops it are read in the view from the compares of
+stage 2 and the marked bits of the row. The lost counts of the segments are not
+moved by the decision. It leaves a tag per gap that names the gaps of the row as
+read whose counts the segment now holds and whether its own lost range joins
+them, with the two ends of that range, and the view of the next decision adds
+them up from its flops. Such a sum is right only while the step that stores it
+adds to a gap whose segment no earlier step of the same decision changed, and
+while the decision has the open gap count of the row as read. The assertion
+``a_sums_current`` in ``dfh_seq_decide`` checks in every simulation that each of
+these steps grows its segment by exactly the elements that it adds. Whether a
+packet refused for room can extend the channel's last gap, which needs that gap
+to end at H with nothing held behind it, is also read from the row. The output
+copy of the decision finishes in stage 4, and stage 5 turns range ends into
+counts.
 
 The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
 walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and
@@ -516,9 +534,10 @@ The 64-bit sums and compares are split into two words, with the high word
 selected by the low word's carry. This holds for L + 1 in stage 0, the end
 sequence in stage 1 (from the registered packet, clear of the port delay), the
 widening of L in stage 1, the compares of stage 2 and the range lengths of
-stage 5. The lost count of a decision adds up to seven ranges in carry-save
-form. Stage 4 takes the terms from the output copy and reduces them by one
-level, and stage 5 finishes the sum and its one carry chain.
+stage 5. The lost count of a decision adds up to eight ranges in carry-save
+form, less the lost sequences of a segment that a merge discards. Stage 4 takes
+the terms from the output copy and reduces them by one level, and stage 5
+finishes the sum and its one carry chain.
 
 Timer wheel
 -----------

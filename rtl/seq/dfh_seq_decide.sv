@@ -41,6 +41,7 @@ module dfh_seq_decide
 );
 
   localparam logic [OPEN_GAPS_W-1:0] MAX_OPEN = OPEN_GAPS_W'(GAPS_PER_CHANNEL);
+  localparam int PAIRS = GAPS_PER_CHANNEL * GAPS_PER_CHANNEL;
 
   seq_prep_t                                         prep;
   logic                                              is_packet;
@@ -64,6 +65,11 @@ module dfh_seq_decide
   logic                                              in_gap;
   logic         [                 1:0]               target;
   seq_fill_e                                         fill;
+  logic                                              run;
+  logic         [     OPEN_GAPS_W-1:0]               far_gap;
+  logic         [                 1:0]               ahead_gap;
+  logic                                              far_front;
+  logic                                              far_close;
 
   // quiesce, timer, reset-state and snapshot steps
   seq_steps_t                                        event_steps;
@@ -75,6 +81,10 @@ module dfh_seq_decide
   logic                                              event_snap_active;
   logic         [           SEQ_W-1:0]               event_snap_cover;
   logic                                              event_cover_set;
+  logic         [           SEQ_W-1:0]               event_timer_start;
+  logic         [           SEQ_W-1:0]               event_timer_end;
+  logic         [           SEQ_W-1:0]               lost_from;
+  logic         [           SEQ_W-1:0]               lost_upto;
   logic         [      NUM_BOUNDS-1:0]               cover_le;
   logic         [      NUM_BOUNDS-1:0]               cover_lt;
   logic                                              cover_stale;
@@ -113,7 +123,6 @@ module dfh_seq_decide
   logic                                              rec_ok;
   logic                                              ctrl_left;
   logic         [          CTRL_W-1:0]               ctrl_lost;
-  logic                                              lost_fits;
   logic                                              queue_empty_work;
   logic         [           SEQ_W-1:0]               s_point;
   logic         [           SEQ_W-1:0]               e_point;
@@ -122,6 +131,15 @@ module dfh_seq_decide
   logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_one;
   logic         [GAPS_PER_CHANNEL-2:0][APPEND_W-1:0] segment_merge;
   logic         [GAPS_PER_CHANNEL-1:0][APPEND_W-1:0] segment_front;
+  logic         [           PAIRS-1:0][APPEND_W-1:0] segment_pair;
+  logic         [        APPEND_W-1:0]               far_segment;
+  logic         [        APPEND_W-1:0]               far_one;
+  logic         [        APPEND_W-1:0]               run_front;
+  logic                                              far_marked;
+  logic         [     OPEN_GAPS_W-1:0]               run_low;
+  logic         [     OPEN_GAPS_W-1:0]               run_removed;
+  seq_gap_t     [GAPS_PER_CHANNEL-1:0]               run_gaps;
+  logic         [      NUM_BOUNDS-1:0][  CAND_W-1:0] run_source;
   logic         [        APPEND_W-1:0]               last_one;
   logic         [        APPEND_W-1:0]               last_two;
   logic                                              last_at_high;
@@ -171,8 +189,15 @@ module dfh_seq_decide
       .o_reason        (event_reason),
       .o_snap_active   (event_snap_active),
       .o_snap_cover    (event_snap_cover),
-      .o_cover_set     (event_cover_set)
+      .o_cover_set     (event_cover_set),
+      .o_timer_start   (event_timer_start),
+      .o_timer_end     (event_timer_end)
   );
+
+  // The range that a queued lost range or a timer marker adds to a segment's lost count. Its
+  // ends are kept and subtracted by the next decision, because the first sequence comes late.
+  assign lost_from = (i_pkt.kind == EVENT_TIMER) ? event_timer_start : view.high_mark;
+  assign lost_upto = (i_pkt.kind == EVENT_TIMER) ? event_timer_end : first_seq;
 
   always_comb begin
     view                = i_look.view;
@@ -190,6 +215,12 @@ module dfh_seq_decide
     overlap             = i_look.overlap;
     target              = i_look.target;
     fill                = i_look.fill;
+    run                 = i_look.run;
+    far_gap             = i_look.far_gap;
+    far_front           = i_look.far_front;
+    far_close           = i_look.far_close;
+    // the gap in front of the target, kept to two bits so that no index leaves the row
+    ahead_gap           = target - 1'b1;
     cover_le            = i_look.cover_le;
     cover_lt            = i_look.cover_lt;
     cover_stale         = i_look.cover_stale;
@@ -211,6 +242,35 @@ module dfh_seq_decide
     segment_front[0] = '0;
     for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
       segment_front[gap] = segment_one[gap-1];
+    end
+
+    // a run's packet and the far gap's segment, behind the gap before the target
+    for (int low = 0; low < GAPS_PER_CHANNEL; low++) begin
+      for (int high = 0; high < GAPS_PER_CHANNEL; high++) begin
+        segment_pair[low*GAPS_PER_CHANNEL+high] =
+            view.gaps[low].segment + 1'b1 + view.gaps[high].segment;
+      end
+    end
+    far_segment = '0;
+    far_one = APPEND_W'(1);
+    far_marked = 1'b0;
+    run_front = '0;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+        far_segment = view.gaps[gap].segment;
+        far_one = segment_one[gap];
+        far_marked = view.gaps[gap].marked;
+      end
+    end
+    for (int low = 0; low < GAPS_PER_CHANNEL; low++) begin
+      if (OPEN_GAPS_W'(low + 1) == OPEN_GAPS_W'(target)) begin
+        run_front = segment_one[low];
+        for (int high = 0; high < GAPS_PER_CHANNEL; high++) begin
+          if (far_close && (OPEN_GAPS_W'(high) == far_gap)) begin
+            run_front = segment_pair[low*GAPS_PER_CHANNEL+high];
+          end
+        end
+      end
     end
 
     last_one = '0;
@@ -284,18 +344,19 @@ module dfh_seq_decide
     s_point = first_seq;
     e_point = end_seq;
     behind = OPEN_GAPS_W'(target);
+    run_gaps = view.gaps;
+    run_source = steps.source;
+    run_low = '0;
+    run_removed = '0;
 `ifndef SYNTHESIS
     gaps_stepped = '0;
     sums_current = 1'b1;
 `endif
 
     queue_empty_work = queue_empty && !start_queued;
-    // A queued session start has the first control element, so its lost range takes the
-    // second. Four closed gaps, the start, the range and the packet would need seven steps, one
-    // more than a command holds, so that packet is dropped as if no element were free.
+    // a queued session start has the first control element, so its lost range takes the second
     ctrl_left = start_queued ? i_ctrl_second_valid : i_ctrl_valid;
     ctrl_lost = start_queued ? i_ctrl_second : i_ctrl;
-    lost_fits = !start_queued || (closed < MAX_OPEN);
     rec_ok = i_rec_valid && (start ? (closed < MAX_OPEN) : (view.open_gaps < MAX_OPEN));
 
     if (is_packet) begin
@@ -403,6 +464,175 @@ module dfh_seq_decide
         end else if (!relevant || (!(start ? 1'b0 : (overlap != '0)) && !end_above_high)) begin
           verdict.reason = DROP_DUPLICATE;
 
+        end else if (!start && run) begin
+
+          // Through a gap and the unmarked segments that it covers whole. The packet takes the
+          // place of those segments, the gaps it covers close, and the far gap is trimmed or
+          // closed. The segments are merged into the target's and discarded in one step.
+          verdict.kept = 1'b1;
+          verdict.kept_start = (fill == FILL_CLOSE) ? steps.gaps[target].start : s_point;
+          verdict.kept_end = e_point;
+          for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+            if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+              verdict.kept_end = steps.gaps[gap].end_seq;
+            end
+          end
+          if ((target == '0) && (fill == FILL_CLOSE) && queue_empty_work) begin
+            verdict.deliver = 1'b1;
+          end else if (can_hold) begin
+            verdict.hold = 1'b1;
+          end else begin
+            verdict.reason = DROP_NO_ROOM;
+            verdict.kept   = 1'b0;
+          end
+
+          if (verdict.deliver || verdict.hold) begin
+            run_gaps   = steps.gaps;
+            run_source = steps.source;
+
+            // covered gaps merge into the target's segment, which is then discarded
+            for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+              if ((gap > int'(target)) && (OPEN_GAPS_W'(gap) < far_gap)) begin
+                steps = add_step(
+                  steps,
+                  make_uop(
+                    GOP_CLOSE,
+                    1'b0,
+                    run_gaps[target].record,
+                    run_gaps[gap].record,
+                    '0,
+                    ELEM_NONE,
+                    '0,
+                    '0
+                  ),
+                  1'b0
+                );
+                steps = add_update(steps, close_update(run_gaps[gap]));
+              end
+            end
+            steps = add_step(
+              steps,
+              make_uop(
+                GOP_DISCARD, 1'b0, '0, run_gaps[target].record, '0, ELEM_NONE, '0, '0
+              ),
+              1'b0
+            );
+
+            // the far gap's own segment stays behind the packet
+            for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+              if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+                steps = add_step(
+                  steps,
+                  make_uop(
+                    GOP_CLOSE,
+                    1'b0,
+                    run_gaps[target].record,
+                    run_gaps[gap].record,
+                    '0,
+                    ELEM_NONE,
+                    '0,
+                    '0
+                  ),
+                  1'b0
+                );
+                steps = add_update(steps, close_update(run_gaps[gap]));
+              end
+            end
+
+            // the packet, at the head of the target's segment or behind the gap before it
+            if (fill == FILL_BACK) begin
+              steps = add_step(
+                steps,
+                make_uop(
+                  GOP_PREPEND, 1'b0, '0, run_gaps[target].record, '0, ELEM_HELD, ELEM_W'(i_cell), '0
+                ),
+                1'b0
+              );
+              run_gaps[target].end_seq = s_point;
+              run_gaps[target].segment = far_one;
+              run_gaps[target].marked = far_marked;
+              run_gaps[target].lost_tag = '0;
+              for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+                if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
+                  run_gaps[target].lost_tag = run_gaps[gap].lost_tag;
+                end
+              end
+              run_source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
+              steps = add_update(steps, change_update(run_gaps[target]));
+            end else begin
+              steps = add_step(
+                steps,
+                make_uop(
+                  GOP_CLOSE,
+                  target == '0,
+                  (target == '0) ? '0 : run_gaps[ahead_gap].record,
+                  run_gaps[target].record,
+                  '0,
+                  verdict.deliver ? ELEM_NONE : ELEM_HELD,
+                  verdict.deliver ? '0 : ELEM_W'(i_cell),
+                  '0
+                ),
+                1'b0
+              );
+              steps = add_update(steps, close_update(run_gaps[target]));
+              if (target == '0) begin
+                steps.appends  = steps.appends + (verdict.deliver ? far_segment : far_one);
+                steps.appended = !verdict.deliver || far_close;
+              end else begin
+                run_gaps[ahead_gap].segment = run_front;
+                run_gaps[ahead_gap].marked = run_gaps[ahead_gap].marked || far_marked;
+                run_gaps[ahead_gap].lost_tag.second_valid = far_close;
+                run_gaps[ahead_gap].lost_tag.second = far_gap[1:0];
+              end
+            end
+
+            for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+              if (far_front && (OPEN_GAPS_W'(gap) == far_gap)) begin
+                run_gaps[gap].start = e_point;
+                run_source[BOUND_START+gap] = CAND_W'(CAND_END);
+                steps = add_update(steps, change_update(run_gaps[gap]));
+              end
+            end
+
+            // the closed gaps leave the row, those behind them move up
+            run_low = (fill == FILL_CLOSE) ? OPEN_GAPS_W'(target) : (OPEN_GAPS_W'(target) + 1'b1);
+            run_removed = (far_close ? (far_gap + 1'b1) : far_gap) - run_low;
+            for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+              if (OPEN_GAPS_W'(gap) >= run_low) begin
+                steps.gaps[gap] = '0;
+                steps.source[BOUND_START+gap] = CAND_W'(BOUND_START + gap);
+                steps.source[BOUND_END+gap] = CAND_W'(BOUND_END + gap);
+                for (int from = 0; from < GAPS_PER_CHANNEL; from ++) begin
+                  if (OPEN_GAPS_W'(from) == OPEN_GAPS_W'(gap) + run_removed) begin
+                    steps.gaps[gap] = run_gaps[from];
+                    steps.source[BOUND_START+gap] = run_source[BOUND_START+from];
+                    steps.source[BOUND_END+gap] = run_source[BOUND_END+from];
+                  end
+                end
+              end else begin
+                steps.gaps[gap] = run_gaps[gap];
+                steps.source[BOUND_START+gap] = run_source[BOUND_START+gap];
+                steps.source[BOUND_END+gap] = run_source[BOUND_END+gap];
+              end
+            end
+            steps.open = steps.open - run_removed;
+
+            // H follows a packet that ran past the last gap, and E the first gap left
+            if (far_gap == view.open_gaps) begin
+              steps.high_mark = e_point;
+              steps.source[BOUND_H] = CAND_W'(CAND_END);
+            end
+            if (run_low == '0) begin
+              if (steps.open == '0) begin
+                steps.frontier = steps.high_mark;
+                steps.source[BOUND_E] = steps.source[BOUND_H];
+              end else begin
+                steps.frontier = steps.gaps[0].start;
+                steps.source[BOUND_E] = steps.source[BOUND_START];
+              end
+            end
+          end
+
         end else if (!start && (overlap != '0)) begin
 
           // inside an open gap
@@ -454,6 +684,10 @@ module dfh_seq_decide
                   steps.appended = 1'b1;
                 end else begin
                   steps.gaps[target-1].segment = segment_merge[target-1];
+                  steps.gaps[ahead_gap].marked = steps.gaps[ahead_gap].marked ||
+                      steps.gaps[target].marked;
+                  steps.gaps[ahead_gap].lost_tag.second_valid = steps.gaps[target].lost_tag.first_valid;
+                  steps.gaps[ahead_gap].lost_tag.second = steps.gaps[target].lost_tag.first;
                 end
               end
               FILL_FRONT: begin
@@ -573,12 +807,16 @@ module dfh_seq_decide
                     start: e_point,
                     end_seq: steps.gaps[target].end_seq,
                     segment: steps.gaps[target].segment,
+                    marked: steps.gaps[target].marked,
+                    lost_tag: steps.gaps[target].lost_tag,
                     waiting: steps.gaps[target].waiting
                 };
                 steps.source[BOUND_START+int'(target)+1] = CAND_W'(CAND_END);
                 steps.source[BOUND_END+int'(target)+1] = steps.source[BOUND_END+int'(target)];
                 steps.gaps[target].end_seq = s_point;
                 steps.gaps[target].segment = 1;
+                steps.gaps[target].marked = 1'b0;
+                steps.gaps[target].lost_tag = '0;
                 steps.source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
                 steps.open = steps.open + 1'b1;
               end
@@ -696,7 +934,7 @@ module dfh_seq_decide
             verdict.deliver = 1'b1;
             verdict.dlv_lost = 1'b1;
             verdict.lost_start = steps.high_mark;
-          end else if (ctrl_left && can_hold && lost_fits) begin
+          end else if (ctrl_left && can_hold) begin
             verdict.hold = 1'b1;
             take_ctrl = 1'b1;
             take_ctrl_second = start_queued;
@@ -775,6 +1013,8 @@ module dfh_seq_decide
       .i_first_hi    (first_hi_sel),
       .i_end_hi      (end_hi_sel),
       .i_first_seq   (first_seq),
+      .i_lost_from   (lost_from),
+      .i_lost_upto   (lost_upto),
       .i_start_seq   (start_seq),
       .i_cell        (i_cell),
       .o_core        (o_core),

@@ -54,10 +54,45 @@ module dfh_seq_view
   logic      [GAPS_PER_CHANNEL-1:0]             ends_inside;
   logic      [                 1:0]             target;
   seq_fill_e                                    fill;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_first;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_second;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_range;
+  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] resolved;
+  logic      [GAPS_PER_CHANNEL-1:0]             passed;
+  logic                                         run;
+  logic      [     OPEN_GAPS_W-1:0]             far_gap;
+  logic                                         far_front;
+  logic                                         far_close;
   logic                                         s_cover_le;
   logic                                         s_cover_lt;
   logic                                         end_cover_le;
   logic                                         end_cover_lt;
+
+  // the lost counts that the decision ahead left as tags
+  always_comb begin
+    resolved = i_view.lost;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      lost_first[gap]  = '0;
+      lost_second[gap] = '0;
+      lost_range[gap]  = '0;
+      if (i_view.gaps[gap].lost_tag.first_valid) begin
+        lost_first[gap] = i_view.lost[i_view.gaps[gap].lost_tag.first];
+      end
+      if (i_view.gaps[gap].lost_tag.second_valid) begin
+        lost_second[gap] = i_view.lost[i_view.gaps[gap].lost_tag.second];
+      end
+      if (i_view.gaps[gap].lost_tag.ranged) begin
+        lost_range[gap] = i_view.lost_upto;
+      end
+      resolved[gap] = wide_add_range(
+        lost_first[gap],
+        lost_second[gap],
+        lost_range[gap],
+        i_view.lost_from,
+        i_view.gaps[gap].lost_tag.ranged
+      );
+    end
+  end
 
   // a pop reported in the decision cycle empties a queue of one
   always_comb begin
@@ -69,9 +104,13 @@ module dfh_seq_view
   // state after the packet one stage ahead, and the compare set of each of its bounds
   always_comb begin
     view = i_view;
+    view.lost = resolved;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      view.gaps[gap].lost_tag = '{first_valid: 1'b1, first: 2'(gap), default: '0};
+    end
 
     // the range of the packet ahead, at the high words its own decision picked
-    s_cmp = prep.cmp[CAND_S];
+    s_cmp   = prep.cmp[CAND_S];
     end_cmp = prep.cmp[CAND_END];
     if (i_view_outcome.narrow) begin
       s_cmp   = prep.cmp[CAND_S_HI+int'(i_view_outcome.first_hi)];
@@ -209,6 +248,34 @@ module dfh_seq_view
       2'b10:   fill = FILL_BACK;
       default: fill = FILL_SPLIT;
     endcase
+
+    // a packet that runs through a gap and the whole unmarked segment behind it
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      passed[gap] = (OPEN_GAPS_W'(gap) < view.open_gaps) && e_above[BOUND_END+gap] &&
+          !view.gaps[gap].marked;
+      if (OPEN_GAPS_W'(gap + 1) < view.open_gaps) begin
+        passed[gap] = passed[gap] && !e_below[BOUND_START+gap+1];
+      end else begin
+        passed[gap] = passed[gap] && !e_below[BOUND_H];
+      end
+    end
+    run = (overlap != '0) && passed[target];
+
+    // the first gap behind the target that the packet does not run through
+    far_gap = view.open_gaps;
+    for (int gap = GAPS_PER_CHANNEL - 1; gap >= 0; gap--) begin
+      if ((gap > int'(target)) && !passed[gap]) begin
+        far_gap = OPEN_GAPS_W'(gap);
+      end
+    end
+    far_front = 1'b0;
+    far_close = 1'b0;
+    for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
+      if ((OPEN_GAPS_W'(gap) == far_gap) && (far_gap < view.open_gaps)) begin
+        far_front = e_above[BOUND_START+gap] && e_below[BOUND_END+gap];
+        far_close = !e_below[BOUND_END+gap];
+      end
+    end
   end
 
 
@@ -229,6 +296,10 @@ module dfh_seq_view
   assign o_look.overlap = overlap;
   assign o_look.target = target;
   assign o_look.fill = fill;
+  assign o_look.run = run;
+  assign o_look.far_gap = far_gap;
+  assign o_look.far_front = far_front;
+  assign o_look.far_close = far_close;
   assign o_look.cover_stale = prep.cover_ahead && !i_view_outcome.cover_set;
   assign o_prep = prep;
 
