@@ -2054,6 +2054,44 @@ module tb_dfh_rcv;
     end
     cases["reset"]++;
 
+    // Expiries wait behind a full event fifo while changes of another record arrive one a
+    // cycle, and the port opens again while the changes go on. Every line wait must still
+    // expire within the lag limit.
+    begin
+      int changed;
+      changed = open_gap(400, 900_000, 900_010, 8, RECOVERY_MARK_LOST, 1000, 3000, 1'b0);
+      records[changed].close_on_line_wait = 1'b0;
+      wait_us(2);
+      event_ready_percent = 0;
+      for (int index = 0; index < 12; index++) begin
+        void'(open_gap(
+            410 + index,
+            910_000 + 100 * index,
+            910_000 + 100 * index + 5,
+            8 + index % 8,
+            RECOVERY_MARK_LOST,
+            4,
+            300,
+            1'b1
+        ));
+      end
+      fork
+        begin
+          for (int count = 0; count < us_to_cycles(6 + 2 * LATE_US); count++) begin
+            change_gap(changed, 900_000, 900_010);
+            @(posedge clk);
+          end
+        end
+        begin
+          wait_us(8);
+          event_ready_percent = 100;
+        end
+      join
+      close_gap(changed);
+      wait_quiet(400);
+    end
+    cases["walk_under_changes"]++;
+
     event_ready_percent = 100;
     req_ready_percent   = 100;
     wait_us(10);
