@@ -591,7 +591,8 @@ split only lowers the parent's end, so a split right behind a change that
 started a job for its parent starts none. These jobs pass a queue of
 ``KICK_DEPTH`` (8) entries ahead of the walker's jobs, because stage 2 cannot
 stall and a requeue of the builder takes the job queue first. The queue read is
-held while six jobs wait, so the two updates already read still fit.
+held while five jobs wait, so the updates in stage 1 and stage 2 and the one
+read in that cycle still fit with one entry to spare (``a_kick_margin``).
 
 The wheel time moves only while the walker is free and neither stage 1 nor
 stage 2 holds an insert, so a place registered in stage 1 is still correct in
@@ -627,9 +628,20 @@ copy of the row is therefore current at the commit, which writes the whole row
 back. A commit needs a cycle in which stage 2 holds no update, so the record
 flags and the job output take one writer at a time. The walker therefore holds
 back the queue read two cycles ahead of its ``WALK_OP``, in the cycle of a
-cascade's pick and in ``WALK_DECIDE`` of an expiry, so a burst of updates
-cannot starve the walk and the walk of 256 records keeps its cycle count under
-any update load. A job decision waits for the job queue even when its record
+cascade's pick and in ``WALK_DECIDE`` of an expiry, so a decision that finds
+room in the event and job queues commits in its first ``WALK_OP`` cycle.
+
+A decision can also wait in ``WALK_OP`` for the event queue, or for the job
+queue, and stage 2 then takes the updates that arrive meanwhile. A job decision
+also waits behind the jobs of updates. From the cycle after the first
+``WALK_OP`` cycle in which the event or job queue has room for the decision,
+the walker holds the queue read until its commit. Stage 2 is empty two cycles
+later, and no job of an update is added after that, so the walk commits within
+``KICK_DEPTH`` + 2 (10) further cycles in which its queue has room
+(``a_drain_bound``). A burst of updates therefore cannot starve the walk, and
+the walk of 256 records keeps its cycle count under any update load, apart
+from the cycles in which a decision waits for a full event or job queue. A job
+decision waits for the job queue even when its record
 already has a queue entry, so the builder's acknowledgement reaches only the
 record flags and the job output, never the list writes.
 

@@ -249,13 +249,14 @@ module dfh_rcv_wheel
       .o_job_decided(walk_job_decided),
       .o_job_valid  (walk_job_valid),
       .i_job_ready  (walk_job_ready),
+      .i_job_room   (i_job_ready),
       .o_hold_update(walk_hold_update),
       .o_wheel      (wheel),
       .o_busy       (walk_busy)
   );
 
   // Jobs of updates wait in a small queue ahead of the walker's, since stage 2 cannot stall. The
-  // queue read is held while the entries already read could fill it.
+  // queue read is held while the entries already read could fill it, with one entry to spare.
   logic kick_pending;
   logic kick_push;
   logic kick_push_ready;
@@ -285,7 +286,7 @@ module dfh_rcv_wheel
   assign walk_job_ready = i_job_ready && !kick_valid;
   assign o_job_valid = kick_valid || walk_job_valid;
   assign o_job = kick_valid ? kick_record : walk_record;
-  assign o_hold_update = walk_hold_update || (32'(kick_count) >= KICK_DEPTH - 2);
+  assign o_hold_update = walk_hold_update || (32'(kick_count) >= KICK_DEPTH - 3);
 
   // validity and job flags
   always_ff @(posedge i_clk) begin
@@ -427,6 +428,12 @@ module dfh_rcv_wheel
   endproperty
   a_kick_room :
   assert property (p_kick_room);
+
+  property p_kick_margin;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(kick_count) < KICK_DEPTH;
+  endproperty
+  a_kick_margin :
+  assert property (p_kick_margin);
 
   // a kick and a walker decision never meet, so a record gets one job entry
   property p_kick_alone;

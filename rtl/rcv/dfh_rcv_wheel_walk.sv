@@ -51,6 +51,7 @@ module dfh_rcv_wheel_walk
     output logic       o_job_decided,
     output logic       o_job_valid,
     input  logic       i_job_ready,
+    input  logic       i_job_room,
 
     // the update slot of a commit two cycles ahead
     output logic o_hold_update,
@@ -139,8 +140,24 @@ module dfh_rcv_wheel_walk
   // commit
   logic blocked;
 
-  assign blocked  = i_s2_update || (dec_event_r && !i_event_ready) || (dec_job_r && !i_job_ready);
+  logic room;
+  logic drain_r;
+
+  assign blocked = i_s2_update || (dec_event_r && !i_event_ready) || (dec_job_r && !i_job_ready);
   assign o_commit = (walk_r == WALK_OP) && !walk_dead_r && !blocked;
+  assign room = !(dec_event_r && !i_event_ready) && !(dec_job_r && !i_job_room);
+
+  // Once the event or job queue has room for the decision, the queue read stays held until the
+  // commit, so stage 2 and the jobs of updates drain instead of taking every cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_r <= 1'b0;
+    end else if ((walk_r != WALK_OP) || walk_dead_r || o_commit) begin
+      drain_r <= 1'b0;
+    end else if (room) begin
+      drain_r <= 1'b1;
+    end
+  end
 
   // walk state
   always_ff @(posedge i_clk) begin
@@ -357,7 +374,7 @@ module dfh_rcv_wheel_walk
   // A commit needs a cycle without a stage-2 update, so the queue read that would meet it is
   // skipped: the pick of a cascade and WALK_DECIDE of an expiry come two cycles before WALK_OP.
   assign o_hold_update = (pick && i_due_head[REC_W] && (stage_r != STAGE_L0)) ||
-      (walk_r == WALK_DECIDE);
+      (walk_r == WALK_DECIDE) || drain_r;
 
   assign o_wheel = wheel_r;
   assign o_busy = (walk_r != WALK_FREE) || (stage_r != STAGE_IDLE);
@@ -409,6 +426,24 @@ module dfh_rcv_wheel_walk
   endproperty
   a_target_current :
   assert property (p_target_current);
+
+  // with room for its decision the walk commits once stage 2 and the jobs of updates have drained
+  localparam int DRAIN_LIMIT = KICK_DEPTH + 2;
+
+  logic [$clog2(DRAIN_LIMIT+2)-1:0] drain_count_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !drain_r) begin
+      drain_count_r <= '0;
+    end else if (room && !o_commit && (32'(drain_count_r) <= DRAIN_LIMIT)) begin
+      drain_count_r <= drain_count_r + 1'b1;
+    end
+  end
+
+  property p_drain_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(drain_count_r) <= DRAIN_LIMIT;
+  endproperty
+  a_drain_bound :
+  assert property (p_drain_bound);
 
   property p_event_or_job;
     @(posedge i_clk) disable iff (!i_rst_n) !(dec_event_r && dec_job_r && o_commit);
