@@ -900,6 +900,7 @@ module tb_dfh_rcv;
   longint rounds_resumed;
   longint rounds_joined;
   longint passes_moved;
+  longint kick_walk_waits;
   int picked_stage;
   always @(posedge clk) begin
     if (dut.u_wheel.u_walk.pick) picked_stage <= int'(dut.u_wheel.u_walk.stage_r);
@@ -917,6 +918,9 @@ module tb_dfh_rcv;
       token_waits++;
     if (rst_n && dut.u_wheel.u_update.resume) rounds_resumed++;
     if (rst_n && dut.u_wheel.u_update.join_round) rounds_joined++;
+    if (rst_n && (3'(dut.u_wheel.u_walk.walk_r) == 3'd4) &&
+        dut.u_wheel.u_walk.dec_job_r && dut.u_wheel.kick_valid)
+      kick_walk_waits++;
     if (rst_n && (dut.u_build.state_r == dut.u_build.BUILD_DECIDE) && dut.u_build.moved &&
         dut.u_build.o_requeue_valid)
       passes_moved++;
@@ -2091,6 +2095,50 @@ module tb_dfh_rcv;
       wait_quiet(400);
     end
     cases["walk_under_changes"]++;
+
+    // A walker job finds a job of an update ahead of it at its commit while changes of another
+    // record arrive one a cycle. The resumed round's change lands at every point around the
+    // walk of a line wait, and every line wait must still be requested within the lag limit.
+    make_session(14, 1'b0, 1000, 3, 100, 0, 0, 1'b0);
+    program_session(14);
+    kick_walk_waits = 0;
+    begin
+      int changed;
+      int resumed;
+      int record;
+      longint resumed_end;
+      logic [31:0] deadline;
+      changed = open_gap(401, 920_000, 920_010, 8, RECOVERY_MARK_LOST, 1000, 3000, 1'b0);
+      records[changed].close_on_line_wait = 1'b0;
+      resumed = open_gap(402, 930_000, 930_004, 14, RECOVERY_RETRANS, 2, 3000, 1'b0);
+      resumed_end = 930_004;
+      for (int lead = 0; lead < 40; lead++) begin
+        while (dut.u_wheel.rec_want_r[resumed] ||
+               (dut.u_wheel.shadow_r[resumed].timer.phase != dfh_rcv_pkg::PHASE_RETRY))
+        @(posedge clk);
+        record = open_gap(403, 940_000 + 100 * lead, 940_000 + 100 * lead + 5, 14, RECOVERY_RETRANS,
+                          4, 300, 1'b1);
+        repeat (16) @(posedge clk);
+        deadline = dut.u_wheel.shadow_r[record].timer.deadline;
+        while (now_us != deadline - 1) @(posedge clk);
+        for (int count = 0; count < us_to_cycles(2 + 4 + LATE_US); count++) begin
+          change_gap(changed, 920_000, 920_010);
+          if (count == 12 + lead) begin
+            resumed_end++;
+            change_gap(resumed, 930_000, resumed_end);
+          end
+          @(posedge clk);
+        end
+        while (records[record].frames == 0) @(posedge clk);
+        close_gap(record);
+      end
+      close_gap(changed);
+      close_gap(resumed);
+      wait_quiet(400);
+    end
+    $display("%0d walker jobs met a job of an update at the commit", kick_walk_waits);
+    if (kick_walk_waits == 0) $fatal(1, "no walker job met a job of an update at its commit");
+    cases["walk_under_kicks"]++;
 
     event_ready_percent = 100;
     req_ready_percent   = 100;
