@@ -641,9 +641,9 @@ later, and no job of an update is added after that, so the walk commits within
 (``a_drain_bound``). A burst of updates therefore cannot starve the walk, and
 the walk of 256 records keeps its cycle count under any update load, apart
 from the cycles in which a decision waits for a full event or job queue. A job
-decision waits for the job queue even when its record
-already has a queue entry, so the builder's acknowledgement reaches only the
-record flags and the job output, never the list writes.
+decision waits for the job queue even when its record already has a queue
+entry, so the builder's acknowledgement reaches only the record flags and the
+job output, never the list writes.
 
 Ticks are compared by their signed difference. The decision takes the bound
 as reached when the bound minus the wheel time is at most zero, so a bound

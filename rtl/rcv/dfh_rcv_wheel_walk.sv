@@ -53,7 +53,7 @@ module dfh_rcv_wheel_walk
     input  logic       i_job_ready,
     input  logic       i_job_room,
 
-    // the update slot of a commit two cycles ahead
+    // update reads held for a commit
     output logic o_hold_update,
 
     output logic [TICK_W-1:0] o_wheel,
