@@ -1144,13 +1144,13 @@ per-channel counts (``u_track.leave_channel_r``) into the slot flags
 (``selected_r``), +568.5 ps.
 
 ``dfh_rcv`` registers its gap updates at the port, so the deadline adds and the
-lane packing of the intake start from flops, and its paths into the intake RAMs
-have +256.3 ps (``make synth-rcv``). The register added 1,772 cells. The worst
-path of the unit runs from the phase of the record that the walker decides
-(``u_wheel.u_walk.walk_phase``) into its next deadline
-(``u_wheel.u_walk.dec_deadline_r``), 35 logic levels. The request builder keeps
-its checksums as carry-save pairs, and its worst path is the 64-bit add of the
-cursor after a full request (``max_count_r`` into ``limit_r``, +226.6 ps).
+lane packing of the intake start from flops. The register added 1,772 cells.
+The worst path of the unit runs from it (``u_intake.arrived_r``) into the write
+data of an intake RAM, +168.4 ps at 32 logic levels (``make synth-rcv``). The
+worst path that ends in the wheel reaches the place of stage 2
+(``u_wheel.u_update.s2_target_r``, +285.5 ps). The request builder keeps its
+checksums as carry-save pairs, and its worst path is the 64-bit add of the
+cursor after a full request (``max_count_r`` into ``limit_r``, +185.9 ps).
 Neither the wheel nor the builder changed with the register, and their worst
 paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
 
@@ -1218,11 +1218,11 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
      - +1,094.1
      - +1,724.7
    * - ``dfh_rcv``
-     - 166,433
-     - +150.8
+     - 166,815
+     - +168.4
      - no gate
-     - +256.3
-     - +479.9
+     - +168.4
+     - +348.2
    * - ``dfh_pmu``
      - 4,031
      - +724.0
