@@ -319,12 +319,15 @@ in the ``rel_entry_t`` that the engine sends to ``dfh_out``.
 
 ``dfh_out`` counts a channel's direct deliveries from the cycle their entries
 arrive and its popped elements from the cycle their ``rel_entry_t`` arrives,
-until their last record leaves. A direct delivery waits while popped elements of
-its channel are counted. The counts are kept in flops, because a direct arrival,
-a release arrival and a leave can change three channels in one cycle. With a
-RAM, the read for a leave would be issued before the write of a same-channel
-arrival in the cycle before it, the leave would clear the channel's direct-busy
-flag, and a popped element could overtake the direct delivery. The arrivals and
+until they leave, in the cycle after the class scheduler selects them. The
+entry FIFO and everything behind it keep selection order, so an entry selected
+later cannot overtake one selected earlier. A direct delivery waits while
+popped elements of its channel are counted. The counts are kept in flops,
+because a direct arrival, a release arrival and a leave can change three
+channels in one cycle. With a RAM, the read for a leave would be issued before
+the write of a same-channel arrival in the cycle before it, the leave would
+clear the channel's direct-busy flag, and a popped element could overtake the
+direct delivery. The arrivals and
 the leave of one cycle are registered and written into the counts in the next
 cycle, so the enables of the channel-group clock gates come straight from flops.
 The checks of the class queue heads and arrivals read the next state of the

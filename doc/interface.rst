@@ -1499,8 +1499,8 @@ these was active. The port counters and the channel counters of ``dfh_csr`` run
 only in the cycles of the heartbeat's counter updates. ``dfh_rcv`` is clocked
 only while a gap that a heartbeat opened is waiting. A channel group is clocked
 only in the cycles in
-which an entry of one of its channels arrives at or leaves ``dfh_out``, or
-``dfh_gap`` writes one of its channels.
+which an entry of one of its channels arrives at ``dfh_out`` or is selected
+there, or ``dfh_gap`` writes one of its channels.
 
 Where requests meet
 -------------------

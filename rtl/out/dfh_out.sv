@@ -560,10 +560,23 @@ module dfh_out
   assign o_dma_valid = i_rst_n && dma_valid_r;
   assign o_dma = dma_r;
 
-  // the last beat of an entry ends its count
-  assign leave = beat_pop && beat.entry_end;
-  assign leave_release = beat.from_release;
-  assign leave_channel = beat.channel;
+  // An entry ends its count one cycle after it is selected. The entry fifo keeps selection order
+  // from there on, so nothing selected later can overtake it, and a release pop of the channel
+  // need not wait for its records to reach the outputs.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      leave <= 1'b0;
+    end else begin
+      leave <= select;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (select) begin
+      leave_release <= select_release;
+      leave_channel <= selected.entry.channel;
+    end
+  end
 
   assign o_port_ready = i_rst_n ? port_ready : '0;
   assign o_relrow_ready = i_rst_n && relrow_ready;
