@@ -305,7 +305,8 @@ A hold decision sends a ``hold_entry_t`` to ``dfh_buf`` in the cycle its port
 decision leaves. ``dfh_buf`` writes the item header into the first 32 bytes of
 the first cell at once, and takes the port's hold rows in decision order,
 allocating the other cells as rows arrive. The last row sets the first cell's
-written bit. The release engine pops a channel's head element only when the
+written bit, and ``o_written`` already shows the bit in the cycle of that row's
+bank write. The release engine pops a channel's head element only when the
 element is written or is not a packet, ``dfh_out`` has no direct delivery of the
 channel outstanding (``o_direct_busy``), and ``dfh_out``'s release staging of
 the channel's class has room. A popped packet is read out by ``dfh_buf`` in pop

@@ -206,7 +206,8 @@ module dfh_buf
     end
   end
 
-  assign o_written = written_r[i_written_cell];
+  // the last row's bank write of this cycle counts, so the release engine sees it a cycle sooner
+  assign o_written = written_r[i_written_cell] || (written_set && (written_set_cell == i_written_cell));
   assign o_init_done = init_done;
 
   // Busy covers every change that needs no input. Cell takes, hold entries, port rows and
