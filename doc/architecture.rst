@@ -224,9 +224,9 @@ written, fetched, wake, fetching) and each channel's class stay in flops,
 gated per channel group, and the discard queue is kept entirely in flops.
 
 The queues themselves are in ``dfh_gap_rel_queue``: anchors, pop and append
-counts, heads, the fetch stages, the written poll, the per-queue flags and
-the discard queue. Its numbers of queues, link nodes and channels per group
-are parameters whose defaults are the full sizes. ``dfh_gap_rel`` keeps the
+counts, heads, the fetch stages, the written rechecks and poll, the per-queue
+flags and the discard queue. Its numbers of queues, link nodes and channels per
+group are parameters whose defaults are the full sizes. ``dfh_gap_rel`` keeps the
 class picks, the issue between the candidate and the discard queue, the
 dequeue FIFO and the release entry.
 
@@ -244,9 +244,9 @@ which a group's flops change:
        address registered for the step
    * - Fetch pick
      - any queue of the group with a wake and neither a head nor a fetch
-   * - Fetch stages, installed head, written poll
-     - the queue held in ``f1``, ``f2``, the install register and the poll
-       register
+   * - Fetch stages, installed head, written rechecks and poll
+     - the queue held in ``f1``, ``f2``, the install register, every recheck
+       slot and the poll register
    * - Pop
      - the candidate's channel
 
@@ -283,6 +283,22 @@ read of its packet and the next packet of the channel follows 10 cycles later.
 ``make test-gap`` checks the command-to-pop distance of this path (four cycles
 for a held packet, three for a control element) and the top-level test
 ``gap_return_direct`` checks the return to direct delivery.
+
+The written bits are read through one query of ``dfh_buf`` a cycle. A landing
+fetch is checked first, then the oldest head that missed an earlier check, then
+a newly installed head, and otherwise the poll of every held head not yet
+written. The last row of a held packet reaches ``dfh_buf`` about four cycles
+after its command, so the check of a new head usually misses, and on a busy
+block the heads of several ports miss together. A head that misses, or whose
+check gives way to another, joins a set of eight recheck slots in the order of
+the misses, which is about the order in which ``dfh_buf`` writes last rows. The
+oldest slot is checked until its head is written, at most four times in a row,
+so that a long packet does not hold up the rest. A slot is emptied when it is
+checked with its head written or gone and when its queue pops, so it never
+checks the cell of a later head of its queue. A full set takes no more heads,
+which the poll then covers. A head whose bit is set in cycle w pops in cycle
+w + 2 (``make test-gap`` case ``test_written_burst``, eight heads written one a
+cycle).
 
 ``dfh_seq`` takes resources in its decision cycle from offers that the owners
 keep ready, at most one of each per decision: a first cell from ``dfh_buf``, a

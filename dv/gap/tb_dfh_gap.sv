@@ -1274,6 +1274,28 @@ module tb_dfh_gap;
     end
   endtask
 
+  // The held packets of eight ports miss their written check together and are written one a
+  // cycle in the order of their appends, as dfh_buf writes their last rows. A head written in
+  // cycle w is checked in w, flagged and picked in w + 1, popped in w + 2 and released in w + 3.
+  task automatic test_written_burst();
+    int first_cell[8];
+    set_rates(0, 0, 100, 0, 2);
+    for (int index = 0; index < 8; index++) begin
+      first_cell[index] = 3000 + 16 * index;
+      append_held(300 + 8 * index, first_cell[index], 6);
+    end
+    settle();
+    for (int index = 0; index < 8; index++) begin
+      if ((pop_period[first_cell[index]] - written_due[first_cell[index]]) > 3)
+        $fatal(
+            1,
+            "head of channel %0d released %0d cycles after its written bit",
+            300 + 8 * index,
+            pop_period[first_cell[index]] - written_due[first_cell[index]]
+        );
+    end
+  endtask
+
   // two gaps of one channel changed by back-to-back decisions, then closed in order
   task automatic test_two_records();
     int channel;
@@ -1617,6 +1639,7 @@ module tb_dfh_gap;
     test_restart();
     test_back_to_back();
     test_first_pop();
+    test_written_burst();
     test_two_records();
     test_split_close();
     test_split_rate();

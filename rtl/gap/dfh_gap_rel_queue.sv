@@ -70,6 +70,9 @@ module dfh_gap_rel_queue
   localparam logic [QUEUE_BITS-1:0] DISCARD = QUEUE_BITS'(CHANNELS);
   localparam int GROUP_INDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam logic [NODE_W-1:0] ANCHOR_FIRST = NODE_W'(NODES - QUEUES);
+  localparam int RECHECK_SLOTS = 8;
+  localparam int RECHECK_SLOT_W = $clog2(RECHECK_SLOTS);
+  localparam int RECHECK_TRIES_W = 2;
 
   function automatic logic [GROUP_INDEX_W-1:0] group_index(logic [CHANNEL_BITS-1:0] channel);
     return GROUP_INDEX_W'(channel >> GROUP_BITS);
@@ -147,6 +150,22 @@ module dfh_gap_rel_queue
   logic [CELL_W-1:0] poll_installed_cell;
   logic [CELL_W-1:0] poll_fetched_cell;
   logic [CELL_W-1:0] poll_cell;
+
+  // written rechecks of heads that missed their check, in the order they missed
+  logic [RECHECK_SLOTS-1:0] recheck_valid_r;
+  logic [RECHECK_SLOTS-1:0][QUEUE_BITS-1:0] recheck_queue_r;
+  logic [RECHECK_SLOTS-1:0][CELL_W-1:0] recheck_cell_r;
+  logic [RECHECK_SLOT_W-1:0] recheck_wr_ptr_r;
+  logic [RECHECK_SLOT_W-1:0] recheck_rd_ptr_r;
+  logic [RECHECK_TRIES_W-1:0] recheck_tries_r;
+  logic recheck_pick_valid;
+  logic [RECHECK_SLOT_W-1:0] recheck_pick;
+  logic [QUEUE_BITS-1:0] recheck_queue;
+  logic recheck_live;
+  logic recheck_turn;
+  logic install_missed;
+  logic fetch_missed;
+  logic recheck_capture;
 
   // candidate head
   logic cand_valid_r;
@@ -421,9 +440,74 @@ module dfh_gap_rel_queue
     end
   end
 
-  // written check, a landing fetch first, then an installed head, then the poll
+  // A held packet's last row reaches dfh_buf a few cycles after its append, so the check of a
+  // new head usually misses, and the heads of several ports miss together. dfh_buf writes last
+  // rows in about the order of the appends, so the heads that missed are checked again in that
+  // order, one a cycle after a landing fetch and ahead of the installed head, whose check then
+  // joins the set. The oldest is checked until it is written, or four times, so that a long
+  // packet does not hold up the rest. A slot is emptied when it is checked with its head written
+  // or gone, or when its queue pops, so that it never checks the cell of an older head. A full
+  // set takes no more, and the poll covers those heads.
+  assign install_missed = install_valid_r && head_valid_r[install_queue_r] &&
+      (f2_valid_r || recheck_turn || !i_written);
+  assign fetch_missed = f2_valid_r && f2_held && !i_written;
+  assign recheck_capture = (install_missed || fetch_missed) && !recheck_valid_r[recheck_wr_ptr_r];
+
+  dfh_gap_pick #(
+      .WIDTH(RECHECK_SLOTS)
+  ) u_recheck_pick (
+      .i_request(recheck_valid_r),
+      .i_start  (recheck_rd_ptr_r),
+      .o_valid  (recheck_pick_valid),
+      .o_index  (recheck_pick)
+  );
+
+  assign recheck_queue = recheck_queue_r[recheck_pick];
+  assign recheck_live  = head_valid_r[recheck_queue] && !head_written_r[recheck_queue];
+  assign recheck_turn  = recheck_pick_valid && !f2_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recheck_valid_r  <= '0;
+      recheck_wr_ptr_r <= '0;
+      recheck_rd_ptr_r <= '0;
+      recheck_tries_r  <= '0;
+    end else begin
+      if (recheck_turn) begin
+        if (i_written || !recheck_live) begin
+          recheck_valid_r[recheck_pick] <= 1'b0;
+        end
+        if (i_written || !recheck_live || (recheck_tries_r == '1)) begin
+          recheck_rd_ptr_r <= recheck_pick + 1'b1;
+          recheck_tries_r  <= '0;
+        end else begin
+          recheck_rd_ptr_r <= recheck_pick;
+          recheck_tries_r  <= recheck_tries_r + 1'b1;
+        end
+      end
+      for (int slot = 0; slot < RECHECK_SLOTS; slot++) begin
+        if (pop && (pop_queue == recheck_queue_r[slot])) begin
+          recheck_valid_r[slot] <= 1'b0;
+        end
+      end
+      if (recheck_capture) begin
+        recheck_valid_r[recheck_wr_ptr_r] <= 1'b1;
+        recheck_wr_ptr_r <= recheck_wr_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (recheck_capture) begin
+      recheck_queue_r[recheck_wr_ptr_r] <= install_missed ? install_queue_r : f2_queue_r;
+      recheck_cell_r[recheck_wr_ptr_r] <= install_missed ? install_cell_r :
+          i_link_rd_data.elem[CELL_W-1:0];
+    end
+  end
+
+  // written check, a landing fetch first, then the recheck, an installed head and the poll
   assign o_written_cell = f2_valid_r ? i_link_rd_data.elem[CELL_W-1:0] :
-      install_valid_r ? install_cell_r : poll_cell;
+      recheck_turn ? recheck_cell_r[recheck_pick] : install_valid_r ? install_cell_r : poll_cell;
 
   // candidate, read in the cycle it is picked
   always_ff @(posedge i_clk) begin
@@ -530,6 +614,10 @@ module dfh_gap_rel_queue
       head_written_nxt[f2_queue_r] = f2_held && i_written;
       head_fetched_nxt[f2_queue_r] = 1'b1;
       fetching_nxt[f2_queue_r]     = 1'b0;
+    end else if (recheck_turn) begin
+      if (i_written && recheck_live) begin
+        head_written_nxt[recheck_queue] = 1'b1;
+      end
     end else if (install_valid_r) begin
       if (i_written && head_valid_r[install_queue_r]) begin
         head_written_nxt[install_queue_r] = 1'b1;
@@ -562,8 +650,8 @@ module dfh_gap_rel_queue
 
   // The gate enables come from flops through a few gates, so the gate latches never borrow.
   // Each term covers the cycles in which one source can write a group: the commands in progress
-  // for appends, a pending fetch request, the fetch stages, the installed-head and poll checks,
-  // and the candidate for pops.
+  // for appends, a pending fetch request, the fetch stages, the installed-head, recheck and poll
+  // checks, and the candidate for pops.
   always_comb begin
     group_write = i_cmd_groups;
     for (int group = 0; group < GROUPS; group++) begin
@@ -573,6 +661,9 @@ module dfh_gap_rel_queue
     group_write = group_write | group_of(f2_valid_r, f2_queue_r);
     group_write = group_write | group_of(install_valid_r, install_queue_r);
     group_write = group_write | group_of(poll_valid_r, poll_queue_r);
+    for (int slot = 0; slot < RECHECK_SLOTS; slot++) begin
+      group_write = group_write | group_of(recheck_valid_r[slot], recheck_queue_r[slot]);
+    end
     group_write = group_write | group_of(cand_valid_r, QUEUE_BITS'(cand_channel_r));
   end
 
@@ -677,7 +768,7 @@ module dfh_gap_rel_queue
 
   // every state change needs a head, a fetch, a poll, a candidate or an append in flight
   assign o_busy = (|head_valid_r) || (|wake_r) || (|fetching_r) || f1_valid_r || f2_valid_r ||
-      install_valid_r || poll_valid_r || cand_valid_r || append_wr_r;
+      install_valid_r || poll_valid_r || (|recheck_valid_r) || cand_valid_r || append_wr_r;
 
 `ifndef SYNTHESIS
   // counts as the flops of a single-cycle design would hold them
@@ -823,6 +914,8 @@ module dfh_gap_rel_queue
         {fetch_ptr_r, f1_valid_r, f1_queue_r, f2_valid_r, f2_queue_r, poll_ptr_r, poll_valid_r}
     ) && $stable(
         {poll_queue_r, install_valid_r, install_queue_r, install_cell_r, cand_valid_r}
+    ) && $stable(
+        {recheck_valid_r, recheck_wr_ptr_r, recheck_rd_ptr_r, recheck_tries_r}
     );
   endproperty
   a_idle_stable :
