@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 112 top-level tests, with assertions and coverage on |
+| `make test` | every unit testbench on seed 1 and the 127 top-level tests, with assertions and coverage on |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -97,7 +97,7 @@ hours or needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
-| `make regress`, `make regress-top` | the unit testbenches and then the 108 top-level tests on seeds 2 and 3, or the top-level tests alone |
+| `make regress`, `make regress-top` | the unit testbenches and then the 127 top-level tests on seeds 2 and 3, or the top-level tests alone |
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
@@ -111,10 +111,13 @@ hours or needs the OpenROAD flow.
 ## Synthesis, layout and power
 
 `make synth-<unit>` maps one unit with Yosys onto the ASAP7 RVT cells and
-times it in OpenSTA at the slow corner before placement, with 520 ps on its
-data ports. `make synth` synthesizes every unit, stitches the netlists beneath
-the top and times the whole block. Both add 260 ps of setup uncertainty for
-wires and skew (`syn/dfh_top.sdc`). Every RAM wrapper above 4,096 bits becomes
+times it in OpenSTA at the slow corner before placement. `make synth`
+synthesizes every unit, stitches the netlists beneath the top and times the
+whole block. Both read `syn/dfh.sdc`, which adds 260 ps of setup uncertainty
+for wires and skew before placement, gives the block's own ports 520 ps,
+budgets every net between two units or sub-modules so that the delays at its
+two ends add up to the period, times the reset like data and loads every
+output with 5 fF. Both fail on negative or unread worst slack. Every RAM wrapper above 4,096 bits becomes
 a macro whose views `syn/macros.py` scales from the platform's fakeregfile
 views, so RAM paths are timed and the macros are placed.
 
@@ -122,7 +125,7 @@ The detailed router takes about 2.1 GB plus 0.37 MB per placed instance, so
 the whole block of about 1.5 million instances would need several hundred GB.
 It was not attempted. Layouts are made unit by unit, or for the sub-module of a
 unit that holds its worst setup path, with the stock OpenROAD flow from one
-config and SDC (`syn/pnr/config.mk`, `syn/pnr/dfh.sdc`).
+config and SDC (`syn/pnr/config.mk`, `syn/dfh.sdc`).
 
 `make power` plays the two workloads into the RTL, annotates the synthesized
 netlist with the traced toggle rates, and reports OpenSTA's dynamic power with
@@ -141,59 +144,66 @@ Every figure is from this build, with the make target that measured it.
 |---|---|---|---|
 | Latency, last ingress beat of an uncontended in-order packet to its first `o_out` beat | at most 40 cycles | 29 to 30 cycles (tests `latency`, `latency_deep`), 29 to 32 beside a channel of the same class that releases held data (test `latency_recovery`) | `make test` |
 | Eight ports of back-to-back 60-byte frames at 37.2 Mpps each | no drop, no backpressure | no drop, output done 30 cycles after the last frame (test `line_rate`) | `make test` |
-| Eight ports at line rate with held packets passing through the buffer | no drop | no drop (test `gap_line_rate`) | `make test` |
+| Eight ports at line rate with held packets passing through the buffer | no drop | no drop (test `gap_line_rate`). With every eighth pair of each port swapped, no drop, the last `o_out` beat 47 cycles after the last ingress beat, and the packet before every swap within 40 cycles, so each channel is back to direct delivery (test `line_rate_swaps`) | `make test` |
 | Return to full throughput after every port and unit was gated | within 64 cycles, no frame lost | at once, 29 to 31 cycles of latency from the first resumed beat against at most 31 before gating, no frame lost (test `pmu_resume`) | `make test` |
 | Reorder buffer, eight ports of one-row packets held and released at once | one beat in and one out per cycle | 1,000 beats in and 1,000 rows out per 1,000 cycles (rate case) | `make test-buf` |
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes on every seed | 115 of 115 on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run` and without it (`make -f dv/top/top.mk test-top COVERAGE=0`). On seeds 2 and 3, 210 of 210 runs passed of the 108 tests of the build before the refusal at H and the second control element, and the other 6 were CI runs of `random_2` and `random_3`. The first of those runs failed `lines` and `ring_hold_stream` on seed 2, on testbench checks that were then fixed (`doc/verification.rst`). `make regress-top` was not run again on this build | `make test`, `make regress-top` |
+| Top-level tests | every test passes on every seed | 127 of 127 on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run` and without it (`make -f dv/top/top.mk test-top COVERAGE=0`). `make regress-top` (seeds 2 and 3) was not run on this build | `make test`, `make regress-top` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
-| Unit testbenches | every case passes | 11 of 11 on seed 1, 22 of 22 on seeds 2 and 3. Seeds 2 and 3 were run without coverage, in 2,351 s of wall time, on the build before the refusal at H and the second control element, after which `make test-seq SEEDS="1 2 3"` passed | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
-| Port order lateness that the records show, top-level tests on seeds 1 to 3 | at most 0 cycles past the due cycle | -7 cycles at most, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it. Passings were seen in 5 of the 9 tests that can show one. Seeds 2 and 3 ran on the build before the refusal at H and the second control element, and seed 1 on this build gives -7 cycles too | `make regress-top`, `make -f dv/top/top.mk test-top` |
-| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.8% over the block with the 115 top-level tests, each branch point counted once, 46 of 46 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
-| Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 205 drawn, 27 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180, 163 s to 269 s of processor time each), 1 waived (M107), none surviving. 21 of the dropped rows came back as M185 to M205 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
+| Unit testbenches | every case passes | 11 of 11 on seed 1. `make test-seq`, `make test-rcv` and `make test-dma` passed on seeds 1 to 3 and `make test-out` on seeds 1 to 3 before the last release-path change, the others were not run on seeds 2 and 3 on this build | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
+| Port order lateness that the records show, top-level tests on seed 1 | at most 0 cycles past the due cycle | -7 cycles at most, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it. Seeds 2 and 3 were not run on this build | `make -f dv/top/top.mk test-top` |
+| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.9% over the block with the 127 top-level tests, each branch point counted once, 49 of 49 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
+| Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 206 drawn, 28 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180), 1 waived (M107), none surviving. 22 of the dropped rows came back as M185 to M206 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
 | Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
-| Cells per unit, before buffering | none | `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,254, `dfh_seq` 130,006 (`make synth-seq`), `dfh_gap` 114,255 (`make synth-gap`), `dfh_buf` 117,626, `dfh_rcv` 152,702, `dfh_out` 195,167, `dfh_dma` 118,309, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of every unit by sub-module (`make synth-split`) | `make synth`, `make synth-<unit>` |
-| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | `dfh_rx` +981.5 ps, `dfh_lkp` +760.2 ps, `dfh_hdr` +1,154.2 ps, `dfh_gap` +51.2 ps, `dfh_out` +87.4 ps, `dfh_dma` +80.3 ps, `dfh_csr` +378.6 ps, `dfh_buf` +235.2 ps (RTL before its last busy-line change), `dfh_rcv` +104.5 ps (RTL before its last timer-wheel walk change), `dfh_pmu` +724.0 ps, `dfh_seq` +13.8 ps (its decision loop), every clock-gate enable +981.5 ps | `make synth-<unit>` |
-| Whole block as one netlist, same corner | at least 0 ps | +63.0 ps worst, no negative slack, on the RTL before the second control element offer. The worst paths run between units, from the release read pointer of `dfh_buf` into the release rows of `dfh_out` (35 levels), and `dfh_seq` has +142.7 ps in place. 1,338,831 cells before buffering and 179,426 buffers, 7.2 GB peak, 22 minutes with only `dfh_seq` and the glue synthesized anew | `make synth` |
-| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | Pass: `dfh_pmu` +276.2 ps setup and +4.3 ps hold (6,770 cells, 4.4 GB), `dfh_hdr` +1,021.6 ps and +4.3 ps (26,104 cells, 2 macros, 11.3 GB), and the worst-path sub-modules `dfh_dma_admit` +370.5 ps and +4.7 ps (37,951 cells, 2 macros, 13.5 GB), `dfh_out_relrow` +72.1 ps and +1.0 ps (15,316 cells, 1 macro), `dfh_rx_store` +619.3 ps and +6.0 ps (6,061 cells), `dfh_rcv_wheel_update` +594.5 ps and +4.9 ps (4,562 cells) and `dfh_csr_chan_cnt` +1,311.3 ps and +3.6 ps (11,310 cells, 1 macro, second attempt with `HOLD_SLACK_MARGIN=20`), each with no DRC violation. `dfh_gap_cmd` and `dfh_seq_loop` failed twice, the first attempts at `dfh_lkp` and `dfh_csr` whole failed, and the first attempt at `dfh_rx` whole was stopped at 22.4 GB in the router's second pass (see known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
-| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on the netlists and glue of the build before `dfh_seq` and `dfh_gap` offered a second control element, each log equal line for line to that of the RTL run of its test. Builds of 60 s to 465 s at up to 4.7 GB, and 1,672 s at 3.9 GB for `dfh_out` (195,167 cells, run 26 s) | `make gls-<unit>` |
-| Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma`, each in 25 s to 142 s at up to 2.0 GB. The other six units were not checked | `make gls-loops-<unit>` |
-| Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset, `STATUS` bit 0 within 1,040 cycles, on the netlist of this build (1,338,745 cells). Build 183 s at 12.8 GB, run 353 s | `make gls-reset` |
-| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist before the second control element offer (117,447 cells), 3,000 cycles compared with no error, 63 min at up to 1.3 GB. Not run on this build | `make gls-replay` |
-| Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW, 39.1% of full load in the RAM macros. Leakage 17.0 mW with six of eight banks asleep | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
-| Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states | `make model` |
-| CI in a fresh clone | aims at half an hour | on eight cores beside a layout, on the RTL and tests of this build: 17 min 38 s, every target passed (`test` 694 s, `mutants` 1,055 s, `formal` 340 s, `elab` 401 s, `lint` 200 s, `coverage` 4 s of wall time). On two cores (`taskset -c 0,1`, a fresh clone of a29f4fa, the other six cores running a layout): 40 min 57 s, every target passed (`test` 1,666 s, `mutants` 1,519 s, `formal` 240 s, `elab` 149 s, `lint` 25 s, `coverage` 8 s) | `.ci/run` |
+| Cells per unit, before buffering | none | from `make synth` of this build: `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,273, `dfh_seq` 160,206, `dfh_gap` 121,716, `dfh_buf` 117,614, `dfh_rcv` 166,815, `dfh_out` 225,954, `dfh_dma` 123,035, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of units by sub-module (`make synth-split`), for several units from earlier RTL | `make synth` |
+| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement | at least 0 ps | with the port budgets of `syn/dfh.sdc`: `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_csr` +63.3 ps, `dfh_pmu` +70.9 ps. With the earlier 520 ps on every port and the reset untimed, on the RTL of this build or the one before its last change: `dfh_hdr` +1,066.6 ps, `dfh_seq` -3.9 ps (decision loop, `u_loop.outcome_r` to `u_loop.take_look`), `dfh_gap` +73.6 ps, `dfh_out` +328.8 ps, `dfh_buf` +218.0 ps, `dfh_dma` +16.3 ps, `dfh_rcv` +168.4 ps. `dfh_seq`, `dfh_gap`, `dfh_buf` and `dfh_out` were not run with the budgets, under which the nets listed in the known issues fail | `make synth-<unit>` |
+| Whole block as one netlist, same corner | at least 0 ps | -79.5 ps worst, failed. The failing paths run from the take outcome of the `dfh_seq` decision loop (`u_loop.take_outcome_r`) into the record tag read of `dfh_gap` (33 levels) and into the free lists of `dfh_buf` (-30.7 ps), and `dfh_seq` has -3.9 ps in place. 1,437,989 cells before buffering, 8.1 GB peak, 17 minutes with only the changed units synthesized anew | `make synth` |
+| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets, on this build: `dfh_pmu` +101.6 ps setup and +24.4 ps hold (6,799 cells, 3.6 GB), `dfh_rx_store` +266.4 ps and +15.6 ps (6,490 cells, 3.4 GB), `dfh_csr_chan_cnt` +281.4 ps and +4.1 ps (11,285 cells, 1 macro, 6.0 GB), each with no DRC violation. The units whose RTL changed in this build (`dfh_hdr`, `dfh_seq`, `dfh_gap`, `dfh_buf`, `dfh_out`, `dfh_rcv`, `dfh_dma`) have no layout on it. `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
+| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | 11 of 11 on the netlists and glue of an earlier build, before the mends of this build to `dfh_seq`, `dfh_gap`, `dfh_buf`, `dfh_out`, `dfh_rcv`, `dfh_dma` and `dfh_hdr`. Not run on this build | `make gls-<unit>` |
+| Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma` of an earlier build. Not run on this build | `make gls-loops-<unit>` |
+| Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset on the netlist of an earlier build (1,338,745 cells). Not run on this build | `make gls-reset` |
+| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on an earlier netlist (117,447 cells). Not run on this build | `make gls-replay` |
+| Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW on an earlier build, with no output load. Not run on this build | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
+| Protocol models, no error found | gap recovery and channel pipeline | 1,168,268 and 1,629,051 states on an earlier build. The channel-pipeline model still clips a packet at the end of the gap it fills. Not run on this build | `make model` |
+| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 16 min 40 s, every target passed (`test` 558 s, `mutants` 996 s, `elab` 378 s, `formal` 231 s, `lint` 152 s, `coverage` 3 s of wall time). Not run on two cores on this build, where the build before took 40 min 57 s | `.ci/run` |
 
 ## Known issues
 
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts.
-- Layouts pass for `dfh_pmu`, `dfh_hdr` and the sub-modules `dfh_dma_admit`,
-  `dfh_out_relrow`, `dfh_rx_store`, `dfh_rcv_wheel_update` and
-  `dfh_csr_chan_cnt`, which hold the worst setup paths of their units. The
-  detailed router needs about 2.1 GB plus 0.37 MB per placed instance, with or
-  without RAM macros, so a layout above about 55,000 instances does not fit in
-  24 GB, and one above about 35,000 needs the machine nearly alone. The first
-  attempt at `dfh_csr` whole (71,912 placed instances) was stopped at 19.1 GB
-  between 20% and 30% of the router's first pass. The second attempt at
-  `dfh_seq_loop` (at 20% utilization, after pin placement found its 6,699
-  ports too many for the core's edge at 40%) ended the router's first pass
-  with 21,753 violations and was stopped at 21.9 GB in the second, so the
-  decision loop of `dfh_seq` has no layout. The first attempt at `dfh_rx`
-  whole (69,507 placed instances) ended the router's first pass with 18,734
-  violations at 21.6 GB and was stopped at 22.4 GB in the second. The second
-  attempts at `dfh_lkp` and `dfh_csr` whole were not run. `dfh_csr_chan_cnt`
-  missed hold by 3.0 ps at the fast corner in its first attempt, since the
-  flow repairs hold at the slow corner only, and passed with 20 ps of hold
-  margin (`HOLD_SLACK_MARGIN=20`), which `syn/pnr/config.mk` does not set for
-  the other layouts. `dfh_gap_cmd` failed twice before routing: its
-  command-queue macro is 309.4 um tall, taller than the square core, and with
-  a core 5.3 times as tall as wide, hold repair in the clock tree step stopped
-  at its limit of 7,893 buffers with -480 ps left at the macro's write data.
+- Layouts on this build pass only for `dfh_pmu`, `dfh_rx_store` and
+  `dfh_csr_chan_cnt`. The units whose RTL changed in this build (`dfh_hdr`,
+  `dfh_seq`, `dfh_gap`, `dfh_buf`, `dfh_out`, `dfh_rcv`, `dfh_dma`) and their
+  worst-path sub-modules were not laid out again, and the earlier layouts of
+  `dfh_hdr`, `dfh_dma_admit`, `dfh_out_relrow` and `dfh_rcv_wheel_update` are
+  of earlier RTL and constraints. The detailed router needs about 2.1 GB plus
+  0.37 MB per placed instance, so a layout above about 55,000 instances does
+  not fit in 24 GB. `dfh_gap_cmd` and `dfh_seq_loop` failed twice on earlier
+  builds, and `dfh_lkp`, `dfh_csr` and `dfh_rx` whole failed once each
+  (`doc/architecture.rst`). `dfh_seq_loop` and `dfh_rcv_wheel_update` have no
+  rows in the port budgets of `syn/dfh.sdc`, so their ports get half the
+  period.
+- `make synth` fails by -79.5 ps. The take outcome of the `dfh_seq` decision
+  loop drives the record tag read of `dfh_gap` (33 levels) and the free lists
+  of `dfh_buf` (-30.7 ps) in the same cycle, and the decision loop itself has
+  -3.9 ps in place since `LOST` takes back a discarded lost range. The nets
+  that no port budget can time on this RTL, because each end needs more than
+  the period leaves it, are the take nets of `dfh_seq` into `dfh_gap` and
+  `dfh_buf` (`o_rec_take`, `o_cell_take`, `o_ctrl_second_take`, 1,563 ps to
+  1,669 ps on the `dfh_seq` side), and the chains `dfh_gap` pop channel
+  through `dfh_seq` to those takes, the written poll from `dfh_gap` through
+  `dfh_buf` and back, `dfh_gap` busy to `dfh_pmu`, the ring configuration
+  through `dfh_dma` to `dfh_pmu`, and `o_rel_room` of `dfh_out` into
+  `dfh_gap`. They have to be registered at a unit boundary, and the takes must
+  then be offered so that a take seen a cycle late cannot be offered twice.
+- `make synth-seq`, `make synth-gap`, `make synth-buf`, `make synth-out`, `make
+  synth-rcv`, `make synth-dma` and `make synth-hdr` were not run with the port
+  budgets, and the whole-block netlist runs, `make power` and `make model`
+  were not run on this build.
 - Verilator reports circular logic (UNOPTFLAT) in four netlist builds. The
   warnings are false loops, because Yosys finds no combinational loop in the
   `dfh_seq`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit (`make
@@ -261,8 +271,11 @@ Every figure is from this build, with the make target that measured it.
   slots earlier, and an end-only snapshot packet right behind a refused begin
   of its channel is dropped for room, as `doc/interface.rst` states.
 - A line-rate channel of minimum frames returns to direct delivery after a
-  reorder with no cycle to spare (test `gap_return_direct`), so packets closer
-  than 10 cycles cost one more held packet each.
+  reorder with no cycle to spare (tests `gap_return_direct`,
+  `line_rate_swaps`). A packet that follows the packet filling the gap 9
+  cycles later, or a held packet's successor 10 cycles later, is held once
+  more. In `line_rate_swaps` 92.8% of the packets are delivered directly, of
+  which the swaps force all but 243 of the held ones.
 - The RAMs of `dfh_gap` run on the unit clock, not on the channel-group
   clocks, because every channel group shares each of them.
 - An expiry event to `dfh_hdr` or a beat to `dfh_dma` waits one cycle when
@@ -297,13 +310,6 @@ Every figure is from this build, with the make target that measured it.
   (tests `reset_state_busy`, `reset_state_first_seq`). It is tested with gaps
   open, data held, a lost range queued, a request out and a snapshot in
   progress, not on a halted channel or a ring destination under traffic.
-- A session change that closes four open gaps while the channel's release
-  queue is not empty, at a packet whose range below it is wider than
-  `max_gap`, emits its session-start record and drops the packet with H kept.
-  A list command holds six steps, and the four markers, the session start,
-  the lost range and the packet would need seven. The next copy marks the
-  range lost and is queued. `make test-seq` expects the drop, and no
-  top-level test reaches the case.
 - `DROPPED` of a ring that a timing-dependent channel writes to is only
   checked to be at least the ring's overflow markers. In `ring_hold_stream` on
   seed 2 the block counted 385 where the model counted 384, with the same
@@ -327,6 +333,6 @@ Every figure is from this build, with the make target that measured it.
   trimmed message adds a cycle.
 - The port FIFO's packet-queue-full drop cannot happen, because the 256 rows
   run out before the 256 queue entries. The check is kept and asserted.
-- `.ci/run` took 40 min 57 s on two cores, against the half hour CI aims at,
-  mostly in the instrumented top-level runs (1,666 s) and the mutant table
-  (1,519 s).
+- `.ci/run` took 40 min 57 s on two cores on the build before this one, against
+  the half hour CI aims at, mostly in the instrumented top-level runs and the
+  mutant table. It was not timed on two cores on this build.
