@@ -1382,23 +1382,22 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
      - no RAM
 
 ``make synth`` times the whole block as one netlist in the same flow. On
-this RTL, with ``syn/dfh.sdc`` and the reset timed, it gave 1,351,043 cells
-before buffering and 182,544 buffers added by ``repair_design``, and it fails
-by -50.9 ps worst and -333.5 ps total. Each unit's row below is taken in place,
-with its neighbours instead of port delays, so a path between units counts for
-the unit that holds its endpoint.
+this RTL, with ``syn/dfh.sdc`` and the reset timed, it gave 1,437,989 cells
+before buffering and 193,941 buffers added by ``repair_design``, and it fails
+by -79.5 ps worst and -1,196.3 ps total. Each unit's row below is taken in
+place, with its neighbours instead of port delays, so a path between units
+counts for the unit that holds its endpoint.
 
-All eight failing paths run from ``take_outcome_r`` of the ``dfh_seq``
-decision loop into the record tag read of ``dfh_gap`` (``rec_tag_rd``),
--50.9 ps to -33.6 ps at 36 to 38 levels. That is the first net of the table of
-nets that no budget can time. The next path lies within ``dfh_gap``, from the
-command step into the pending data of the command queue (+51.2 ps, 31
-levels). The release rows of ``dfh_out`` have +63.0 ps behind the release read
-pointer of ``dfh_buf``, and ``dfh_seq`` has +74.5 ps in place, on the decision
-loop from ``u_loop.outcome_r`` into ``s3_view``. The worst flop path of
-``dfh_hdr`` starts at ``i_rst_n`` (+1,518.5 ps). The run before the second
-control element and the reset timing passed with +63.0 ps on the release
-rows, and +121.9 ps on the path into ``rec_tag_rd``.
+The worst paths run from ``take_outcome_r`` of the ``dfh_seq`` decision loop
+into the record tag read of ``dfh_gap`` (``rec_tag_rd``), -79.5 ps to -41.1 ps
+at 33 to 35 levels, and into the bank counts of the ``dfh_buf`` free lists
+(-30.7 ps, 39 levels). These are the first two nets of the table of nets that
+no budget can time. Within ``dfh_gap`` the command step into the pending data
+of the command queue has -16.2 ps (31 levels), and ``dfh_seq`` has -3.9 ps in
+place, on the decision loop from ``u_loop.outcome_r`` into
+``u_loop.take_look``. The release rows of ``dfh_out`` no longer appear among
+the worst paths, because their input from ``dfh_buf`` is registered. An
+earlier run, before the second control element, passed with +63.0 ps.
 
 The run before the last change of ``dfh_seq`` failed in that unit only, by
 -43.8 ps worst and -354.8 ps total. Its ten worst paths ran from the stage-5
@@ -1412,8 +1411,8 @@ each arrival and leave in its own cycle (see Gap path), so the port leaves the
 flops without logic.
 
 Every clock-gate enable of the block has +981.5 ps, and the worst output port
-+1,086.8 ps (``o_csr_rvalid``). The run of this build kept every unit netlist,
-synthesized the glue and took 15.4 minutes at 7.65 GB, beside other work. A run
++1,086.8 ps (``o_csr_rvalid``). The run of this build synthesized the changed
+units anew and took 16.8 minutes at 8.1 GB, beside other work. A run
 from no netlists took 79 minutes for the units and 36 minutes for the timing of
 the block (7.2 GB at its peak), on eight cores at a load average of about 20
 with two units side by side. The units took about 4,400 s of processor time and
@@ -1443,47 +1442,47 @@ on the same machine.
      - +1,360.7
      - ``u_engine.head_r`` to ``u_engine.vertex_r``
    * - ``u_hdr``
-     - +1,518.5
-     - +1,541.6
-     - +1,669.6
-     - ``i_rst_n`` to ``desc_answer_r``
+     - +1,522.9
+     - +1,455.8
+     - +1,616.1
+     - ``u_csr`` ``u_tbl_bridge.state_r`` to ``s1_r``
    * - ``u_seq``
-     - +74.5
-     - +1,893.1
-     - +677.4
-     - ``u_loop.outcome_r`` to ``s3_view``
+     - -3.9
+     - +1,883.4
+     - +678.4
+     - ``u_loop.outcome_r`` to ``u_loop.take_look``
    * - ``u_gap``
-     - -50.9
-     - +366.9
-     - +406.1
+     - -79.5
+     - +310.5
+     - +344.0
      - ``u_seq`` ``take_outcome_r`` to the record tag read
    * - ``u_buf``
-     - +60.7
-     - +1,094.1
+     - -30.7
+     - +1,040.5
      - +1,724.7
      - ``u_seq`` ``take_outcome_r`` to the ``u_alloc`` bank counts
    * - ``u_rcv``
-     - +148.8
-     - +172.9
-     - +761.1
-     - ``u_wheel.u_update.o_record`` to ``u_wheel.u_lists.prev_r``
+     - +185.9
+     - +168.4
+     - +348.2
+     - ``u_build.max_count_r`` to ``u_build.limit_r``
    * - ``u_out``
-     - +63.0
-     - +653.1
-     - +681.8
-     - ``u_buf`` ``u_deq.rel_rd_r`` to ``u_relrow.slot_r``
+     - +317.2
+     - +657.1
+     - +776.0
+     - ``u_walk.field_addr_r`` to ``u_walk.found_r``
    * - ``u_dma``
-     - +437.9
-     - +617.6
-     - +563.5
-     - ``u_admit.d_ring_r`` to ``u_admit.reserved_r``
+     - +257.1
+     - +577.9
+     - +257.1
+     - ``u_admit`` range RAM read data to ``u_admit.reserved_r``
    * - ``u_csr``
      - +378.6
      - +1,867.2
      - +378.6
      - channel-counter row read to ``p2_row``
    * - ``u_pmu``
-     - +385.5
+     - +312.1
      - no RAM
      - no RAM
      - ``u_seq`` ``take_outcome_r`` to a unit enable

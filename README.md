@@ -274,8 +274,8 @@ Every figure is from this build, with the make target that measured it.
   reorder with no cycle to spare (tests `gap_return_direct`,
   `line_rate_swaps`). A packet that follows the packet filling the gap 9
   cycles later, or a held packet's successor 10 cycles later, is held once
-  more. In `line_rate_swaps` 92.8% of the packets are delivered directly, of
-  which the swaps force all but 243 of the held ones.
+  more. In `line_rate_swaps` 92.8% of the packets are delivered directly, and
+  243 of the 1,739 held packets are held beyond those that the swaps force.
 - The RAMs of `dfh_gap` run on the unit clock, not on the channel-group
   clocks, because every channel group shares each of them.
 - An expiry event to `dfh_hdr` or a beat to `dfh_dma` waits one cycle when
