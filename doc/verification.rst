@@ -2636,7 +2636,7 @@ top-level tests, passed the same check, but its figures are not given here.
 
 Most of the excluded lines are assertion code, and the 17 lines and 28
 branches not reached are listed in ``build/coverage/uncovered.txt``. Every one
-of the 46 cover points of the test plan was reached. ``walk_overrun``,
+of the 49 cover points of the test plan was reached. ``walk_overrun``,
 ``snapshot_early`` and ``snapshot_stale`` were reached by one test each, and
 13 others by two. The model also counts ``duplicate_held``,
 ``duplicate_queued_lost`` and ``gaps_bounds``, which are not in the test plan.
@@ -3588,15 +3588,14 @@ about 1,150 s, the mutant schema builds about 1,070 s and the runs of the
 ``dfh_rcv`` schema about 440 s, of which the three runs with no row selected
 took about 390 s in an earlier run of the table.
 
-That run predates rows M191 to M205 and the move of the equivalence proofs to
+That run predates rows M191 to M206 and the move of the equivalence proofs to
 eqy. On this build ``.ci/run`` passed in a fresh clone with ``HOME`` empty on
-all eight cores of the machine, beside a layout at six threads, in 17 min 38 s
-of wall time (``test`` 694 s, ``mutants`` 1,055 s, ``elab`` 401 s, ``formal``
-340 s, ``lint`` 200 s, ``coverage`` 4 s), with the 115 top-level tests, the
-eleven unit testbenches and the mutant counts of this build. On two cores
-(``taskset -c 0,1``, beside a layout on the other six) it passed in 40 min
-57 s (``test`` 1,666 s, ``mutants`` 1,519 s, ``formal`` 240 s, ``elab``
-149 s, ``lint`` 25 s, ``coverage`` 8 s). The 15 rows add one run
+all eight cores of the machine in 16 min 40 s of wall time (``test`` 558 s,
+``mutants`` 996 s, ``elab`` 378 s, ``formal`` 231 s, ``lint`` 152 s,
+``coverage`` 3 s), with the 127 top-level tests, the eleven unit testbenches
+and the mutant counts of this build. It was not run on two cores on this
+build. On the build before, pinned to two cores (``taskset -c 0,1``, beside a
+layout on the other six), it passed in 40 min 57 s. The 15 rows add one run
 each to five schemata that are built anyway. ``make mutants`` tries the proof
 on every row that survives its test, so the proofs of M041, M143 and M180 now
 take about 600 s of processor time in place of about 11 s.
