@@ -23,10 +23,12 @@ bind dfh_buf_fifo dfh_buf_fifo_count_props #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W)
 ) u_count_props (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .i_count       (count_r),
-    .i_stored      (stored_r),
-    .i_read_pending(read_pending_r),
-    .i_head_count  (head_count_r)
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_count          (count_r),
+    .i_count_less     (count_less_r),
+    .i_stored         (stored_r),
+    .i_read_pending   (read_pending_r),
+    .i_head_count     (head_count_r),
+    .i_head_count_less(head_count_less_r)
 );

@@ -19,6 +19,7 @@ module dfh_buf_fifo #(
   localparam int HEAD_DEPTH = 4;
 
   logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_less_r;
   logic [COUNT_W-1:0] stored_r;
   logic [PTR_W-1:0] wr_ptr_r;
   logic [PTR_W-1:0] rd_ptr_r;
@@ -26,6 +27,7 @@ module dfh_buf_fifo #(
   logic [HEAD_DEPTH-1:0][WIDTH-1:0] head_r;
   logic [1:0] head_index_r;
   logic [2:0] head_count_r;
+  logic [2:0] head_count_less_r;
 
   logic push;
   logic pop;
@@ -36,6 +38,14 @@ module dfh_buf_fifo #(
   logic insert;
   logic [WIDTH-1:0] insert_data;
   logic [WIDTH-1:0] ram_rd_data;
+  logic [COUNT_W-1:0] count_kept;
+  logic [COUNT_W-1:0] count_popped;
+  logic [COUNT_W-1:0] count_less_kept;
+  logic [COUNT_W-1:0] count_less_popped;
+  logic [2:0] head_count_kept;
+  logic [2:0] head_count_popped;
+  logic [2:0] head_count_less_kept;
+  logic [2:0] head_count_less_popped;
 
   assign o_push_ready = (count_r != COUNT_W'(DEPTH));
   assign o_pop_valid = (head_count_r != '0);
@@ -57,6 +67,18 @@ module dfh_buf_fifo #(
   // a full head with rows behind it waits without any change
   assign o_busy = ram_read || read_pending_r;
   assign insert_data = read_pending_r ? ram_rd_data : i_push_data;
+
+  // A pop can arrive late, so it only selects between the two outcomes. Each count less one is
+  // kept in its own flops, because synthesis folds a late select between two sums of the same
+  // count back into one carry chain that starts at the select.
+  assign count_kept = push ? count_r + 1'b1 : count_r;
+  assign count_popped = push ? count_r : count_less_r;
+  assign count_less_kept = push ? count_r : count_less_r;
+  assign count_less_popped = push ? count_less_r : count_less_r - 1'b1;
+  assign head_count_kept = insert ? head_count_r + 1'b1 : head_count_r;
+  assign head_count_popped = insert ? head_count_r : head_count_less_r;
+  assign head_count_less_kept = insert ? head_count_r : head_count_less_r;
+  assign head_count_less_popped = insert ? head_count_less_r : head_count_less_r - 1'b1;
 
   dfh_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -82,13 +104,23 @@ module dfh_buf_fifo #(
       head_index_r   <= '0;
       head_count_r   <= '0;
     end else begin
-      count_r        <= count_r + COUNT_W'(push) - COUNT_W'(pop);
+      count_r        <= pop ? count_popped : count_kept;
       stored_r       <= stored_r + COUNT_W'(ram_write) - COUNT_W'(ram_read);
       wr_ptr_r       <= wr_ptr_r + PTR_W'(ram_write);
       rd_ptr_r       <= rd_ptr_r + PTR_W'(ram_read);
       read_pending_r <= ram_read;
       head_index_r   <= head_index_r + 2'(pop);
-      head_count_r   <= head_count_r - 3'(pop) + 3'(insert);
+      head_count_r   <= pop ? head_count_popped : head_count_kept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_less_r      <= '1;
+      head_count_less_r <= '1;
+    end else begin
+      count_less_r      <= pop ? count_less_popped : count_less_kept;
+      head_count_less_r <= pop ? head_count_less_popped : head_count_less_kept;
     end
   end
 
@@ -116,6 +148,13 @@ module dfh_buf_fifo #(
   endproperty
   a_count_adds_up :
   assert property (p_count_adds_up);
+
+  property p_count_less;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (count_less_r == count_r - 1'b1) && (head_count_less_r == head_count_r - 1'b1);
+  endproperty
+  a_count_less :
+  assert property (p_count_less);
 
   property p_idle_stable;
     @(posedge i_clk) disable iff (!i_rst_n) (!o_busy && !i_push_valid && !pop) |=> $stable(
