@@ -106,7 +106,10 @@ module dfh_buf_alloc
   logic [BANK_SEL_W:0] offer_pick;
   logic spare_claim;
   logic spare_fill;
+  logic offer_ready;
   logic offer_fill;
+  logic [BANKS-1:0] spare_pop;
+  logic [BANKS-1:0] offer_pop;
 
   always_comb begin
     int taken;
@@ -138,18 +141,22 @@ module dfh_buf_alloc
       preferred & ~(spare_claim ? BANKS'(1) << spare_pick[BANK_SEL_W-1:0] : '0), offer_ptr_r
   );
   assign spare_fill = spare_claim && !i_bank_sleep[spare_pick[BANK_SEL_W-1:0]];
-  assign offer_fill = offer_need && offer_pick[BANK_SEL_W]
-      && !i_bank_sleep[offer_pick[BANK_SEL_W-1:0]];
+  assign offer_ready = offer_pick[BANK_SEL_W] && !i_bank_sleep[offer_pick[BANK_SEL_W-1:0]];
+  assign offer_fill = offer_need && offer_ready;
 
+  // pops per bank, the offer pop still without the take
   always_comb begin
-    list_pop = '0;
+    spare_pop = '0;
+    offer_pop = '0;
     if (spare_fill) begin
-      list_pop[spare_pick[BANK_SEL_W-1:0]] = 1'b1;
+      spare_pop[spare_pick[BANK_SEL_W-1:0]] = 1'b1;
     end
-    if (offer_fill) begin
-      list_pop[offer_pick[BANK_SEL_W-1:0]] = 1'b1;
+    if (offer_ready) begin
+      offer_pop[offer_pick[BANK_SEL_W-1:0]] = 1'b1;
     end
   end
+
+  assign list_pop = spare_pop | (offer_need ? offer_pop : '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -182,7 +189,7 @@ module dfh_buf_alloc
       end
 
       if (offer_need) begin
-        offer_valid_r <= offer_fill;
+        offer_valid_r <= offer_ready;
       end
       if (offer_fill) begin
         offer_cell_r <= {offer_pick[BANK_SEL_W-1:0], list_head_cell[offer_pick[BANK_SEL_W-1:0]]};
@@ -230,9 +237,22 @@ module dfh_buf_alloc
     if (!i_rst_n) begin
       recheck_r <= 1'b1;
     end else begin
-      recheck_r <= !init_done_r || (list_push != '0) || (list_pop != '0)
+      recheck_r <= !init_done_r || (list_push != '0) || spare_fill || offer_fill
           || (sleep_r != i_bank_sleep);
     end
+  end
+
+  // The pop arrives late, so it only selects between the two outcomes. The count plus one is
+  // formed from the free list count, which adds up with bank_cells_r to BANK_CELLS, because
+  // synthesis folds a select between two sums of one register back into a carry chain that
+  // starts at the select.
+  logic [BANKS-1:0][BANK_FILL_W-1:0] bank_cells_kept;
+  logic [BANKS-1:0][BANK_FILL_W-1:0] bank_cells_popped;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_cells
+    assign bank_cells_kept[bank] = list_push[bank] ? bank_cells_r[bank] - 1'b1 : bank_cells_r[bank];
+    assign bank_cells_popped[bank] = list_push[bank]
+        ? bank_cells_r[bank] : BANK_FILL_W'(BANK_CELLS + 1) - list_count[bank];
   end
 
   always_ff @(posedge i_clk) begin
@@ -248,8 +268,7 @@ module dfh_buf_alloc
       end
 
       for (int bank = 0; bank < BANKS; bank++) begin
-        bank_cells_r[bank] <= bank_cells_r[bank] + BANK_FILL_W'(list_pop[bank])
-            - BANK_FILL_W'(list_push[bank]);
+        bank_cells_r[bank] <= list_pop[bank] ? bank_cells_popped[bank] : bank_cells_kept[bank];
       end
     end
   end
