@@ -1174,9 +1174,6 @@ are the worst paths of the unit netlists with zero port delays.
    * - ``o_rec_take`` of ``dfh_seq`` to ``i_rec_take`` of ``dfh_gap``
      - 1,588 ps, 27 levels from the decision loop
      - 760 ps, 11 levels
-   * - ``o_cell_take`` of ``dfh_seq`` to ``i_cell_take`` of ``dfh_buf``
-     - 1,563 ps, 26 levels
-     - 692 ps, 12 levels
    * - ``o_rel_header`` of ``dfh_buf`` to ``i_relrow_header`` of ``dfh_out``
      - 515 ps, 3 levels from the release read pointer
      - 1,737 ps, 33 levels into the release row slots
