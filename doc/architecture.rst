@@ -1124,6 +1124,16 @@ port whose delay is not half the period.
      - The sleep decision of ``dfh_pmu`` runs straight from the bank counts
        of ``dfh_buf``, which are flops, back into its free lists, so the
        net gives ``dfh_pmu`` 170 ps more than half the period.
+   * - ``o_busy`` of ``dfh_dma`` and ``i_unit_busy`` of ``dfh_pmu``
+     - 975 ps and 1,759 ps
+     - The busy line runs 800 ps through ``dfh_dma`` from the ring
+       configuration, which ``dfh_csr`` holds in flops, and ``dfh_pmu``
+       takes 163 ps of its own.
+   * - ``o_unit_recent`` and ``i_unit_wake`` of ``dfh_pmu``
+     - 505 ps and 2,229 ps
+     - The unit busy inputs reach the recent flags in 55 ps, so the
+       recent flags take the short end that the busy net leaves them. The
+       wake inputs need 90 ps.
    * - Input delay of a port reached through gates of the top glue
      - 130 ps more
      - Time for those gates, so that the two ends and the glue add up to the
@@ -1192,14 +1202,9 @@ are the worst paths of the unit netlists with zero port delays.
        back to ``i_written`` of ``dfh_gap``
      - 601 ps, 6 levels
      - 768 ps through ``dfh_buf`` and 390 ps in ``dfh_gap``
-   * - ``o_busy`` of ``dfh_gap`` to the unit requests of ``dfh_pmu``
+   * - ``o_busy`` of ``dfh_gap`` to the unit busy inputs of ``dfh_pmu``
      - 1,400 ps, 22 levels
-     - the glue and 33 ps through ``dfh_pmu`` to its recent flags
-   * - ``o_ring_cfg`` of ``dfh_csr`` through ``dfh_dma`` (``o_busy``) to the
-       unit requests of ``dfh_pmu``
-     - a flop of ``dfh_csr``
-     - 784 ps through ``dfh_dma``, then the glue and 33 ps through
-       ``dfh_pmu`` to its recent flags
+     - the glue and 55 ps through ``dfh_pmu`` to its recent flags
    * - ``o_rel_room`` of ``dfh_out`` to ``i_rel_room`` of ``dfh_gap``
      - 125 ps, but gated by the reset, which reaches the port 136 ps after
        ``i_rst_n``

@@ -37,6 +37,13 @@ set reset [expr {$flop + 260}]
 # into the free lists of dfh_buf, so its net gives dfh_pmu 170 ps more than half the period.
 set sleep 170
 
+# The busy line of dfh_dma runs 800 ps from the ring configuration, which dfh_csr holds in flops,
+# and dfh_pmu passes its unit busy inputs on to the recent flags in 55 ps. The busy and recent nets
+# therefore give dfh_pmu the short end, with 975 ps outside o_busy of dfh_dma and 505 ps outside
+# o_unit_recent.
+set busy 975
+set recent 505
+
 # Ports whose delay is not half the period, as module, delay and ports. A delay is the time taken
 # outside the port, so it is $flop or $gates where the other end is the short one, and
 # $beyond_flop or $beyond_gates where this end is.
@@ -130,6 +137,7 @@ set budgets [list \
   } \
   dfh_dma $reset {i_rst_n} \
   dfh_dma $beyond_flop {o_beat_ready o_ring_status o_write_error} \
+  dfh_dma $busy {o_busy} \
   dfh_csr $flop {\
     i_cnt i_cnt_valid i_csr_araddr i_csr_arprot i_csr_arvalid i_csr_awaddr i_csr_awprot \
     i_csr_awvalid i_csr_bready i_csr_rready i_csr_wdata i_csr_wstrb i_csr_wvalid i_dma_error \
@@ -148,11 +156,14 @@ set budgets [list \
     o_tbl_desc o_tbl_index o_tbl_valid o_tbl_wdata o_tbl_word o_tbl_write o_watermark \
   } \
   dfh_pmu $flop {i_bank_cells i_bank_wake_req i_control i_idle_cycles} \
-  dfh_pmu $flop_glue {o_port_recent o_unit_recent} \
+  dfh_pmu $flop_glue {o_port_recent} \
   dfh_pmu $reset {i_rst_n} \
   dfh_pmu $gates {o_port_clk_en} \
-  dfh_pmu $half_glue {i_unit_busy i_unit_req} \
-  dfh_pmu $beyond_flop {i_group_clk_en i_port_wake i_unit_wake o_status} \
+  dfh_pmu $half_glue {i_unit_req} \
+  dfh_pmu $beyond_flop {i_group_clk_en i_port_wake o_status} \
+  dfh_pmu [expr {$clk_period - $busy + $glue}] {i_unit_busy} \
+  dfh_pmu $recent {o_unit_recent} \
+  dfh_pmu [expr {$clk_period - $recent + $glue}] {i_unit_wake} \
   dfh_pmu [expr {$half - $sleep}] {o_bank_sleep} \
   dfh_rx_store $flop {\
     i_chunk i_chunk_valid i_frame_done i_free_ptr i_rewind_row o_wr_data o_wr_en \
