@@ -1164,9 +1164,9 @@ straight through its unit to an output never counts as a short end. A change
 of the logic at a port can move it to another row, so the table is set again
 when that logic changes. The table covers every unit and the sub-modules
 ``dfh_rx_store``, ``dfh_rx_sum``, ``dfh_csr_chan_cnt``, ``dfh_out_relrow``,
-``dfh_dma_admit``, ``dfh_buf_alloc`` and ``dfh_gap_cmd``. Any other module,
-``dfh_rcv_wheel_update`` and ``dfh_seq_loop`` among them, gets half the period
-on every port, the reset included.
+``dfh_dma_admit``, ``dfh_buf_alloc``, ``dfh_rcv_wheel_update``,
+``dfh_seq_loop`` and ``dfh_gap_cmd``. Any other module gets half the period on
+every port, the reset included.
 
 On the RTL of this build the budgets cannot time the nets below in the runs of
 the units alone, because their two ends together need more than the period
@@ -1209,6 +1209,16 @@ are the worst paths of the unit netlists with zero port delays.
      - 125 ps, but gated by the reset, which reaches the port 136 ps after
        ``i_rst_n``
      - 1,371 ps, 25 levels
+
+``dfh_seq_loop`` laid out alone cannot meet its budgets either. Its take
+outputs carry the take nets above, and two more outputs end in a flop of a
+neighbour after more logic than the period leaves beside that flop's 520 ps
+and the setup uncertainty. The first sequence (``o_first_seq``) takes 2,138 ps
+at 29 levels from the decision outcome to the flop in ``dfh_seq_write``, and
+the next outcome (``o_next_outcome``) 2,012 ps at 30 levels to the output copy
+in ``dfh_seq_output``. These ports keep half the period. The netlist of the
+module alone also misses by -272.2 ps inside the decision loop, from
+``outcome_r`` into ``take_look``, a path that no port budget reaches.
 
 ``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed, if a
 reported check lacks the uncertainty, or if the worst setup slack is negative.

@@ -207,6 +207,26 @@ set budgets [list \
     i_spare_take o_bank_cells o_bank_wake_req o_cell o_cell_valid o_init_done o_spare_cell \
     o_spare_valid \
   } \
+  dfh_rcv_wheel_update $flop {\
+    i_armed i_now_us i_rec_valid i_rec_want i_valid i_walk_expiring i_walk_record i_wheel \
+    o_timer_rd_addr o_timer_rd_en \
+  } \
+  dfh_rcv_wheel_update $flop_glue {i_step} \
+  dfh_rcv_wheel_update $reset {i_rst_n} \
+  dfh_rcv_wheel_update $gates {i_entry i_row_wr_addr i_row_wr_en i_timer_rd_data} \
+  dfh_rcv_wheel_update $beyond_flop {\
+    i_op_insert i_op_record i_op_valid o_busy o_list_insert o_open o_record \
+  } \
+  dfh_seq_loop $flop {\
+    i_cell i_cell_valid i_ctrl i_ctrl_second i_ctrl_second_valid i_ctrl_valid i_line i_pkt \
+    i_pop_channel i_pop_valid i_rec i_rec_valid i_valid o_line_update o_next_held \
+  } \
+  dfh_seq_loop $reset {i_rst_n} \
+  dfh_seq_loop $gates {i_base i_rec_tag} \
+  dfh_seq_loop $beyond_flop {\
+    o_decided_channel o_decided_core o_decided_hit o_decided_valid o_line o_pkt o_prep o_valid \
+    o_view \
+  } \
   dfh_gap_cmd $flop {\
     i_cmd i_cmd_valid i_init_channel i_init_done o_content o_ctrl_content_index o_link_wr_data \
     o_link_wr_node o_rec_content_index o_rec_free_index o_wake_anchor o_wake_appends o_wake_link \
