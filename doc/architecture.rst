@@ -1124,6 +1124,16 @@ port whose delay is not half the period.
      - The sleep decision of ``dfh_pmu`` runs straight from the bank counts
        of ``dfh_buf``, which are flops, back into its free lists, so the
        net gives ``dfh_pmu`` 170 ps more than half the period.
+   * - ``o_busy`` of ``dfh_dma`` and ``i_unit_busy`` of ``dfh_pmu``
+     - 975 ps and 1,759 ps
+     - The busy line runs 800 ps through ``dfh_dma`` from the ring
+       configuration, which ``dfh_csr`` holds in flops, and ``dfh_pmu``
+       takes 163 ps of its own.
+   * - ``o_unit_recent`` and ``i_unit_wake`` of ``dfh_pmu``
+     - 505 ps and 2,229 ps
+     - The unit busy inputs reach the recent flags in 55 ps, so the
+       recent flags take the short end that the busy net leaves them. The
+       wake inputs need 90 ps.
    * - Input delay of a port reached through gates of the top glue
      - 130 ps more
      - Time for those gates, so that the two ends and the glue add up to the
@@ -1154,9 +1164,9 @@ straight through its unit to an output never counts as a short end. A change
 of the logic at a port can move it to another row, so the table is set again
 when that logic changes. The table covers every unit and the sub-modules
 ``dfh_rx_store``, ``dfh_rx_sum``, ``dfh_csr_chan_cnt``, ``dfh_out_relrow``,
-``dfh_dma_admit``, ``dfh_buf_alloc`` and ``dfh_gap_cmd``. Any other module,
-``dfh_rcv_wheel_update`` and ``dfh_seq_loop`` among them, gets half the period
-on every port, the reset included.
+``dfh_dma_admit``, ``dfh_buf_alloc``, ``dfh_rcv_wheel_update``,
+``dfh_seq_loop`` and ``dfh_gap_cmd``. Any other module gets half the period on
+every port, the reset included.
 
 On the RTL of this build the budgets cannot time the nets below in the runs of
 the units alone, because their two ends together need more than the period
@@ -1189,18 +1199,23 @@ are the worst paths of the unit netlists with zero port delays.
        back to ``i_written`` of ``dfh_gap``
      - 601 ps, 6 levels
      - 768 ps through ``dfh_buf`` and 390 ps in ``dfh_gap``
-   * - ``o_busy`` of ``dfh_gap`` to the unit requests of ``dfh_pmu``
+   * - ``o_busy`` of ``dfh_gap`` to the unit busy inputs of ``dfh_pmu``
      - 1,400 ps, 22 levels
-     - the glue and 33 ps through ``dfh_pmu`` to its recent flags
-   * - ``o_ring_cfg`` of ``dfh_csr`` through ``dfh_dma`` (``o_busy``) to the
-       unit requests of ``dfh_pmu``
-     - a flop of ``dfh_csr``
-     - 784 ps through ``dfh_dma``, then the glue and 33 ps through
-       ``dfh_pmu`` to its recent flags
+     - the glue and 55 ps through ``dfh_pmu`` to its recent flags
    * - ``o_rel_room`` of ``dfh_out`` to ``i_rel_room`` of ``dfh_gap``
      - 125 ps, but gated by the reset, which reaches the port 136 ps after
        ``i_rst_n``
      - 1,371 ps, 25 levels
+
+``dfh_seq_loop`` laid out alone cannot meet its budgets either. Its take
+outputs carry the take nets above, and two more outputs end in a flop of a
+neighbour after more logic than the period leaves beside that flop's 520 ps
+and the setup uncertainty. The first sequence (``o_first_seq``) takes 2,138 ps
+at 29 levels from the decision outcome to the flop in ``dfh_seq_write``, and
+the next outcome (``o_next_outcome``) 2,012 ps at 30 levels to the output copy
+in ``dfh_seq_output``. These ports keep half the period. The netlist of the
+module alone also misses by -272.2 ps inside the decision loop, from
+``outcome_r`` into ``take_look``, a path that no port budget reaches.
 
 ``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed, if a
 reported check lacks the uncertainty, or if the worst setup slack is negative.
