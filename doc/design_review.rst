@@ -108,7 +108,7 @@ Second review
      - Extending a queued marker loses a range when the release engine pops that marker in the same cycle.
      - High
      - A queued marker is never modified; every later lost range appends its own control element.
-     - ``make model`` (channel pipeline model, rule ``NEW_MARKER``), ``make test-gap`` case ``test_marker_at_pop`` and the top-level tests ``gap_marker_pop`` and ``cx_new_marker``.
+     - ``make test-gap`` case ``test_marker_at_pop`` and the top-level tests ``gap_marker_pop`` and ``cx_new_marker``. The channel pipeline model of ``make model`` keeps the rule (``NEW_MARKER``) but is too small to reach the case.
    * - R2-4
      - One ring-overflow marker cannot describe losses of several channels that share a ring.
      - High

@@ -580,8 +580,8 @@ begin
   set_frontier(r);
 end;
 
--- the trimming rule, sequence by sequence: from the first message in a gap, every message
--- in a gap or above H is kept, until a held segment that the packet covers only in part or
+-- the trimming rule sequence by sequence. From the first message in a gap, every message
+-- in a gap or above H is kept up to a held segment that the packet covers only in part or
 -- that holds a marker
 function in_gap(r: row_t; m: index_t): boolean;
 var result: boolean;
@@ -767,8 +767,8 @@ begin
   pipeline_cycle(false, ev);
 end;
 
--- E and H never fall, so an event that is dropped for lying below them at entry is left
--- out; it would change nothing but the event count
+-- events below E or H at entry are left out, because E and H never fall and such an
+-- event changes nothing
 ruleset s: index_t; c: 1..MAX_COUNT do
   rule "packet"
     events_left > 0 & s + c <= NUM_SEQS & s + c > row.e
