@@ -1087,6 +1087,12 @@ void Model::release(int channel) {
       cells_held_ -= item.cells;
       freed_[channel].push_back({now_ns_, item.cells});
     }
+
+    // a queued range that a snapshot end has passed keeps in LOST only what it still records
+    if (item.lost && item.start < st.frontier) {
+      channel_counter[channel][CH_LOST] -= std::min(item.end, st.frontier) - item.start;
+      cover["lost_trimmed"]++;
+    }
     if (item.end <= st.frontier) continue;
 
     // data below E, as after a snapshot, is trimmed at release
