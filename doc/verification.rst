@@ -1237,6 +1237,17 @@ Tests
        ``LOST`` reads 0.
      - ``gap_merge``, ``discard_lost``
      - ``LOST`` of a discarded range
+   * - snapshot_held_lost
+     - A single-line channel in snapshot recovery with ``first_seq`` 0 and
+       ``max_gap`` 2. Packet [1, 3) opens the gap [0, 1) and is held. After
+       the line wait a snapshot request leaves, and the snapshot begins with
+       L = 4. A heartbeat with next expected 6 then queues [3, 6) lost behind
+       the gap. At the end flag [0, 5) is snapshot-covered, the held packet
+       is dropped whole and the queued range leaves as [5, 6). Every record
+       as the model, and ``LOST`` reads 6. Listed in
+       ``dv/known_failures.txt`` on this build.
+     - ``snapshot_covered``, ``lost_behind_gap``, ``lost_trimmed``
+     - queued lost range passed by a snapshot end
    * - fill_above_h
      - Channels with an 8-byte big-endian per-message sequence, joining at
        the first packet, a 20 us line wait and a 40 us bound, three episodes
@@ -2519,6 +2530,9 @@ and does not fail the check.
    * - ``snapshot_covered``
      - M
      - A snapshot ends with a snapshot-covered lost range
+   * - ``lost_trimmed``
+     - M
+     - A queued lost range is released below E, and that part leaves ``LOST``
    * - ``stream_stall``
      - T
      - A stream beat waits for ``i_out_tready``

@@ -2538,6 +2538,38 @@ def t_gap_snapshot_straddle(case):
     case.check("snapshot", 253, 1)
 
 
+def t_snapshot_held_lost(case):
+    # gap [0, 1) with [1, 3) held, a snapshot begins with L = 4, a heartbeat then queues [3, 6)
+    # lost behind the gap, and the end flag covers [0, 5), so that only [5, 6) is left of it
+    case.descriptor(0, "mold")
+    case.descriptor(1, "snap64le")
+    case.recovery_session(0, 7, snapshot_request=1)
+    channel = 254
+    case.channel(channel, "mold", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=1,
+                 line_wait=2, gap_bound=60, max_gap=2, first_seq=0, quota=64,
+                 reply_port=reply_port(channel))
+    case.key(channel, LINE_A, 0)
+    case.key(channel, LINE_SNAPSHOT, 3)
+    session = b"HELDLOST"
+    case.packet(0, 200, channel, LINE_A, 1, 2, session=session)
+
+    # the begin flag comes after the latest line-wait expiry of [0, 1)
+    case.snapshot(3, 5200, channel, 4, packets=2, spacing=1200)
+    case.packet(0, 5800, channel, LINE_A, 6, heartbeat=True, session=session)
+    send(case, channel, 0, LINE_A, [(6 + 2 * k, 2) for k in range(10)], 8000, 80,
+         session=session)
+
+    case.check("marker", channel, 0, 5, FLAG_COVERED)
+    case.check("marker", channel, 5, 1, 0)
+    case.check("lost", channel, 6)
+    case.check("counter", channel, 7, 6, 6)
+    case.check("snapshot", channel, 4)
+    case.check("requests", 0, 1, 4)
+    case.check("requests_valid")
+    case.param("exact", channel)
+    case.param("cover", "snapshot_covered lost_behind_gap lost_trimmed")
+
+
 def t_reset_state_busy(case):
     # reset-state while packets of the channel are in flight on two ports, with gaps open, data
     # held, a request out or a snapshot in progress, and the next packets right behind it
@@ -4234,7 +4266,7 @@ TESTS = {
     "fill_above_h": t_fill_above_h, "fill_two_gaps": t_fill_two_gaps, "fill_edges": t_fill_edges,
     "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
     "line_rate_swaps": t_line_rate_swaps,
-    "lost_merge_discard": t_lost_merge_discard,
+    "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
 }
 
 
