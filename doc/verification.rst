@@ -1238,14 +1238,15 @@ Tests
      - ``gap_merge``, ``discard_lost``
      - ``LOST`` of a discarded range
    * - snapshot_held_lost
-     - A single-line channel in snapshot recovery with ``first_seq`` 0 and
-       ``max_gap`` 2. Packet [1, 3) opens the gap [0, 1) and is held. After
-       the line wait a snapshot request leaves, and the snapshot begins with
-       L = 4. A heartbeat with next expected 6 then queues [3, 6) lost behind
-       the gap. At the end flag [0, 5) is snapshot-covered, the held packet
-       is dropped whole and the queued range leaves as [5, 6). Every record
-       as the model, and ``LOST`` reads 6. Listed in
-       ``dv/known_failures.txt`` on this build.
+     - Two single-line channels in snapshot recovery with ``first_seq`` 0.
+       Packet [1, 3) opens the gap [0, 1) and is held. After the line wait a
+       snapshot request leaves, and the snapshot begins with L = 4. A
+       heartbeat then queues [3, 6), or [3, 5) on the second channel, lost
+       behind the gap (``max_gap`` 2 and 1). At the end flag [0, 5) is
+       snapshot-covered and the held packet is dropped whole. The queued
+       range leaves as [5, 6) on the first channel and makes no record on
+       the second. Every record as the model, and ``LOST`` reads 6 and 5.
+       Listed in ``dv/known_failures.txt`` on this build.
      - ``snapshot_covered``, ``lost_behind_gap``, ``lost_trimmed``
      - queued lost range passed by a snapshot end
    * - fill_above_h

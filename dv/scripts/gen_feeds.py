@@ -2539,34 +2539,38 @@ def t_gap_snapshot_straddle(case):
 
 
 def t_snapshot_held_lost(case):
-    # gap [0, 1) with [1, 3) held, a snapshot begins with L = 4, a heartbeat then queues [3, 6)
-    # lost behind the gap, and the end flag covers [0, 5), so that only [5, 6) is left of it
+    # gap [0, 1) with [1, 3) held, a snapshot begins with L = 4, a heartbeat then queues [3, N)
+    # lost behind the gap, and the end flag covers [0, 5). With N = 6 on channel 254 only
+    # [5, 6) is left of the range, and with N = 5 on channel 255 nothing is.
     case.descriptor(0, "mold")
     case.descriptor(1, "snap64le")
     case.recovery_session(0, 7, snapshot_request=1)
-    channel = 254
-    case.channel(channel, "mold", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=1,
-                 line_wait=2, gap_bound=60, max_gap=2, first_seq=0, quota=64,
-                 reply_port=reply_port(channel))
-    case.key(channel, LINE_A, 0)
-    case.key(channel, LINE_SNAPSHOT, 3)
     session = b"HELDLOST"
-    case.packet(0, 200, channel, LINE_A, 1, 2, session=session)
+    for channel, port, start, next_expected in ((254, 0, 200, 6), (255, 1, 900, 5)):
+        case.channel(channel, "mold", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT,
+                     snapshot=1, line_wait=2, gap_bound=60, max_gap=next_expected - 4,
+                     first_seq=0, quota=64, reply_port=reply_port(channel))
+        case.key(channel, LINE_A, port)
+        case.key(channel, LINE_SNAPSHOT, 3)
+        case.packet(port, start, channel, LINE_A, 1, 2, session=session)
 
-    # the begin flag comes after the latest line-wait expiry of [0, 1)
-    case.snapshot(3, 5200, channel, 4, packets=2, spacing=1200)
-    case.packet(0, 5800, channel, LINE_A, 6, heartbeat=True, session=session)
-    send(case, channel, 0, LINE_A, [(6 + 2 * k, 2) for k in range(10)], 8000, 80,
-         session=session)
+        # the begin flag comes after the latest line-wait expiry of [0, 1)
+        case.snapshot(3, start + 5000, channel, 4, packets=2, spacing=1200)
+        case.packet(port, start + 5600, channel, LINE_A, next_expected, heartbeat=True,
+                    session=session)
+        packets = [(next_expected + 2 * k, 2) for k in range(10)]
+        send(case, channel, port, LINE_A, packets, start + 7800, 80, session=session)
+        case.check("marker", channel, 0, 5, FLAG_COVERED)
+        case.check("snapshot", channel, 4)
 
-    case.check("marker", channel, 0, 5, FLAG_COVERED)
-    case.check("marker", channel, 5, 1, 0)
-    case.check("lost", channel, 6)
-    case.check("counter", channel, 7, 6, 6)
-    case.check("snapshot", channel, 4)
-    case.check("requests", 0, 1, 4)
+    case.check("marker", 254, 5, 1, 0)
+    case.check("lost", 254, 6)
+    case.check("counter", 254, 7, 6, 6)
+    case.check("lost", 255, 5)
+    case.check("counter", 255, 7, 5, 5)
+    case.check("requests", 0, 2, 8)
     case.check("requests_valid")
-    case.param("exact", channel)
+    case.param("exact", "254 255")
     case.param("cover", "snapshot_covered lost_behind_gap lost_trimmed")
 
 
