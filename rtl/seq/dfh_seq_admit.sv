@@ -116,10 +116,17 @@ module dfh_seq_admit
     end_up = carry_up || (!carry_down && i_prep.end_wrap);
     end_down = carry_down && !i_prep.end_wrap;
 
-    frontier_hi_inc = frontier_hi + 1'b1;
-    frontier_hi_dec = frontier_hi - 1'b1;
-    first_hi = carry_up ? frontier_hi_inc : (carry_down ? frontier_hi_dec : frontier_hi);
-    end_hi = end_up ? frontier_hi_inc : (end_down ? frontier_hi_dec : frontier_hi);
+    // Step the row's high word ahead of the session checks and give a start the steps of a zero
+    // word, because carry chains behind o_start do not fit the decision loop. The selects are
+    // and-or so that synthesis does not share the two chains.
+    frontier_hi_inc = o_start ? HALF_W'(1) : i_view.frontier[SEQ_W-1:HALF_W] + 1'b1;
+    frontier_hi_dec = o_start ? '1 : i_view.frontier[SEQ_W-1:HALF_W] - 1'b1;
+    first_hi = ({HALF_W{carry_up}} & frontier_hi_inc) |
+        ({HALF_W{carry_down && !carry_up}} & frontier_hi_dec) |
+        ({HALF_W{!carry_up && !carry_down}} & frontier_hi);
+    end_hi = ({HALF_W{end_up}} & frontier_hi_inc) |
+        ({HALF_W{end_down && !end_up}} & frontier_hi_dec) |
+        ({HALF_W{!end_up && !end_down}} & frontier_hi);
 
     // without a session a sequence is taken as it is
     if (o_join_first || !i_prep.narrow || (!i_view.session_valid && !o_start)) begin
