@@ -4,6 +4,7 @@ package dfh_seq_pkg;
 
   localparam int SKEW_W = 32;
   localparam int HALF_W = SEQ_W / 2;
+  localparam int QUARTER_W = SEQ_W / 4;
   localparam int OPEN_GAPS_W = 3;
   localparam int NEED_W = PACKET_CELLS_W;
 
@@ -285,8 +286,28 @@ package dfh_seq_pkg;
     };
   endfunction
 
-  // a + b + upto - from, reduced in carry-save form ahead of one split sum, with the one that
-  // completes the negated start in the free low bit of a carry word
+  // A 64-bit sum in four words, each added for both carries in and picked by the carry of the
+  // word below, for sums that close a loop of one cycle. The picks are and-or, as in wide_add.
+  function automatic logic [SEQ_W-1:0] wide_add_words(input logic [SEQ_W-1:0] a,
+                                                      input logic [SEQ_W-1:0] b);
+    logic [QUARTER_W:0] plain;
+    logic [QUARTER_W:0] carried;
+    logic [  SEQ_W-1:0] total;
+    logic               carry;
+    carry = 1'b0;
+    for (int word = 0; word < 4; word++) begin
+      plain = {1'b0, a[word*QUARTER_W+:QUARTER_W]} + {1'b0, b[word*QUARTER_W+:QUARTER_W]};
+      // a - ~b is a + b + 1 with two operands, and the set top bit keeps the carry out
+      carried = {1'b0, a[word*QUARTER_W+:QUARTER_W]} - {1'b1, ~b[word*QUARTER_W+:QUARTER_W]};
+      total[word*QUARTER_W+:QUARTER_W] = ({QUARTER_W{carry}} & carried[QUARTER_W-1:0]) |
+          ({QUARTER_W{!carry}} & plain[QUARTER_W-1:0]);
+      carry = (carry && carried[QUARTER_W]) || (!carry && plain[QUARTER_W]);
+    end
+    return total;
+  endfunction
+
+  // a + b + upto - from, reduced in carry-save form ahead of one sum in four words, with the one
+  // that completes the negated start in the free low bit of a carry word
   function automatic logic [SEQ_W-1:0] wide_add_range(
       input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b, input logic [SEQ_W-1:0] upto,
       input logic [SEQ_W-1:0] from, input logic ranged);
@@ -301,7 +322,7 @@ package dfh_seq_pkg;
     step_sum = sum ^ carry ^ minus;
     step_carry = ((sum & carry) | (sum & minus) | (carry & minus)) << 1;
     step_carry[0] = ranged;
-    return wide_add(step_sum, step_carry);
+    return wide_add_words(step_sum, step_carry);
   endfunction
 
   // 64-bit compares are taken word by word for the same reason
