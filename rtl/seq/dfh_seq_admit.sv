@@ -119,7 +119,7 @@ module dfh_seq_admit
     // Step the row's high word ahead of the session checks and give a start the steps of a zero
     // word, because carry chains behind o_start do not fit the decision loop. The selects are
     // and-or so that synthesis does not share the two chains.
-    frontier_hi_inc = o_start ? HALF_W'(1) : i_view.frontier[SEQ_W-1:HALF_W] + 1'b1;
+    frontier_hi_inc = o_start ? HALF_W'(1'b1) : i_view.frontier[SEQ_W-1:HALF_W] + 1'b1;
     frontier_hi_dec = o_start ? '1 : i_view.frontier[SEQ_W-1:HALF_W] - 1'b1;
     first_hi = ({HALF_W{carry_up}} & frontier_hi_inc) |
         ({HALF_W{carry_down && !carry_up}} & frontier_hi_dec) |
