@@ -529,11 +529,11 @@ channel, and otherwise the row from stage 2 with an outcome that names every
 bound as read. From these flops one cycle holds the selects among the stage-2
 compares, the admission checks, the choice of gap, the list steps and the new
 row. It holds no select by channel, and no carry chain follows the choice of
-gap, because the segment sums come from the row as read. In ``make synth-seq``
-the longest path of the loop runs from the outcome flops of the row copy
-(``u_loop.outcome_r``) through the choice of gap into its row flops
-(``s3_view``), with +13.8 ps since a refusal extends the last gap and a session
-start takes a second control element. The unit has six stages (0 to 5), and
+gap, because the segment sums come from the row as read and the high word of
+the frontier is stepped from the row before the session checks end. In ``make
+synth-seq`` the longest path of the loop runs from the outcome flops of the row
+copy (``u_loop.outcome_r``) through the choice of gap into the lost tags of its
+row flops (``s3_view``), with +130.3 ps. The unit has six stages (0 to 5), and
 a decision leaves it six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
@@ -554,7 +554,9 @@ The 64-bit sums and compares are split into two words, with the high word
 selected by the low word's carry. This holds for L + 1 in stage 0, the end
 sequence in stage 1 (from the registered packet, clear of the port delay), the
 widening of L in stage 1, the compares of stage 2 and the range lengths of
-stage 5. The lost count of a decision adds up to eight ranges in carry-save
+stage 5. The lost counts that a view resolves from the tags are added in four
+16-bit words instead, each picked by the carry of the word below, because that
+sum closes the decision loop. The lost count of a decision adds up to eight ranges in carry-save
 form, less the lost sequences of a segment that a merge discards. Stage 4 takes
 the terms from the output copy and reduces them by one level, and stage 5
 finishes the sum and its one carry chain.
