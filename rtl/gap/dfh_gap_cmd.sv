@@ -73,6 +73,7 @@ module dfh_gap_cmd
   localparam int QUEUE_COUNT_W = $clog2(CMD_DEPTH + 4);
   localparam int STALL_LEVEL = CMD_DEPTH - CMD_STALL_FREE;
   localparam int SPLIT_PEND = 8;
+  localparam int PEND_COUNT_W = $clog2(SPLIT_PEND + 1);
 
   typedef struct packed {
     logic [NODE_W-1:0]   tail;
@@ -108,6 +109,8 @@ module dfh_gap_cmd
   logic [GAP_REC_W-1:0] list_record;
   gap_seg_t own_seg;
   gap_seg_t list_seg;
+  logic own_filled;
+  logic list_filled;
   logic move;
   gap_seg_t move_run;
   gap_link_t new_link;
@@ -153,6 +156,17 @@ module dfh_gap_cmd
   logic [SPLIT_PEND-1:0][GAP_REC_W-1:0] pend_index_nxt;
   gap_seg_t [SPLIT_PEND-1:0] pend_data_nxt;
   logic [SPLIT_PEND-1:0] pend_keep;
+  logic [SPLIT_PEND-1:0] pend_record_hit;
+  logic [SPLIT_PEND-1:0] pend_list_hit;
+  logic [SPLIT_PEND-1:0] pend_new_hit;
+  logic [SPLIT_PEND-1:0] pend_seg_hit;
+  logic [SPLIT_PEND-1:0][PEND_COUNT_W-1:0] pend_before;
+  logic [PEND_COUNT_W-1:0] pend_kept;
+  logic [SPLIT_PEND-1:0][SPLIT_PEND-1:0] pend_pick;
+  logic [SPLIT_PEND-1:0][GAP_REC_W-1:0] pend_gather_index;
+  gap_seg_t [SPLIT_PEND-1:0] pend_gather_data;
+  logic seg_wr_list;
+  logic seg_wr_new;
   logic pend_fill;
   gap_seg_t pend_fill_data;
   logic pend_drain;
@@ -219,17 +233,34 @@ module dfh_gap_cmd
 
   // Rows read in the cycle before miss that cycle's own write, which is taken from its register,
   // and a split's segment still waiting for the port.
+  // The empty test of a segment decides the step's writes, so it is taken from the flags of the
+  // sources before their counts are muxed.
   always_comb begin
-    own_seg  = own_rd;
+    own_seg = own_rd;
     list_seg = list_rd;
+    own_filled = (own_rd.count != '0);
+    list_filled = (list_rd.count != '0);
     for (int entry = 0; entry < SPLIT_PEND; entry++) begin
-      if (pend_valid_r[entry] && (pend_index_r[entry] == record)) own_seg = pend_data_r[entry];
-      if (pend_valid_r[entry] && (pend_index_r[entry] == list_record)) begin
+      pend_record_hit[entry] = (pend_index_r[entry] == record);
+      pend_list_hit[entry] = (pend_index_r[entry] == list_record);
+      pend_new_hit[entry] = (pend_index_r[entry] == uop.new_record);
+      if (pend_valid_r[entry] && pend_record_hit[entry]) begin
+        own_seg = pend_data_r[entry];
+        own_filled = (pend_data_r[entry].count != '0);
+      end
+      if (pend_valid_r[entry] && pend_list_hit[entry]) begin
         list_seg = pend_data_r[entry];
+        list_filled = (pend_data_r[entry].count != '0);
       end
     end
-    if (seg_wr_r && (seg_wr_index_r == record)) own_seg = seg_wr_data_r;
-    if (seg_wr_r && (seg_wr_index_r == list_record)) list_seg = seg_wr_data_r;
+    if (seg_wr_r && (seg_wr_index_r == record)) begin
+      own_seg = seg_wr_data_r;
+      own_filled = (seg_wr_data_r.count != '0);
+    end
+    if (seg_wr_r && (seg_wr_index_r == list_record)) begin
+      list_seg = seg_wr_data_r;
+      list_filled = (seg_wr_data_r.count != '0);
+    end
     tail    = queue_rd.tail;
     appends = queue_rd.appends;
     if (queue_wr_r && (queue_wr_channel_r == cmd.channel)) begin
@@ -258,6 +289,8 @@ module dfh_gap_cmd
   always_comb begin
     seg_wr = 1'b0;
     seg_wr_index = record;
+    seg_wr_list = 1'b0;
+    seg_wr_new = 1'b0;
     seg_wr_data = own_seg;
     queue_wr = 1'b0;
     discard_wr = 1'b0;
@@ -294,7 +327,7 @@ module dfh_gap_cmd
             seg_wr = 1'b1;
             seg_wr_data.head = new_link;
             seg_wr_data.count = own_seg.count + 1'b1;
-            if (own_seg.count == '0) begin
+            if (!own_filled) begin
               seg_wr_data.tail = i_node;
             end else begin
               o_link_wr = 1'b1;
@@ -316,6 +349,7 @@ module dfh_gap_cmd
         GOP_SPLIT: begin
           seg_wr = 1'b1;
           seg_wr_index = uop.new_record;
+          seg_wr_new = 1'b1;
           seg_wr_data = own_seg;
           pend_fill = 1'b1;
           pend_fill_data = '{head: new_link, tail: i_node, count: SEG_COUNT_W'(has_elem)};
@@ -329,11 +363,11 @@ module dfh_gap_cmd
             o_linked = 1'b1;
             listed_delta = (SEG_COUNT_W + 1)'(1);
             move = 1'b1;
-            if (own_seg.count != '0) begin
+            if (own_filled) begin
               step_done = 1'b0;
               phase_nxt = 1'b1;
             end
-          end else if (own_seg.count != '0) begin
+          end else if (own_filled) begin
             move = 1'b1;
             move_run = own_seg;
           end
@@ -343,7 +377,7 @@ module dfh_gap_cmd
         end
 
         GOP_DISCARD: begin
-          if (own_seg.count != '0) begin
+          if (own_filled) begin
             o_link_wr = 1'b1;
             o_link_wr_node = discard_tail_r;
             o_link_wr_data = own_seg.head;
@@ -367,15 +401,19 @@ module dfh_gap_cmd
         queue_wr = 1'b1;
         queue_wr_tail = move_run.tail;
         queue_wr_appends = appends + APPEND_W'(move_run.count);
-      end else if (list_seg.count == '0) begin
+      end else if (!list_filled) begin
         seg_wr = 1'b1;
         seg_wr_index = list_record;
+        seg_wr_list = 1'b1;
+        seg_wr_new = 1'b0;
         seg_wr_data = move_run;
       end else begin
         o_link_wr = 1'b1;
         o_link_wr_node = list_seg.tail;
         seg_wr = 1'b1;
         seg_wr_index = list_record;
+        seg_wr_list = 1'b1;
+        seg_wr_new = 1'b0;
         seg_wr_data = list_seg;
         seg_wr_data.tail = move_run.tail;
         seg_wr_data.count = list_seg.count + move_run.count;
@@ -431,25 +469,50 @@ module dfh_gap_cmd
   // because those started from the forwarded segment. The entries stay packed in age order.
   always_comb begin
     for (int entry = 0; entry < SPLIT_PEND; entry++) begin
+      pend_seg_hit[entry] = seg_wr_new ? pend_new_hit[entry] :
+          seg_wr_list ? pend_list_hit[entry] : pend_record_hit[entry];
       pend_keep[entry] = pend_valid_r[entry] && !((entry == 0) && pend_drain) &&
-          !(seg_wr && (seg_wr_index == pend_index_r[entry])) &&
-          !(pend_fill && (record == pend_index_r[entry]));
+          !(seg_wr && pend_seg_hit[entry]) && !(pend_fill && pend_record_hit[entry]);
     end
+  end
+
+  // kept entries below each entry
+  always_comb begin
+    pend_kept = '0;
+    for (int entry = 0; entry < SPLIT_PEND; entry++) begin
+      pend_before[entry] = pend_kept;
+      pend_kept = pend_kept + PEND_COUNT_W'(pend_keep[entry]);
+    end
+  end
+
+  // Each slot gathers the one kept entry with as many kept below it, with an and-or rather than
+  // a chain of muxes, because the keep bits settle late.
+  always_comb begin
+    for (int slot = 0; slot < SPLIT_PEND; slot++) begin
+      pend_gather_index[slot] = '0;
+      pend_gather_data[slot]  = '0;
+      for (int entry = 0; entry < SPLIT_PEND; entry++) begin
+        pend_pick[slot][entry] = (entry >= slot) && pend_keep[entry] &&
+            (pend_before[entry] == PEND_COUNT_W'(slot));
+        pend_gather_index[slot] = pend_gather_index[slot] |
+            ({GAP_REC_W{pend_pick[slot][entry]}} & pend_index_r[entry]);
+        pend_gather_data[slot] = pend_gather_data[slot] |
+            ({SEG_W{pend_pick[slot][entry]}} & pend_data_r[entry]);
+      end
+    end
+  end
+
+  always_comb begin
     pend_valid_nxt = '0;
     pend_index_nxt = pend_index_r;
     pend_data_nxt  = pend_data_r;
-    begin
-      int slot;
-      slot = 0;
-      for (int entry = 0; entry < SPLIT_PEND; entry++) begin
-        if (pend_keep[entry]) begin
-          pend_valid_nxt[slot] = 1'b1;
-          pend_index_nxt[slot] = pend_index_r[entry];
-          pend_data_nxt[slot] = pend_data_r[entry];
-          slot = slot + 1;
-        end
+    for (int slot = 0; slot < SPLIT_PEND; slot++) begin
+      if (|pend_pick[slot]) begin
+        pend_valid_nxt[slot] = 1'b1;
+        pend_index_nxt[slot] = pend_gather_index[slot];
+        pend_data_nxt[slot]  = pend_gather_data[slot];
       end
-      if (pend_fill) begin
+      if (pend_fill && (pend_kept == PEND_COUNT_W'(slot))) begin
         pend_valid_nxt[slot] = 1'b1;
         pend_index_nxt[slot] = record;
         pend_data_nxt[slot]  = pend_fill_data;
