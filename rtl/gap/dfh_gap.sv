@@ -129,10 +129,20 @@ module dfh_gap
   logic [ELEM_W-1:0] popped_elem;
 
   // pools
-  logic [GAP_REC_W-1:0] rec_next;
+  logic rec_fill;
+  logic [GAP_REC_W-1:0] rec_fill_index;
   logic [TAG_W-1:0] rec_tag_rd;
+  logic tag_wr;
+  logic [GAP_REC_W-1:0] tag_wr_index;
+  logic [TAG_W-1:0] tag_wr_data;
+  logic [TAG_W-1:0] fill_tag;
+  logic rec_fill_r;
+  logic [TAG_W-1:0] offer_tag_r;
+  logic offer_row_wr_r;
+  logic [TAG_W-1:0] offer_row_data_r;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CTRL_W-1:0] ctrl_next;
+  logic ctrl_fill;
+  logic [CTRL_W-1:0] ctrl_fill_index;
   logic rec_second_valid;
   logic [GAP_REC_W-1:0] rec_second;
   logic node_next_valid;
@@ -356,7 +366,8 @@ module dfh_gap
       .i_enable      (init_done_r),
       .o_offer_valid (o_rec_valid),
       .o_offer       (o_rec),
-      .o_next_offer  (rec_next),
+      .o_fill        (rec_fill),
+      .o_fill_index  (rec_fill_index),
       .i_take        (i_rec_take),
       .o_second_valid(rec_second_valid),
       .o_second      (rec_second),
@@ -369,23 +380,51 @@ module dfh_gap
       .o_busy        (rec_busy)
   );
 
-  // Tags are read for the offer of the next cycle, so the data stands beside the offer. A taken
-  // record leaves the offer, and it can be offered again only after its write.
+  // record tags
+  assign tag_wr = i_rst_n && (i_rec_take || (init_wr && (32'(init_index_r) < NUM_GAP_RECORDS)));
+  assign tag_wr_index = init_wr ? GAP_REC_W'(init_index_r) : o_rec;
+  assign tag_wr_data = init_wr ? '0 : o_rec_tag;
+
+  // The ram is read at the bitmap's next record whether or not the offer moves to it, because
+  // the take arrives too late for a read address. A taken record leaves the offer, and it can be
+  // offered again only after its write.
   dfh_ram_1r1w #(
       .DEPTH(NUM_GAP_RECORDS),
       .WIDTH(TAG_W)
   ) u_tag_ram (
       .i_clk     (i_clk),
-      .i_wr_en   (i_rst_n && (i_rec_take || (init_wr && (32'(init_index_r) < NUM_GAP_RECORDS)))),
-      .i_wr_addr (init_wr ? GAP_REC_W'(init_index_r) : o_rec),
-      .i_wr_data (init_wr ? '0 : o_rec_tag),
+      .i_wr_en   (tag_wr),
+      .i_wr_addr (tag_wr_index),
+      .i_wr_data (tag_wr_data),
       .i_wr_lanes(1'b1),
       .i_rd_en   (i_rst_n),
-      .i_rd_addr (rec_next),
-      .o_rd_data (rec_tag_rd)
+      .i_rd_addr (rec_fill_index),
+      .o_rd_data (fill_tag)
   );
 
-  assign o_rec_tag = rec_tag_rd + 1'b1;
+  // The row under an empty offer is still written by a take or the walk, and the copy follows
+  // it, so the tag seen at the port is the row of the offered record in every cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_fill_r     <= 1'b0;
+      offer_row_wr_r <= 1'b0;
+    end else begin
+      rec_fill_r     <= rec_fill;
+      offer_row_wr_r <= tag_wr && (tag_wr_index == o_rec);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_row_data_r <= tag_wr_data;
+    if (i_rst_n && offer_row_wr_r && !rec_fill_r) begin
+      offer_tag_r <= offer_row_data_r;
+    end else begin
+      offer_tag_r <= rec_tag_rd;
+    end
+  end
+
+  assign rec_tag_rd = rec_fill_r ? fill_tag : offer_tag_r;
+  assign o_rec_tag  = rec_tag_rd + 1'b1;
 
   // A session start behind queued elements and its lost range each need a control element in
   // one decision, so the pool keeps two offers and refills both in the cycle after a take.
@@ -398,7 +437,8 @@ module dfh_gap
       .i_enable      (init_done_r),
       .o_offer_valid (o_ctrl_valid),
       .o_offer       (o_ctrl),
-      .o_next_offer  (ctrl_next),
+      .o_fill        (ctrl_fill),
+      .o_fill_index  (ctrl_fill_index),
       .i_take        (i_ctrl_take),
       .o_second_valid(o_ctrl_second_valid),
       .o_second      (o_ctrl_second),

@@ -9,7 +9,8 @@ module dfh_gap_pool #(
     input  logic               i_enable,
     output logic               o_offer_valid,
     output logic [INDEX_W-1:0] o_offer,
-    output logic [INDEX_W-1:0] o_next_offer,
+    output logic               o_fill,
+    output logic [INDEX_W-1:0] o_fill_index,
     input  logic               i_take,
     output logic               o_second_valid,
     output logic [INDEX_W-1:0] o_second,
@@ -28,6 +29,11 @@ module dfh_gap_pool #(
   logic [INDEX_W-1:0] offer_r;
   logic [COUNT_W-1:0] free_count_r;
   logic [COUNT_W-1:0] free_count_nxt;
+  logic [COUNT_W-1:0] free_count_base;
+  logic [COUNT_W-1:0] free_count_less_one;
+  logic [COUNT_W-1:0] free_count_less_two;
+  logic first_taken;
+  logic second_taken;
   logic load;
   logic load_from_second;
   logic next_valid;
@@ -92,12 +98,26 @@ module dfh_gap_pool #(
     if (i_free_b) free_nxt[i_free_b_index] = 1'b1;
   end
 
+  // The takes arrive late in the cycle, so they only pick one of three counts made beforehand.
   always_comb begin
-    free_count_nxt = free_count_r;
-    if (i_take && offer_valid_r) free_count_nxt = free_count_nxt - 1'b1;
-    if (i_second_take && second_valid_r) free_count_nxt = free_count_nxt - 1'b1;
-    if (i_free_a) free_count_nxt = free_count_nxt + 1'b1;
-    if (i_free_b) free_count_nxt = free_count_nxt + 1'b1;
+    free_count_base = free_count_r;
+    if (i_free_a) free_count_base = free_count_base + 1'b1;
+    if (i_free_b) free_count_base = free_count_base + 1'b1;
+  end
+
+  assign free_count_less_one = free_count_base - 1'b1;
+  assign free_count_less_two = free_count_base - COUNT_W'(2);
+  assign first_taken = i_take && offer_valid_r;
+  assign second_taken = i_second_take && second_valid_r;
+
+  always_comb begin
+    case ({
+      first_taken, second_taken
+    })
+      2'b00:   free_count_nxt = free_count_base;
+      2'b11:   free_count_nxt = free_count_less_two;
+      default: free_count_nxt = free_count_less_one;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -132,8 +152,8 @@ module dfh_gap_pool #(
   assign o_offer = offer_r;
   assign o_second_valid = second_valid_r;
   assign o_second = second_r;
-  assign o_next_offer = (load && load_from_second) ? second_r :
-      (load && next_valid) ? next_index : offer_r;
+  assign o_fill = load && !load_from_second && next_valid;
+  assign o_fill_index = next_index;
   assign o_free_count = free_count_r;
 
   // an empty offer is refilled once the bitmap holds a free entry
