@@ -1171,11 +1171,8 @@ are the worst paths of the unit netlists with zero port delays.
    * - Net
      - Driving end
      - Receiving end
-   * - ``o_rec_take`` of ``dfh_seq`` to ``i_rec_take`` of ``dfh_gap``
-     - 1,588 ps, 27 levels from the decision loop
-     - 760 ps, 11 levels
    * - ``o_cell_take`` of ``dfh_seq`` to ``i_cell_take`` of ``dfh_buf``
-     - 1,563 ps, 26 levels
+     - 1,563 ps, 26 levels from the decision loop
      - 692 ps, 12 levels
    * - ``o_rel_header`` of ``dfh_buf`` to ``i_relrow_header`` of ``dfh_out``
      - 515 ps, 3 levels from the release read pointer
@@ -1183,9 +1180,12 @@ are the worst paths of the unit netlists with zero port delays.
    * - ``o_ctrl_second_take`` of ``dfh_seq`` to ``i_ctrl_second_take`` of
        ``dfh_gap``
      - 1,669 ps, 27 levels
-     - 467 ps, 9 levels
-   * - ``o_pop_channel`` of ``dfh_gap`` through ``dfh_seq`` to the take
-       outputs above
+     - 495 ps, 9 levels into the control-element bitmap
+   * - ``o_ctrl_take`` of ``dfh_seq`` to ``i_ctrl_take`` of ``dfh_gap``
+     - about 1,570 ps
+     - 581 ps, 10 levels into the control-element bitmap
+   * - ``o_pop_channel`` of ``dfh_gap`` through ``dfh_seq`` to its take
+       outputs
      - a flop of ``dfh_gap``
      - 599 ps to 662 ps through ``dfh_seq``, on top of the take nets
    * - ``o_written_cell`` of ``dfh_gap`` through ``dfh_buf`` (``o_written``)
