@@ -44,6 +44,15 @@ set sleep 170
 set busy 975
 set recent 505
 
+# The takes of dfh_seq leave its decision loop 1,650 ps to 1,740 ps into the cycle, and their
+# receivers need 400 ps to 580 ps, which is more than a split of the period leaves the two runs of
+# the units alone with their setup uncertainty. Each take net is therefore split so that both ends
+# miss by the same amount, and the delay below is the one outside the take output of dfh_seq.
+set take_rec 645
+set take_cell 706
+set take_ctrl 740
+set take_ctrl_second 680
+
 # Ports whose delay is not half the period, as module, delay and ports. A delay is the time taken
 # outside the port, so it is $flop or $gates where the other end is the short one, and
 # $beyond_flop or $beyond_gates where this end is.
@@ -78,7 +87,11 @@ set budgets [list \
     i_pkt i_pkt_valid i_pop_channel i_pop_valid i_rec i_rec_valid i_watermark o_gap_rd_channel \
   } \
   dfh_seq $reset {i_rst_n} \
-  dfh_seq $gates {i_pop_count i_rec_tag o_ctrl_second_take} \
+  dfh_seq $gates {i_pop_count i_rec_tag} \
+  dfh_seq $take_rec {o_rec_take} \
+  dfh_seq $take_cell {o_cell_take} \
+  dfh_seq $take_ctrl {o_ctrl_take} \
+  dfh_seq $take_ctrl_second {o_ctrl_second_take} \
   dfh_seq $beyond_flop {\
     i_freed_cells o_cnt o_cnt_valid o_dec o_dec_valid o_dlv o_dlv_valid o_gap_cmd \
     o_gap_cmd_valid o_gap_upd o_gap_upd_valid o_halt_channel o_halt_valid o_hold o_hold_valid \
@@ -89,7 +102,10 @@ set budgets [list \
   } \
   dfh_gap $flop_glue {o_group_clk_en} \
   dfh_gap $reset {i_rst_n} \
-  dfh_gap $beyond_gates {i_ctrl_second_take i_written o_pop_count o_rec_tag o_rel} \
+  dfh_gap $beyond_gates {i_written o_pop_count o_rec_tag o_rel} \
+  dfh_gap [expr {$clk_period - $take_rec}] {i_rec_take} \
+  dfh_gap [expr {$clk_period - $take_ctrl}] {i_ctrl_take} \
+  dfh_gap [expr {$clk_period - $take_ctrl_second}] {i_ctrl_second_take} \
   dfh_gap $beyond_flop {\
     i_deq_ready i_rd_channel o_ctrl o_ctrl_second o_ctrl_second_valid o_ctrl_valid o_deq_valid \
     o_free_records o_freed_total o_init_done o_pop_channel o_pop_valid o_rec o_rec_valid \
@@ -106,6 +122,7 @@ set budgets [list \
     o_cell_valid o_free o_free_valid o_init_done o_rel_valid \
   } \
   dfh_buf [expr {$half + $sleep}] {i_bank_sleep} \
+  dfh_buf [expr {$clk_period - $take_cell}] {i_cell_take} \
   dfh_rcv $flop {\
     i_long_stop i_now_us i_reg_addr i_reg_valid i_reg_wdata i_reg_write i_req_tready i_upd \
     i_upd_valid o_event o_req_tdata o_req_tdest o_req_tkeep o_req_tlast o_req_tvalid \
@@ -201,6 +218,7 @@ set budgets [list \
   dfh_dma_admit $half_glue {o_busy} \
   dfh_dma_admit $beyond_flop {o_beat_ready o_dropped o_row_meta o_row_valid} \
   dfh_buf_alloc $flop {i_free_cell i_free_valid} \
+  dfh_buf_alloc [expr {$clk_period - $take_cell}] {i_cell_take} \
   dfh_buf_alloc $reset {i_rst_n} \
   dfh_buf_alloc $half_glue {o_busy} \
   dfh_buf_alloc $beyond_flop {\
@@ -223,6 +241,10 @@ set budgets [list \
   } \
   dfh_seq_loop $reset {i_rst_n} \
   dfh_seq_loop $gates {i_base i_rec_tag} \
+  dfh_seq_loop $take_rec {o_rec_take} \
+  dfh_seq_loop $take_cell {o_cell_take} \
+  dfh_seq_loop $take_ctrl {o_ctrl_take} \
+  dfh_seq_loop $take_ctrl_second {o_ctrl_second_take} \
   dfh_seq_loop $beyond_flop {\
     o_decided_channel o_decided_core o_decided_hit o_decided_valid o_line o_pkt o_prep o_valid \
     o_view \
