@@ -2,7 +2,19 @@
 set -uo pipefail
 
 out=${1:-build/coverage}
-tests=${COVERAGE_TESTS-$(awk '!/^[[:space:]]*(#|$)/ {print $1}' dv/top/tests.txt)}
+known_list=dv/known_failures.txt
+# a known failure stops at its first error, before its coverage data and cover counts are written
+if [ -z "${COVERAGE_TESTS+set}" ]; then
+  known=""
+  [ -f "$known_list" ] && known=$(awk '!/^[[:space:]]*(#|$)/ {print $1}' "$known_list")
+  tests=$(awk -v known="$known" 'BEGIN { n = split(known, list, "\n"); for (i = 1; i <= n; i++) skip[list[i]] = 1 }
+    !/^[[:space:]]*(#|$)/ && !($1 in skip) {print $1}' dv/top/tests.txt)
+  for name in $known; do
+    grep -q "^$name\b" dv/top/tests.txt && echo "note: $name is a known failure and left out of coverage"
+  done
+else
+  tests=$COVERAGE_TESTS
+fi
 runs=${COVERAGE_RUNS-}
 units=${COVERAGE_UNITS-rx lkp hdr seq gap out dma csr buf rcv pmu}
 build=${BUILD:-build}
