@@ -98,7 +98,8 @@ set budgets [list \
     o_init_done o_status o_status_valid \
   } \
   dfh_gap $flop {\
-    i_cmd i_cmd_valid i_direct_busy i_free i_free_valid o_deq_cell o_deq_discard o_freed_cells \
+    i_cmd i_cmd_valid i_direct_busy i_free i_free_valid i_rel_room o_deq_cell o_deq_discard \
+    o_freed_cells \
   } \
   dfh_gap $flop_glue {o_group_clk_en} \
   dfh_gap $reset {i_rst_n} \
@@ -145,7 +146,7 @@ set budgets [list \
   dfh_out $half_glue {i_dma_ready} \
   dfh_out $beyond_flop {\
     i_relrow_cell i_relrow_data i_relrow_last o_direct_busy o_dlv_stall o_dma o_quiesced_channel \
-    o_quiesced_valid \
+    o_quiesced_valid o_rel_room \
   } \
   dfh_dma $flop {\
     i_axi_awready i_axi_bid i_axi_bresp i_axi_bvalid i_axi_wready i_beat i_irq_ack i_ring_cfg \

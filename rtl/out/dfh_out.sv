@@ -580,7 +580,7 @@ module dfh_out
 
   assign o_port_ready = i_rst_n ? port_ready : '0;
   assign o_relrow_ready = i_rst_n && relrow_ready;
-  assign o_rel_room = i_rst_n ? rel_room : '0;
+  assign o_rel_room = rel_room;
   assign o_quiesced_valid = quiesced_valid_r;
   assign o_quiesced_channel = quiesced_channel_r;
 
