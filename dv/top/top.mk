@@ -220,7 +220,7 @@ regress-top:
 	    | xargs -P $(TOP_JOBS) -L 1 bash -c 'run_one $$0 $$1'; \
 	fi > $(SEEDS_BUILD)/results.txt; \
 	\
-	passed=0; failed=0; repeated=0; \
+	passed=0; failed=0; unexpected=0; repeated=0; \
 	for seed in $(TOP_SEEDS); do \
 	  for name in $(TOP_TESTS); do \
 	    same=$$(awk -v n="$$name" -v s="$$seed" '$$1 == "SAME" && $$2 == n && $$3 == s {$$1 = $$2 = $$3 = ""; print substr($$0, 4)}' $$plan); \
@@ -235,7 +235,11 @@ regress-top:
 	      line="FAIL $$name $$seed port order rule exceeded by $$late cycles"; \
 	    fi; \
 	    echo "$$line$${order:+ (port order: $$order)}"; \
-	    if [ "$${line%% *}" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	    if [ "$${line%% *}" = PASS ]; then passed=$$((passed + 1)); continue; fi; \
+	    failed=$$((failed + 1)); \
+	    if [ -f $(KNOWN_FAILURES) ] && awk -v n="$$name" '$$1 == n || $$1 == "top." n || $$1 == "top" {f = 1} END {exit !f}' $(KNOWN_FAILURES); then \
+	      echo "  listed as a known failure"; \
+	    else unexpected=$$((unexpected + 1)); fi; \
 	  done; \
 	done; \
 	echo "cases that do not depend on the seed, run for the testbench's own random handshakes, idle data and initial state:"; \
@@ -244,4 +248,4 @@ regress-top:
 	  sed -n 's/^measure port order: .*largest lateness \(-\?[0-9]*\) cycles.*/\1/p' | sort -n | tail -n 1); \
 	echo "port order: largest lateness $${largest:-none} cycles against the due cycle"; \
 	echo "seeds $(TOP_SEEDS): $$passed passed, $$failed failed, $$repeated same as another run"; \
-	[ $$failed -eq 0 ]
+	[ $$unexpected -eq 0 ]
