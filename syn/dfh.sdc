@@ -206,7 +206,7 @@ set budgets [list \
     i_sel_channel i_sel_count i_sel_end i_sel_held i_sel_seq i_sel_valid o_cand_end \
   } \
   dfh_out_relrow $reset {i_rst_n} \
-  dfh_out_relrow $gates {i_relrow_header} \
+  dfh_out_relrow $gates {i_relrow_header o_cand_count o_cand_head_skip o_cand_seq} \
   dfh_out_relrow $gates_glue {i_relrow_valid o_relrow_ready} \
   dfh_out_relrow $half_glue {i_cand_select} \
   dfh_out_relrow $beyond_gates {i_row_take} \
