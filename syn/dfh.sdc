@@ -113,11 +113,12 @@ set budgets [list \
     o_rel_valid o_stall \
   } \
   dfh_buf $flop {\
-    i_deq_valid i_hold i_hold_valid o_deq_ready o_port_ready o_rel_cell o_rel_data o_rel_last \
+    i_deq_valid i_hold i_hold_valid o_deq_ready o_port_ready o_rel_cell o_rel_data o_rel_header \
+    o_rel_last \
   } \
   dfh_buf $reset {i_rst_n} \
   dfh_buf $gates {i_port_tag i_port_valid o_written} \
-  dfh_buf $beyond_gates {i_rel_ready o_rel_header} \
+  dfh_buf $beyond_gates {i_rel_ready} \
   dfh_buf $beyond_flop {\
     i_deq_cell i_deq_discard i_port_data i_port_last o_bank_cells o_bank_wake_req o_cell \
     o_cell_valid o_free o_free_valid o_init_done o_rel_valid \
@@ -140,13 +141,11 @@ set budgets [list \
   } \
   dfh_out $flop_glue {o_group_clk_en} \
   dfh_out $reset {i_rst_n} \
-  dfh_out $gates {\
-    i_port_data i_port_last i_port_tag i_port_valid i_rel i_relrow_header o_relrow_ready \
-  } \
+  dfh_out $gates {i_port_data i_port_last i_port_tag i_port_valid i_rel o_relrow_ready} \
   dfh_out $half_glue {i_dma_ready} \
   dfh_out $beyond_flop {\
-    i_relrow_cell i_relrow_data i_relrow_last o_direct_busy o_dlv_stall o_dma o_quiesced_channel \
-    o_quiesced_valid o_rel_room \
+    i_relrow_cell i_relrow_data i_relrow_header i_relrow_last o_direct_busy o_dlv_stall o_dma \
+    o_quiesced_channel o_quiesced_valid o_rel_room \
   } \
   dfh_dma $flop {\
     i_axi_awready i_axi_bid i_axi_bresp i_axi_bvalid i_axi_wready i_beat i_irq_ack i_ring_cfg \
@@ -206,12 +205,12 @@ set budgets [list \
     i_sel_channel i_sel_count i_sel_end i_sel_held i_sel_seq i_sel_valid o_cand_end \
   } \
   dfh_out_relrow $reset {i_rst_n} \
-  dfh_out_relrow $gates {i_relrow_header o_cand_count o_cand_head_skip o_cand_seq} \
+  dfh_out_relrow $gates {o_cand_count o_cand_head_skip o_cand_seq} \
   dfh_out_relrow $gates_glue {i_relrow_valid o_relrow_ready} \
   dfh_out_relrow $half_glue {i_cand_select} \
   dfh_out_relrow $beyond_gates {i_row_take} \
   dfh_out_relrow $beyond_flop {\
-    i_relrow_cell i_relrow_data i_relrow_last o_row_data o_row_last o_row_valid \
+    i_relrow_cell i_relrow_data i_relrow_header i_relrow_last o_row_data o_row_last o_row_valid \
   } \
   dfh_dma_admit $flop {i_beat i_ring_cfg i_ring_gen i_stage_free o_row_data} \
   dfh_dma_admit $flop_glue {i_ring_active i_ring_restart} \
