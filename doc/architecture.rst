@@ -1189,9 +1189,6 @@ are the worst paths of the unit netlists with zero port delays.
    * - ``o_cell_take`` of ``dfh_seq`` to ``i_cell_take`` of ``dfh_buf``
      - 1,651 ps from the decision loop
      - 460 ps, 5 levels into the free-list counts
-   * - ``o_rel_header`` of ``dfh_buf`` to ``i_relrow_header`` of ``dfh_out``
-     - 515 ps, 3 levels from the release read pointer
-     - 1,737 ps, 33 levels into the release row slots
    * - ``o_ctrl_second_take`` of ``dfh_seq`` to ``i_ctrl_second_take`` of
        ``dfh_gap``
      - 1,740 ps
@@ -1208,12 +1205,29 @@ are the worst paths of the unit netlists with zero port delays.
      - 601 ps, 6 levels
      - 768 ps through ``dfh_buf`` and 390 ps in ``dfh_gap``
    * - ``o_busy`` of ``dfh_gap`` to the unit busy inputs of ``dfh_pmu``
-     - 1,400 ps, 22 levels
+     - 17 levels from the command step (``u_cmd.step_r``)
      - the glue and 55 ps through ``dfh_pmu`` to its recent flags
-   * - ``o_rel_room`` of ``dfh_out`` to ``i_rel_room`` of ``dfh_gap``
-     - 125 ps, but gated by the reset, which reaches the port 136 ps after
-       ``i_rst_n``
-     - 1,371 ps, 25 levels
+
+Each take net is split so that its two ends miss by the same amount.
+``syn/dfh.sdc`` puts 645 ps outside ``o_rec_take``, 706 ps outside
+``o_cell_take``, 740 ps outside ``o_ctrl_take`` and 680 ps outside
+``o_ctrl_second_take``, the same at the outputs of ``dfh_seq_loop``, and the
+rest of the period outside the take inputs of ``dfh_gap``, ``dfh_buf`` and
+``dfh_buf_alloc``. ``make synth-seq`` fails on these four outputs only, by
+-100.7 ps (``o_ctrl_take``), -76.3 ps (``o_ctrl_second_take``), -14.7 ps
+(``o_rec_take``) and -13.2 ps (``o_cell_take``). At the receiving ends
+``make synth-gap`` misses by -109.6 ps from ``i_ctrl_take`` into the
+control pool (``u_ctrl_pool.free_r``), and ``make synth-buf``
+by -28.8 ps from ``i_cell_take`` into the bank counts (``o_bank_cells``).
+
+``o_rel_room`` of ``dfh_out`` is driven straight from the stage flops,
+without reset gating, because the room flags hold their reset value from the
+first reset edge and ``dfh_gap`` acts on them only out of reset. Its net
+therefore takes the flop share at ``dfh_out``. ``dfh_out_relrow`` writes
+``i_relrow_header`` straight into its input flops, so the release row header
+takes the flop share at ``dfh_out`` and gives ``dfh_buf`` the long end, where
+the release read pointer drives ``o_rel_header`` through 515 ps of read
+select.
 
 ``dfh_seq_loop`` laid out alone cannot meet its budgets either. Its take
 outputs carry the take nets above, and two more outputs end in a flop of a
@@ -1221,9 +1235,7 @@ neighbour after more logic than the period leaves beside that flop's 520 ps
 and the setup uncertainty. The first sequence (``o_first_seq``) takes 2,138 ps
 at 29 levels from the decision outcome to the flop in ``dfh_seq_write``, and
 the next outcome (``o_next_outcome``) 2,012 ps at 30 levels to the output copy
-in ``dfh_seq_output``. These ports keep half the period. The netlist of the
-module alone also misses by -272.2 ps inside the decision loop, from
-``outcome_r`` into ``take_look``, a path that no port budget reaches.
+in ``dfh_seq_output``. These ports keep half the period.
 
 ``syn/sta.tcl`` fails if a path from ``i_test_mode`` is still timed, if a
 reported check lacks the uncertainty, or if the worst setup slack is negative.
@@ -1277,53 +1289,47 @@ and capacitance. The reports are written into ``build/synth`` or
        its last line.
 
 The table gives the figures of this build, each from ``make synth-<unit>``
-with the 260 ps setup uncertainty: cells as Yosys counts them before
-buffering, the worst setup slack of any path (ports included), the worst
-clock-gate enable check, and the worst slack of the paths into the RAM macros
-and out of their read data. A gate check cannot exceed +981.5 ps, because the
-AND sees the latch open at the falling edge. The rows of ``dfh_rx``,
-``dfh_lkp``, ``dfh_csr`` and ``dfh_pmu`` come from the port budgets of
-``syn/dfh.sdc``. The other rows come from the earlier constraints, with 520 ps
-on every data port and the reset untimed, and were not run with the budgets,
-under which the nets listed above fail.
+with the port budgets of ``syn/dfh.sdc`` and the 260 ps setup uncertainty:
+cells as Yosys counts them before buffering, and the worst setup slack of any
+path, ports included, with that path. The rows of ``dfh_rx``, ``dfh_lkp`` and
+``dfh_csr`` come from an earlier run, because neither their RTL nor their
+budget rows have changed since.
 
-With the budgets, the worst path of ``dfh_rx`` runs from ``i_hold_ready`` into
-the output count of ``u_drain`` (+38.9 ps, 5 levels), and its clock gates
-have +436.4 ps behind the clock enable of ``dfh_pmu``. ``dfh_lkp`` has
-+74.3 ps from ``o_init_done`` to ``o_cmd_ready``, ``dfh_csr`` +63.3 ps from
-the state of its table bridge to ``o_tbl_valid``, and ``dfh_pmu`` +70.9 ps
-from ``i_rst_n`` to its unit clock enables. Each of these is a short end of
-its net, which gets 520 ps or 780 ps.
-
-No unit failed with the earlier constraints. The worst path of ``dfh_seq`` is
-its decision loop, from the outcome flops of the row copy
-(``u_loop.outcome_r``) into the row flops (``s3_view``), with +13.8 ps (see Sequencing stages). The path from the packet
-port into L + 1 of stage 0 (``u_read.last_plus_r``) has +35.5 ps behind the
-520 ps input delay, and the worst path into stage 4 (``u_write``) +245.4 ps. The end sequence is added in stage 1, because its carry
-chain behind the port delay failed by -16.1 ps when it was added in stage 0. The
-reports name flops by their output nets, so the row flops of the loop appear as
-``s3_view`` and ``u_loop.take_look``.
-
-The worst path of ``dfh_gap`` runs from the command step (``step_r``) into
-the pending data of the command queue (``pend_data_r``), +73.6 ps at 29 logic
-levels. It had +152.8 ps before the second control element.
-The worst path of ``dfh_out`` runs from the field address of the message walk
-(``u_walk.field_addr_r``) into its sequence index (``u_walk.index_r``), +328.8
-ps at 30 levels. The release rows of ``dfh_buf`` end in the input register of
-``dfh_out_relrow``, and its worst path runs from the leave flops of the
-per-channel counts (``u_track.leave_channel_r``) into the slot flags
-(``selected_r``), +568.5 ps.
+Every unit that passes has its worst path at a port. The worst path of
+``dfh_rx`` runs from ``i_hold_ready`` into the output count of ``u_drain``
+(+38.9 ps, 5 levels), and its clock gates have +436.4 ps behind the clock
+enable of ``dfh_pmu``. ``dfh_lkp`` has +74.3 ps from ``o_init_done`` to
+``o_cmd_ready``, ``dfh_csr`` +63.3 ps from the state of its table bridge to
+``o_tbl_valid``, ``dfh_pmu`` +24.7 ps from ``i_unit_busy[0]`` to
+``o_unit_recent[0]`` (2 levels) and ``dfh_hdr`` +21.5 ps from ``i_rcv_event``
+into the read address of its channel RAM (``u_chan_ram``, 4 levels).
+``dfh_dma`` has +16.3 ps from ``i_ring_cfg`` into ``u_admit.space_r`` (34
+levels), and +48.2 ps at ``o_busy``. The worst path of ``dfh_out`` ends at
+``o_rel_room`` (+125.0 ps), and its worst flop path runs from ``i_port_tag``
+into ``sel_count_r`` (+235.7 ps).
 
 ``dfh_rcv`` registers its gap updates at the port, so the deadline adds and the
-lane packing of the intake start from flops. The register added 1,772 cells.
-The worst path of the unit runs from it (``u_intake.arrived_r``) into the write
-data of an intake RAM, +168.4 ps at 32 logic levels (``make synth-rcv``). The
-worst path that ends in the wheel reaches the place of stage 2
-(``u_wheel.u_update.s2_target_r``, +285.5 ps). The request builder keeps its
-checksums as carry-save pairs, and its worst path is the 64-bit add of the
-cursor after a full request (``max_count_r`` into ``limit_r``, +185.9 ps).
-Neither the wheel nor the builder changed with the register, and their worst
-paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
+lane packing of the intake start from flops. Its worst path runs from the event
+count to ``o_event_valid`` (+41.6 ps, 1 level). The request builder keeps its
+checksums as carry-save pairs, and its worst flop path is the 64-bit add of the
+cursor after a full request (``u_build.max_count_r`` into ``limit_r``,
++185.9 ps).
+
+``dfh_seq`` fails on its take outputs only (see the nets above). Every other
+path has at least +13.2 ps (``o_init_done``). The decision loop (``u_loop``)
+has +130.7 ps, the row flops +130.3 ps and stage 0 (``u_read``) +21.8 ps. The
+end sequence is added in stage 1, because its carry chain behind the port
+delay failed by -16.1 ps when it was added in stage 0. The reports name flops
+by their output nets, so the row flops of the loop appear as ``s3_view`` and
+``u_loop.take_look``.
+
+``dfh_gap`` fails by -182.1 ps on the gap busy net, from the command step
+(``u_cmd.step_r``) through 17 levels to ``o_busy``, and by -109.6 ps on the
+control take. The record pool (``u_rec_pool``) has +9.7 ps, the flops of the
+command stage (``u_cmd``) +410.3 ps and the release engine (``u_rel``)
++23.5 ps. ``dfh_buf`` fails by -610.0 ps on the written poll, from
+``i_written_cell`` through the unit to ``o_written``, and by -28.8 ps on the
+cell take. Its release row header passes with the budget above.
 
 .. list-table::
    :header-rows: 1
@@ -1331,186 +1337,98 @@ paths had +229.9 ps and +217.4 ps in the ``make synth-rcv`` run before it.
    * - Unit
      - Cells
      - Worst slack (ps)
-     - Gate enables (ps)
-     - Into RAMs (ps)
-     - Out of RAMs (ps)
+     - Worst path
    * - ``dfh_rx``
-     - 50,805
+     - 50,805 per port
      - +38.9
-     - +436.4
-     - +1,225.7
-     - +1,596.4
+     - ``i_hold_ready`` to the ``u_drain`` output count
    * - ``dfh_lkp``
      - 41,581
      - +74.3
-     - no gate
-     - +1,339.4
-     - +1,360.7
+     - ``o_init_done`` to ``o_cmd_ready``
    * - ``dfh_hdr``
-     - 18,254
-     - +1,154.2
-     - no gate
-     - +1,217.5
-     - +1,669.6
+     - 18,273
+     - +21.5
+     - ``i_rcv_event`` to the ``u_chan_ram`` read address
    * - ``dfh_seq``
-     - 130,006
-     - +13.8
-     - no gate
-     - +1,774.0
-     - +363.5
+     - 162,681
+     - -100.7
+     - ``o_ctrl_take``
    * - ``dfh_gap``
-     - 114,543
-     - +73.6
-     - +981.5
-     - +251.8
-     - +424.8
+     - 119,025
+     - -182.1
+     - ``u_cmd.step_r`` to ``o_busy``
    * - ``dfh_out``
-     - 225,276
-     - +328.8
-     - +981.5
-     - +650.3
-     - +722.3
+     - 225,799
+     - +125.0
+     - ``o_rel_room``
    * - ``dfh_dma``
      - 123,035
      - +16.3
-     - no gate
-     - +577.9
-     - +257.1
+     - ``i_ring_cfg`` to ``u_admit.space_r``
    * - ``dfh_csr``
      - 51,867
      - +63.3
-     - +771.8
-     - +1,589.6
-     - +378.6
+     - table bridge state to ``o_tbl_valid``
    * - ``dfh_buf``
-     - 117,626
-     - +218.0
-     - no gate
-     - +1,094.1
-     - +1,724.7
+     - 119,297
+     - -610.0
+     - ``i_written_cell`` to ``o_written``
    * - ``dfh_rcv``
      - 166,815
-     - +168.4
-     - no gate
-     - +168.4
-     - +348.2
+     - +41.6
+     - event count to ``o_event_valid``
    * - ``dfh_pmu``
      - 4,031
-     - +70.9
-     - +981.5
-     - no RAM
-     - no RAM
+     - +24.7
+     - ``i_unit_busy[0]`` to ``o_unit_recent[0]``
 
-``make synth`` times the whole block as one netlist in the same flow. On
-this RTL, with ``syn/dfh.sdc`` and the reset timed, it gave 1,437,989 cells
-before buffering and 193,941 buffers added by ``repair_design``, and it fails
-by -79.5 ps worst and -1,196.3 ps total. Each unit's row below is taken in
-place, with its neighbours instead of port delays, so a path between units
-counts for the unit that holds its endpoint.
+``make synth`` times the whole block as one netlist in the same flow, with the
+delays of the ports of ``dfh_top`` and none of the unit budgets. Its run on
+this build was made on the RTL before ``o_rel_room`` of ``dfh_out`` was taken
+straight from its flops, with every other change of this build in place. It
+gave 1,439,456 cells and passes with +51.7 ps worst and
+0.0 ps total negative slack. Each unit's row below is taken in place, with its
+neighbours instead of port delays, so a path between units counts for the unit
+that holds its endpoint.
 
-The worst paths run from ``take_outcome_r`` of the ``dfh_seq`` decision loop
-into the record tag read of ``dfh_gap`` (``rec_tag_rd``), -79.5 ps to -41.1 ps
-at 33 to 35 levels, and into the bank counts of the ``dfh_buf`` free lists
-(-30.7 ps, 39 levels). These are the first two nets of the table of nets that
-no budget can time. Within ``dfh_gap`` the command step into the pending data
-of the command queue has -16.2 ps (31 levels), and ``dfh_seq`` has -3.9 ps in
-place, on the decision loop from ``u_loop.outcome_r`` into
-``u_loop.take_look``. The release rows of ``dfh_out`` no longer appear among
-the worst paths, because their input from ``dfh_buf`` is registered. An
-earlier run, before the second control element, passed with +63.0 ps.
-
-The run before the last change of ``dfh_seq`` failed in that unit only, by
--43.8 ps worst and -354.8 ps total. Its ten worst paths ran from the stage-5
-delivery entry into ``o_cnt`` (-43.8 ps to -27.7 ps, 44 levels) and through
-the decision loop into the row flops (-30.3 ps to -18.2 ps). A run before that
-gave -84.8 ps on a path into ``dfh_gap``, which started at the registered leave
-(``leave_channel_r``) in the per-channel counts of ``dfh_out``, decoded the
-channel and stepped its direct-busy flag on the way to ``o_direct_busy``. In
-``dfh_gap`` alone the 520 ps input delay hid it. The direct-busy flags now take
-each arrival and leave in its own cycle (see Gap path), so the port leaves the
-flops without logic.
-
-Every clock-gate enable of the block has +981.5 ps, and the worst output port
-+1,086.8 ps (``o_csr_rvalid``). The run of this build synthesized the changed
-units anew and took 16.8 minutes at 8.1 GB, beside other work. A run
-from no netlists took 79 minutes for the units and 36 minutes for the timing of
-the block (7.2 GB at its peak), on eight cores at a load average of about 20
-with two units side by side. The units took about 4,400 s of processor time and
-the timing about 2,000 s in one thread, so on two cores the run would take at
-least 70 minutes. It was not measured there. The run before the second control
-element resynthesized ``dfh_seq`` (8 minutes at 3.2 GB) and the glue and kept
-the netlists of the other units, whose elaborated RTL had not changed. It took
-22 minutes, 13.5 of them for the timing of the block at 7.2 GB, beside a layout
-on the same machine.
+The worst path is the control take. It runs from the outcome flops of the
+decision loop of ``dfh_seq`` (``u_seq/u_loop.take_outcome_r[13]``) into the
+control pool of ``dfh_gap`` (``u_gap/u_ctrl_pool.free_r[0]``) at 34
+levels. The worst output port has
++1,086.8 ps (``o_csr_rvalid``). The run synthesized ``dfh_gap`` anew
+(3 min 39 s) and kept the other unit netlists. It took 28 minutes of wall
+time, 24 min 25 s of them for the timing of the block, at a peak of 7.7 GB.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Flops (ps)
-     - Into RAMs (ps)
-     - Out of RAMs (ps)
-     - Worst flop path
+     - Worst slack in place (ps)
    * - ``u_rx`` (eight ports)
      - +1,019.9
-     - +1,222.8
-     - +1,596.4
-     - ``u_check.ip_acc_r`` to ``u_store.o_wr_addr``
    * - ``u_lkp``
      - +1,138.3
-     - +1,338.4
-     - +1,360.7
-     - ``u_engine.head_r`` to ``u_engine.vertex_r``
    * - ``u_hdr``
      - +1,522.9
-     - +1,455.8
-     - +1,616.1
-     - ``u_csr`` ``u_tbl_bridge.state_r`` to ``s1_r``
    * - ``u_seq``
-     - -3.9
-     - +1,883.4
-     - +678.4
-     - ``u_loop.outcome_r`` to ``u_loop.take_look``
+     - +130.3
    * - ``u_gap``
-     - -79.5
-     - +310.5
-     - +344.0
-     - ``u_seq`` ``take_outcome_r`` to the record tag read
+     - +51.7
    * - ``u_buf``
-     - -30.7
-     - +1,040.5
-     - +1,724.7
-     - ``u_seq`` ``take_outcome_r`` to the ``u_alloc`` bank counts
+     - +205.1
    * - ``u_rcv``
      - +185.9
-     - +168.4
-     - +348.2
-     - ``u_build.max_count_r`` to ``u_build.limit_r``
    * - ``u_out``
      - +317.2
-     - +657.1
-     - +776.0
-     - ``u_walk.field_addr_r`` to ``u_walk.found_r``
    * - ``u_dma``
      - +257.1
-     - +577.9
-     - +257.1
-     - ``u_admit`` range RAM read data to ``u_admit.reserved_r``
    * - ``u_csr``
      - +378.6
-     - +1,867.2
-     - +378.6
-     - channel-counter row read to ``p2_row``
    * - ``u_pmu``
-     - +312.1
-     - no RAM
-     - no RAM
-     - ``u_seq`` ``take_outcome_r`` to a unit enable
+     - +296.3
    * - top glue
-     - +674.9
-     - no RAM
-     - no RAM
-     - ``u_seq`` ``take_outcome_r`` to ``rec_take_r``
+     - +566.8
 
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range
@@ -1716,11 +1634,12 @@ steps that hardly use threads (placement, macro placement) vary with the load.
      - 2.2 min, 1.24 GB
 
 Every layout below was run with ``make pnr`` at six router threads, except
-``dfh_buf_alloc``, which comes from an earlier build at three. The wall time
-is the sum of the flow's step times, and the peak memory is that of its largest
-step. Up to two layouts ran at once beside the simulations and syntheses of the
-other work, at load averages of 10 to 33 on eight cores, so the wall times of
-this build are longer than those of the machine alone. A layout passes
+the earlier row of ``dfh_buf_alloc``, at three. The wall time is the sum of the
+flow's step times, and the peak memory is that of its largest step. The
+layouts of this build ran up to three at a time beside syntheses and
+simulations, and the earlier ones up to two at a time at load averages of 10 to
+33 on eight cores, so the wall times are longer than those of the machine
+alone. A layout passes
 with every net routed, no DRC violation, and setup slack at the slow corner and
 hold slack at the fast corner at or above zero with the extracted parasitics.
 
@@ -1738,15 +1657,35 @@ attempt with the hold margin of the config, with its worst setup path from the
 walk done flop to its port and its worst hold path into the write data of the
 counter RAM (``u_rows``).
 
-``dfh_pmu`` and ``dfh_hdr`` are laid out whole and pass. Of the units whose
-router needs more than the machine, the sub-modules that hold their worst setup
-paths were laid out (Cells by sub-module gives the paths): ``dfh_out_relrow``
+On the RTL and budgets of this build ``dfh_hdr`` was laid out whole, and
+``dfh_rcv_wheel_update``, ``dfh_buf_alloc`` and ``dfh_out_relrow`` alone, as
+the first rows of the table give. ``dfh_hdr``, ``dfh_buf_alloc`` and
+``dfh_rcv_wheel_update`` pass. The first attempt at ``dfh_rcv_wheel_update``
+stopped in pin placement, because its 1,532 pins need more than the 1,520
+positions that 40% utilization gives the core edge, and the second passes at
+30%. The first attempt at ``dfh_out_relrow`` had half the period outside
+``o_cand_count``, ``o_cand_head_skip`` and ``o_cand_seq`` and missed setup by
+-445.0 ps from ``i_sel_channel`` through the trim to ``o_cand_count``. These
+fields are trimmed against the selection flops of ``dfh_out`` in about
+1,230 ps and pass through a field select into those flops, so the far end fits
+in 780 ps and the SDC gives ``dfh_out_relrow`` the long end.
+
+Not laid out on this RTL are ``dfh_dma_admit``, whose RTL changed in the build
+before, ``dfh_gap_cmd`` and ``dfh_seq_loop``, each of which failed twice on
+earlier builds (below), and ``dfh_seq``, ``dfh_gap``, ``dfh_buf``, ``dfh_out``,
+``dfh_rcv`` and ``dfh_dma`` whole, whose routers need more memory than the
+machine has.
+
+``dfh_pmu`` and ``dfh_hdr`` were laid out whole on earlier builds and passed.
+Of the units whose router needs more than the machine, the sub-modules that
+held their worst setup paths were laid out (Cells by sub-module gives the
+paths): ``dfh_out_relrow``
 (the release rows at the end of the worst path of ``dfh_out``),
 ``dfh_rcv_wheel_update`` (the start of the worst path of ``dfh_rcv``, whose end
 lies in the 78,928 cells of ``dfh_rcv_wheel_lists``), ``dfh_rx_store`` (the
 end of the worst path of ``dfh_rx``, which runs from ``dfh_rx_check`` into the
 write pointer of ``dfh_rx_store``) and ``dfh_dma_admit`` (the whole worst path
-of ``dfh_dma``, 37,951 placed instances). All four pass. The router of
+of ``dfh_dma``, 37,951 placed instances). All four passed. The router of
 ``dfh_dma_admit`` took 42 minutes and 135 minutes of processor time, and its
 violations fell from 10,087 after the first pass to none after the fifth, at
 13.9 GB. That is 3.5 processor-minutes per thousand placed instances with its
@@ -1801,6 +1740,46 @@ of the smaller layouts suggest.
      - Cells
      - Peak memory, wall time
      - Target
+   * - ``dfh_hdr``, port budgets
+     - routed, passes
+     - +198.9 (WC)
+     - +15.7 (BC)
+     - 0
+     - 26,831 and 2 macros
+     - 11.0 GB, 64.2 min
+     - ``make pnr UNIT=hdr``
+   * - ``dfh_rcv_wheel_update`` (``dfh_rcv``), port budgets, second attempt
+     - routed, passes
+     - +211.7 (WC)
+     - +16.3 (BC)
+     - 0
+     - 6,314
+     - 3.5 GB, 10.3 min
+     - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update CORE_UTILIZATION=30``
+   * - ``dfh_rcv_wheel_update``, port budgets, first attempt
+     - pin placement, stopped
+     - not timed
+     - not timed
+     - not routed
+     - not recorded
+     - not recorded
+     - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update``
+   * - ``dfh_buf_alloc`` (``dfh_buf``), port budgets
+     - routed, passes
+     - +46.5 (WC)
+     - +17.9 (BC)
+     - 0
+     - 10,031 and 8 macros
+     - 5.1 GB, 20.5 min
+     - ``make pnr UNIT=buf PNR_TOP=dfh_buf_alloc``
+   * - ``dfh_out_relrow`` (``dfh_out``), port budgets, first attempt
+     - routed, setup fails
+     - -445.0 (WC)
+     - +13.5 (BC)
+     - 0
+     - 22,366 and 1 macro
+     - 7.7 GB, 34.6 min
+     - ``make pnr UNIT=out PNR_TOP=dfh_out_relrow``
    * - ``dfh_pmu``, port budgets
      - routed, passes
      - +101.6 (WC)
