@@ -2557,8 +2557,8 @@ The figures below come from ``make coverage`` after ``make -j4 test``, run
 before ``seq_burst``, ``seq_boundary``, ``seq_counters`` and
 ``reset_state_gaps`` joined the suite and before a parameter check was added
 to ``dfh_seq_write``. Its 104 top-level tests and the eleven unit testbenches
-passed on seed 1, and the check passed. ``make ci`` on this build, with all 108
-top-level tests, passed the same check, but its figures are not given here.
+passed on seed 1, and the check passed. ``make ci`` on a later build, with its
+108 top-level tests, passed the same check, but its figures are not given here.
 
 .. list-table::
    :header-rows: 1
@@ -3589,7 +3589,7 @@ fresh clone with ``HOME`` empty on all eight cores of the machine in 16 min
 ``formal`` 231 s, ``lint`` 152 s, ``coverage`` 3 s), with its 127 top-level
 tests and the eleven unit testbenches. This build has 128 top-level tests, one
 of them a known failure. ``.ci/run`` was not run on two cores on that build. On
-the build before, pinned to two cores (``taskset -c 0,1``, beside a
+the build before that, pinned to two cores (``taskset -c 0,1``, beside a
 layout on the other six), it passed in 40 min 57 s. The 15 rows add one run
 each to five schemata that are built anyway. ``make mutants`` tries the proof
 on every row that survives its test, so the proofs of M041, M143 and M180 now
