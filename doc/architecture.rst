@@ -791,7 +791,8 @@ Synthesized alone by ``scripts/synth.sh dfh_rcv_build`` with the list of
 ``dv/rcv/tb.f`` and 520 ps on its ports, the builder has 25,311 cells and a
 worst setup slack of +269.0 ps, on the 64-bit add of the cursor after a full
 request in ``BUILD_SPAN`` (32 logic levels). Its paths into the cursor RAM
-have +1,085.9 ps. The whole receive unit was not synthesized again with it.
+have +1,085.9 ps. In ``make synth-rcv`` with the port budgets the same add has
++185.9 ps.
 
 Recovery engine clock
 ---------------------
