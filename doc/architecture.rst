@@ -1385,21 +1385,21 @@ cell take. Its release row header passes with the budget above.
      - ``i_unit_busy[0]`` to ``o_unit_recent[0]``
 
 ``make synth`` times the whole block as one netlist in the same flow, with the
-delays of the ports of ``dfh_top`` and none of the unit budgets. Its run on
-this build was made on the RTL before ``o_rel_room`` of ``dfh_out`` was taken
-straight from its flops, with every other change of this build in place. It
-gave 1,439,456 cells and passes with +51.7 ps worst and
-0.0 ps total negative slack. Each unit's row below is taken in place, with its
-neighbours instead of port delays, so a path between units counts for the unit
-that holds its endpoint.
+delays of the ports of ``dfh_top`` and none of the unit budgets. On the RTL of
+this build it gave 1,439,301 cells before buffering and 193,485 buffers added
+by ``repair_design``, and it passes with +51.7 ps worst and 0.0 ps total
+negative slack. Each unit's row below is taken in place, with its neighbours
+instead of port delays, so a path between units counts for the unit that holds
+its endpoint.
 
 The worst path is the control take. It runs from the outcome flops of the
 decision loop of ``dfh_seq`` (``u_seq/u_loop.take_outcome_r[13]``) into the
-control pool of ``dfh_gap`` (``u_gap/u_ctrl_pool.free_r[0]``) at 34
-levels. The worst output port has
-+1,086.8 ps (``o_csr_rvalid``). The run synthesized ``dfh_gap`` anew
-(3 min 39 s) and kept the other unit netlists. It took 28 minutes of wall
-time, 24 min 25 s of them for the timing of the block, at a peak of 7.7 GB.
+control pool of ``dfh_gap`` (``u_gap/u_ctrl_pool.free_r[0]``) at 34 levels.
+Every clock-gate enable has +981.5 ps, and the worst output port +1,086.8 ps
+(``o_csr_rvalid``). The run kept every unit netlist from the runs of the units
+alone on the same RTL and took 35.5 minutes of wall time, 34 min 24 s of them
+for the timing of the block at a peak of 7.7 GB, beside two layouts, a CI run
+and netlist builds.
 
 .. list-table::
    :header-rows: 1
@@ -1411,7 +1411,7 @@ time, 24 min 25 s of them for the timing of the block, at a peak of 7.7 GB.
    * - ``u_lkp``
      - +1,138.3
    * - ``u_hdr``
-     - +1,522.9
+     - +1,503.2
    * - ``u_seq``
      - +130.3
    * - ``u_gap``
@@ -1421,7 +1421,7 @@ time, 24 min 25 s of them for the timing of the block, at a peak of 7.7 GB.
    * - ``u_rcv``
      - +185.9
    * - ``u_out``
-     - +317.2
+     - +246.0
    * - ``u_dma``
      - +257.1
    * - ``u_csr``
