@@ -1647,9 +1647,9 @@ hold slack at the fast corner at or above zero with the extracted parasitics.
 The layouts named with port budgets time their ports with the budgets of
 ``syn/dfh.sdc`` and repair hold with 20 ps of margin. The others were made with
 520 ps of input and output delay on every port, no output load, and hold repair
-without margin unless their target sets it. ``dfh_pmu`` passes with the
-budgets. Its worst setup path runs from ``i_rst_n`` into the enable latch of
-its status clock gate. Its first layout with the budgets came before the ports
+without margin unless their target sets it. The first layouts of ``dfh_pmu``
+with the budgets passed with the worst setup path from ``i_rst_n`` into the
+enable latch of its status clock gate. Its first layout with the budgets came before the ports
 whose logic fits in 780 ps had a budget of their own, so its ``o_port_clk_en``
 had 1,302 ps of output delay instead of 780 ps. ``dfh_rx_store`` passes with
 its worst setup path from ``i_rewind`` into the write pointer and its worst
@@ -1658,10 +1658,9 @@ attempt with the hold margin of the config, with its worst setup path from the
 walk done flop to its port and its worst hold path into the write data of the
 counter RAM (``u_rows``).
 
-On the RTL and budgets of this build ``dfh_hdr`` was laid out whole, and
-``dfh_rcv_wheel_update``, ``dfh_buf_alloc`` and ``dfh_out_relrow`` alone, as
-the first rows of the table give. ``dfh_hdr``, ``dfh_buf_alloc`` and
-``dfh_rcv_wheel_update`` pass. The first attempt at ``dfh_rcv_wheel_update``
+On the RTL and budgets of this build ``dfh_pmu`` and ``dfh_hdr`` were laid out
+whole, and ``dfh_rcv_wheel_update``, ``dfh_buf_alloc`` and ``dfh_out_relrow``
+alone, as the first rows of the table give. All five pass. The first attempt at ``dfh_rcv_wheel_update``
 stopped in pin placement, because its 1,532 pins need more than the 1,520
 positions that 40% utilization gives the core edge, and the second passes at
 30%. The first attempt at ``dfh_out_relrow`` had half the period outside
@@ -1669,7 +1668,8 @@ positions that 40% utilization gives the core edge, and the second passes at
 -445.0 ps from ``i_sel_channel`` through the trim to ``o_cand_count``. These
 fields are trimmed against the selection flops of ``dfh_out`` in about
 1,230 ps and pass through a field select into those flops, so the far end fits
-in 780 ps and the SDC gives ``dfh_out_relrow`` the long end.
+in 780 ps and the SDC gives ``dfh_out_relrow`` the long end. With that share,
+and the release row header timed as an input flop, the second attempt passes.
 
 Not laid out on this RTL are ``dfh_dma_admit``, whose RTL changed in the build
 before, ``dfh_gap_cmd`` and ``dfh_seq_loop``, each of which failed twice on
@@ -1741,6 +1741,14 @@ of the smaller layouts suggest.
      - Cells
      - Peak memory, wall time
      - Target
+   * - ``dfh_pmu``, port budgets of this build
+     - routed, passes
+     - +99.1 (WC)
+     - +24.0 (BC)
+     - 0
+     - 6,806
+     - 3.7 GB, 18.2 min
+     - ``make pnr UNIT=pmu``
    * - ``dfh_hdr``, port budgets
      - routed, passes
      - +198.9 (WC)
@@ -1773,7 +1781,15 @@ of the smaller layouts suggest.
      - 10,031 and 8 macros
      - 5.1 GB, 20.5 min
      - ``make pnr UNIT=buf PNR_TOP=dfh_buf_alloc``
-   * - ``dfh_out_relrow`` (``dfh_out``), port budgets, first attempt
+   * - ``dfh_out_relrow`` (``dfh_out``), port budgets, second attempt
+     - routed, passes
+     - +16.0 (WC)
+     - +13.7 (BC)
+     - 0
+     - 21,748 and 1 macro
+     - 8.1 GB, 33.9 min
+     - ``make pnr UNIT=out PNR_TOP=dfh_out_relrow``
+   * - ``dfh_out_relrow``, port budgets, first attempt
      - routed, setup fails
      - -445.0 (WC)
      - +13.5 (BC)
