@@ -1660,7 +1660,8 @@ counter RAM (``u_rows``).
 
 On the RTL and budgets of this build ``dfh_pmu`` and ``dfh_hdr`` were laid out
 whole, and ``dfh_rcv_wheel_update``, ``dfh_buf_alloc`` and ``dfh_out_relrow``
-alone, as the first rows of the table give. All five pass. The first attempt at ``dfh_rcv_wheel_update``
+alone, as the first rows of the table give. All five pass, two of them at the
+second attempt. The first attempt at ``dfh_rcv_wheel_update``
 stopped in pin placement, because its 1,532 pins need more than the 1,520
 positions that 40% utilization gives the core edge, and the second passes at
 30%. The first attempt at ``dfh_out_relrow`` had half the period outside
