@@ -1635,7 +1635,8 @@ steps that hardly use threads (placement, macro placement) vary with the load.
      - 2.2 min, 1.24 GB
 
 Every layout below was run with ``make pnr`` at six router threads, except
-the earlier row of ``dfh_buf_alloc``, at three. The wall time is the sum of the
+the earlier row of ``dfh_buf_alloc``, at three, and the first attempt at
+``dfh_out_relrow`` of this build, at four (``NUM_CORES=4``). The wall time is the sum of the
 flow's step times, and the peak memory is that of its largest step. The
 layouts of this build ran up to three at a time beside syntheses and
 simulations, and the earlier ones up to two at a time at load averages of 10 to
