@@ -1840,14 +1840,14 @@ written to ``build/top/seeds/SEED/logs``. ``make regress`` runs the unit
 testbenches on the same seeds and then this target, and fails when either
 fails.
 
-The release runs of the 128 top-level tests were made with ``TOP_JOBS=2`` and
-without coverage, on the RTL of this build before ``o_rel_room`` of ``dfh_out``
-was taken straight from its flops. ``make regress`` passed the unit testbenches
-in 22 of 22 runs on seeds 2 and 3. ``make regress-top`` passed 248 of the 250
-top-level runs and failed the other two, which are ``snapshot_held_lost`` on
-both seeds, a known failure (see Tests). Three tests per seed were
-reported as the same as another run. The whole run took 26 minutes of wall
-time.
+The release runs of the 128 top-level tests on the RTL of this build were made
+with ``TOP_JOBS=3`` and without coverage. ``make regress`` passed the unit
+testbenches in 22 of 22 runs on seeds 2 and 3. ``make regress-top`` passed 248
+of the 250 top-level runs and failed the other two, which are
+``snapshot_held_lost`` on both seeds, a known failure (see Tests), so the
+target passed. Three tests per seed were reported as the same as another run,
+and the largest port order lateness was -7 cycles. The whole run took 16
+minutes of wall time beside a CI run.
 
 The table gives the top-level runs of the RTL before the timing changes of
 this build, which had 127 tests and no known failure. Seeds 2 and 3 were run by
@@ -3746,10 +3746,10 @@ A unit without a result line counts as failed.
      - passed
    * - ``dfh_seq``
      - ``inorder``
-     - 117,447
-     - 256 s
-     - 2.6 GB
-     - 21 s
+     - 162,681
+     - 439 s
+     - 3.6 GB
+     - 28 s
      - passed
    * - ``dfh_dma``
      - ``dma``
@@ -3760,17 +3760,17 @@ A unit without a result line counts as failed.
      - passed
    * - ``dfh_buf``
      - ``gap_lossy_fixed``
-     - 117,626
-     - 342 s
+     - 119,297
+     - 605 s
      - 2.5 GB
-     - 55 s
+     - 59 s
      - passed
    * - ``dfh_gap``
      - ``gap_lossy_fixed``
-     - 114,951
-     - 460 s
-     - 3.8 GB
-     - 41 s
+     - 119,025
+     - 571 s
+     - 3.9 GB
+     - 48 s
      - passed
    * - ``dfh_rcv``
      - ``gap_lossy_fixed``
@@ -3781,39 +3781,25 @@ A unit without a result line counts as failed.
      - passed
    * - ``dfh_out``
      - ``inorder``
-     - 195,167
-     - 1,672 s
-     - 3.9 GB
-     - 26 s
+     - 225,799
+     - 1,726 s
+     - 4.5 GB
+     - 30 s
      - passed
 
 Build is the wall time of the Verilator build and Peak memory the largest
-resident size of one process in it. The build of ``dfh_out`` shared a machine
-with a load average of 19 to 32 on eight cores beside two layouts, and the
-others a load average of about 5 to 8 beside a layout. Run includes
-generating the test's case.
+resident size of one process in it. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-Every netlist came from the units folder of ``make synth``. The run that
-gives the whole-block timing of this build synthesized only ``dfh_seq`` and
-kept the netlists of the other units, because their elaborated RTL had not
-changed. Every unit was run after it, on the current ``dfh_top``. The
-``dfh_out`` netlist was made again by ``make synth-out`` for its run, in 280 s
-at 0.7 GB, and has the cell count and the worst slack alone of this build
-(195,167 cells, +87.4 ps). ``make gls-seq`` was run a second time on this build
-to read its warnings, on a netlist made again by ``make synth-seq``, and passed
-with a build of 1,483 s at 2.6 GB and a run of 83 s at a load average of about
-30.
-
-The Verilator front end, which is single-threaded, took 1,457 s of the
-1,672 s build of ``dfh_out``, 341 s of 465 s for ``dfh_rcv``, and between
-189 s and 281 s of the builds of ``dfh_seq``, ``dfh_rx``, ``dfh_buf``,
-``dfh_dma`` and ``dfh_gap``. The rest is the C++ compile at ``-O0`` (198 s for
-``dfh_out``, 115 s for ``dfh_rcv`` and 264 s for ``dfh_gap``). Runs at ``-O0``
-are slower than at ``-O1`` (``gap_lossy_fixed`` took 41 s, 55 s and 48 s on
-the ``dfh_gap``, ``dfh_buf`` and ``dfh_rcv`` netlists, and 30 s on an earlier
-``dfh_rcv`` netlist at ``-O1``). No build came near 8 GB.
+The rows of ``dfh_seq``, ``dfh_gap``, ``dfh_buf`` and ``dfh_out`` are of this
+build, on the netlists that ``make synth`` of this build timed, at a load
+average of 5 to 19 beside two layouts and the whole-block timing. The other
+rows are of earlier builds, and the units of ``dfh_hdr``, ``dfh_rcv`` and
+``dfh_dma`` have changed since their runs. The Verilator front end, which is
+single-threaded, took 1,614 s of the build of ``dfh_out``, 517 s of
+``dfh_buf``, 320 s of ``dfh_seq`` and 166 s of ``dfh_gap``, and the rest is
+the C++ compile at ``-O0``. No build came near 8 GB.
 
 Each of these runs printed the same log as the RTL run of its test, line for
 line, with the same cycle counts and request times, apart from the folder
@@ -3821,13 +3807,14 @@ named for the request capture. The request frames that the runs of
 ``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. For the
 runs on the current ``dfh_top`` the RTL runs of ``inorder``,
 ``gap_lossy_fixed``, ``pmu_resume``, ``csr`` and ``dma`` were made on the same
-RTL. The RTL run of ``inorder`` was made again for the ``dfh_out`` run and the
-second ``dfh_seq`` run, and both logs equal it.
+RTL. For this build the RTL runs of ``inorder`` and ``gap_lossy_fixed`` were
+made on the same RTL, and the request frames of ``gap_lossy_fixed`` from the
+``dfh_gap`` and ``dfh_buf`` netlists are byte for byte those of the RTL run.
 
 Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one on
 the ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
 the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
-``dfh_dma`` netlist, and 359 in the ``dfh_seq`` netlist, on buses between its
+``dfh_dma`` netlist, and 364 in the ``dfh_seq`` netlist, on buses between its
 stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others) and on
 single nets and cell pins along them. The ``dfh_out`` build reports none.
 
@@ -3861,14 +3848,24 @@ failed on the first and passed the other two.
      - Peak memory
      - Result
    * - ``dfh_seq``
-     - 117,447
-     - 142 s
+     - 162,681
+     - 33 s
+     - 1.9 GB
+     - no loop
+   * - ``dfh_gap``
+     - 119,025
+     - 26 s
+     - 1.4 GB
+     - no loop
+   * - ``dfh_buf``
+     - 119,297
+     - 25 s
      - 1.3 GB
      - no loop
    * - ``dfh_out``
-     - 195,167
-     - 127 s
-     - 2.0 GB
+     - 225,799
+     - 44 s
+     - 2.4 GB
      - no loop
    * - ``dfh_rx``
      - 50,805
@@ -3886,8 +3883,10 @@ failed on the first and passed the other two.
      - 1.7 GB
      - no loop
 
-Each netlist was made on this build by ``make synth-<unit>`` and has the cell
-count of the block run. The other six units were not checked.
+The rows of ``dfh_seq``, ``dfh_gap``, ``dfh_buf`` and ``dfh_out`` are of the
+netlists of this build. Those of ``dfh_rx``, ``dfh_dma`` and ``dfh_rcv`` are of
+earlier builds, and ``dfh_dma`` and ``dfh_rcv`` have changed since. The other
+four units were not checked.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
