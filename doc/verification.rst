@@ -3583,13 +3583,16 @@ about 1,150 s, the mutant schema builds about 1,070 s and the runs of the
 took about 390 s in an earlier run of the table.
 
 That run predates rows M191 to M206 and the move of the equivalence proofs to
-eqy. On the RTL before the timing changes of this build ``.ci/run`` passed in a
-fresh clone with ``HOME`` empty on all eight cores of the machine in 16 min
-40 s of wall time (``test`` 558 s, ``mutants`` 996 s, ``elab`` 378 s,
-``formal`` 231 s, ``lint`` 152 s, ``coverage`` 3 s), with its 127 top-level
-tests and the eleven unit testbenches. This build has 128 top-level tests, one
-of them a known failure. ``.ci/run`` was not run on two cores on that build. On
-the build before that, pinned to two cores (``taskset -c 0,1``, beside a
+eqy. On this build ``.ci/run`` passed in a fresh clone with ``HOME`` empty on
+all eight cores of the machine, beside a layout, in 17 min 42 s of wall time
+(``test`` 633 s, ``mutants`` 1,058 s, ``elab`` 420 s, ``formal`` 343 s,
+``lint`` 191 s, ``coverage`` 4 s), with 127 of its 128 top-level tests passing
+and ``snapshot_held_lost`` reported as a known failure, and the eleven unit
+testbenches. An earlier run of the same RTL on a machine loaded with two
+layouts, a whole-block timing run and netlist builds lost ``elab`` when Yosys
+was killed for lack of memory (exit status 137, no message), which the target
+reports as a failure. ``.ci/run`` was not run on two cores on this build. On
+an earlier build, pinned to two cores (``taskset -c 0,1``, beside a
 layout on the other six), it passed in 40 min 57 s. The 15 rows add one run
 each to five schemata that are built anyway. ``make mutants`` tries the proof
 on every row that survives its test, so the proofs of M041, M143 and M180 now

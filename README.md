@@ -169,7 +169,7 @@ Every figure is from this build, with the make target that measured it.
 | `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on an earlier netlist (117,447 cells). Not run on this build | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW on an earlier build, with no output load. Not run on this build | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | no error: gap recovery 1,168,268 states in 53 s, channel pipeline 4,093,389 states in 150 s. The channel-pipeline model follows the trimming rule over two gaps | `make model` |
-| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 16 min 40 s, every target passed (`test` 558 s, `mutants` 996 s, `elab` 378 s, `formal` 231 s, `lint` 152 s, `coverage` 3 s of wall time). Not run on two cores on this build, where the build before took 40 min 57 s | `.ci/run` |
+| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 17 min 42 s, every target passed (`test` 633 s, `mutants` 1,058 s, `elab` 420 s, `formal` 343 s, `lint` 191 s, `coverage` 4 s of wall time), beside a layout. Not run on two cores on this build, where an earlier build took 40 min 57 s | `.ci/run` |
 
 ## Known issues
 
