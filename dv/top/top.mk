@@ -12,6 +12,9 @@ TOP_TESTS ?= $(shell awk '!/^[[:space:]]*(\#|$$)/ {print $$1}' dv/top/tests.txt)
 TOP_TIMEOUT ?= 600
 TOP_JOBS ?= 2
 KNOWN_FAILURES = dv/known_failures.txt
+# shell test of whether dv/known_failures.txt lists a top-level test by name, as top.<name> or as top
+known_failure = [ -f $(KNOWN_FAILURES) ] && \
+  awk -v n="$(1)" '$$1 == n || $$1 == "top." n || $$1 == "top" {f = 1} END {exit !f}' $(KNOWN_FAILURES)
 COVERAGE ?= 1
 COVERAGE_DIR ?= build/coverage/top
 
@@ -122,7 +125,7 @@ test-top:
 	  line=$$(grep -m1 -E "^(PASS|FAIL) $$name( |$$)" $(TOP_BUILD)/results.txt || echo "FAIL $$name no result"); \
 	  echo "$$line"; \
 	  known=0; \
-	  if [ -f $(KNOWN_FAILURES) ] && awk -v n="$$name" '$$1 == n || $$1 == "top." n || $$1 == "top" {f = 1} END {exit !f}' $(KNOWN_FAILURES); then \
+	  if $(call known_failure,$$name); then \
 	    known=1; \
 	  fi; \
 	  if [ "$${line%% *}" = PASS ]; then \
@@ -237,7 +240,7 @@ regress-top:
 	    echo "$$line$${order:+ (port order: $$order)}"; \
 	    if [ "$${line%% *}" = PASS ]; then passed=$$((passed + 1)); continue; fi; \
 	    failed=$$((failed + 1)); \
-	    if [ -f $(KNOWN_FAILURES) ] && awk -v n="$$name" '$$1 == n || $$1 == "top." n || $$1 == "top" {f = 1} END {exit !f}' $(KNOWN_FAILURES); then \
+	    if $(call known_failure,$$name); then \
 	      echo "  listed as a known failure"; \
 	    else unexpected=$$((unexpected + 1)); fi; \
 	  done; \
