@@ -303,6 +303,7 @@ module dfh_dma_admit
   logic drop;
   logic flush_blocked;
   logic is_start;
+  logic owes;
   logic multi;
   logic part_start;
   logic [SEQ_W-1:0] part_first;
@@ -314,6 +315,8 @@ module dfh_dma_admit
 
   assign d_record = record_t'(d_data_r[RECORD_BYTES*8-1:0]);
   assign is_start = (d_record.rec_type == REC_SESSION_START);
+  // a snapshot message lies outside the channel's sequence space, so dropping it owes nothing
+  assign owes = !((d_record.rec_type == REC_MESSAGE) && d_record.flags[FLAG_SNAPSHOT]);
 
   assign ring = d_ring_r;
   assign old_ring = entry.range.ring;
@@ -401,11 +404,15 @@ module dfh_dma_admit
           entry_nxt.valid = 1'b0;
         end else begin
           drop = 1'b1;
-          entry_nxt.range = grow(entry.range, is_start, d_record.seq, d_end);
+          if (owes) begin
+            entry_nxt.range = grow(entry.range, is_start, d_record.seq, d_end);
+          end
         end
       end else if (entry.valid && i_ring_active[old_ring] && !fits_old) begin
         drop = 1'b1;
-        entry_nxt.range = grow(entry.range, is_start, d_record.seq, d_end);
+        if (owes) begin
+          entry_nxt.range = grow(entry.range, is_start, d_record.seq, d_end);
+        end
       end else begin
         marker_take     = entry.valid && i_ring_active[old_ring];
         entry_nxt.valid = 1'b0;
@@ -413,7 +420,7 @@ module dfh_dma_admit
           message_take = 1'b1;
         end else begin
           drop            = 1'b1;
-          entry_nxt.valid = 1'b1;
+          entry_nxt.valid = owes;
           entry_nxt.range = grow(fresh, is_start, d_record.seq, d_end);
         end
       end
