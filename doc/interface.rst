@@ -150,9 +150,10 @@ Message stream
 ~~~~~~~~~~~~~~
 
 A lost-range record made by the channel pipeline and a session-start record
-take line, port and timestamp from the packet that caused them. A session-start record has
-flags zero. The lost-range record of a malformed message walk carries the
-malformed flag alone. Bytes of a beat outside ``o_out_tkeep`` are zero.
+take line, port and timestamp from the packet that caused them. A session-start
+record has flags zero, except the ring-overflow flag of one that a full ring
+owed (Host memory). The lost-range record of a malformed message walk carries
+the malformed flag alone. Bytes of a beat outside ``o_out_tkeep`` are zero.
 
 Every record leaves as one AXI4-Stream packet. Its first beat holds the 32-byte
 record in bytes 0 to 31 and the first 32 message bytes in bytes 32 to 63. Later
@@ -276,7 +277,8 @@ channel the block keeps the records it owes the ring for what was dropped, at
 most three, in this order: a lost range for the sequences dropped (a message
 covers its sequence and a lost range its own range), a session start when a
 session-start record was dropped, and a lost range for the sequences dropped
-after that session start. A dropped session start closes the range before it,
+after that session start. A dropped snapshot message adds nothing to what is
+owed and is only counted in ``DROPPED``. A dropped session start closes the range before it,
 so no lost range covers sequences of two sessions. A session start dropped
 while another is still owed replaces it and the range behind it, and the
 records of the session between them are only counted in ``DROPPED``. Once the
