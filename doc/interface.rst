@@ -278,15 +278,16 @@ most three, in this order: a lost range for the sequences dropped (a message
 covers its sequence and a lost range its own range), a session start when a
 session-start record was dropped, and a lost range for the sequences dropped
 after that session start. A dropped snapshot message adds nothing to what is
-owed and is only counted in ``DROPPED``. A dropped session start closes the range before it,
-so no lost range covers sequences of two sessions. A session start dropped
-while another is still owed replaces it and the range behind it, and the
-records of the session between them are only counted in ``DROPPED``. Once the
-ring has room, the owed records are written in this order, always before that
-channel's next record in that ring. An owed range is a lost-range record with
-the ring-overflow flag, and an owed session start is a session-start record
-with the ring-overflow flag, the new session's first sequence and count zero.
-A full ring never stalls the stream or the other rings.
+owed and is only counted in ``DROPPED``. A dropped session start closes the
+range before it, so no lost range covers sequences of two sessions. A session
+start dropped while another is still owed replaces it and the range behind it,
+and the records of the session between them are only counted in ``DROPPED``.
+Once the ring has room, the owed records are written in this order, always
+before that channel's next record in that ring. An owed range is a lost-range
+record with the ring-overflow flag, and an owed session start is a
+session-start record with the ring-overflow flag, the new session's first
+sequence and count zero. A full ring never stalls the stream or the other
+rings.
 
 Owed records are written with line, port and timestamp zero, each as soon as
 one slot is free. They wait for a cycle in which no record starts, and after 16
