@@ -242,6 +242,8 @@ def ip_value(text):
 #       backoff CHANNEL FIRST US    request i of FIRST from 1 us before to 9 us after its due time,
 #                                   the line wait plus US (2^i - 1) after the gap opened
 #       no_request CHANNEL FIRST END       no request overlaps [FIRST, END)
+#       request CHANNEL START COUNT FROM TO   a request for exactly [START, START + COUNT)
+#                                   leaves between traffic cycles FROM and TO
 #       requests_cover CHANNEL      every sequence that the model lost at a retry limit lies in a
 #                                   request of the channel
 #       requests_valid              every request frame passes dv/scripts/check_requests.py

@@ -3296,6 +3296,17 @@ void Bench::run_checks() {
         if (r.channel == int(arg(1)) && r.start < arg(3) && r.start + r.count > arg(2))
           error("check%s: request for [%" PRIu64 ", %" PRIu64 ")", text.c_str(), r.start,
                 r.start + r.count);
+    } else if (kind == "request") {
+      bool seen = false;
+      for (auto& r : request_log_) {
+        if (r.channel != int(arg(1)) || r.start != arg(2) || r.count != arg(3)) continue;
+        uint64_t at = r.cycle - traffic_start_;
+        printf("measure%s: sent at traffic cycle %" PRIu64 "\n", text.c_str(), at);
+        if (at >= arg(4) && at <= arg(5)) seen = true;
+      }
+      if (!seen)
+        error("check%s: no such request between traffic cycles %" PRIu64 " and %" PRIu64,
+              text.c_str(), arg(4), arg(5));
     } else if (kind == "requests_cover") {
       requests_cover(int(arg(1)), text);
     } else if (kind == "latency_every") {
