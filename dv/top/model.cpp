@@ -813,6 +813,11 @@ void Model::ring_accept(int ring_index, const Record& record) {
 // At most three owed records: the range before a dropped session start, that start, and the
 // range after it. A later dropped start replaces the owed start and the range behind it.
 void Model::owe(std::vector<Record>& pending, const Record& record) {
+  // snapshot messages lie outside the channel's sequence space, so only DROPPED counts them
+  if (record.type == REC_MESSAGE && (record.flags & FLAG_SNAPSHOT)) {
+    cover["ring_full_snapshot"]++;
+    return;
+  }
   Record marker;
   marker.channel = record.channel;
   marker.flags = FLAG_RING_OVERFLOW;
