@@ -1098,6 +1098,13 @@ void Model::release(int channel) {
       channel_counter[channel][CH_LOST] -= std::min(item.end, st.frontier) - item.start;
       cover["lost_trimmed"]++;
     }
+
+    // and trimmed messages of a held recovery-line packet leave RECOVERED
+    bool recovery_line = item.packet.line == LINE_RETRANS || item.packet.line == LINE_SNAPSHOT;
+    if (!item.lost && recovery_line && item.start < st.frontier) {
+      channel_counter[channel][CH_RECOVERED] -= std::min(item.end, st.frontier) - item.start;
+      cover["recovered_trimmed"]++;
+    }
     if (item.end <= st.frontier) continue;
 
     // data below E, as after a snapshot, is trimmed at release
