@@ -49,7 +49,12 @@ SNAPSHOT_FORMATS = {
     "snap64le": dict(seq_offset=0, seq_64=1, per_message=1, last_applied_offset=8,
                      flag_offset=16, begin_mask=0x01, end_mask=0x02, count_offset=17,
                      count_width=1, first_msg_offset=19, len_offset=0, len_width=1),
+    "snap64be": dict(seq_offset=0, seq_64=1, seq_big_endian=1, per_message=1, count_offset=8,
+                     count_width=1, count_big_endian=1, hb_count_zero=1, last_applied_offset=12,
+                     flag_offset=20, begin_mask=0x01, end_mask=0x02, first_msg_offset=24,
+                     len_offset=0, len_width=1, len_big_endian=1),
 }
+SNAPSHOT_BEGIN, SNAPSHOT_END = 0x01, 0x02
 
 
 # per-packet 8-byte little-endian, per-message 8-byte big-endian with 2-byte lengths, and
@@ -124,7 +129,7 @@ class Format:
             return bytes([0x41, len(body) + 2]) + body
         if n in ("pm64le", "snap64le"):
             return struct.pack("<H", len(body) + 2) + body
-        if n == "m64be":
+        if n in ("m64be", "snap64be"):
             return struct.pack(">H", len(body) + 2) + body
         if n == "pp64le" and body and (body[0] & 0xF0) == 0xE0:
             body = bytes([body[0] ^ 0x80]) + body[1:]
@@ -156,6 +161,8 @@ class Format:
             return struct.pack(">I", seq & 0xFFFFFFFF) + body
         if n == "snap64le":
             return struct.pack("<QQBH", seq64, last_applied, flags, count) + body
+        if n == "snap64be":
+            return struct.pack(">QH2xQB3x", seq64, count, last_applied, flags) + body
         if n == "p64le":
             return struct.pack("<Q", seq64) + body
         if n == "m64be":
@@ -2576,6 +2583,114 @@ def t_snapshot_held_lost(case):
     case.param("cover", "snapshot_covered lost_behind_gap lost_trimmed")
 
 
+def snapshot_part(case, port, cycle, channel, first, count, last_applied, flags):
+    fmt = Format("snap64be")
+    messages = [fmt.message(channel + 1024, first + i, (4, 24)) for i in range(count)]
+    payload = fmt.payload(first, messages, last_applied=last_applied, flags=flags)
+    case.add_frame(port, cycle, case.fast_frame(channel, LINE_SNAPSHOT, port, payload))
+
+
+def snapshot_trim_channel(case, channel, port, start, live, last_applied, tail):
+    # [90, 100) and then the live packets (sequence, count, line; count 0 for a heartbeat)
+    # 100 cycles apart, so that the first of them opens the gap at 100. The snapshot's five
+    # messages come in two packets after the latest line-wait expiry of that gap.
+    case.channel(channel, "m64be", 0, recovery=RECOVERY_SNAPSHOT, snapshot=1, line_wait=3,
+                 gap_bound=100, max_gap=3, first_seq=90, quota=64,
+                 reply_port=reply_port(channel))
+    case.key(channel, LINE_A, port)
+    case.key(channel, LINE_RETRANS, port)
+    case.key(channel, LINE_SNAPSHOT, 6)
+    case.packet(port, start, channel, LINE_A, 90, 10)
+    for k, (seq, count, line) in enumerate(live):
+        case.packet(port, start + 100 * (k + 1), channel, line, seq, count, heartbeat=not count)
+
+    at = start + 100 + 15 * US
+    snapshot_part(case, 6, at, channel, 0, 3, last_applied, SNAPSHOT_BEGIN)
+    snapshot_part(case, 6, at + 100, channel, 3, 2, last_applied, SNAPSHOT_END)
+    case.packet(port, at + 2000, channel, LINE_A, tail, 2)
+    case.check("snapshot", channel, 5)
+
+
+def snapshot_trim_setup(case, channels, cover="snapshot_covered lost_trimmed"):
+    case.descriptor(0, "m64be")
+    case.descriptor(1, "snap64be")
+    case.recovery_session(0, 7, max_count=5, snapshot_request=1)
+    case.param("exact", " ".join(str(c) for c in channels))
+    case.param("cover", cover)
+
+
+def t_snapshot_trim_lost(case):
+    # Gap [100, 102) with [102, 104) held, [104, 110) wider than max_gap queued behind it and
+    # [110, 112) held behind that. The snapshot's L = 106 puts C = 107 inside the queued range,
+    # which must leave as [107, 110).
+    snapshot_trim_setup(case, (300,))
+    snapshot_trim_channel(case, 300, 0, 200, [(102, 2, LINE_A), (110, 2, LINE_A)], 106, 112)
+    case.check("marker", 300, 100, 7, FLAG_COVERED)
+    case.check("marker", 300, 107, 3, 0)
+    case.check("lost", 300, 10)
+    case.check("counter", 300, 7, 10, 10)
+    case.check("counter", 300, 6, 5, 5)
+
+
+def t_snapshot_trim_edges(case):
+    # Channel 301 has C at the end of the queued range [104, 110) and channel 302 above it,
+    # inside the held [110, 112), so neither range leaves. On channel 303 a heartbeat opens the
+    # gap, so the queued range [102, 108) is the first element of its segment. On channel 304
+    # the range waits behind a second gap. Channels 305 and 306 hold a retransmission packet
+    # [101, 103) ahead of [103, 105), and C = 102 and 104 trim it, which takes the trimmed
+    # messages out of RECOVERED again.
+    snapshot_trim_setup(case, range(301, 307), "snapshot_covered lost_trimmed recovered_trimmed")
+    runs = (
+        (301, [(102, 2, LINE_A), (110, 2, LINE_A)], 109, 112),
+        (302, [(102, 2, LINE_A), (110, 2, LINE_A)], 110, 112),
+        (303, [(102, 0, LINE_A), (108, 2, LINE_A)], 104, 110),
+        (304, [(101, 1, LINE_A), (103, 1, LINE_A), (110, 2, LINE_A)], 106, 112),
+        (305, [(103, 2, LINE_A), (101, 2, LINE_RETRANS)], 101, 105),
+        (306, [(103, 2, LINE_A), (101, 2, LINE_RETRANS)], 103, 105),
+    )
+    for port, (channel, live, last_applied, tail) in enumerate(runs):
+        snapshot_trim_channel(case, channel, port, 200 + 50 * port, live, last_applied, tail)
+    case.check("marker", 301, 100, 10, FLAG_COVERED)
+    case.check("lost", 301, 10)
+    case.check("counter", 301, 7, 10, 10)
+    case.check("marker", 302, 100, 11, FLAG_COVERED)
+    case.check("lost", 302, 11)
+    case.check("counter", 302, 7, 11, 11)
+    case.check("marker", 303, 100, 5, FLAG_COVERED)
+    case.check("marker", 303, 105, 3, 0)
+    case.check("lost", 303, 8)
+    case.check("counter", 303, 7, 8, 8)
+    case.check("marker", 304, 100, 7, FLAG_COVERED)
+    case.check("marker", 304, 107, 3, 0)
+    case.check("lost", 304, 10)
+    case.check("counter", 304, 7, 10, 10)
+    case.check("marker", 305, 100, 2, FLAG_COVERED)
+    case.check("lost", 305, 2)
+    case.check("recovered", 305, 1)
+    case.check("counter", 305, 6, 6, 6)
+    case.check("marker", 306, 100, 4, FLAG_COVERED)
+    case.check("lost", 306, 4)
+    case.check("counter", 306, 6, 5, 5)
+
+
+def t_snapshot_trim_two(case):
+    # two queued ranges, [104, 110) and [112, 118), in the segment behind gap [100, 102), with
+    # C = 115 inside the second on channel 307 and C = 107 inside the first on channel 308
+    snapshot_trim_setup(case, (307, 308))
+    live = [(102, 2, LINE_A), (110, 2, LINE_A), (118, 2, LINE_A)]
+    snapshot_trim_channel(case, 307, 0, 200, live, 114, 120)
+    snapshot_trim_channel(case, 308, 1, 250, live, 106, 120)
+    case.check("marker", 307, 100, 15, FLAG_COVERED)
+    case.check("marker", 307, 115, 3, 0)
+    case.check("lost", 307, 18)
+    case.check("counter", 307, 7, 18, 18)
+    case.check("marker", 308, 100, 7, FLAG_COVERED)
+    case.check("marker", 308, 107, 3, 0)
+    case.check("marker", 308, 112, 6, 0)
+    case.check("lost", 308, 16)
+    case.check("counter", 308, 7, 16, 16)
+
+
 def t_reset_state_busy(case):
     # reset-state while packets of the channel are in flight on two ports, with gaps open, data
     # held, a request out or a snapshot in progress, and the next packets right behind it
@@ -4273,6 +4388,8 @@ TESTS = {
     "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
     "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
+    "snapshot_trim_lost": t_snapshot_trim_lost, "snapshot_trim_edges": t_snapshot_trim_edges,
+    "snapshot_trim_two": t_snapshot_trim_two,
 }
 
 
