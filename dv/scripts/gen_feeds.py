@@ -409,7 +409,9 @@ class Case:
             messages = []
             count = 0
         elif fmt.per_message:
-            messages = [fmt.message(channel, seq + i, sizes) for i in range(count)]
+            # sizes may also be a function of the sequence
+            messages = [fmt.message(channel, seq + i, sizes(seq + i) if callable(sizes) else sizes)
+                        for i in range(count)]
         else:
             messages = [fmt.message(channel, seq, sizes)]
             count = 1
@@ -1121,6 +1123,52 @@ def t_ring_session_full(case):
         case.check("session_starts", ch, 2)
     case.param("exact", "41 42 43 44")
     case.param("cover", "ring_full_session ring_full_session_replaced overflow_marker")
+
+
+def t_ring_owed_snapshot(case):
+    # Channel 310 fills its ring of 64 slots from sequence 82 on and owes [82, 110) when a
+    # snapshot begins with three messages, which the full ring drops as well. They add nothing
+    # to the owed range. Channel 311 fills its ring exactly with [30, 93), so its snapshot
+    # messages are dropped with nothing owed and no overflow marker may follow.
+    case.descriptor(0, "m64be")
+    case.descriptor(1, "snap64be")
+    case.recovery_session(1, 7, max_count=5, snapshot_request=1)
+    for channel, ring, port in ((310, 4, 0), (311, 5, 1)):
+        case.channel(channel, "m64be", 0, recovery=RECOVERY_SNAPSHOT, session=1, snapshot=1,
+                     stream=0, to_ring=1, ring=ring, line_wait=3, gap_bound=30, first_seq=30,
+                     quota=64, reply_port=reply_port(channel))
+        case.ring(ring, 0xA00000000 + 0x10000 * port, 12, 0x7000500 + 0x40 * port)
+        case.param("consumer_%d" % ring, "hold")
+        case.key(channel, LINE_A, port)
+        case.key(channel, LINE_SNAPSHOT, 3)
+
+    # records of 42 bytes take two slots and those of 22 one
+    def size(seq):
+        return (40, 40) if seq < 41 else (20, 20)
+
+    slots, first_dropped = 1, None
+    for seq in range(30, 110):
+        slots += (32 + 2 + size(seq)[0] + 63) // 64
+        if slots > 64:
+            first_dropped = seq
+            break
+    assert first_dropped == 82
+    for k, (seq, count) in enumerate(((30, 60), (90, 10), (100, 10), (120, 6))):
+        case.packet(0, 200 + 100 * k, 310, LINE_A, seq, count, sizes=size)
+    case.packet(1, 250, 311, LINE_A, 30, 63, sizes=(20, 20))
+    case.packet(1, 350, 311, LINE_A, 100, 6, sizes=(20, 20))
+
+    # the begin flag comes after the latest line-wait expiry, and the gap bounds close
+    # [110, 120) and [93, 100) after the consumers move
+    for channel, ring, opened in ((310, 4, 500), (311, 5, 350)):
+        snapshot_part(case, 3, opened + 15 * US, channel, 0, 3, 121, SNAPSHOT_BEGIN)
+        case.event(opened + 15 * US + 3000, "consumer", ring, "follow")
+    case.check("marker", 310, 82, 28, 0x10)
+    case.check("marker", 310, 110, 10, FLAG_GAP_BOUND)
+    case.check("no_marker_flag", 311, 0x10)
+    case.check("marker", 311, 93, 7, FLAG_GAP_BOUND)
+    case.param("exact", "310 311")
+    case.param("cover", "ring_full ring_full_snapshot overflow_marker")
 
 
 def t_dma(case):
@@ -4389,7 +4437,7 @@ TESTS = {
     "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
     "snapshot_trim_lost": t_snapshot_trim_lost, "snapshot_trim_edges": t_snapshot_trim_edges,
-    "snapshot_trim_two": t_snapshot_trim_two,
+    "snapshot_trim_two": t_snapshot_trim_two, "ring_owed_snapshot": t_ring_owed_snapshot,
 }
 
 
