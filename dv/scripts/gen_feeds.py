@@ -3277,6 +3277,70 @@ def t_gap_split_expiry(case):
             base += line_wait * US + 4400
 
 
+def split_raise_channel(case, channel, port, session, retry_limit, start):
+    # Gap [101, 140) opened by a heartbeat and requested whole in its first round. Packet 120
+    # comes after the latest line-wait expiry and splits it, and fills the quota of one cell,
+    # so packet 140 is refused for room and raises the end of [121, 140) to 141.
+    case.recovery_session(session, 7, max_count=64, retry_limit=retry_limit, backoff_us=30,
+                          refill_us=0)
+    case.server(session, silent=1)
+    recovery_channel(case, channel, "m64be", 0, (port, port), session=session, line_wait=1,
+                     gap_bound=45, quota=1, first_seq=100)
+    case.packet(port, start, channel, LINE_A, 100)
+    opened = start + 60
+    case.packet(port, opened, channel, LINE_A, 140, heartbeat=True)
+    case.packet(port, opened + 11 * US, channel, LINE_A, 120)
+    raised = opened + 11 * US + 2000
+    case.packet(port, raised, channel, LINE_A, 140)
+    case.check("request", channel, 101, 39, opened, opened + 10 * US)
+
+    # 140 belongs to the round under way, so its request must leave before the first retry
+    # or the retry limit can fire, which is no earlier than 1 us before line wait plus
+    # backoff
+    case.check("request", channel, 140, 1, raised, opened + 30 * US)
+    case.check("lost", channel, 39)
+    case.check("counter", channel, 7, 39, 39)
+
+
+def t_gap_split_raise(case):
+    # upper parts in never-used gap records, with two retries left on channel 320 and none on
+    # channel 321
+    case.descriptor(0, "m64be")
+    split_raise_channel(case, 320, 0, 0, 2, 200)
+    split_raise_channel(case, 321, 1, 1, 0, 230)
+    case.param("exact", "320 321")
+    case.check("requests_valid")
+
+
+def t_gap_split_raise_reuse(case):
+    # As gap_split_raise, after 64 channels have opened, requested and closed four gaps each
+    # near 1,000,000, so every gap record of the pool has served one of them.
+    case.descriptor(0, "m64be")
+    case.recovery_session(2, 7, max_count=64, retry_limit=1, backoff_us=30, refill_us=0)
+    case.server(2, silent=1)
+    for i in range(64):
+        channel, port = 400 + i, i % 8
+
+        # no retransmission key, to keep the lookup inserts ahead of the traffic few
+        case.channel(channel, "m64be", 0, recovery=RECOVERY_RETRANS, session=2,
+                     reply_port=reply_port(channel), line_wait=1, gap_bound=300, quota=16,
+                     max_gap=4096, first_seq=1000000)
+        case.key(channel, LINE_A, port)
+        case.key(channel, LINE_B, port)
+        for k in range(5):
+            case.packet(port, 100 + 50 * (i // 8) + 10 * k, channel, LINE_A, 1000000 + 2 * k)
+        for k in range(4):
+            case.packet(port, 6000 + 50 * (i // 8) + 10 * k, channel, LINE_B, 1000001 + 2 * k)
+        case.check("lost", channel, 0)
+
+    # every record free again, and none free at some time before
+    case.event(7000, "expect_mask", "0x28", "0x100", "0x1ff01ff")
+    split_raise_channel(case, 322, 0, 0, 2, 7500)
+    split_raise_channel(case, 323, 1, 1, 0, 7530)
+    case.param("exact", "322 323")
+    case.check("requests_valid")
+
+
 def t_gap_record_reuse(case):
     # 63 channels hold 252 gap records, so two line-rate channels with frequent swaps take
     # and free the last four records again and again
@@ -4438,6 +4502,7 @@ TESTS = {
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
     "snapshot_trim_lost": t_snapshot_trim_lost, "snapshot_trim_edges": t_snapshot_trim_edges,
     "snapshot_trim_two": t_snapshot_trim_two, "ring_owed_snapshot": t_ring_owed_snapshot,
+    "gap_split_raise": t_gap_split_raise, "gap_split_raise_reuse": t_gap_split_raise_reuse,
 }
 
 
