@@ -771,7 +771,10 @@ void Model::emit(const ChannelConfig& config, const Record& record) {
 
 bool Model::ring_fits(const RingState& ring, uint32_t slots) const {
   uint32_t capacity = (1u << ring.size_log2) / SLOT_BYTES;
-  uint32_t used = ring.reserved - ring.consumer;
+
+  // A consumer past the reserved count has read records that the block made before the model,
+  // as a timer may fire up to 1 us early, so those slots are free again.
+  uint32_t used = int32_t(ring.reserved - ring.consumer) < 0 ? 0 : ring.reserved - ring.consumer;
   return used <= capacity && slots <= capacity - used;
 }
 
