@@ -118,7 +118,10 @@ they completed. It covers:
 * snapshot recovery (begin, skip when L + 1 is at or below E, snapshot
   messages, the check again at the end flag, the snapshot-covered range).
   A begin flag is taken only while a gap of the channel is past its line
-  wait. Before that the snapshot is dropped.
+  wait. Before that the snapshot is dropped. Released data below C is
+  dropped and a released packet or queued lost range that straddles C leaves
+  from C. The trimmed sequences leave ``LOST``, and the trimmed messages of a
+  held retransmission packet leave ``RECOVERED``, at release.
 
 A full ring is modelled as the specification gives it (Host memory): per
 channel at most three owed records, a range, a session start and a range, each
@@ -128,7 +131,12 @@ records are written as soon as one slot is free, ahead of the channel's next
 record in that ring, and a channel that owes records to one ring and sends a
 record to another first writes them to the old ring or, while it is still
 full, drops the record into what it owes. An owed range carries the
-ring-overflow flag alone.
+ring-overflow flag alone. A dropped snapshot message counts in ``DROPPED`` and
+adds nothing to what is owed, because its sequence is not in the channel's
+sequence space. A timer can fire up to 1 us before the model's nominal
+expiry, so the block can write the records of an expired gap, and the
+testbench can consume them, before the model makes them. A ``CONSUMER`` past
+the model's reserved count therefore leaves the ring empty in the model.
 
 A packet that would pass the quota or the watermark is dropped as
 ``DROPPED``. The specification does not say what happens to its range, so the
@@ -263,7 +271,9 @@ which many expiries queue for pipeline slots adds their slots to that
 allowance (``param timer_slot_ns``). The part of a split gap is timed from the
 opening of its parent, whose age it keeps, and its marker is the first lost
 range that covers its first sequence, which is the parent's own marker when
-the split came after the parent's expiry.
+the split came after the parent's expiry. A test can also ask for a request of
+exactly one range between two traffic cycles that it derives from the rule
+under test (``request``).
 
 The gap pool is polled through ``GAP_STATUS`` bits 24:16 every 2,000 cycles,
 which gives the fewest free records since the previous poll. A test fails
@@ -350,6 +360,14 @@ Framing descriptors used by the tests:
      - Snapshot line: 8-byte little-endian sequence, 8-byte last-applied
        sequence at byte 8, flag byte 16 (begin 0x01, end 0x02), 2-byte count
        at byte 17, messages with a 2-byte length from byte 19.
+   * - m64be
+     - 8-byte big-endian sequence, 2-byte big-endian count at byte 8,
+       messages from byte 12 with a 2-byte big-endian length that includes
+       itself, count zero is a heartbeat.
+   * - snap64be
+     - Snapshot line for m64be: its sequence and count, the 8-byte big-endian
+       last-applied sequence at byte 12, the flag byte at 20 (begin 0x01, end
+       0x02) and messages from byte 24.
 
 Copies of one channel on different ports are placed at least 16 cycles apart
 at their last beat, because the port arbiter can take a packet ahead of a
@@ -687,6 +705,17 @@ Tests
      - dropped session start, replaced owed session start, no range across
        two sessions
      - full ring across session changes
+   * - ring_owed_snapshot
+     - Two ring-only m64be channels in snapshot recovery, each with a 64-slot
+       ring whose consumer is held. One fills its ring from sequence 82 on
+       and owes [82, 110) when a snapshot begins and its three messages are
+       dropped too. The other fills its ring exactly, so its snapshot
+       messages are dropped with nothing owed. 3,000 cycles later the
+       consumers move. The first ring must then hold the owed range [82, 110)
+       with the ring-overflow flag, the second no overflow range, and both
+       ``DROPPED`` counts include the snapshot messages.
+     - ``ring_full``, ``ring_full_snapshot``
+     - dropped snapshot message adds nothing to the owed range
    * - dma
      - Three rings of 4 KiB to 64 KiB, one shared by two channels, random
        AXI backpressure and latency, count and time interrupt moderation. The
@@ -938,6 +967,24 @@ Tests
        request.
      - grown part requested in the waiting round or at the retry
      - gap grows while a round waits
+   * - gap_split_raise
+     - Two m64be channels with a 1 us line wait, a quota of one cell and a
+       silent server, one with two retries of 30 us and one with none. A
+       heartbeat opens [101, 140), whose first round asks for all of it in
+       one request. 11 us later packet 120 splits it and fills the quota, and
+       2,000 cycles after that packet 140 is refused for room, which raises
+       the upper part to [121, 141). A request for exactly [140, 141) must
+       leave before the first retry or the retry limit can fire (1 us before
+       line wait plus backoff after the opening), and the first request must
+       be [101, 140) within the line-wait window.
+     - ``gap_split``, ``no_room_extend``
+     - raised end of a split part in a finished round
+   * - gap_split_raise_reuse
+     - As gap_split_raise, after 64 channels have each opened, requested and
+       closed four gaps near 1,000,000, so every gap record (``GAP_STATUS``
+       fewest free 0, then 256 free) has served a far gap.
+     - ``gap_split``, ``no_room_extend``
+     - reused gap record in a split
    * - gap_shared_session
      - Two channels on one server with the same gap ranges.
      - replies reach their own channel
@@ -1249,6 +1296,29 @@ Tests
        Listed in ``dv/known_failures.txt`` on this build.
      - ``snapshot_covered``, ``lost_behind_gap``, ``lost_trimmed``
      - queued lost range passed by a snapshot end
+   * - snapshot_trim_lost
+     - An m64be channel in snapshot recovery with ``max_gap`` 3. [90, 100),
+       then [102, 104) held behind the gap [100, 102), [104, 110) queued lost
+       behind it and [110, 112) held. After the line wait a snapshot of five
+       messages ends with L = 106, so C is 107. The records must be the
+       snapshot messages, [100, 107) snapshot-covered, [107, 110) lost, 110
+       to 113, and ``LOST`` reads 10.
+     - ``snapshot_covered``, ``lost_trimmed``
+     - queued lost range trimmed at C
+   * - snapshot_trim_edges
+     - As snapshot_trim_lost, with C at the end of the queued range and
+       inside the held packet above it (no record of the range), with the
+       range as the first element of a segment opened by a heartbeat, with
+       the range behind a second gap, and with C inside and above a held
+       retransmission packet, whose trimmed messages leave ``RECOVERED``.
+     - ``lost_trimmed``, ``recovered_trimmed``
+     - trim at C at the edges of queued ranges and held packets
+   * - snapshot_trim_two
+     - As snapshot_trim_lost, with two queued ranges [104, 110) and
+       [112, 118) in the segment, C inside the second on one channel and
+       inside the first on the other.
+     - ``lost_trimmed``
+     - two queued ranges passed by a snapshot end
    * - fill_above_h
      - Channels with an 8-byte big-endian per-message sequence, joining at
        the first packet, a 20 us line wait and a 40 us bound, three episodes
@@ -2389,10 +2459,14 @@ the testbench (T) and printed on the ``cover:`` line of each top-level log.
 testbench counts but that is missing here is noted in ``cover_points.txt``
 and does not fail the check. ``make coverage`` leaves out the tests listed in
 ``dv/known_failures.txt``, because such a test stops at its first error before
-its coverage data and its ``cover:`` line are written. The cover point
+its coverage data and its ``cover:`` line are written. The cover points
 ``lost_trimmed`` (a queued lost range released below E, whose part below E
-leaves ``LOST``) is reached only by ``snapshot_held_lost``, one of those tests,
-so it is checked by that test alone and is not in the table below.
+leaves ``LOST``), ``recovered_trimmed`` (a held retransmission packet released
+below E, whose trimmed messages leave ``RECOVERED``) and ``ring_full_snapshot``
+(a snapshot message dropped by a full ring) are reached only by
+``snapshot_held_lost``, the snapshot_trim tests and ``ring_owed_snapshot``,
+which fail on this build, so they are checked by those tests alone and are not
+in the table below.
 
 .. list-table::
    :name: cover-points
