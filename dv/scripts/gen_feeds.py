@@ -49,7 +49,12 @@ SNAPSHOT_FORMATS = {
     "snap64le": dict(seq_offset=0, seq_64=1, per_message=1, last_applied_offset=8,
                      flag_offset=16, begin_mask=0x01, end_mask=0x02, count_offset=17,
                      count_width=1, first_msg_offset=19, len_offset=0, len_width=1),
+    "snap64be": dict(seq_offset=0, seq_64=1, seq_big_endian=1, per_message=1, count_offset=8,
+                     count_width=1, count_big_endian=1, hb_count_zero=1, last_applied_offset=12,
+                     flag_offset=20, begin_mask=0x01, end_mask=0x02, first_msg_offset=24,
+                     len_offset=0, len_width=1, len_big_endian=1),
 }
+SNAPSHOT_BEGIN, SNAPSHOT_END = 0x01, 0x02
 
 
 # per-packet 8-byte little-endian, per-message 8-byte big-endian with 2-byte lengths, and
@@ -124,7 +129,7 @@ class Format:
             return bytes([0x41, len(body) + 2]) + body
         if n in ("pm64le", "snap64le"):
             return struct.pack("<H", len(body) + 2) + body
-        if n == "m64be":
+        if n in ("m64be", "snap64be"):
             return struct.pack(">H", len(body) + 2) + body
         if n == "pp64le" and body and (body[0] & 0xF0) == 0xE0:
             body = bytes([body[0] ^ 0x80]) + body[1:]
@@ -156,6 +161,8 @@ class Format:
             return struct.pack(">I", seq & 0xFFFFFFFF) + body
         if n == "snap64le":
             return struct.pack("<QQBH", seq64, last_applied, flags, count) + body
+        if n == "snap64be":
+            return struct.pack(">QH2xQB3x", seq64, count, last_applied, flags) + body
         if n == "p64le":
             return struct.pack("<Q", seq64) + body
         if n == "m64be":
@@ -242,6 +249,8 @@ def ip_value(text):
 #       backoff CHANNEL FIRST US    request i of FIRST from 1 us before to 9 us after its due time,
 #                                   the line wait plus US (2^i - 1) after the gap opened
 #       no_request CHANNEL FIRST END       no request overlaps [FIRST, END)
+#       request CHANNEL START COUNT FROM TO   a request for exactly [START, START + COUNT)
+#                                   leaves between traffic cycles FROM and TO
 #       requests_cover CHANNEL      every sequence that the model lost at a retry limit lies in a
 #                                   request of the channel
 #       requests_valid              every request frame passes dv/scripts/check_requests.py
@@ -400,7 +409,9 @@ class Case:
             messages = []
             count = 0
         elif fmt.per_message:
-            messages = [fmt.message(channel, seq + i, sizes) for i in range(count)]
+            # sizes may also be a function of the sequence
+            messages = [fmt.message(channel, seq + i, sizes(seq + i) if callable(sizes) else sizes)
+                        for i in range(count)]
         else:
             messages = [fmt.message(channel, seq, sizes)]
             count = 1
@@ -1112,6 +1123,52 @@ def t_ring_session_full(case):
         case.check("session_starts", ch, 2)
     case.param("exact", "41 42 43 44")
     case.param("cover", "ring_full_session ring_full_session_replaced overflow_marker")
+
+
+def t_ring_owed_snapshot(case):
+    # Channel 310 fills its ring of 64 slots from sequence 82 on and owes [82, 110) when a
+    # snapshot begins with three messages, which the full ring drops as well. They add nothing
+    # to the owed range. Channel 311 fills its ring exactly with [30, 93), so its snapshot
+    # messages are dropped with nothing owed and no overflow marker may follow.
+    case.descriptor(0, "m64be")
+    case.descriptor(1, "snap64be")
+    case.recovery_session(1, 7, max_count=5, snapshot_request=1)
+    for channel, ring, port in ((310, 4, 0), (311, 5, 1)):
+        case.channel(channel, "m64be", 0, recovery=RECOVERY_SNAPSHOT, session=1, snapshot=1,
+                     stream=0, to_ring=1, ring=ring, line_wait=3, gap_bound=30, first_seq=30,
+                     quota=64, reply_port=reply_port(channel))
+        case.ring(ring, 0xA00000000 + 0x10000 * port, 12, 0x7000500 + 0x40 * port)
+        case.param("consumer_%d" % ring, "hold")
+        case.key(channel, LINE_A, port)
+        case.key(channel, LINE_SNAPSHOT, 3)
+
+    # records of 42 bytes take two slots and those of 22 one
+    def size(seq):
+        return (40, 40) if seq < 41 else (20, 20)
+
+    slots, first_dropped = 1, None
+    for seq in range(30, 110):
+        slots += (32 + 2 + size(seq)[0] + 63) // 64
+        if slots > 64:
+            first_dropped = seq
+            break
+    assert first_dropped == 82
+    for k, (seq, count) in enumerate(((30, 60), (90, 10), (100, 10), (120, 6))):
+        case.packet(0, 200 + 100 * k, 310, LINE_A, seq, count, sizes=size)
+    case.packet(1, 250, 311, LINE_A, 30, 63, sizes=(20, 20))
+    case.packet(1, 350, 311, LINE_A, 100, 6, sizes=(20, 20))
+
+    # the begin flag comes after the latest line-wait expiry, and the gap bounds close
+    # [110, 120) and [93, 100) after the consumers move
+    for channel, ring, opened in ((310, 4, 500), (311, 5, 350)):
+        snapshot_part(case, 3, opened + 15 * US, channel, 0, 3, 121, SNAPSHOT_BEGIN)
+        case.event(opened + 15 * US + 3000, "consumer", ring, "follow")
+    case.check("marker", 310, 82, 28, 0x10)
+    case.check("marker", 310, 110, 10, FLAG_GAP_BOUND)
+    case.check("no_marker_flag", 311, 0x10)
+    case.check("marker", 311, 93, 7, FLAG_GAP_BOUND)
+    case.param("exact", "310 311")
+    case.param("cover", "ring_full ring_full_snapshot overflow_marker")
 
 
 def t_dma(case):
@@ -2574,6 +2631,114 @@ def t_snapshot_held_lost(case):
     case.param("cover", "snapshot_covered lost_behind_gap lost_trimmed")
 
 
+def snapshot_part(case, port, cycle, channel, first, count, last_applied, flags):
+    fmt = Format("snap64be")
+    messages = [fmt.message(channel + 1024, first + i, (4, 24)) for i in range(count)]
+    payload = fmt.payload(first, messages, last_applied=last_applied, flags=flags)
+    case.add_frame(port, cycle, case.fast_frame(channel, LINE_SNAPSHOT, port, payload))
+
+
+def snapshot_trim_channel(case, channel, port, start, live, last_applied, tail):
+    # [90, 100) and then the live packets (sequence, count, line; count 0 for a heartbeat)
+    # 100 cycles apart, so that the first of them opens the gap at 100. The snapshot's five
+    # messages come in two packets after the latest line-wait expiry of that gap.
+    case.channel(channel, "m64be", 0, recovery=RECOVERY_SNAPSHOT, snapshot=1, line_wait=3,
+                 gap_bound=100, max_gap=3, first_seq=90, quota=64,
+                 reply_port=reply_port(channel))
+    case.key(channel, LINE_A, port)
+    case.key(channel, LINE_RETRANS, port)
+    case.key(channel, LINE_SNAPSHOT, 6)
+    case.packet(port, start, channel, LINE_A, 90, 10)
+    for k, (seq, count, line) in enumerate(live):
+        case.packet(port, start + 100 * (k + 1), channel, line, seq, count, heartbeat=not count)
+
+    at = start + 100 + 15 * US
+    snapshot_part(case, 6, at, channel, 0, 3, last_applied, SNAPSHOT_BEGIN)
+    snapshot_part(case, 6, at + 100, channel, 3, 2, last_applied, SNAPSHOT_END)
+    case.packet(port, at + 2000, channel, LINE_A, tail, 2)
+    case.check("snapshot", channel, 5)
+
+
+def snapshot_trim_setup(case, channels, cover="snapshot_covered lost_trimmed"):
+    case.descriptor(0, "m64be")
+    case.descriptor(1, "snap64be")
+    case.recovery_session(0, 7, max_count=5, snapshot_request=1)
+    case.param("exact", " ".join(str(c) for c in channels))
+    case.param("cover", cover)
+
+
+def t_snapshot_trim_lost(case):
+    # Gap [100, 102) with [102, 104) held, [104, 110) wider than max_gap queued behind it and
+    # [110, 112) held behind that. The snapshot's L = 106 puts C = 107 inside the queued range,
+    # which must leave as [107, 110).
+    snapshot_trim_setup(case, (300,))
+    snapshot_trim_channel(case, 300, 0, 200, [(102, 2, LINE_A), (110, 2, LINE_A)], 106, 112)
+    case.check("marker", 300, 100, 7, FLAG_COVERED)
+    case.check("marker", 300, 107, 3, 0)
+    case.check("lost", 300, 10)
+    case.check("counter", 300, 7, 10, 10)
+    case.check("counter", 300, 6, 5, 5)
+
+
+def t_snapshot_trim_edges(case):
+    # Channel 301 has C at the end of the queued range [104, 110) and channel 302 above it,
+    # inside the held [110, 112), so neither range leaves. On channel 303 a heartbeat opens the
+    # gap, so the queued range [102, 108) is the first element of its segment. On channel 304
+    # the range waits behind a second gap. Channels 305 and 306 hold a retransmission packet
+    # [101, 103) ahead of [103, 105), and C = 102 and 104 trim it, which takes the trimmed
+    # messages out of RECOVERED again.
+    snapshot_trim_setup(case, range(301, 307), "snapshot_covered lost_trimmed recovered_trimmed")
+    runs = (
+        (301, [(102, 2, LINE_A), (110, 2, LINE_A)], 109, 112),
+        (302, [(102, 2, LINE_A), (110, 2, LINE_A)], 110, 112),
+        (303, [(102, 0, LINE_A), (108, 2, LINE_A)], 104, 110),
+        (304, [(101, 1, LINE_A), (103, 1, LINE_A), (110, 2, LINE_A)], 106, 112),
+        (305, [(103, 2, LINE_A), (101, 2, LINE_RETRANS)], 101, 105),
+        (306, [(103, 2, LINE_A), (101, 2, LINE_RETRANS)], 103, 105),
+    )
+    for port, (channel, live, last_applied, tail) in enumerate(runs):
+        snapshot_trim_channel(case, channel, port, 200 + 50 * port, live, last_applied, tail)
+    case.check("marker", 301, 100, 10, FLAG_COVERED)
+    case.check("lost", 301, 10)
+    case.check("counter", 301, 7, 10, 10)
+    case.check("marker", 302, 100, 11, FLAG_COVERED)
+    case.check("lost", 302, 11)
+    case.check("counter", 302, 7, 11, 11)
+    case.check("marker", 303, 100, 5, FLAG_COVERED)
+    case.check("marker", 303, 105, 3, 0)
+    case.check("lost", 303, 8)
+    case.check("counter", 303, 7, 8, 8)
+    case.check("marker", 304, 100, 7, FLAG_COVERED)
+    case.check("marker", 304, 107, 3, 0)
+    case.check("lost", 304, 10)
+    case.check("counter", 304, 7, 10, 10)
+    case.check("marker", 305, 100, 2, FLAG_COVERED)
+    case.check("lost", 305, 2)
+    case.check("recovered", 305, 1)
+    case.check("counter", 305, 6, 6, 6)
+    case.check("marker", 306, 100, 4, FLAG_COVERED)
+    case.check("lost", 306, 4)
+    case.check("counter", 306, 6, 5, 5)
+
+
+def t_snapshot_trim_two(case):
+    # two queued ranges, [104, 110) and [112, 118), in the segment behind gap [100, 102), with
+    # C = 115 inside the second on channel 307 and C = 107 inside the first on channel 308
+    snapshot_trim_setup(case, (307, 308))
+    live = [(102, 2, LINE_A), (110, 2, LINE_A), (118, 2, LINE_A)]
+    snapshot_trim_channel(case, 307, 0, 200, live, 114, 120)
+    snapshot_trim_channel(case, 308, 1, 250, live, 106, 120)
+    case.check("marker", 307, 100, 15, FLAG_COVERED)
+    case.check("marker", 307, 115, 3, 0)
+    case.check("lost", 307, 18)
+    case.check("counter", 307, 7, 18, 18)
+    case.check("marker", 308, 100, 7, FLAG_COVERED)
+    case.check("marker", 308, 107, 3, 0)
+    case.check("marker", 308, 112, 6, 0)
+    case.check("lost", 308, 16)
+    case.check("counter", 308, 7, 16, 16)
+
+
 def t_reset_state_busy(case):
     # reset-state while packets of the channel are in flight on two ports, with gaps open, data
     # held, a request out or a snapshot in progress, and the next packets right behind it
@@ -3110,6 +3275,70 @@ def t_gap_split_expiry(case):
             case.packet(port, base + line_wait * US + 4200, ch, LINE_A, seq + 20)
             seq += 21
             base += line_wait * US + 4400
+
+
+def split_raise_channel(case, channel, port, session, retry_limit, start):
+    # Gap [101, 140) opened by a heartbeat and requested whole in its first round. Packet 120
+    # comes after the latest line-wait expiry and splits it, and fills the quota of one cell,
+    # so packet 140 is refused for room and raises the end of [121, 140) to 141.
+    case.recovery_session(session, 7, max_count=64, retry_limit=retry_limit, backoff_us=30,
+                          refill_us=0)
+    case.server(session, silent=1)
+    recovery_channel(case, channel, "m64be", 0, (port, port), session=session, line_wait=1,
+                     gap_bound=45, quota=1, first_seq=100)
+    case.packet(port, start, channel, LINE_A, 100)
+    opened = start + 60
+    case.packet(port, opened, channel, LINE_A, 140, heartbeat=True)
+    case.packet(port, opened + 11 * US, channel, LINE_A, 120)
+    raised = opened + 11 * US + 2000
+    case.packet(port, raised, channel, LINE_A, 140)
+    case.check("request", channel, 101, 39, opened, opened + 10 * US)
+
+    # 140 belongs to the round under way, so its request must leave before the first retry
+    # or the retry limit can fire, which is no earlier than 1 us before line wait plus
+    # backoff
+    case.check("request", channel, 140, 1, raised, opened + 30 * US)
+    case.check("lost", channel, 39)
+    case.check("counter", channel, 7, 39, 39)
+
+
+def t_gap_split_raise(case):
+    # upper parts in never-used gap records, with two retries left on channel 320 and none on
+    # channel 321
+    case.descriptor(0, "m64be")
+    split_raise_channel(case, 320, 0, 0, 2, 200)
+    split_raise_channel(case, 321, 1, 1, 0, 230)
+    case.param("exact", "320 321")
+    case.check("requests_valid")
+
+
+def t_gap_split_raise_reuse(case):
+    # As gap_split_raise, after 64 channels have opened, requested and closed four gaps each
+    # near 1,000,000, so every gap record of the pool has served one of them.
+    case.descriptor(0, "m64be")
+    case.recovery_session(2, 7, max_count=64, retry_limit=1, backoff_us=30, refill_us=0)
+    case.server(2, silent=1)
+    for i in range(64):
+        channel, port = 400 + i, i % 8
+
+        # no retransmission key, to keep the lookup inserts ahead of the traffic few
+        case.channel(channel, "m64be", 0, recovery=RECOVERY_RETRANS, session=2,
+                     reply_port=reply_port(channel), line_wait=1, gap_bound=300, quota=16,
+                     max_gap=4096, first_seq=1000000)
+        case.key(channel, LINE_A, port)
+        case.key(channel, LINE_B, port)
+        for k in range(5):
+            case.packet(port, 100 + 50 * (i // 8) + 10 * k, channel, LINE_A, 1000000 + 2 * k)
+        for k in range(4):
+            case.packet(port, 6000 + 50 * (i // 8) + 10 * k, channel, LINE_B, 1000001 + 2 * k)
+        case.check("lost", channel, 0)
+
+    # every record free again, and none free at some time before
+    case.event(7000, "expect_mask", "0x28", "0x100", "0x1ff01ff")
+    split_raise_channel(case, 322, 0, 0, 2, 7500)
+    split_raise_channel(case, 323, 1, 1, 0, 7530)
+    case.param("exact", "322 323")
+    case.check("requests_valid")
 
 
 def t_gap_record_reuse(case):
@@ -4271,6 +4500,9 @@ TESTS = {
     "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
     "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
+    "snapshot_trim_lost": t_snapshot_trim_lost, "snapshot_trim_edges": t_snapshot_trim_edges,
+    "snapshot_trim_two": t_snapshot_trim_two, "ring_owed_snapshot": t_ring_owed_snapshot,
+    "gap_split_raise": t_gap_split_raise, "gap_split_raise_reuse": t_gap_split_raise_reuse,
 }
 
 

@@ -771,7 +771,10 @@ void Model::emit(const ChannelConfig& config, const Record& record) {
 
 bool Model::ring_fits(const RingState& ring, uint32_t slots) const {
   uint32_t capacity = (1u << ring.size_log2) / SLOT_BYTES;
-  uint32_t used = ring.reserved - ring.consumer;
+
+  // A consumer past the reserved count has read records that the block made before the model,
+  // as a timer may fire up to 1 us early, so those slots are free again.
+  uint32_t used = int32_t(ring.reserved - ring.consumer) < 0 ? 0 : ring.reserved - ring.consumer;
   return used <= capacity && slots <= capacity - used;
 }
 
@@ -813,6 +816,11 @@ void Model::ring_accept(int ring_index, const Record& record) {
 // At most three owed records: the range before a dropped session start, that start, and the
 // range after it. A later dropped start replaces the owed start and the range behind it.
 void Model::owe(std::vector<Record>& pending, const Record& record) {
+  // snapshot messages lie outside the channel's sequence space, so only DROPPED counts them
+  if (record.type == REC_MESSAGE && (record.flags & FLAG_SNAPSHOT)) {
+    cover["ring_full_snapshot"]++;
+    return;
+  }
   Record marker;
   marker.channel = record.channel;
   marker.flags = FLAG_RING_OVERFLOW;
@@ -1092,6 +1100,13 @@ void Model::release(int channel) {
     if (item.lost && item.start < st.frontier) {
       channel_counter[channel][CH_LOST] -= std::min(item.end, st.frontier) - item.start;
       cover["lost_trimmed"]++;
+    }
+
+    // and trimmed messages of a held recovery-line packet leave RECOVERED
+    bool recovery_line = item.packet.line == LINE_RETRANS || item.packet.line == LINE_SNAPSHOT;
+    if (!item.lost && recovery_line && item.start < st.frontier) {
+      channel_counter[channel][CH_RECOVERED] -= std::min(item.end, st.frontier) - item.start;
+      cover["recovered_trimmed"]++;
     }
     if (item.end <= st.frontier) continue;
 
