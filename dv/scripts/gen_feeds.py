@@ -4208,6 +4208,137 @@ def t_lost_merge_discard(case):
     case.param("cover", "gap_merge discard_lost")
 
 
+# random loss, reordering and recovery on many small channels at once
+
+MIX_FORMATS = (("mold", b"MIX"), ("pm64le", b""), ("pm32be", b"MX"), ("m64be", b""))
+
+
+def mix_cut(rng, first, end, sizes):
+    packets = []
+    seq = first
+    while seq < end:
+        n = min(rng.randint(*sizes), end - seq)
+        packets.append((seq, n))
+        seq += n
+    return packets
+
+
+def mix_losses(rng, first, end, max_gap, heartbeats):
+    # sequences lost on both lines, lost on a alone, and a heartbeats (cycle sequence, N)
+    both, a_only, beats = set(), set(), []
+    seq = first + 4
+    while seq < end - 12:
+        draw = rng.random()
+        if draw < 0.02:
+            width = rng.randint(1, 3) if rng.random() < 0.7 else rng.randint(max_gap + 1, max_gap + 3)
+            both.update(range(seq, seq + width))
+            seq += width + rng.randint(2, 8)
+        elif draw < 0.05:
+            width = rng.randint(max_gap + 1, max_gap + 4)
+            a_only.update(range(seq, seq + width))
+            if heartbeats and rng.random() < 0.5:
+                beats.append((seq + width - 1, seq + width))
+            seq += width + rng.randint(1, 6)
+        elif draw < 0.06:
+            # every other a packet of a stretch, so a fifth gap merges
+            for k in range(5):
+                a_only.update(range(seq + 3 * k, seq + 3 * k + 1))
+            seq += 16
+        else:
+            seq += 1
+    return both, a_only, beats
+
+
+class MixSchedule:
+    # frames of one channel on different ports end at least 24 cycles apart, so that the
+    # port arbiter cannot take them in either order
+    def __init__(self, case):
+        self.case = case
+        self.frames = []
+
+    def add(self, port, cycle, channel, line, seq, count=1, session=b"", heartbeat=False):
+        raw = self.case.packet_frame(port, channel, line, seq, count, session, heartbeat)
+        self.frames.append((cycle, port, channel, raw))
+
+    def place(self):
+        free = {p: 0 for p in range(8)}
+        ends = {}
+        for cycle, port, channel, raw in sorted(self.frames, key=lambda f: f[0]):
+            beats = (max(len(raw), MIN_FRAME) + 15) // 16
+            start = max(cycle, free[port])
+            while any(other != port and abs(start + beats - 1 - end) < 24
+                      for other, end in ends.get(channel, [])[-8:]):
+                start += 1
+            free[port] = start + beats
+            ends.setdefault(channel, []).append((port, start + beats - 1))
+            self.case.add_frame(port, start, raw)
+
+
+def mix_send(case, schedule, channel, port, line, packets, timing, lost, loss, reorder=0.0,
+             duplicate=0.0, session=b""):
+    rng = case.rng
+    sent = []
+    for seq, n in packets:
+        if lost.intersection(range(seq, seq + n)) or rng.random() < loss:
+            continue
+        sent.append([timing(seq + n - 1), seq, n])
+    for i in range(len(sent) - 1):
+        if rng.random() < reorder:
+            sent[i][0], sent[i + 1][0] = sent[i + 1][0], sent[i][0]
+    for cycle, seq, n in sent:
+        schedule.add(port, cycle, channel, line, seq, n, session=session)
+        if rng.random() < duplicate:
+            schedule.add(port, cycle + rng.randint(30, 60), channel, line, seq, n, session=session)
+
+
+def mix_channel(case, schedule, channel, desc, ports, start, count, recovery, quota,
+                session_index=0):
+    rng = case.rng
+    fmt, session = MIX_FORMATS[desc]
+    max_gap = rng.randint(2, 5)
+    line_wait = rng.choice((6, 8))
+    gap_bound = 400 if recovery == RECOVERY_RETRANS else 200
+    arb = rng.choice((ARB_FIRST, ARB_FIRST, ARB_A_PRIMARY))
+    recovery_channel(case, channel, fmt, desc, ports, session=session_index, arb=arb,
+                     recovery=recovery, line_wait=line_wait, gap_bound=gap_bound, quota=quota,
+                     max_gap=max_gap, staleness=1000000)
+    step = rng.randint(90, 130)
+    skew = rng.randint(200, 900)
+    timing = lambda seq: start + (seq - 1) * step + rng.randint(0, 20)
+    end = 1 + count
+    both, a_only, beats = mix_losses(rng, 1, end, max_gap, "hb_count_zero" in format_fields(fmt))
+    mix_send(case, schedule, channel, ports[0], LINE_A, mix_cut(rng, 1, end, (1, 3)), timing,
+             both | a_only, 0.06, reorder=0.04, duplicate=0.03, session=session)
+    mix_send(case, schedule, channel, ports[1], LINE_B, mix_cut(rng, 1, end, (1, 8)),
+             lambda seq: timing(seq) + skew, both, 0.06, session=session)
+    for seq, next_expected in beats:
+        schedule.add(ports[0], timing(seq) + 10, channel, LINE_A, next_expected, heartbeat=True,
+                     session=session)
+    if recovery == RECOVERY_RETRANS:
+        case.serve(channel, session_index, 1, end, session=session, msgs=(1, 6))
+    return end
+
+
+def t_gap_random(case):
+    # per-message channels with loss on both lines and b cut apart from a, so that b packets
+    # and replies run over held data, queued lost ranges and later gaps
+    for d, (fmt, session) in enumerate(MIX_FORMATS):
+        case.descriptor(d, fmt)
+    rng = case.rng
+    case.recovery_session(0, 7, max_count=rng.randint(2, 6), bucket=8, refill_us=1,
+                          backoff_us=8, retry_limit=2, session_id=True)
+    case.server(0, rtt_us=4, req_loss_pct=5, reply_loss_pct=10)
+    schedule = MixSchedule(case)
+    for i in range(12):
+        channel = 120 + i
+        recovery = RECOVERY_RETRANS if i % 2 == 0 else RECOVERY_LOST
+        quota = rng.choice((8, 256, 256, 256))
+        mix_channel(case, schedule, channel, i % len(MIX_FORMATS), (i % 7, (i + 3) % 7),
+                    200 + 37 * i, 240, recovery, quota)
+    schedule.place()
+    case.check("requests_valid")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -4271,6 +4402,7 @@ TESTS = {
     "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
     "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
+    "gap_random": t_gap_random,
 }
 
 
