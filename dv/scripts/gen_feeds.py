@@ -4257,7 +4257,10 @@ class MixSchedule:
         self.frames = []
 
     def add(self, port, cycle, channel, line, seq, count=1, session=b"", heartbeat=False):
-        raw = self.case.packet_frame(port, channel, line, seq, count, session, heartbeat)
+        self.add_raw(port, cycle, channel,
+                     self.case.packet_frame(port, channel, line, seq, count, session, heartbeat))
+
+    def add_raw(self, port, cycle, channel, raw):
         self.frames.append((cycle, port, channel, raw))
 
     def place(self):
@@ -4339,6 +4342,88 @@ def t_gap_random(case):
     case.check("requests_valid")
 
 
+def mix_snapshot(case, schedule, port, cycle, channel, last_applied, packets, spacing):
+    # one snapshot pass as in Case.snapshot, placed beside the channel's live frames
+    fmt = Format("snap64le")
+    count = 2
+    for k in range(packets):
+        flags = (0x01 if k == 0 else 0) | (0x02 if k == packets - 1 else 0)
+        first = (last_applied << 8) + k * count
+        messages = [fmt.message(channel + 1024, first + i, (4, 24)) for i in range(count)]
+        payload = fmt.payload(1 + k * count, messages, last_applied=last_applied, flags=flags)
+        schedule.add_raw(port, cycle + k * spacing, channel,
+                         case.fast_frame(channel, LINE_SNAPSHOT, port, payload))
+
+
+def t_snapshot_random(case):
+    # snapshot channels that also write a held ring: each episode opens a gap that both lines
+    # miss and queues a range wider than max_gap behind it, and a snapshot then ends at a
+    # random point from inside that gap to past H
+    rng = case.rng
+    for d, (fmt, session) in enumerate(MIX_FORMATS):
+        case.descriptor(d, fmt)
+    snapshot_desc = len(MIX_FORMATS)
+    case.descriptor(snapshot_desc, "snap64le")
+    case.recovery_session(0, 7, snapshot_request=1)
+    schedule = MixSchedule(case)
+    step = 200
+    width = 60
+    episodes = 4
+    drain = 0
+    for i in range(6):
+        channel = 140 + i
+        desc = i % len(MIX_FORMATS)
+        fmt, session = MIX_FORMATS[desc]
+        ports = (i % 7, (i + 2) % 7)
+        max_gap = rng.randint(2, 4)
+        line_wait = 8
+        recovery_channel(case, channel, fmt, desc, ports, recovery=RECOVERY_SNAPSHOT,
+                         snapshot=snapshot_desc, line_wait=line_wait, gap_bound=150, quota=256,
+                         max_gap=max_gap, to_ring=1, ring=1 + i)
+        case.key(channel, LINE_SNAPSHOT, 7)
+        case.ring(1 + i, 0x300000000 + (i << 20), 12, 0x7000400 + 0x40 * i)
+        case.param("consumer_%d" % (1 + i), "hold")
+        start = 300 + 61 * i
+        timing = lambda seq: start + (seq - 1) * step + rng.randint(0, 20)
+        skew = rng.randint(200, 700)
+        end = 1 + episodes * width
+        both, a_only, beats = set(), set(), []
+        for episode in range(episodes):
+            base = 1 + episode * width
+            hole = base + rng.randint(4, 8)
+            both.update(range(hole, hole + rng.randint(1, max_gap)))
+            wide = hole + rng.randint(6, 12)
+            wide_end = wide + rng.randint(max_gap + 1, max_gap + 4)
+            a_only.update(range(wide, wide_end))
+            if rng.random() < 0.5:
+                beats.append((wide_end - 1, wide_end))
+            if rng.random() < 0.5:
+                second = wide_end + rng.randint(3, 8)
+                both.update(range(second, second + rng.randint(1, max_gap)))
+            begin = timing(hole) + (line_wait + 12) * US
+            last_applied = hole + rng.randint(0, 40)
+            mix_snapshot(case, schedule, 7, begin, channel, last_applied, rng.randint(1, 3),
+                         rng.randint(200, 400))
+        mix_send(case, schedule, channel, ports[0], LINE_A, mix_cut(rng, 1, end, (1, 3)), timing,
+                 both | a_only, 0.04, reorder=0.03, duplicate=0.03, session=session)
+        mix_send(case, schedule, channel, ports[1], LINE_B, mix_cut(rng, 1, end, (1, 6)),
+                 lambda seq: timing(seq) + skew, both, 0.04, session=session)
+        for seq, next_expected in beats:
+            schedule.add(ports[0], timing(seq) + 10, channel, LINE_A, next_expected,
+                         heartbeat=True, session=session)
+        drain = max(drain, timing(end) + 40 * US)
+
+        # after the drain every ring takes the records that it owes
+        tail = mix_cut(rng, end, end + 20, (1, 3))
+        mix_send(case, schedule, channel, ports[0], LINE_A, tail,
+                 lambda seq: drain + 20 * US + (seq - end) * step, set(), 0.0, session=session)
+    schedule.place()
+    for i in range(6):
+        case.event(drain, "consumer", 1 + i, "drain")
+        case.event(drain + 200, "consumer", 1 + i, "follow")
+    case.check("requests_valid")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -4402,7 +4487,7 @@ TESTS = {
     "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
     "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
-    "gap_random": t_gap_random,
+    "gap_random": t_gap_random, "snapshot_random": t_snapshot_random,
 }
 
 
