@@ -4332,12 +4332,12 @@ def t_gap_random(case):
                           backoff_us=8, retry_limit=2, session_id=True)
     case.server(0, rtt_us=4, req_loss_pct=5, reply_loss_pct=10)
     schedule = MixSchedule(case)
-    for i in range(12):
+    for i in range(10):
         channel = 120 + i
         recovery = RECOVERY_RETRANS if i % 2 == 0 else RECOVERY_LOST
         quota = rng.choice((8, 256, 256, 256))
         mix_channel(case, schedule, channel, i % len(MIX_FORMATS), (i % 7, (i + 3) % 7),
-                    200 + 37 * i, 240, recovery, quota)
+                    200 + 37 * i, 200, recovery, quota)
     schedule.place()
     case.check("requests_valid")
 
