@@ -4302,6 +4302,11 @@ def mix_channel(case, schedule, channel, desc, ports, start, count, recovery, qu
     line_wait = rng.choice((6, 8))
     gap_bound = 400 if recovery == RECOVERY_RETRANS else 200
     arb = rng.choice((ARB_FIRST, ARB_FIRST, ARB_A_PRIMARY))
+
+    # the harness keeps no copy of a b packet refused by line policy, so an a-primary channel
+    # whose gaps may differ from the model's at its quota could name a copy it does not know
+    if quota < 256:
+        arb = ARB_FIRST
     recovery_channel(case, channel, fmt, desc, ports, session=session_index, arb=arb,
                      recovery=recovery, line_wait=line_wait, gap_bound=gap_bound, quota=quota,
                      max_gap=max_gap, staleness=1000000)
@@ -4367,8 +4372,8 @@ def t_snapshot_random(case):
     case.recovery_session(0, 7, snapshot_request=1)
     schedule = MixSchedule(case)
     step = 200
-    width = 60
-    episodes = 4
+    width = 80
+    episodes = 3
     drain = 0
     for i in range(6):
         channel = 140 + i
@@ -4397,10 +4402,13 @@ def t_snapshot_random(case):
             a_only.update(range(wide, wide_end))
             if rng.random() < 0.5:
                 beats.append((wide_end - 1, wide_end))
+            latest = hole
             if rng.random() < 0.5:
-                second = wide_end + rng.randint(3, 8)
-                both.update(range(second, second + rng.randint(1, max_gap)))
-            begin = timing(hole) + (line_wait + 12) * US
+                latest = wide_end + rng.randint(3, 8)
+                both.update(range(latest, latest + rng.randint(1, max_gap)))
+
+            # past the line wait of every gap of the episode, so that each waits for it
+            begin = timing(latest) + (line_wait + 12) * US
             last_applied = hole + rng.randint(0, 40)
             mix_snapshot(case, schedule, 7, begin, channel, last_applied, rng.randint(1, 3),
                          rng.randint(200, 400))
