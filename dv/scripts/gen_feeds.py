@@ -4437,6 +4437,230 @@ def t_lost_merge_discard(case):
     case.param("cover", "gap_merge discard_lost")
 
 
+# random loss, reordering and recovery on many small channels at once
+
+MIX_FORMATS = (("mold", b"MIX"), ("pm64le", b""), ("pm32be", b"MX"), ("m64be", b""))
+
+
+def mix_cut(rng, first, end, sizes):
+    packets = []
+    seq = first
+    while seq < end:
+        n = min(rng.randint(*sizes), end - seq)
+        packets.append((seq, n))
+        seq += n
+    return packets
+
+
+def mix_losses(rng, first, end, max_gap, heartbeats):
+    # sequences lost on both lines, lost on a alone, and a heartbeats (cycle sequence, N)
+    both, a_only, beats = set(), set(), []
+    seq = first + 4
+    while seq < end - 12:
+        draw = rng.random()
+        if draw < 0.02:
+            width = rng.randint(1, 3) if rng.random() < 0.7 else rng.randint(max_gap + 1, max_gap + 3)
+            both.update(range(seq, seq + width))
+            seq += width + rng.randint(2, 8)
+        elif draw < 0.05:
+            width = rng.randint(max_gap + 1, max_gap + 4)
+            a_only.update(range(seq, seq + width))
+            if heartbeats and rng.random() < 0.5:
+                beats.append((seq + width - 1, seq + width))
+            seq += width + rng.randint(1, 6)
+        elif draw < 0.06:
+            # every other a packet of a stretch, so a fifth gap merges
+            for k in range(5):
+                a_only.update(range(seq + 3 * k, seq + 3 * k + 1))
+            seq += 16
+        else:
+            seq += 1
+    return both, a_only, beats
+
+
+class MixSchedule:
+    # frames of one channel on different ports end at least 24 cycles apart, so that the
+    # port arbiter cannot take them in either order
+    def __init__(self, case):
+        self.case = case
+        self.frames = []
+
+    def add(self, port, cycle, channel, line, seq, count=1, session=b"", heartbeat=False):
+        self.add_raw(port, cycle, channel,
+                     self.case.packet_frame(port, channel, line, seq, count, session, heartbeat))
+
+    def add_raw(self, port, cycle, channel, raw):
+        self.frames.append((cycle, port, channel, raw))
+
+    def place(self):
+        free = {p: 0 for p in range(8)}
+        ends = {}
+        for cycle, port, channel, raw in sorted(self.frames, key=lambda f: f[0]):
+            beats = (max(len(raw), MIN_FRAME) + 15) // 16
+            start = max(cycle, free[port])
+            while any(other != port and abs(start + beats - 1 - end) < 24
+                      for other, end in ends.get(channel, [])[-8:]):
+                start += 1
+            free[port] = start + beats
+            ends.setdefault(channel, []).append((port, start + beats - 1))
+            self.case.add_frame(port, start, raw)
+
+
+def mix_send(case, schedule, channel, port, line, packets, timing, lost, loss, reorder=0.0,
+             duplicate=0.0, session=b""):
+    rng = case.rng
+    sent = []
+    for seq, n in packets:
+        if lost.intersection(range(seq, seq + n)) or rng.random() < loss:
+            continue
+        sent.append([timing(seq + n - 1), seq, n])
+    for i in range(len(sent) - 1):
+        if rng.random() < reorder:
+            sent[i][0], sent[i + 1][0] = sent[i + 1][0], sent[i][0]
+    for cycle, seq, n in sent:
+        schedule.add(port, cycle, channel, line, seq, n, session=session)
+        if rng.random() < duplicate:
+            schedule.add(port, cycle + rng.randint(30, 60), channel, line, seq, n, session=session)
+
+
+def mix_channel(case, schedule, channel, desc, ports, start, count, recovery, quota,
+                session_index=0):
+    rng = case.rng
+    fmt, session = MIX_FORMATS[desc]
+    max_gap = rng.randint(2, 5)
+    line_wait = rng.choice((6, 8))
+    gap_bound = 400 if recovery == RECOVERY_RETRANS else 200
+    arb = rng.choice((ARB_FIRST, ARB_FIRST, ARB_A_PRIMARY))
+
+    # the harness keeps no copy of a b packet refused by line policy, so an a-primary channel
+    # whose gaps may differ from the model's at its quota could name a copy it does not know
+    if quota < 256:
+        arb = ARB_FIRST
+    recovery_channel(case, channel, fmt, desc, ports, session=session_index, arb=arb,
+                     recovery=recovery, line_wait=line_wait, gap_bound=gap_bound, quota=quota,
+                     max_gap=max_gap, staleness=1000000)
+    step = rng.randint(90, 130)
+    skew = rng.randint(200, 900)
+    timing = lambda seq: start + (seq - 1) * step + rng.randint(0, 20)
+    end = 1 + count
+    both, a_only, beats = mix_losses(rng, 1, end, max_gap, "hb_count_zero" in format_fields(fmt))
+    mix_send(case, schedule, channel, ports[0], LINE_A, mix_cut(rng, 1, end, (1, 3)), timing,
+             both | a_only, 0.06, reorder=0.04, duplicate=0.03, session=session)
+    mix_send(case, schedule, channel, ports[1], LINE_B, mix_cut(rng, 1, end, (1, 8)),
+             lambda seq: timing(seq) + skew, both, 0.06, session=session)
+    for seq, next_expected in beats:
+        schedule.add(ports[0], timing(seq) + 10, channel, LINE_A, next_expected, heartbeat=True,
+                     session=session)
+    if recovery == RECOVERY_RETRANS:
+        case.serve(channel, session_index, 1, end, session=session, msgs=(1, 6))
+    return end
+
+
+def t_gap_random(case):
+    # per-message channels with loss on both lines and b cut apart from a, so that b packets
+    # and replies run over held data, queued lost ranges and later gaps
+    for d, (fmt, session) in enumerate(MIX_FORMATS):
+        case.descriptor(d, fmt)
+    rng = case.rng
+    case.recovery_session(0, 7, max_count=rng.randint(2, 6), bucket=8, refill_us=1,
+                          backoff_us=8, retry_limit=2, session_id=True)
+    case.server(0, rtt_us=4, req_loss_pct=5, reply_loss_pct=10)
+    schedule = MixSchedule(case)
+    for i in range(10):
+        channel = 120 + i
+        recovery = RECOVERY_RETRANS if i % 2 == 0 else RECOVERY_LOST
+        quota = rng.choice((8, 256, 256, 256))
+        mix_channel(case, schedule, channel, i % len(MIX_FORMATS), (i % 7, (i + 3) % 7),
+                    200 + 37 * i, 200, recovery, quota)
+    schedule.place()
+    case.check("requests_valid")
+
+
+def mix_snapshot(case, schedule, port, cycle, channel, last_applied, packets, spacing):
+    # one snapshot pass as in Case.snapshot, placed beside the channel's live frames
+    fmt = Format("snap64le")
+    count = 2
+    for k in range(packets):
+        flags = (0x01 if k == 0 else 0) | (0x02 if k == packets - 1 else 0)
+        first = (last_applied << 8) + k * count
+        messages = [fmt.message(channel + 1024, first + i, (4, 24)) for i in range(count)]
+        payload = fmt.payload(1 + k * count, messages, last_applied=last_applied, flags=flags)
+        schedule.add_raw(port, cycle + k * spacing, channel,
+                         case.fast_frame(channel, LINE_SNAPSHOT, port, payload))
+
+
+def t_snapshot_random(case):
+    # snapshot channels that also write a held ring: each episode opens a gap that both lines
+    # miss and queues a range wider than max_gap behind it, and a snapshot then ends at a
+    # random point from inside that gap to past H
+    rng = case.rng
+    for d, (fmt, session) in enumerate(MIX_FORMATS):
+        case.descriptor(d, fmt)
+    snapshot_desc = len(MIX_FORMATS)
+    case.descriptor(snapshot_desc, "snap64le")
+    case.recovery_session(0, 7, snapshot_request=1)
+    schedule = MixSchedule(case)
+    step = 200
+    width = 80
+    episodes = 3
+    drain = 0
+    for i in range(6):
+        channel = 140 + i
+        desc = i % len(MIX_FORMATS)
+        fmt, session = MIX_FORMATS[desc]
+        ports = (i % 7, (i + 2) % 7)
+        max_gap = rng.randint(2, 4)
+        line_wait = 8
+        recovery_channel(case, channel, fmt, desc, ports, recovery=RECOVERY_SNAPSHOT,
+                         snapshot=snapshot_desc, line_wait=line_wait, gap_bound=150, quota=256,
+                         max_gap=max_gap, to_ring=1, ring=1 + i)
+        case.key(channel, LINE_SNAPSHOT, 7)
+        case.ring(1 + i, 0x300000000 + (i << 20), 12, 0x7000400 + 0x40 * i)
+        case.param("consumer_%d" % (1 + i), "hold")
+        start = 300 + 61 * i
+        timing = lambda seq: start + (seq - 1) * step + rng.randint(0, 20)
+        skew = rng.randint(200, 700)
+        end = 1 + episodes * width
+        both, a_only, beats = set(), set(), []
+        for episode in range(episodes):
+            base = 1 + episode * width
+            hole = base + rng.randint(4, 8)
+            both.update(range(hole, hole + rng.randint(1, max_gap)))
+            wide = hole + rng.randint(6, 12)
+            wide_end = wide + rng.randint(max_gap + 1, max_gap + 4)
+            a_only.update(range(wide, wide_end))
+            if rng.random() < 0.5:
+                beats.append((wide_end - 1, wide_end))
+            latest = hole
+            if rng.random() < 0.5:
+                latest = wide_end + rng.randint(3, 8)
+                both.update(range(latest, latest + rng.randint(1, max_gap)))
+
+            # past the line wait of every gap of the episode, so that each waits for it
+            begin = timing(latest) + (line_wait + 12) * US
+            last_applied = hole + rng.randint(0, 40)
+            mix_snapshot(case, schedule, 7, begin, channel, last_applied, rng.randint(1, 3),
+                         rng.randint(200, 400))
+        mix_send(case, schedule, channel, ports[0], LINE_A, mix_cut(rng, 1, end, (1, 3)), timing,
+                 both | a_only, 0.04, reorder=0.03, duplicate=0.03, session=session)
+        mix_send(case, schedule, channel, ports[1], LINE_B, mix_cut(rng, 1, end, (1, 6)),
+                 lambda seq: timing(seq) + skew, both, 0.04, session=session)
+        for seq, next_expected in beats:
+            schedule.add(ports[0], timing(seq) + 10, channel, LINE_A, next_expected,
+                         heartbeat=True, session=session)
+        drain = max(drain, timing(end) + 40 * US)
+
+        # after the drain every ring takes the records that it owes
+        tail = mix_cut(rng, end, end + 20, (1, 3))
+        mix_send(case, schedule, channel, ports[0], LINE_A, tail,
+                 lambda seq: drain + 20 * US + (seq - end) * step, set(), 0.0, session=session)
+    schedule.place()
+    for i in range(6):
+        case.event(drain, "consumer", 1 + i, "drain")
+        case.event(drain + 200, "consumer", 1 + i, "follow")
+    case.check("requests_valid")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -4503,6 +4727,7 @@ TESTS = {
     "snapshot_trim_lost": t_snapshot_trim_lost, "snapshot_trim_edges": t_snapshot_trim_edges,
     "snapshot_trim_two": t_snapshot_trim_two, "ring_owed_snapshot": t_ring_owed_snapshot,
     "gap_split_raise": t_gap_split_raise, "gap_split_raise_reuse": t_gap_split_raise_reuse,
+    "gap_random": t_gap_random, "snapshot_random": t_snapshot_random,
 }
 
 
