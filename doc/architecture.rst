@@ -100,10 +100,10 @@ may leave, and one held segment behind each open gap. An element is a held
 packet (named by its first cell), a gap record that has become a marker, or a
 control element (a lost range, a session start or a quiesce that had to queue).
 ``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
-element count of each gap's segment, a bit that is set while that segment holds
-a marker or control element, the sequences that those cover (counted in
-``LOST`` and taken out again when a merge discards the segment), a bit that
-marks the gap as waiting for a snapshot, the cells it has reserved for the
+element count of each gap's segment, the sequences that its markers and control
+elements cover and the messages of its retransmission packets (counted in
+``LOST`` and ``RECOVERED`` and taken out again when a merge or a run discards the
+segment), a bit that marks the gap as waiting for a snapshot, the cells it has reserved for the
 channel, the channel's release-queue append count, and whether a snapshot is in
 progress with its C = L + 1. It sends
 ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a list. A command is a
@@ -490,11 +490,16 @@ row as read (each segment plus one or two, each segment joined with the one
 behind it, and each segment joined with a packet and any later segment), taken
 beside the decision, which only picks one of them. Whether a packet runs on
 through a gap and which gap stops it are read in the view from the compares of
-stage 2 and the marked bits of the row. The lost counts of the segments are not
-moved by the decision. It leaves a tag per gap that names the gaps of the row as
-read whose counts the segment now holds and whether its own lost range joins
-them, with the two ends of that range, and the view of the next decision adds
-them up from its flops. Such a sum is right only while the step that stores it
+stage 2. Each segment has two counts in the row, the sequences of its markers and
+lost ranges (counted in ``LOST``) and the messages of its retransmission packets
+(counted in ``RECOVERED``). The decision does not move them. It leaves a tag per
+gap that names the gaps of the row as read whose counts the segment now holds,
+and whether its own lost range and held packet join them, with the ends of that
+range and of the packet's kept range. The view of the next decision adds them up
+from its flops. A run or a merge that discards segments takes their counts out
+of the counters in the same decision. The output copy sums the counts of the
+segments that a run would discard and takes the count of the last segment from
+the row as read, and the decision only selects one of them. Such a sum is right only while the step that stores it
 adds to a gap whose segment no earlier step of the same decision changed, and
 while the decision has the open gap count of the row as read. The assertion
 ``a_sums_current`` in ``dfh_seq_decide`` checks in every simulation that each of
@@ -556,10 +561,12 @@ sequence in stage 1 (from the registered packet, clear of the port delay), the
 widening of L in stage 1, the compares of stage 2 and the range lengths of
 stage 5. The lost counts that a view resolves from the tags are added in four
 16-bit words instead, each picked by the carry of the word below, because that
-sum closes the decision loop. The lost count of a decision adds up to eight ranges in carry-save
-form, less the lost sequences of a segment that a merge discards. Stage 4 takes
-the terms from the output copy and reduces them by one level, and stage 5
-finishes the sum and its one carry chain.
+sum closes the decision loop. The recovered counts, of 29 bits, are added in a
+16-bit and a 13-bit word for the same reason. The lost count of a decision adds
+up to eight ranges in carry-save form, less the lost sequences of the segments
+that it discards. Stage 4 takes the terms from the output copy and reduces them
+by one level, and stage 5 finishes the sum and its one carry chain. Stage 5 also
+takes the recovered messages of the discarded segments from the kept count.
 
 Timer wheel
 -----------

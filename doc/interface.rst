@@ -934,11 +934,14 @@ between these bounds the order of a read and an update is free.
 
 A lost range made by a timer expiry, a quiesce or a session change is counted
 in ``LOST`` by the decision that makes its record, so the rule above holds for
-it as for a range that a packet revealed. A lost range that waits behind a gap
-is counted when it is made. When a merge into the last gap later discards it
-with the held data, it makes no record, and the decision of that merge takes
-its sequences out of ``LOST`` again. Once ``CH_COMMAND_STATUS`` shows a
-quiesce done, every read sees the ``LOST`` of the ranges that the quiesce made.
+it as for a range that a packet revealed. A lost range that waits behind a gap,
+and the marker of a gap that expired behind another gap, are counted when they
+are made, and the messages of a retransmission packet are counted in
+``RECOVERED`` when it is held. When a merge into the last gap or a run (see
+Trimming) later discards such held data, it makes no record, and the decision
+that discards it takes its sequences out of ``LOST`` and its messages out of
+``RECOVERED`` again. Once ``CH_COMMAND_STATUS`` shows a quiesce done, every
+read sees the ``LOST`` of the ranges that the quiesce made.
 
 .. list-table::
    :header-rows: 1
@@ -1143,16 +1146,15 @@ there.
 Trimming works at message granularity. A packet that straddles E is delivered
 from the first message at or above E, and the skipped messages are not walked
 out. A packet that overlaps an open gap keeps its messages in that gap. When it
-also covers the whole held segment behind the gap, and no marker or control
-element is held there, it runs on: it takes the place of that segment, whose
-packets are discarded, and keeps its messages in the next gap, or above H when
-the gap is the last one, in which case H moves to ``e``. The run goes on through
-later gaps and segments in the same way and stops short of a segment that holds
-a marker or control element or that the packet covers only in part. Every gap
-that the kept range covers whole closes, and a gap that it covers in part keeps
-the rest. The other messages of the packet were already delivered, held or
-marked lost and are not kept. Messages of a delivered packet carry sequences
-``s + i``.
+also covers the whole held segment behind the gap, it runs on: it takes the
+place of that segment and keeps its messages in the next gap, or above H when
+the gap is the last one, in which case H moves to ``e``. The packets, queued
+lost ranges and gap markers of that segment are discarded and make no record.
+The run goes on through later gaps and segments in the same way and stops short
+of a segment that the packet covers only in part. Every gap that the kept range
+covers whole closes, and a gap that it covers in part keeps the rest. The other
+messages of the packet were already delivered, held or marked lost and are not
+kept. Messages of a delivered packet carry sequences ``s + i``.
 
 Arbitration
 ~~~~~~~~~~~

@@ -459,14 +459,19 @@ package dfh_pkg;
     framing_t framing;
   } dlv_entry_t;
 
-  // one row update of a channel's counters
+  // A decision can take the reply messages of four held segments back out of RECOVERED, each
+  // fewer than NUM_CELLS packets of fewer than 2^COUNT_W messages, so its change is signed.
+  localparam int RECOVERED_CHANGE_W = CELL_W + COUNT_W + 3;
+
+  // one row update of a channel's counters, whose lost count is added modulo 2^64 so that a
+  // decision which discards held data can take it down
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;
     logic packet;
     line_e line;
     logic duplicate;
     logic gap;
-    logic [COUNT_W-1:0] recovered;
+    logic signed [RECOVERED_CHANGE_W-1:0] recovered;
     logic [SEQ_W-1:0] lost;
   } cnt_event_t;
 

@@ -115,6 +115,7 @@ module tb_dfh_seq;
     logic [APPEND_W-1:0] segment;
     bit marked;
     longint unsigned lost;
+    longint unsigned recovered;
     bit waiting;
   } model_gap_t;
 
@@ -209,8 +210,10 @@ module tb_dfh_seq;
   longint opens;
   longint fills[4];
   longint runs;
+  longint marked_runs;
   longint last_pop_empties;
   longint unsigned lost_sum[NUM_CHANNELS];
+  longint unsigned recovered_sum[NUM_CHANNELS];
   longint full_commands;
   longint merges;
   longint queued_lost;
@@ -383,6 +386,7 @@ module tb_dfh_seq;
   gap_update_t upd_now[GAP_UPDATES];
   logic [GAP_UPDATES-1:0] upd_mask_now;
   longint unsigned lost_now;
+  longint unsigned recovered_gone;
 
   function automatic void begin_slot(seq_pkt_t p);
     cmd_now = '0;
@@ -394,6 +398,7 @@ module tb_dfh_seq;
     upd_mask_now = '0;
     for (int index = 0; index < GAP_UPDATES; index++) upd_now[index] = '0;
     lost_now = 0;
+    recovered_gone = 0;
   endfunction
 
   function automatic elem_record_t range_record(seq_pkt_t p, item_kind_e kind, bit start, int flag,
@@ -460,18 +465,35 @@ module tb_dfh_seq;
       st.gaps[k-1].segment += 1 + g.segment;
       st.gaps[k-1].marked = 1;
       st.gaps[k-1].lost += g.lost + (g.stop - g.start);
+      st.gaps[k-1].recovered += g.recovered;
     end
     remove_gap(st, k);
     free_record(g.record);
   endfunction
 
   // a packet runs through gap k when it covers the rest of the gap and the whole held segment
-  // behind it, and no marker or control element is held there
+  // behind it, whatever the segment holds
   function automatic bit runs_through(model_state_t st, int k, longint unsigned last);
     longint unsigned segment_end;
     if (k >= st.open) return 0;
     segment_end = (k + 1 < st.open) ? st.gaps[k+1].start : st.high;
-    return (last > st.gaps[k].stop) && (last >= segment_end) && !st.gaps[k].marked;
+    return (last > st.gaps[k].stop) && (last >= segment_end);
+  endfunction
+
+  // the messages that a held reply packet adds to its segment
+  function automatic longint unsigned reply_messages(seq_pkt_t p, longint unsigned kept_start,
+                                                     longint unsigned kept_end);
+    if ((p.line == LINE_RETRANS) || (p.line == LINE_SNAPSHOT)) return kept_end - kept_start;
+    return 0;
+  endfunction
+
+  // a held segment is discarded, and what it held leaves LOST and RECOVERED
+  function automatic void discard_segment(inout model_gap_t g);
+    lost_now -= g.lost;
+    recovered_gone += g.recovered;
+    g.lost = 0;
+    g.recovered = 0;
+    g.marked = 0;
   endfunction
 
   function automatic void remove_gap(ref model_state_t st, input int k);
@@ -851,6 +873,7 @@ module tb_dfh_seq;
               segment: 0,
               marked: 0,
               lost: 0,
+              recovered: 0,
               waiting: 0
           };
           add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
@@ -862,9 +885,7 @@ module tb_dfh_seq;
           add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
           st.gaps[st.open-1].stop = first;
           st.gaps[st.open-1].segment = 0;
-          st.gaps[st.open-1].marked = 0;
-          lost_now -= st.gaps[st.open-1].lost;
-          st.gaps[st.open-1].lost = 0;
+          discard_segment(st.gaps[st.open-1]);
           add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                      st.gaps[st.open-1].start, first);
           merges++;
@@ -917,6 +938,7 @@ module tb_dfh_seq;
         logic [APPEND_W-1:0] far_segment;
         bit far_marked;
         longint unsigned far_lost;
+        longint unsigned far_recovered;
         g = st.gaps[target];
         far_gap = target + 1;
         while (runs_through(st, far_gap, last)) far_gap++;
@@ -926,6 +948,7 @@ module tb_dfh_seq;
         far_segment = far_close ? st.gaps[far_gap].segment : 0;
         far_marked = far_close ? st.gaps[far_gap].marked : 0;
         far_lost = far_close ? st.gaps[far_gap].lost : 0;
+        far_recovered = far_close ? st.gaps[far_gap].recovered : 0;
         kept_start = (first <= g.start) ? g.start : first;
         kept_end = far_close ? st.gaps[far_gap].stop : last;
         kept = 1;
@@ -940,6 +963,10 @@ module tb_dfh_seq;
         end
         if (deliver || hold) begin
           runs++;
+          for (int k = target; k < far_gap; k++) begin
+            if (st.gaps[k].marked) marked_runs++;
+            discard_segment(st.gaps[k]);
+          end
           for (int k = target + 1; k < far_gap; k++) begin
             add_step(GOP_CLOSE, 0, g.record, st.gaps[k].record, 0, ELEM_NONE, 0);
             add_update(p, GUPD_CLOSE, st.gaps[k].record, st.gaps[k].tag, 0, st.gaps[k].start,
@@ -959,6 +986,7 @@ module tb_dfh_seq;
             st.gaps[target].segment = 1 + far_segment;
             st.gaps[target].marked = far_marked;
             st.gaps[target].lost = far_lost;
+            st.gaps[target].recovered = far_recovered + reply_messages(p, kept_start, kept_end);
             add_update(p, GUPD_CHANGE, g.record, g.tag, 0, g.start, first);
             low = target + 1;
           end else begin
@@ -972,6 +1000,7 @@ module tb_dfh_seq;
               st.gaps[target-1].segment += 1 + far_segment;
               st.gaps[target-1].marked |= far_marked;
               st.gaps[target-1].lost += far_lost;
+              st.gaps[target-1].recovered += far_recovered + reply_messages(p, kept_start, kept_end);
             end
             low = target;
           end
@@ -1014,15 +1043,20 @@ module tb_dfh_seq;
               st.gaps[target-1].segment += 1 + g.segment;
               st.gaps[target-1].marked |= g.marked;
               st.gaps[target-1].lost += g.lost;
+              st.gaps[target-1].recovered += g.recovered + reply_messages(p, kept_start, kept_end);
             end
           end else if (front) begin
             add_step(GOP_APPEND, target == 0, (target == 0) ? 0 : st.gaps[target-1].record, 0, 0,
                      ELEM_HELD, o.first_cell);
             if (target == 0) st.appends++;
-            else st.gaps[target-1].segment++;
+            else begin
+              st.gaps[target-1].segment++;
+              st.gaps[target-1].recovered += reply_messages(p, kept_start, kept_end);
+            end
           end else if (back) begin
             add_step(GOP_PREPEND, 0, 0, g.record, 0, ELEM_HELD, o.first_cell);
             st.gaps[target].segment++;
+            st.gaps[target].recovered += reply_messages(p, kept_start, kept_end);
           end else begin
             add_step(GOP_SPLIT, 0, 0, g.record, o.rec, ELEM_HELD, o.first_cell);
             tk.rec = 1;
@@ -1053,12 +1087,14 @@ module tb_dfh_seq;
                 segment: g.segment,
                 marked: g.marked,
                 lost: g.lost,
+                recovered: g.recovered,
                 waiting: g.waiting
             };
             st.gaps[target].stop = first;
             st.gaps[target].segment = 1;
             st.gaps[target].marked = 0;
             st.gaps[target].lost = 0;
+            st.gaps[target].recovered = reply_messages(p, kept_start, kept_end);
             st.open++;
           end
         end
@@ -1073,7 +1109,10 @@ module tb_dfh_seq;
           add_step(GOP_APPEND, st.open == 0, (st.open == 0) ? 0 : st.gaps[st.open-1].record, 0, 0,
                    ELEM_HELD, o.first_cell);
           if (st.open == 0) st.appends++;
-          else st.gaps[st.open-1].segment++;
+          else begin
+            st.gaps[st.open-1].segment++;
+            st.gaps[st.open-1].recovered += reply_messages(p, kept_start, kept_end);
+          end
         end else if ((st.open != 0) && (st.gaps[st.open-1].stop == st.high) &&
                      (st.gaps[st.open-1].segment == 0)) begin
           // a packet that may not be held keeps its range inside a gap (architecture, Errors
@@ -1093,6 +1132,7 @@ module tb_dfh_seq;
               segment: 0,
               marked: 0,
               lost: 0,
+              recovered: 0,
               waiting: 0
           };
           add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
@@ -1104,9 +1144,7 @@ module tb_dfh_seq;
           add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
           st.gaps[st.open-1].stop = last;
           st.gaps[st.open-1].segment = 0;
-          st.gaps[st.open-1].marked = 0;
-          lost_now -= st.gaps[st.open-1].lost;
-          st.gaps[st.open-1].lost = 0;
+          discard_segment(st.gaps[st.open-1]);
           add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                      st.gaps[st.open-1].start, last);
           refused_merges++;
@@ -1148,6 +1186,7 @@ module tb_dfh_seq;
                 segment: 1,
                 marked: 0,
                 lost: 0,
+                recovered: reply_messages(p, kept_start, kept_end),
                 waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, first);
@@ -1165,6 +1204,7 @@ module tb_dfh_seq;
                 segment: 0,
                 marked: 0,
                 lost: 0,
+                recovered: 0,
                 waiting: 0
             };
             add_update(p, GUPD_OPEN, o.rec, o.rec_tag, 0, st.high, last);
@@ -1177,9 +1217,7 @@ module tb_dfh_seq;
             add_step(GOP_DISCARD, 0, 0, st.gaps[st.open-1].record, 0, ELEM_NONE, 0);
             st.gaps[st.open-1].stop = last;
             st.gaps[st.open-1].segment = 0;
-            st.gaps[st.open-1].marked = 0;
-            lost_now -= st.gaps[st.open-1].lost;
-            st.gaps[st.open-1].lost = 0;
+            discard_segment(st.gaps[st.open-1]);
             add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                        st.gaps[st.open-1].start, last);
             extended = 1;
@@ -1189,9 +1227,8 @@ module tb_dfh_seq;
             add_step(GOP_APPEND, 0, st.gaps[st.open-1].record, 0, 0, ELEM_HELD, o.first_cell);
             st.gaps[st.open-1].stop = first;
             st.gaps[st.open-1].segment = 1;
-            st.gaps[st.open-1].marked = 0;
-            lost_now -= st.gaps[st.open-1].lost;
-            st.gaps[st.open-1].lost = 0;
+            discard_segment(st.gaps[st.open-1]);
+            st.gaps[st.open-1].recovered = reply_messages(p, kept_start, kept_end);
             add_update(p, GUPD_CHANGE, st.gaps[st.open-1].record, st.gaps[st.open-1].tag, 0,
                        st.gaps[st.open-1].start, first);
             merges++;
@@ -1216,6 +1253,7 @@ module tb_dfh_seq;
             st.gaps[st.open-1].segment += 2;
             st.gaps[st.open-1].marked = 1;
             st.gaps[st.open-1].lost += first - st.high;
+            st.gaps[st.open-1].recovered += reply_messages(p, kept_start, kept_end);
           end
         end
         if (deliver || hold || extended) begin
@@ -1385,8 +1423,10 @@ module tb_dfh_seq;
 
     c.value.gap  = gap_found;
     c.value.lost = lost_now;
-    if (kept && (deliver || hold) && ((p.line == LINE_RETRANS) || (p.line == LINE_SNAPSHOT)))
-      c.value.recovered = COUNT_W'(kept_end - kept_start);
+    c.value.recovered = RECOVERED_CHANGE_W'(-recovered_gone);
+    if (kept && (deliver || hold))
+      c.value.recovered += RECOVERED_CHANGE_W'(reply_messages(p, kept_start, kept_end));
+    recovered_sum[p.channel] += longint'(c.value.recovered);
 
     // skew against the other line
     if (p.line == LINE_A) begin
@@ -2485,6 +2525,7 @@ module tb_dfh_seq;
   // packets that run through a gap into the held data, gaps and free range behind it
   task automatic test_gap_runs();
     longint runs_before;
+    longint unsigned lost_before;
     set_offers(100, 100, 100);
     pop_pct    = 0;
     fixed_len  = 100;
@@ -2536,12 +2577,16 @@ module tb_dfh_seq;
     send(85, LINE_A, 110, 1);
     check_state(85, 118, 122, 1);
 
-    // a held marker stops the run, the rest is a copy
+    // a run over the marker of an expired gap takes it out of LOST again
     two_gaps(86);
     timer(86, 1, 0, EXPIRE_BOUND);
     check_state(86, 110, 118, 1);
+    lost_before = lost_sum[86];
     send(86, LINE_B, 110, 8);
     check_state(86, 118, 118, 0);
+    if (lost_sum[86] != lost_before - 2)
+      $fatal(1, "LOST moved by %0d in the run over a marker, expected -2",
+             lost_sum[86] - lost_before);
 
     // four gaps in one packet
     set_gap_channel(87, 0, 100, 1000);
@@ -2566,7 +2611,115 @@ module tb_dfh_seq;
     send(89, LINE_B, 111, 7);
     check_state(89, 118, 118, 0);
 
-    if (runs - runs_before != 9) $fatal(1, "%0d runs, expected 9", runs - runs_before);
+    if (runs - runs_before != 10) $fatal(1, "%0d runs, expected 10", runs - runs_before);
+    pop_pct   = 50;
+    fixed_len = 0;
+    drain();
+  endtask
+
+  task automatic expect_counts(int channel, longint unsigned lost, longint unsigned recovered,
+                               string what);
+    idle(LATENCY + 1);
+    if ((lost_sum[channel] != lost) || (recovered_sum[channel] != recovered))
+      $fatal(1, "%s: LOST %0d RECOVERED %0d, expected %0d and %0d", what, lost_sum[channel],
+             recovered_sum[channel], lost, recovered);
+  endtask
+
+  // runs and merges that discard held segments with lost ranges, markers and reply packets
+  task automatic test_gap_discards();
+    longint runs_before;
+    longint marked_before;
+    set_offers(100, 100, 100);
+    pop_pct = 0;
+    fixed_len = 100;
+    runs_before = runs;
+    marked_before = marked_runs;
+
+    // a wide range queued behind held data, and a B packet through it into the next gap
+    set_gap_channel(92, 0, 90, 3);
+    send(92, LINE_A, 90, 10);
+    send(92, LINE_A, 102, 2);
+    send(92, LINE_A, 110, 2);
+    send(92, LINE_A, 114, 2);
+    check_state(92, 100, 116, 2);
+    expect_counts(92, 6, 0, "lost range behind the first gap");
+    send(92, LINE_B, 100, 14);
+    check_state(92, 116, 116, 0);
+    expect_counts(92, 0, 0, "run through the lost range");
+
+    // three gaps with a lost range in every segment, run up past H
+    set_gap_channel(93, 0, 100, 3);
+    send(93, LINE_A, 100, 10);
+    for (int index = 0; index < 3; index++) begin
+      send(93, LINE_A, 112 + 11 * index, 1);
+      send(93, LINE_A, 120 + 11 * index, 1);
+    end
+    check_state(93, 110, 143, 3);
+    expect_counts(93, 21, 0, "three lost ranges");
+    send(93, LINE_B, 110, 40);
+    check_state(93, 150, 150, 0);
+    expect_counts(93, 0, 0, "run through three segments");
+
+    // a segment merged by a reply that filled its gap, then a held run through it
+    set_gap_channel(94, 0, 100, 3);
+    send(94, LINE_A, 100, 10);
+    send(94, LINE_A, 112, 1);
+    send(94, LINE_A, 115, 1);
+    send(94, LINE_A, 118, 1);
+    send(94, LINE_A, 126, 1);
+    send(94, LINE_A, 129, 1);
+    check_state(94, 110, 130, 4);
+    send(94, LINE_RETRANS, 116, 2);
+    check_state(94, 110, 130, 3);
+    expect_counts(94, 7, 2, "merged segment");
+    send(94, LINE_B, 113, 14);
+    check_state(94, 110, 130, 2);
+    expect_counts(94, 0, 0, "run through the merged segment");
+    send(94, LINE_A, 110, 2);
+    check_state(94, 127, 130, 1);
+    send(94, LINE_A, 127, 2);
+    check_state(94, 130, 130, 0);
+
+    // a reply held in the upper part of a gap and discarded by the fill that runs through it
+    set_gap_channel(95, 0, 90, 1000);
+    send(95, LINE_A, 90, 10);
+    send(95, LINE_A, 104, 2);
+    send(95, LINE_RETRANS, 102, 2);
+    check_state(95, 100, 106, 1);
+    expect_counts(95, 0, 2, "reply held");
+    send(95, LINE_B, 100, 6);
+    check_state(95, 106, 106, 0);
+    expect_counts(95, 0, 0, "reply discarded by a run");
+
+    // per-packet numbering, a reply behind the fourth gap discarded by a fifth gap's merge
+    set_channel(96, 0, 0, ARB_FIRST_ARRIVAL, 100);
+    send(96, LINE_A, 100);
+    for (int index = 0; index < 4; index++) send(96, LINE_A, 102 + 2 * index);
+    send(96, LINE_RETRANS, 109);
+    check_state(96, 101, 110, 4);
+    expect_counts(96, 0, 1, "reply behind the fourth gap");
+    send(96, LINE_A, 112);
+    check_state(96, 101, 113, 4);
+    expect_counts(96, 0, 0, "reply discarded by a merge");
+    for (int index = 0; index < 3; index++) send(96, LINE_B, 101 + 2 * index);
+    for (int index = 0; index < 5; index++) send(96, LINE_B, 107 + index);
+    check_state(96, 113, 113, 0);
+    expect_counts(96, 0, 0, "every message in");
+
+    // a reply that a run leaves behind the far gap keeps its count
+    set_gap_channel(97, 0, 100, 1000);
+    send(97, LINE_A, 100, 10);
+    send(97, LINE_A, 112, 2);
+    send(97, LINE_RETRANS, 116, 2);
+    send(97, LINE_A, 120, 2);
+    check_state(97, 110, 122, 3);
+    send(97, LINE_B, 110, 7);
+    check_state(97, 118, 122, 1);
+    expect_counts(97, 0, 2, "reply behind the far gap");
+
+    if (runs - runs_before != 5) $fatal(1, "%0d runs, expected 5", runs - runs_before);
+    if (marked_runs - marked_before != 5)
+      $fatal(1, "%0d marked segments discarded by runs, expected 5", marked_runs - marked_before);
     pop_pct   = 50;
     fixed_len = 0;
     drain();
@@ -2981,6 +3134,7 @@ module tb_dfh_seq;
     test_gap_sessions();
     test_gap_forwarding();
     test_gap_snapshot();
+    test_gap_discards();
     gap_mode = 1;
     set_offers(90, 80, 85);
     random_run(120_000);
@@ -3009,7 +3163,8 @@ module tb_dfh_seq;
     $display("refused at H, last gap extended %0d, gap opened %0d, merged %0d", refused_extends,
              refused_opens, refused_merges);
     $display("lost ranges behind a queued session start %0d", start_lost);
-    $display("runs through a gap and held data %0d", runs);
+    $display("runs through a gap and held data %0d, marked segments they discarded %0d", runs,
+             marked_runs);
     $display("list commands %0d timer markers %0d stale timers %0d", checked_cmd, timer_markers,
              stale_timers);
     $display("snapshot waits %0d, session %0d early %0d stale %0d inactive %0d cover %0d drops",
@@ -3021,7 +3176,7 @@ module tb_dfh_seq;
     if ((trims == 0) || (restarts == 0) || (stale_drops == 0) || (skews == 0) || (markers == 0) ||
         (holds == 0) || (merges == 0) || (queued_lost == 0) || (start_lost == 0) ||
         (no_room == 0) || (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0) ||
-        (runs == 0) ||
+        (runs == 0) || (marked_runs == 0) ||
         (snapshot_waits == 0) ||
         (snap_session == 0) || (snap_early == 0) || (snap_stale == 0) || (snap_inactive == 0) ||
         (snap_cover_stale == 0) || (snap_delivered == 0) || (snap_held == 0) ||

@@ -135,7 +135,7 @@ module dfh_seq_decide
   logic         [        APPEND_W-1:0]               far_segment;
   logic         [        APPEND_W-1:0]               far_one;
   logic         [        APPEND_W-1:0]               run_front;
-  logic                                              far_marked;
+  logic         [GAPS_PER_CHANNEL-1:0]               run_segments;
   logic         [     OPEN_GAPS_W-1:0]               run_low;
   logic         [     OPEN_GAPS_W-1:0]               run_removed;
   seq_gap_t     [GAPS_PER_CHANNEL-1:0]               run_gaps;
@@ -253,13 +253,11 @@ module dfh_seq_decide
     end
     far_segment = '0;
     far_one = APPEND_W'(1);
-    far_marked = 1'b0;
     run_front = '0;
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
       if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
         far_segment = view.gaps[gap].segment;
         far_one = segment_one[gap];
-        far_marked = view.gaps[gap].marked;
       end
     end
     for (int low = 0; low < GAPS_PER_CHANNEL; low++) begin
@@ -289,6 +287,12 @@ module dfh_seq_decide
     // only while no session starts.
     last_at_high = (view.open_gaps != '0) && (last_gap.end_seq == view.high_mark) &&
         (last_gap.segment == '0);
+
+    // the segments that a run discards, whatever they hold
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      run_segments[gap] = (OPEN_GAPS_W'(gap) >= OPEN_GAPS_W'(target)) &&
+          (OPEN_GAPS_W'(gap) < far_gap);
+    end
   end
 
   assign in_gap   = (overlap != '0) && !i_pkt.heartbeat;
@@ -466,7 +470,7 @@ module dfh_seq_decide
 
         end else if (!start && run) begin
 
-          // Through a gap and the unmarked segments that it covers whole. The packet takes the
+          // Through a gap and the segments that it covers whole. The packet takes the
           // place of those segments, the gaps it covers close, and the far gap is trimmed or
           // closed. The segments are merged into the target's and discarded in one step.
           verdict.kept = 1'b1;
@@ -517,6 +521,7 @@ module dfh_seq_decide
               ),
               1'b0
             );
+            steps.discard_run = 1'b1;
 
             // the far gap's own segment stays behind the packet
             for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
@@ -550,13 +555,13 @@ module dfh_seq_decide
               );
               run_gaps[target].end_seq = s_point;
               run_gaps[target].segment = far_one;
-              run_gaps[target].marked = far_marked;
-              run_gaps[target].lost_tag = '0;
+              run_gaps[target].sum_tag = '0;
               for (int gap = 1; gap < GAPS_PER_CHANNEL; gap++) begin
                 if (far_close && (OPEN_GAPS_W'(gap) == far_gap)) begin
-                  run_gaps[target].lost_tag = run_gaps[gap].lost_tag;
+                  run_gaps[target].sum_tag = run_gaps[gap].sum_tag;
                 end
               end
+              run_gaps[target].sum_tag.held = 1'b1;
               run_source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
               steps = add_update(steps, change_update(run_gaps[target]));
             end else begin
@@ -580,9 +585,9 @@ module dfh_seq_decide
                 steps.appended = !verdict.deliver || far_close;
               end else begin
                 run_gaps[ahead_gap].segment = run_front;
-                run_gaps[ahead_gap].marked = run_gaps[ahead_gap].marked || far_marked;
-                run_gaps[ahead_gap].lost_tag.second_valid = far_close;
-                run_gaps[ahead_gap].lost_tag.second = far_gap[1:0];
+                run_gaps[ahead_gap].sum_tag.second_valid = far_close;
+                run_gaps[ahead_gap].sum_tag.second = far_gap[1:0];
+                run_gaps[ahead_gap].sum_tag.held = 1'b1;
               end
             end
 
@@ -684,10 +689,10 @@ module dfh_seq_decide
                   steps.appended = 1'b1;
                 end else begin
                   steps.gaps[target-1].segment = segment_merge[target-1];
-                  steps.gaps[ahead_gap].marked = steps.gaps[ahead_gap].marked ||
-                      steps.gaps[target].marked;
-                  steps.gaps[ahead_gap].lost_tag.second_valid = steps.gaps[target].lost_tag.first_valid;
-                  steps.gaps[ahead_gap].lost_tag.second = steps.gaps[target].lost_tag.first;
+                  steps.gaps[ahead_gap].sum_tag.second_valid =
+                      steps.gaps[target].sum_tag.first_valid;
+                  steps.gaps[ahead_gap].sum_tag.second = steps.gaps[target].sum_tag.first;
+                  steps.gaps[ahead_gap].sum_tag.held = 1'b1;
                 end
               end
               FILL_FRONT: begin
@@ -710,6 +715,7 @@ module dfh_seq_decide
                   1'b0
                 );
                 steps.gaps[target].segment = segment_one[target];
+                steps.gaps[target].sum_tag.held = 1'b1;
               end
               default: begin
                 steps = add_step(
@@ -807,16 +813,14 @@ module dfh_seq_decide
                     start: e_point,
                     end_seq: steps.gaps[target].end_seq,
                     segment: steps.gaps[target].segment,
-                    marked: steps.gaps[target].marked,
-                    lost_tag: steps.gaps[target].lost_tag,
+                    sum_tag: steps.gaps[target].sum_tag,
                     waiting: steps.gaps[target].waiting
                 };
                 steps.source[BOUND_START+int'(target)+1] = CAND_W'(CAND_END);
                 steps.source[BOUND_END+int'(target)+1] = steps.source[BOUND_END+int'(target)];
                 steps.gaps[target].end_seq = s_point;
                 steps.gaps[target].segment = 1;
-                steps.gaps[target].marked = 1'b0;
-                steps.gaps[target].lost_tag = '0;
+                steps.gaps[target].sum_tag = '{held: 1'b1, default: '0};
                 steps.source[BOUND_END+int'(target)] = CAND_W'(CAND_S);
                 steps.open = steps.open + 1'b1;
               end
@@ -900,6 +904,7 @@ module dfh_seq_decide
               steps = add_step(steps, make_uop(GOP_OPEN, 1'b0, '0, i_rec, '0, ELEM_HELD,
                                                ELEM_W'(i_cell), '0), 1'b0);
               steps = open_gap(steps, i_rec, i_rec_tag, s_point, APPEND_W'(1), CAND_W'(CAND_S));
+              steps.gaps[steps.open-1].sum_tag.held = 1'b1;
             end else begin
               // with no room the gap is opened over the dropped packet as well
               extended = 1'b1;
@@ -915,6 +920,7 @@ module dfh_seq_decide
             end else begin
               verdict.hold = 1'b1;
               steps = discard_last(steps, s_point, APPEND_W'(1), CAND_W'(CAND_S));
+              steps.gaps[steps.open-1].sum_tag.held = 1'b1;
               steps = add_step(
                 steps,
                 make_uop(
@@ -1016,6 +1022,7 @@ module dfh_seq_decide
       .i_lost_from   (lost_from),
       .i_lost_upto   (lost_upto),
       .i_start_seq   (start_seq),
+      .i_run_segments(run_segments),
       .i_cell        (i_cell),
       .o_core        (o_core),
       .o_outcome     (o_outcome),

@@ -171,10 +171,9 @@ module dfh_seq_event
         end else begin
           steps.gaps[timer_gap-1].segment =
               steps.gaps[timer_gap-1].segment + 1'b1 + steps.gaps[timer_gap].segment;
-          steps.gaps[timer_gap-1].marked = 1'b1;
-          steps.gaps[timer_gap-1].lost_tag.second_valid = 1'b1;
-          steps.gaps[timer_gap-1].lost_tag.second = timer_gap;
-          steps.gaps[timer_gap-1].lost_tag.ranged = 1'b1;
+          steps.gaps[timer_gap-1].sum_tag.second_valid = 1'b1;
+          steps.gaps[timer_gap-1].sum_tag.second = timer_gap;
+          steps.gaps[timer_gap-1].sum_tag.ranged = 1'b1;
         end
         steps = remove_gap(steps, timer_gap);
       end

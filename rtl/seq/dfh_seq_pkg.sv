@@ -8,54 +8,64 @@ package dfh_seq_pkg;
   localparam int OPEN_GAPS_W = 3;
   localparam int NEED_W = PACKET_CELLS_W;
 
-  // Where the lost count of a held segment comes from: the counts of up to two gaps of the row
-  // that the decision read, and the lost range of that decision. The counts are added when the
-  // next decision reads the row, so the decision itself only moves these few bits.
+  // A held segment holds fewer packets than the buffer has cells, each keeping fewer than
+  // 2^COUNT_W messages, so its recovered count fits in this width.
+  localparam int RECOVERED_W = CELL_W + COUNT_W;
+  localparam int DISCARDED_W = RECOVERED_CHANGE_W - 1;
+
+  // Where the lost and recovered counts of a held segment come from: the counts of up to two
+  // gaps of the row that the decision read, the lost range of that decision and the packet it
+  // held there. The counts are added when the next decision reads the row, so the decision
+  // itself only moves these few bits.
   typedef struct packed {
     logic       first_valid;
     logic [1:0] first;
     logic       second_valid;
     logic [1:0] second;
     logic       ranged;
-  } seq_lost_tag_t;
+    logic       held;
+  } seq_sum_tag_t;
 
-  // one open gap [start, end_seq) and the held segment behind it, marked once a marker or
-  // control element is held there
+  // one open gap [start, end_seq) and the held segment behind it
   typedef struct packed {
     logic [GAP_REC_W-1:0] record;
     logic [TAG_W-1:0]     tag;
     logic [SEQ_W-1:0]     start;
     logic [SEQ_W-1:0]     end_seq;
     logic [APPEND_W-1:0]  segment;
-    logic                 marked;
-    seq_lost_tag_t        lost_tag;
+    seq_sum_tag_t         sum_tag;
     logic                 waiting;
   } seq_gap_t;
 
   // fields that are final when the decision stage ends
   typedef struct packed {
-    logic                                   session_valid;
-    logic                                   previous_valid;
-    logic                                   halted;
-    logic [SESSION_ID_W-1:0]                current_id;
-    logic [SESSION_ID_W-1:0]                previous_id;
-    logic [SEQ_W-1:0]                       frontier;
-    logic [SEQ_W-1:0]                       high_mark;
-    logic [OPEN_GAPS_W-1:0]                 open_gaps;
-    seq_gap_t [GAPS_PER_CHANNEL-1:0]        gaps;
+    logic                                         session_valid;
+    logic                                         previous_valid;
+    logic                                         halted;
+    logic [SESSION_ID_W-1:0]                      current_id;
+    logic [SESSION_ID_W-1:0]                      previous_id;
+    logic [SEQ_W-1:0]                             frontier;
+    logic [SEQ_W-1:0]                             high_mark;
+    logic [OPEN_GAPS_W-1:0]                       open_gaps;
+    seq_gap_t [GAPS_PER_CHANNEL-1:0]              gaps;
     // sequences of the markers and lost ranges held behind each gap, counted in LOST
-    logic [GAPS_PER_CHANNEL-1:0][SEQ_W-1:0] lost;
-    logic [SEQ_W-1:0]                       lost_from;
-    logic [SEQ_W-1:0]                       lost_upto;
-    logic [CELL_COUNT_W-1:0]                reserved;
-    logic [APPEND_W-1:0]                    appends;
-    logic                                   a_seen;
-    logic                                   b_seen;
-    logic                                   a_stale;
-    logic [TIME_W-1:0]                      last_a_ns;
-    logic [TIME_W-1:0]                      last_b_ns;
-    logic                                   snap_active;
-    logic [SEQ_W-1:0]                       snap_cover;
+    logic [GAPS_PER_CHANNEL-1:0][SEQ_W-1:0]       lost;
+    logic [SEQ_W-1:0]                             lost_from;
+    logic [SEQ_W-1:0]                             lost_upto;
+    // messages of reply packets held behind each gap, counted in RECOVERED
+    logic [GAPS_PER_CHANNEL-1:0][RECOVERED_W-1:0] recovered;
+    logic                                         held_recovered;
+    logic [COUNT_W-1:0]                           held_from;
+    logic [COUNT_W-1:0]                           held_upto;
+    logic [CELL_COUNT_W-1:0]                      reserved;
+    logic [APPEND_W-1:0]                          appends;
+    logic                                         a_seen;
+    logic                                         b_seen;
+    logic                                         a_stale;
+    logic [TIME_W-1:0]                            last_a_ns;
+    logic [TIME_W-1:0]                            last_b_ns;
+    logic                                         snap_active;
+    logic [SEQ_W-1:0]                             snap_cover;
   } seq_core_t;
 
   // fields that are final one stage later, after the skew sample
@@ -172,6 +182,7 @@ package dfh_seq_pkg;
     logic [SEQ_W-1:0]              kept_end;
     logic [SEQ_W-1:0]              first_seq;
     logic [SEQ_W-1:0]              discarded;
+    logic [DISCARDED_W-1:0]        discarded_recovered;
   } seq_gap_out_t;
 
   // where a packet lands inside the gap it fills
@@ -226,7 +237,8 @@ package dfh_seq_pkg;
     logic [UPD_COUNT_W-1:0]            upd_count;
     logic                              appended;
     logic                              markers;
-    seq_lost_tag_t                     discard_tag;
+    logic                              discard_last;
+    logic                              discard_run;
   } seq_steps_t;
 
   // what a decision does with the packet
@@ -325,6 +337,43 @@ package dfh_seq_pkg;
     return wide_add_words(step_sum, step_carry);
   endfunction
 
+  // a + b + c + d, reduced in carry-save form ahead of one split sum
+  function automatic logic [SEQ_W-1:0] wide_add_four(
+      input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b, input logic [SEQ_W-1:0] c,
+      input logic [SEQ_W-1:0] d);
+    logic [SEQ_W-1:0] sum;
+    logic [SEQ_W-1:0] carry;
+    logic [SEQ_W-1:0] step_sum;
+    logic [SEQ_W-1:0] step_carry;
+    sum = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    step_sum = sum ^ carry ^ d;
+    step_carry = ((sum & carry) | (sum & d) | (carry & d)) << 1;
+    return wide_add(step_sum, step_carry);
+  endfunction
+
+  // a + b + c for a recovered count, reduced in carry-save form ahead of a sum in two words, the
+  // high one picked by the low word's carry, because the count closes a loop of one cycle
+  function automatic logic [RECOVERED_W-1:0] recovered_add(input logic [RECOVERED_W-1:0] a,
+                                                           input logic [RECOVERED_W-1:0] b,
+                                                           input logic [RECOVERED_W-1:0] c);
+    logic [        RECOVERED_W-1:0] sum;
+    logic [        RECOVERED_W-1:0] carry;
+    logic [              COUNT_W:0] low;
+    logic [RECOVERED_W-COUNT_W-1:0] high;
+    logic [RECOVERED_W-COUNT_W-1:0] high_carry;
+    sum = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    low = {1'b0, sum[COUNT_W-1:0]} + {1'b0, carry[COUNT_W-1:0]};
+    high = sum[RECOVERED_W-1:COUNT_W] + carry[RECOVERED_W-1:COUNT_W];
+    high_carry = sum[RECOVERED_W-1:COUNT_W] - ~carry[RECOVERED_W-1:COUNT_W];
+    return {
+      ({(RECOVERED_W - COUNT_W) {low[COUNT_W]}} & high_carry) |
+          ({(RECOVERED_W - COUNT_W) {!low[COUNT_W]}} & high),
+      low[COUNT_W-1:0]
+    };
+  endfunction
+
   // 64-bit compares are taken word by word for the same reason
   function automatic logic wide_lt(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
     return (a[SEQ_W-1:HALF_W] < b[SEQ_W-1:HALF_W]) ||
@@ -409,7 +458,7 @@ package dfh_seq_pkg;
       steps.source[bound] = CAND_W'(bound);
     end
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
-      steps.gaps[gap].lost_tag = '{first_valid: 1'b1, first: 2'(gap), default: '0};
+      steps.gaps[gap].sum_tag = '{first_valid: 1'b1, first: 2'(gap), default: '0};
     end
     return steps;
   endfunction
@@ -498,8 +547,8 @@ package dfh_seq_pkg;
       steps.appended = 1'b1;
     end else begin
       steps.gaps[ahead-1].segment = grown;
-      if (kind != ELEM_HELD) begin
-        steps.gaps[ahead-1].marked = 1'b1;
+      if (kind == ELEM_HELD) begin
+        steps.gaps[ahead-1].sum_tag.held = 1'b1;
       end
     end
     return steps;
@@ -511,7 +560,7 @@ package dfh_seq_pkg;
       input logic [PORT_W-1:0] port, input logic [TIME_W-1:0] stamp, input logic [SEQ_W-1:0] upto,
       input logic [APPEND_W-1:0] grown);
     if (steps.open != '0) begin
-      steps.gaps[steps.open-1].lost_tag.ranged = 1'b1;
+      steps.gaps[steps.open-1].sum_tag.ranged = 1'b1;
     end
     return append_elem(
         steps,
@@ -537,8 +586,7 @@ package dfh_seq_pkg;
         start: steps.high_mark,
         end_seq: end_seq,
         segment: segment,
-        marked: 1'b0,
-        lost_tag: '0,
+        sum_tag: '0,
         waiting: 1'b0
     };
     steps.source[BOUND_START+int'(steps.open)] = steps.source[BOUND_H];
@@ -561,9 +609,8 @@ package dfh_seq_pkg;
     );
     steps.gaps[steps.open-1].end_seq = end_seq;
     steps.gaps[steps.open-1].segment = segment;
-    steps.gaps[steps.open-1].marked = 1'b0;
-    steps.discard_tag = steps.gaps[steps.open-1].lost_tag;
-    steps.gaps[steps.open-1].lost_tag = '0;
+    steps.gaps[steps.open-1].sum_tag = '0;
+    steps.discard_last = 1'b1;
     steps.source[BOUND_END+int'(steps.open)-1] = end_source;
     steps = add_update(steps, change_update(steps.gaps[steps.open-1]));
     return steps;

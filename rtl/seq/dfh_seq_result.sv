@@ -14,27 +14,28 @@ module dfh_seq_result
     input seq_verdict_t i_verdict,
 
     // checks, events and widening
-    input logic                 i_reached,
-    input logic                 i_start,
-    input logic                 i_start_queued,
-    input logic                 i_ctrl_valid,
-    input logic                 i_restart,
-    input logic                 i_halt,
-    input logic                 i_fresh,
-    input logic                 i_live,
-    input logic                 i_quiesce,
-    input logic                 i_snapshot,
-    input logic                 i_reset,
-    input logic                 i_snap_active,
-    input logic    [ SEQ_W-1:0] i_snap_cover,
-    input logic                 i_cover_set,
-    input seq_hi_e              i_first_hi,
-    input seq_hi_e              i_end_hi,
-    input logic    [ SEQ_W-1:0] i_first_seq,
-    input logic    [ SEQ_W-1:0] i_lost_from,
-    input logic    [ SEQ_W-1:0] i_lost_upto,
-    input logic    [ SEQ_W-1:0] i_start_seq,
-    input logic    [CELL_W-1:0] i_cell,
+    input logic                           i_reached,
+    input logic                           i_start,
+    input logic                           i_start_queued,
+    input logic                           i_ctrl_valid,
+    input logic                           i_restart,
+    input logic                           i_halt,
+    input logic                           i_fresh,
+    input logic                           i_live,
+    input logic                           i_quiesce,
+    input logic                           i_snapshot,
+    input logic                           i_reset,
+    input logic                           i_snap_active,
+    input logic    [           SEQ_W-1:0] i_snap_cover,
+    input logic                           i_cover_set,
+    input seq_hi_e                        i_first_hi,
+    input seq_hi_e                        i_end_hi,
+    input logic    [           SEQ_W-1:0] i_first_seq,
+    input logic    [           SEQ_W-1:0] i_lost_from,
+    input logic    [           SEQ_W-1:0] i_lost_upto,
+    input logic    [           SEQ_W-1:0] i_start_seq,
+    input logic    [GAPS_PER_CHANNEL-1:0] i_run_segments,
+    input logic    [          CELL_W-1:0] i_cell,
 
     output seq_core_t                  o_core,
     output seq_outcome_t               o_outcome,
@@ -51,8 +52,14 @@ module dfh_seq_result
     output seq_gap_out_t               o_gap
 );
 
-  logic deliver;
-  logic hold;
+  logic                                         deliver;
+  logic                                         hold;
+  logic [GAPS_PER_CHANNEL-1:0][      SEQ_W-1:0] run_lost;
+  logic [GAPS_PER_CHANNEL-1:0][RECOVERED_W-1:0] run_recovered;
+  logic [           SEQ_W-1:0]                  run_lost_sum;
+  logic [     DISCARDED_W-1:0]                  run_recovered_sum;
+  logic [           SEQ_W-1:0]                  last_lost;
+  logic [     RECOVERED_W-1:0]                  last_recovered;
 
   assign deliver = i_verdict.deliver;
   assign hold    = i_verdict.hold;
@@ -135,6 +142,31 @@ module dfh_seq_result
     o_core.lost = i_view.lost;
     o_core.lost_from = i_lost_from;
     o_core.lost_upto = i_lost_upto;
+    o_core.recovered = i_view.recovered;
+    o_core.held_recovered = (i_pkt.line == LINE_RETRANS) || (i_pkt.line == LINE_SNAPSHOT);
+    o_core.held_from = i_verdict.kept_start[COUNT_W-1:0];
+    o_core.held_upto = i_verdict.kept_end[COUNT_W-1:0];
+  end
+
+  // Counts of the segments that a run or a merge discards. They are summed from the row as
+  // read for every candidate, and the decision only selects.
+  always_comb begin
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      run_lost[gap] = i_run_segments[gap] ? i_view.lost[gap] : '0;
+      run_recovered[gap] = i_run_segments[gap] ? i_view.recovered[gap] : '0;
+    end
+    run_lost_sum = wide_add_four(run_lost[0], run_lost[1], run_lost[2], run_lost[3]);
+    run_recovered_sum = DISCARDED_W'(run_recovered[0]) + DISCARDED_W'(run_recovered[1]) +
+        DISCARDED_W'(run_recovered[2]) + DISCARDED_W'(run_recovered[3]);
+
+    last_lost = '0;
+    last_recovered = '0;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      if (OPEN_GAPS_W'(gap + 1) == i_view.open_gaps) begin
+        last_lost = i_view.lost[gap];
+        last_recovered = i_view.recovered[gap];
+      end
+    end
   end
 
   assign o_first_seq = i_first_seq;
@@ -233,7 +265,15 @@ module dfh_seq_result
     o_gap.kept_start = i_verdict.kept_start;
     o_gap.kept_end = i_verdict.kept_end;
     o_gap.first_seq = i_first_seq;
-    o_gap.discarded = i_steps.discard_tag.first_valid ? i_view.lost[i_steps.discard_tag.first] : '0;
+    o_gap.discarded = '0;
+    o_gap.discarded_recovered = '0;
+    if (i_steps.discard_run) begin
+      o_gap.discarded = run_lost_sum;
+      o_gap.discarded_recovered = run_recovered_sum;
+    end else if (i_steps.discard_last) begin
+      o_gap.discarded = last_lost;
+      o_gap.discarded_recovered = DISCARDED_W'(last_recovered);
+    end
   end
 
   // counter row update, lost and recovered counts are added in the output stage

@@ -19,54 +19,58 @@ module dfh_seq_view
     output seq_look_t o_look
 );
 
-  seq_prep_t                                    prep;
-  logic      [      NUM_BOUNDS-1:0]             cover_le;
-  logic      [      NUM_BOUNDS-1:0]             cover_lt;
-  logic                                         id_current;
-  logic                                         id_previous;
-  logic                                         fresh;
-  logic                                         queue_empty;
-  logic                                         quota_ok;
-  logic                                         room_ok;
-  seq_core_t                                    view;
-  logic      [      NUM_BOUNDS-1:0][CAND_W-1:0] source;
-  seq_cmp_t  [      NUM_BOUNDS-1:0]             bound_cmp;
-  seq_cmp_t                                     s_cmp;
-  seq_cmp_t                                     end_cmp;
-  logic      [           SEQ_W-1:0]             ahead_value       [NUM_BOUNDS];
-  logic                                         view_forward;
-  logic                                         view_carry_up;
-  logic                                         view_carry_down;
-  logic                                         view_end_up;
-  logic                                         view_end_down;
-  logic      [      NUM_BOUNDS-1:0]             bound_hi_same;
-  logic      [      NUM_BOUNDS-1:0]             bound_hi_next;
-  logic      [      NUM_BOUNDS-1:0]             bound_hi_lt_first;
-  logic      [      NUM_BOUNDS-1:0]             bound_hi_eq_first;
-  logic      [      NUM_BOUNDS-1:0]             bound_hi_lt_end;
-  logic      [      NUM_BOUNDS-1:0]             bound_hi_eq_end;
-  logic      [      NUM_BOUNDS-1:0]             s_above;
-  logic      [      NUM_BOUNDS-1:0]             s_at;
-  logic      [      NUM_BOUNDS-1:0]             e_above;
-  logic      [      NUM_BOUNDS-1:0]             e_below;
-  logic      [GAPS_PER_CHANNEL-1:0]             overlap;
-  logic      [GAPS_PER_CHANNEL-1:0]             starts_inside;
-  logic      [GAPS_PER_CHANNEL-1:0]             ends_inside;
-  logic      [                 1:0]             target;
-  seq_fill_e                                    fill;
-  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_first;
-  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_second;
-  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] lost_range;
-  logic      [GAPS_PER_CHANNEL-1:0][ SEQ_W-1:0] resolved;
-  logic      [GAPS_PER_CHANNEL-1:0]             passed;
-  logic                                         run;
-  logic      [     OPEN_GAPS_W-1:0]             far_gap;
-  logic                                         far_front;
-  logic                                         far_close;
-  logic                                         s_cover_le;
-  logic                                         s_cover_lt;
-  logic                                         end_cover_le;
-  logic                                         end_cover_lt;
+  seq_prep_t                                         prep;
+  logic      [      NUM_BOUNDS-1:0]                  cover_le;
+  logic      [      NUM_BOUNDS-1:0]                  cover_lt;
+  logic                                              id_current;
+  logic                                              id_previous;
+  logic                                              fresh;
+  logic                                              queue_empty;
+  logic                                              quota_ok;
+  logic                                              room_ok;
+  seq_core_t                                         view;
+  logic      [      NUM_BOUNDS-1:0][     CAND_W-1:0] source;
+  seq_cmp_t  [      NUM_BOUNDS-1:0]                  bound_cmp;
+  seq_cmp_t                                          s_cmp;
+  seq_cmp_t                                          end_cmp;
+  logic      [           SEQ_W-1:0]                  ahead_value       [NUM_BOUNDS];
+  logic                                              view_forward;
+  logic                                              view_carry_up;
+  logic                                              view_carry_down;
+  logic                                              view_end_up;
+  logic                                              view_end_down;
+  logic      [      NUM_BOUNDS-1:0]                  bound_hi_same;
+  logic      [      NUM_BOUNDS-1:0]                  bound_hi_next;
+  logic      [      NUM_BOUNDS-1:0]                  bound_hi_lt_first;
+  logic      [      NUM_BOUNDS-1:0]                  bound_hi_eq_first;
+  logic      [      NUM_BOUNDS-1:0]                  bound_hi_lt_end;
+  logic      [      NUM_BOUNDS-1:0]                  bound_hi_eq_end;
+  logic      [      NUM_BOUNDS-1:0]                  s_above;
+  logic      [      NUM_BOUNDS-1:0]                  s_at;
+  logic      [      NUM_BOUNDS-1:0]                  e_above;
+  logic      [      NUM_BOUNDS-1:0]                  e_below;
+  logic      [GAPS_PER_CHANNEL-1:0]                  overlap;
+  logic      [GAPS_PER_CHANNEL-1:0]                  starts_inside;
+  logic      [GAPS_PER_CHANNEL-1:0]                  ends_inside;
+  logic      [                 1:0]                  target;
+  seq_fill_e                                         fill;
+  logic      [GAPS_PER_CHANNEL-1:0][      SEQ_W-1:0] lost_first;
+  logic      [GAPS_PER_CHANNEL-1:0][      SEQ_W-1:0] lost_second;
+  logic      [GAPS_PER_CHANNEL-1:0][      SEQ_W-1:0] lost_range;
+  logic      [GAPS_PER_CHANNEL-1:0][      SEQ_W-1:0] resolved;
+  logic      [         COUNT_W-1:0]                  held_count;
+  logic      [GAPS_PER_CHANNEL-1:0][RECOVERED_W-1:0] recovered_first;
+  logic      [GAPS_PER_CHANNEL-1:0][RECOVERED_W-1:0] recovered_second;
+  logic      [GAPS_PER_CHANNEL-1:0][RECOVERED_W-1:0] recovered;
+  logic      [GAPS_PER_CHANNEL-1:0]                  passed;
+  logic                                              run;
+  logic      [     OPEN_GAPS_W-1:0]                  far_gap;
+  logic                                              far_front;
+  logic                                              far_close;
+  logic                                              s_cover_le;
+  logic                                              s_cover_lt;
+  logic                                              end_cover_le;
+  logic                                              end_cover_lt;
 
   // the lost counts that the decision ahead left as tags
   always_comb begin
@@ -75,13 +79,13 @@ module dfh_seq_view
       lost_first[gap]  = '0;
       lost_second[gap] = '0;
       lost_range[gap]  = '0;
-      if (i_view.gaps[gap].lost_tag.first_valid) begin
-        lost_first[gap] = i_view.lost[i_view.gaps[gap].lost_tag.first];
+      if (i_view.gaps[gap].sum_tag.first_valid) begin
+        lost_first[gap] = i_view.lost[i_view.gaps[gap].sum_tag.first];
       end
-      if (i_view.gaps[gap].lost_tag.second_valid) begin
-        lost_second[gap] = i_view.lost[i_view.gaps[gap].lost_tag.second];
+      if (i_view.gaps[gap].sum_tag.second_valid) begin
+        lost_second[gap] = i_view.lost[i_view.gaps[gap].sum_tag.second];
       end
-      if (i_view.gaps[gap].lost_tag.ranged) begin
+      if (i_view.gaps[gap].sum_tag.ranged) begin
         lost_range[gap] = i_view.lost_upto;
       end
       resolved[gap] = wide_add_range(
@@ -89,7 +93,27 @@ module dfh_seq_view
         lost_second[gap],
         lost_range[gap],
         i_view.lost_from,
-        i_view.gaps[gap].lost_tag.ranged
+        i_view.gaps[gap].sum_tag.ranged
+      );
+    end
+  end
+
+  // the recovered counts, from the same tags and the reply packet held
+  always_comb begin
+    held_count = i_view.held_recovered ? (i_view.held_upto - i_view.held_from) : '0;
+    for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
+      recovered_first[gap]  = '0;
+      recovered_second[gap] = '0;
+      if (i_view.gaps[gap].sum_tag.first_valid) begin
+        recovered_first[gap] = i_view.recovered[i_view.gaps[gap].sum_tag.first];
+      end
+      if (i_view.gaps[gap].sum_tag.second_valid) begin
+        recovered_second[gap] = i_view.recovered[i_view.gaps[gap].sum_tag.second];
+      end
+      recovered[gap] = recovered_add(
+        recovered_first[gap],
+        recovered_second[gap],
+        i_view.gaps[gap].sum_tag.held ? RECOVERED_W'(held_count) : '0
       );
     end
   end
@@ -105,8 +129,9 @@ module dfh_seq_view
   always_comb begin
     view = i_view;
     view.lost = resolved;
+    view.recovered = recovered;
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
-      view.gaps[gap].lost_tag = '{first_valid: 1'b1, first: 2'(gap), default: '0};
+      view.gaps[gap].sum_tag = '{first_valid: 1'b1, first: 2'(gap), default: '0};
     end
 
     // the range of the packet ahead, at the high words its own decision picked
@@ -249,10 +274,9 @@ module dfh_seq_view
       default: fill = FILL_SPLIT;
     endcase
 
-    // a packet that runs through a gap and the whole unmarked segment behind it
+    // a packet that runs through a gap and the whole segment behind it
     for (int gap = 0; gap < GAPS_PER_CHANNEL; gap++) begin
-      passed[gap] = (OPEN_GAPS_W'(gap) < view.open_gaps) && e_above[BOUND_END+gap] &&
-          !view.gaps[gap].marked;
+      passed[gap] = (OPEN_GAPS_W'(gap) < view.open_gaps) && e_above[BOUND_END+gap];
       if (OPEN_GAPS_W'(gap + 1) < view.open_gaps) begin
         passed[gap] = passed[gap] && !e_below[BOUND_START+gap+1];
       end else begin

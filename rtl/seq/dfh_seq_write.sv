@@ -99,13 +99,15 @@ module dfh_seq_write
   dlv_entry_t                                  dlv;
   cnt_event_t                                  cnt;
   logic           [    COUNT_W-1:0]            kept_count;
+  logic           [    COUNT_W-1:0]            recovered_kept;
+  logic           [  DISCARDED_W:0]            recovered_change;
 
   // lost count in carry-save form, its terms and first level in stage 4
   logic                                        lost_entry;
-  logic           [      SEQ_W-1:0]            lost_term      [              NUM_TERMS];
-  logic           [      SEQ_W-1:0]            lost_first     [NUM_TERMS + FIRST_WORDS];
+  logic           [      SEQ_W-1:0]            lost_term        [              NUM_TERMS];
+  logic           [      SEQ_W-1:0]            lost_first       [NUM_TERMS + FIRST_WORDS];
   logic           [FIRST_WORDS-1:0][SEQ_W-1:0] lost_level_r;
-  logic           [      SEQ_W-1:0]            lost_tree      [              NUM_NODES];
+  logic           [      SEQ_W-1:0]            lost_tree        [              NUM_NODES];
 
   // rows on their way into the ram
   logic                                        h1_valid_r;
@@ -302,9 +304,15 @@ module dfh_seq_write
 
     cnt = cnt_r;
     cnt.lost = wide_add(lost_tree[NUM_NODES-2], lost_tree[NUM_NODES-1]);
+
+    // reply messages kept, less those of the held segments that the decision discarded
+    recovered_kept = '0;
     if (gap_r.kept_valid && (out_line_r inside {LINE_RETRANS, LINE_SNAPSHOT})) begin
-      cnt.recovered = kept_count;
+      recovered_kept = kept_count;
     end
+    recovered_change = (DISCARDED_W + 1)'(recovered_kept) -
+        (DISCARDED_W + 1)'(gap_r.discarded_recovered);
+    cnt.recovered = recovered_change;
   end
 
   always_ff @(posedge i_clk) begin
