@@ -102,10 +102,10 @@ control element (a lost range, a session start or a quiesce that had to queue).
 ``dfh_seq`` keeps E, H, the open gaps in order with their record numbers, the
 element count of each gap's segment, the sequences that its markers and control
 elements cover and the messages of its retransmission packets (counted in
-``LOST`` and ``RECOVERED`` and taken out again when a merge or a run discards the
-segment), a bit that marks the gap as waiting for a snapshot, the cells it has reserved for the
-channel, the channel's release-queue append count, and whether a snapshot is in
-progress with its C = L + 1. It sends
+``LOST`` and ``RECOVERED`` and taken out again when a merge or a run discards
+the segment), a bit that marks the gap as waiting for a snapshot, the cells it
+has reserved for the channel, the channel's release-queue append count, and
+whether a snapshot is in progress with its C = L + 1. It sends
 ``dfh_gap`` one ``gap_cmd_t`` per decision that changes a list. A command is a
 short ordered list of steps (``gap_uop_t``), each on the channel's release queue
 or on the segment behind one gap record:
@@ -488,9 +488,15 @@ that the decision ahead reports. The widened sequence is still added in stage 3,
 but no decision waits for it. The segment counts of the new row are sums of the
 row as read (each segment plus one or two, each segment joined with the one
 behind it, and each segment joined with a packet and any later segment), taken
-beside the decision, which only picks one of them. Whether a packet runs on
-through a gap and which gap stops it are read in the view from the compares of
-stage 2. Each segment has two counts in the row, the sequences of its markers and
+beside the decision, which only picks one of them. Such a sum is right only
+while the step that stores it adds to a gap whose segment no earlier step of the
+same decision changed, and while the decision has the open gap count of the row
+as read. The assertion ``a_sums_current`` in ``dfh_seq_decide`` checks in every
+simulation that each of these steps grows its segment by exactly the elements
+that it adds. Whether a packet runs on through a gap and which gap stops it are
+read in the view from the compares of stage 2.
+
+Each segment also has two counts in the row, the sequences of its markers and
 lost ranges (counted in ``LOST``) and the messages of its retransmission packets
 (counted in ``RECOVERED``). The decision does not move them. It leaves a tag per
 gap that names the gaps of the row as read whose counts the segment now holds,
@@ -499,15 +505,10 @@ range and of the packet's kept range. The view of the next decision adds them up
 from its flops. A run or a merge that discards segments takes their counts out
 of the counters in the same decision. The output copy sums the counts of the
 segments that a run would discard and takes the count of the last segment from
-the row as read, and the decision only selects one of them. Such a sum is right only while the step that stores it
-adds to a gap whose segment no earlier step of the same decision changed, and
-while the decision has the open gap count of the row as read. The assertion
-``a_sums_current`` in ``dfh_seq_decide`` checks in every simulation that each of
-these steps grows its segment by exactly the elements that it adds. Whether a
-packet refused for room can extend the channel's last gap, which needs that gap
-to end at H with nothing held behind it, is also read from the row. The output
-copy of the decision finishes in stage 4, and stage 5 turns range ends into
-counts.
+the row as read, and the decision only selects one of them. Whether a packet
+refused for room can extend the channel's last gap, which needs that gap to end
+at H with nothing held behind it, is also read from the row. The output copy of
+the decision finishes in stage 4, and stage 5 turns range ends into counts.
 
 The stages sit in their own modules. ``dfh_seq_read`` holds the initialization
 walk, the state RAM and stages 0 and 1, ``dfh_seq_prep`` holds stage 2, and
