@@ -1155,7 +1155,9 @@ the gap is the last one, in which case H moves to ``e``. The packets, queued
 lost ranges and gap markers of that segment are discarded and make no record.
 The run goes on through later gaps and segments in the same way and stops short
 of a segment that the packet covers only in part. Every gap that the kept range
-covers whole closes, and a gap that it covers in part keeps the rest. The other
+covers whole closes, and a gap that it covers in part keeps the rest. A packet
+that starts in the held data behind the last gap and ends above H keeps its
+messages from H, held behind that data, and H moves to ``e``. The other
 messages of the packet were already delivered, held or marked lost and are not
 kept. Messages of a delivered packet carry sequences ``s + i``.
 

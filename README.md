@@ -212,9 +212,6 @@ Every figure is from this build, with the make target that measured it.
   failed once each on earlier builds).
 - `make gls-reset`, `make gls-replay` and `make power` were not run on this
   build.
-- `doc/interface.rst` does not state the decision for a packet that starts in
-  the held segment behind the last gap and ends above H. The channel-pipeline
-  model holds its messages from H behind that segment and moves H to its end.
 - The channel-pipeline model is too small to reach the case of its rule
   `NEW_MARKER` (two wide lost ranges meeting at the tail of a queue), which
   `make test-gap` and two top-level tests cover.
