@@ -813,6 +813,12 @@ void Model::ring_accept(int ring_index, const Record& record) {
 // At most three owed records: the range before a dropped session start, that start, and the
 // range after it. A later dropped start replaces the owed start and the range behind it.
 void Model::owe(std::vector<Record>& pending, const Record& record) {
+  // a snapshot message lies outside the sequence space, so it is only counted in DROPPED
+  if (record.type == REC_MESSAGE && (record.flags & FLAG_SNAPSHOT)) {
+    cover["ring_full_snapshot"]++;
+    return;
+  }
+
   Record marker;
   marker.channel = record.channel;
   marker.flags = FLAG_RING_OVERFLOW;
