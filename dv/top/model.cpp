@@ -772,6 +772,11 @@ void Model::emit(const ChannelConfig& config, const Record& record) {
 bool Model::ring_fits(const RingState& ring, uint32_t slots) const {
   uint32_t capacity = (1u << ring.size_log2) / SLOT_BYTES;
   uint32_t used = ring.reserved - ring.consumer;
+
+  // A gap's timer can fire up to 1 us before the model expires it, and software may already have
+  // read what the block released then. A consumer past the reserved count therefore means that
+  // the model has not yet placed those records, and they fit.
+  if (int32_t(used) < 0) return true;
   return used <= capacity && slots <= capacity - used;
 }
 
