@@ -1791,6 +1791,19 @@ void Bench::run_traffic() {
 
 // checks
 
+bool owed_range(const Record& record) {
+  return record.type == REC_LOST && (record.flags & FLAG_RING_OVERFLOW);
+}
+
+// the end of the adjacent owed ranges from index on, which is moved to the last of them
+uint64_t owed_run(const std::vector<Record>& records, size_t& index) {
+  uint64_t end = records[index].end();
+  while (index + 1 < records.size() && owed_range(records[index + 1]) &&
+         records[index + 1].seq == end)
+    end = records[++index].end();
+  return end;
+}
+
 void Bench::compare(const std::string& where, const std::vector<Record>& expected,
                     const std::vector<Record>& observed, bool prefix, bool subsequence) {
   size_t e = 0;
@@ -1807,6 +1820,26 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
       return;
     }
     const Record& want = expected[e++];
+
+    // An owed range waits for a cycle in which no record starts, so a record of the channel that
+    // starts first and is dropped joins it. Where the owed ranges split therefore depends on the
+    // cycles of the output, and only a run of them with the same bounds and length is compared.
+    if (!subsequence && owed_range(want) && owed_range(got) && got.seq == want.seq &&
+        got.count != want.count) {
+      size_t last_expected = e - 1, last_observed = o;
+      uint64_t expected_end = owed_run(expected, last_expected);
+      uint64_t observed_end = owed_run(observed, last_observed);
+      bool zero = true;
+      for (size_t k = o; k <= last_observed; k++)
+        if (observed[k].line_port || observed[k].timestamp) zero = false;
+      if (expected_end == observed_end && last_expected - (e - 1) == last_observed - o && zero) {
+        cover_["owed_split"]++;
+        note("owed split", where + ": " + got.str() + " where the model owes " + want.str());
+        e = last_expected + 1;
+        o = last_observed;
+        continue;
+      }
+    }
     bool marker = want.type != REC_MESSAGE;
     bool snapshot = !marker && (want.flags & FLAG_SNAPSHOT);
     bool hard = got.type != want.type ||
