@@ -4432,6 +4432,48 @@ def t_snapshot_random(case):
     case.check("requests_valid")
 
 
+def t_ring_snapshot_owed(case):
+    # Two snapshot channels write rings of 64 slots whose consumers are held. Channel 60 fills
+    # its ring and owes [64, 71) when its snapshot messages are dropped. Channel 61 drops the
+    # two-slot message 63 with one slot left, so [63, 64) takes that slot and nothing is owed
+    # when its snapshot messages are dropped. No lost range is queued behind either gap.
+    case.descriptor(0, "mold")
+    case.descriptor(1, "snap64le")
+    case.recovery_session(0, 7, snapshot_request=1)
+    case.sizes = (4, 20)
+    session = b"OWED"
+    for channel, port, ring, last, missing, last_applied in ((60, 0, 1, 80, (71, 72), 75),
+                                                             (61, 1, 2, 70, (64, 65), 67)):
+        case.channel(channel, "mold", 0, arb=ARB_SINGLE, recovery=RECOVERY_SNAPSHOT, snapshot=1,
+                     stream=0, to_ring=1, ring=ring, line_wait=2, gap_bound=150, quota=64,
+                     reply_port=reply_port(channel))
+        case.key(channel, LINE_A, port)
+        case.key(channel, LINE_SNAPSHOT, 7)
+        case.ring(ring, 0x400000000 + (ring << 20), 12, 0x7000800 + 0x40 * ring)
+        case.param("consumer_%d" % ring, "hold")
+        for seq in range(1, last + 1):
+            if seq in missing:
+                continue
+            sizes = (40, 40) if channel == 61 and seq == 63 else None
+            case.packet(port, 200 + 17 * port + (seq - 1) * US, channel, LINE_A, seq,
+                        session=session, sizes=sizes)
+        case.snapshot(7, 33000 + 2000 * port, channel, last_applied, packets=2, spacing=400)
+        case.event(40000, "consumer", ring, "drain")
+        case.event(40200, "consumer", ring, "follow")
+        for seq in range(last + 1, last + 11):
+            case.packet(port, 42000 + 17 * port + (seq - last - 1) * US, channel, LINE_A, seq,
+                        session=session)
+
+    # what the rings owe, worked from the drop rule
+    case.check("marker", 60, 64, 17, 0x10)
+    case.check("marker", 61, 63, 1, 0x10)
+    case.check("marker", 61, 64, 7, 0x10)
+    case.check("counter", 60, 7, 5, 5)
+    case.check("counter", 61, 7, 4, 4)
+    case.param("exact", "60 61")
+    case.param("cover", "ring_full_snapshot snapshot_covered overflow_marker")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -4496,6 +4538,7 @@ TESTS = {
     "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
     "gap_random": t_gap_random, "snapshot_random": t_snapshot_random,
+    "ring_snapshot_owed": t_ring_snapshot_owed,
 }
 
 
