@@ -292,10 +292,13 @@ rings.
 Owed records are written with line, port and timestamp zero, each as soon as
 one slot is free. They wait for a cycle in which no record starts, and after 16
 cycles of waiting for a ring with free slots, the block takes that cycle from
-the stream. While a channel owes more than one record and their ring has a
-free slot, a record of the channel first writes the oldest owed record, one per
-cycle, and the stream stops for each of those cycles. While a channel owes
-records in one ring and sends a record to another, the owed records go into the old ring first. If the old ring is
+the stream. While a channel owes more than one record and their ring has a free
+slot, a record of the channel first writes the oldest owed record, one per
+cycle, and the stream stops for each of those cycles. A record of the channel
+that comes while its last owed record waits, into a ring without room for both,
+is dropped into what the channel owes, so one owed range can cover two drops in
+a row. While a channel owes records in one ring and sends a record
+to another, the owed records go into the old ring first. If the old ring is
 still full, the record is dropped into what the channel owes and counted in
 ``DROPPED`` of the ring it was sent to.
 
