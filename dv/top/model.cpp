@@ -1036,20 +1036,24 @@ void Model::gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flag
   cover["gap_marker"]++;
 }
 
-void Model::discard_behind(int channel, uint64_t from) {
+void Model::discard_behind(int channel, uint64_t from, uint64_t to) {
   ChannelState& st = state[channel];
-  for (auto it = st.held.lower_bound(from); it != st.held.end();) {
+  for (auto it = st.held.lower_bound(from); it != st.held.end() && it->first < to;) {
     Held& item = it->second;
+
+    // discarded data makes no record, so its ranges leave LOST and its replies RECOVERED
     if (item.lost) {
       if (item.control) controls_used_--;
       else records_used_--;
-
-      // a discarded range makes no record, so it leaves LOST
       channel_counter[channel][CH_LOST] -= item.end - item.start;
       cover["discard_lost"]++;
     } else {
       st.held_cells -= item.cells;
       cells_held_ -= item.cells;
+      if (item.packet.line == LINE_RETRANS || item.packet.line == LINE_SNAPSHOT) {
+        channel_counter[channel][CH_RECOVERED] -= item.end - item.start;
+        cover["discard_recovered"]++;
+      }
     }
     cover["discard"]++;
     it = st.held.erase(it);
@@ -1257,10 +1261,8 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
   }
 
   Gap& gap = st.gaps[index];
-  bool beyond = end > gap.end && end > st.high_mark;
-  for (size_t other = index + 1; other < st.gaps.size(); other++)
-    if (end > gap.end && st.gaps[other].start < end) beyond = true;
-  if (beyond) return fill_gaps(packet, config, desc, first, end);
+  uint64_t segment_end = index + 1 < st.gaps.size() ? st.gaps[index + 1].start : st.high_mark;
+  if (end > gap.end && end >= segment_end) return fill_gaps(packet, config, desc, first, end, index);
 
   uint64_t start = std::max(first, gap.start);
   uint64_t stop = std::min(end, gap.end);
@@ -1324,93 +1326,79 @@ void Model::refuse_above(const Packet& packet, const ChannelConfig& config, uint
   }
 }
 
-// A packet that overlaps an open gap and runs on into a later gap or above H fills every gap it
-// covers and moves H to its end. Its sequences in held data or in a queued lost range are
-// duplicates, and the held copy or the packet may carry such a message.
+// A packet that covers the held segment behind the gap it overlaps runs on into the next gap, or
+// above H behind the last gap. It takes the place of every segment that it covers whole, and
+// stops at the first segment that it covers in part, whose held data then leaves as it is.
 int Model::fill_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
-                     uint64_t first, uint64_t end) {
+                     uint64_t first, uint64_t end, size_t index) {
   int channel = packet.channel;
   ChannelState& st = state[channel];
   uint64_t* counters = channel_counter[channel];
   cover["fill_beyond_gap"]++;
 
-  // the parts in gaps and above H, adjacent parts joined
-  std::vector<std::pair<uint64_t, uint64_t>> parts;
-  auto add = [&](uint64_t from, uint64_t to) {
-    if (from >= to) return;
-    if (!parts.empty() && parts.back().second == from)
-      parts.back().second = to;
-    else
-      parts.push_back({from, to});
-  };
-  for (const Gap& gap : st.gaps) add(std::max(first, gap.start), std::min(end, gap.end));
-  add(std::max(first, st.high_mark), end);
-  uint64_t kept = 0;
-  for (auto& part : parts) kept += part.second - part.first;
-  if (parts.size() > 1) cover["fill_over_held"]++;
-  if (end > st.high_mark) cover["fill_above_h"]++;
+  // kept range and the segments it replaces
+  uint64_t kept_start = std::max(first, st.gaps[index].start);
+  uint64_t kept_end = st.gaps[index].end;
+  uint64_t replaced_end = kept_end;
+  for (size_t i = index; i < st.gaps.size(); i++) {
+    bool last = i + 1 == st.gaps.size();
+    uint64_t segment_end = last ? st.high_mark : st.gaps[i + 1].start;
+    if (end < segment_end) break;
+    replaced_end = segment_end;
+    kept_end = last ? end : std::min(end, st.gaps[i + 1].end);
+  }
+  bool replaces = st.held.lower_bound(st.gaps[index].end) != st.held.lower_bound(replaced_end);
+  if (replaces) cover["fill_over_held"]++;
+  if (kept_end > st.high_mark) cover["fill_above_h"]++;
 
   // the interface does not say whether such a packet counts as delivered or held
   port_counters_inexact = true;
 
-  auto update_gaps = [&]() {
-    for (size_t i = st.gaps.size(); i-- > 0;) {
-      Gap& gap = st.gaps[i];
-      if (gap.end <= first || gap.start >= end) continue;
-      if (first <= gap.start && end >= gap.end)
-        close_gap(channel, i);
-      else if (first <= gap.start)
-        gap.start = end;
-      else
-        gap.end = first;
-    }
-    st.high_mark = std::max(st.high_mark, end);
-  };
   bool recovered = packet.line == LINE_RETRANS || packet.line == LINE_SNAPSHOT;
-
-  bool direct = parts.size() == 1 && parts[0].first == st.frontier &&
-                st.held.lower_bound(0) == st.held.lower_bound(parts[0].first);
-  if (direct) {
-    uint64_t stop = parts[0].second;
-    direct_after_release(packet, config);
-    deliver(packet, config, desc, first, stop - first, parts[0].first - first);
-    if (recovered) counters[CH_RECOVERED] += kept;
-    update_gaps();
-    st.frontier = stop;
-    release(channel);
-    return CNT_DELIVERED;
-  }
-
+  bool direct = kept_start == st.frontier &&
+                st.held.lower_bound(0) == st.held.lower_bound(kept_start);
   unsigned cells = unsigned((32 + packet.payload.size() + 255) / 256);
-  if (!room(channel, config, cells)) {
+  if (!direct && !room(channel, config, cells)) {
+    if (replaces)
+      set_inexact(channel, "a run refused for room over held data", DUPLICATES_ANY | GAPS_ANY);
     if (end > st.high_mark) refuse_above(packet, config, end);
     return CNT_DROPPED;
   }
-  OtherCopy copy;
-  copy.line_port = uint8_t(packet.line | (packet.port << 2));
-  copy.timestamp = packet.timestamp;
-  for (auto& [start, item] : st.held) {
-    if (item.lost || item.end <= first || start >= end) continue;
-    copy.start = std::max(first, start);
-    copy.end = std::min(end, item.end);
-    item.other_copies.push_back(copy);
+  discard_behind(channel, st.gaps[index].end, replaced_end);
+
+  // gaps under the kept range
+  for (size_t i = st.gaps.size(); i-- > index;) {
+    Gap& gap = st.gaps[i];
+    if (gap.end <= kept_start || gap.start >= kept_end) continue;
+    if (kept_start <= gap.start && kept_end >= gap.end)
+      close_gap(channel, i);
+    else if (kept_start <= gap.start)
+      gap.start = kept_end;
+    else
+      gap.end = kept_start;
   }
-  for (size_t k = 0; k < parts.size(); k++) {
-    Held item;
-    item.start = parts[k].first;
-    item.end = parts[k].second;
-    item.packet = packet;
-    item.desc = desc;
-    item.first = first;
-    item.count = parts[k].second - first;
-    item.cells = k ? 0 : cells;
-    st.held[item.start] = item;
+  st.high_mark = std::max(st.high_mark, kept_end);
+  if (recovered) counters[CH_RECOVERED] += kept_end - kept_start;
+
+  if (direct) {
+    direct_after_release(packet, config);
+    deliver(packet, config, desc, first, kept_end - first, kept_start - first);
+    st.frontier = kept_end;
+    release(channel);
+    return CNT_DELIVERED;
   }
+  Held item;
+  item.start = kept_start;
+  item.end = kept_end;
+  item.packet = packet;
+  item.desc = desc;
+  item.first = first;
+  item.count = kept_end - first;
+  item.cells = cells;
+  st.held[item.start] = item;
   st.held_cells += cells;
   cells_held_ += cells;
-  if (recovered) counters[CH_RECOVERED] += kept;
   cover["held"]++;
-  update_gaps();
   release(channel);
   return CNT_HELD;
 }

@@ -371,7 +371,7 @@ class Model {
   bool hold(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
             uint64_t first, uint64_t count, uint64_t skip);
   int fill_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
-                uint64_t first, uint64_t end);
+                uint64_t first, uint64_t end, size_t index);
   void refuse_above(const Packet& packet, const ChannelConfig& config, uint64_t end);
   void queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags, bool control,
                   bool origin_free, uint8_t flags_free);
@@ -379,7 +379,7 @@ class Model {
                      const Packet* cause = nullptr, bool timer = false);
   void close_gap(int channel, size_t index);
   void release(int channel);
-  void discard_behind(int channel, uint64_t from);
+  void discard_behind(int channel, uint64_t from, uint64_t to = ~0ull);
   bool inside_lost(int channel, uint64_t first, uint64_t end) const;
   void quiesce(int channel);
   void reset_channel(int channel);
