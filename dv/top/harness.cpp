@@ -380,13 +380,6 @@ bool timer_origin(const Record& want, const Record& got) {
          (got.line_port == want.opener_line_port && got.timestamp == want.opener_ns);
 }
 
-// a message that a held packet and a later packet both cover may come from either
-bool other_copy_of(const Record& want, const Record& got) {
-  for (auto& [line_port, stamp] : want.other_copies)
-    if (got.line_port == line_port && got.timestamp == stamp) return true;
-  return false;
-}
-
 // a record of the model and one seen agree, copy and timestamp included
 bool same_record(const Record& want, const Record& got) {
   bool snapshot = want.type == REC_MESSAGE && (want.flags & FLAG_SNAPSHOT);
@@ -395,8 +388,7 @@ bool same_record(const Record& want, const Record& got) {
       got.message != want.message || (got.seq != want.seq && !snapshot))
     return false;
   if (want.type == REC_MESSAGE)
-    return (got.line_port == want.line_port && got.timestamp == want.timestamp) ||
-           other_copy_of(want, got);
+    return got.line_port == want.line_port && got.timestamp == want.timestamp;
   if ((want.type == REC_LOST && !want.origin_free) || want.type == REC_SESSION_START)
     return got.line_port == want.line_port && got.timestamp == want.timestamp;
   if (want.type == REC_LOST && want.due_ns) return timer_origin(want, got);
@@ -1820,10 +1812,6 @@ void Bench::compare(const std::string& where, const std::vector<Record>& expecte
     bool from_packet = want.type == REC_MESSAGE || want.type == REC_SESSION_START ||
                        (want.type == REC_LOST && !(want.flags & FLAG_RING_OVERFLOW) && !want.origin_free);
     bool other_copy = false;
-    if (want.type == REC_MESSAGE && origin_differs && other_copy_of(want, got)) {
-      cover_["held_other_copy"]++;
-      origin_differs = false;
-    }
     if (from_packet && origin_differs) {
       uint64_t copy_seq = want.type == REC_LOST ? want.end() : want.seq;
       if (order_free_ && copies_)

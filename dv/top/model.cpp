@@ -727,10 +727,6 @@ void Model::walk(const Packet& packet, const ChannelConfig& config, const Descri
     record.timestamp = packet.timestamp;
     record.count = 1;
     record.message.assign(payload.begin() + offset, payload.begin() + offset + length);
-    if (walk_copies_)
-      for (const OtherCopy& copy : *walk_copies_)
-        if (copy.start <= seq && seq < copy.end)
-          record.other_copies.push_back({copy.line_port, copy.timestamp});
     emit(config, record);
   };
 
@@ -1117,9 +1113,7 @@ void Model::release(int channel) {
       record.opener_ns = item.opener_ns;
       emit(config, record);
     } else {
-      walk_copies_ = &item.other_copies;
       walk(item.packet, config, item.desc, item.first, item.count, from - item.first, true);
-      walk_copies_ = nullptr;
     }
     st.frontier = item.end;
     released = true;

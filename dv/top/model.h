@@ -89,9 +89,6 @@ struct Record {
   uint8_t opener_line_port = 0;
   uint64_t opener_ns = 0;
 
-  // model side only: another copy of the message, whose line, port and timestamp it may carry
-  std::vector<std::pair<uint8_t, uint64_t>> other_copies;
-
   uint64_t end() const;
   std::string str() const;
 };
@@ -159,14 +156,6 @@ struct Gap {
   uint64_t opener_ns = 0;
 };
 
-// a later packet that also covers part of a held packet, so that either may leave
-struct OtherCopy {
-  uint8_t line_port = 0;
-  uint64_t timestamp = 0;
-  uint64_t start = 0;
-  uint64_t end = 0;
-};
-
 // held packet or queued lost range, released in sequence order
 struct Held {
   bool lost = false;
@@ -184,7 +173,6 @@ struct Held {
   uint64_t due_ns = 0;
   uint8_t opener_line_port = 0;
   uint64_t opener_ns = 0;
-  std::vector<OtherCopy> other_copies;
 };
 
 struct ChannelState {
@@ -357,7 +345,6 @@ class Model {
   uint64_t now_ns_ = 0;
   std::map<int, std::vector<std::pair<Gap, uint64_t>>> expired_;
   std::map<int, std::vector<std::pair<uint64_t, unsigned>>> freed_;
-  const std::vector<OtherCopy>* walk_copies_ = nullptr;
 
   int sequence_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
                     uint64_t first, uint64_t end, bool heartbeat);
