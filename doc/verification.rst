@@ -138,20 +138,21 @@ held behind it, the gap is extended over the packet and H moves to the
 packet's end. This is not counted in ``GAPS``, and the channel stays exact. A
 packet that reveals a missing range opens its gap first and then extends it.
 
-A packet that overlaps an open gap and runs on into a later gap or above H
-fills every gap it covers, and H moves to its end. Only delivered, held and
-lost sequences are duplicates (Trimming, and ``DUPLICATES`` under Channel
-counters), so the packet is not clipped to the first gap it meets. The model
-holds it once, as one part for each run of its sequences that lie in gaps or
-above H, and releases the parts in sequence order. Its sequences inside held
-data or a queued lost range stay with those. The specification does not say
-which copy a message carries when a held packet and the later one both cover
-it, so either is accepted. Nor does it say whether such a packet counts in
-``DELIVERED`` or ``HELD``, so a test in which one occurs compares only the sum
-of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model.
+A packet that overlaps an open gap and covers the whole held segment behind
+it runs on as Trimming gives it. The model keeps one range of the packet, from
+the first gap it overlaps through every segment that it covers whole, into the
+next gap or above H, and stops at the first segment that it covers in part.
+The segments inside the kept range are discarded with their held packets,
+markers and queued lost ranges, the gaps that the range covers whole close,
+and the packet is delivered or held once. Every message of the channel then
+has one expected copy. The specification does not say whether such a packet
+counts in ``DELIVERED`` or ``HELD``, so a test in which one occurs compares
+only the sum of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model.
 
-A queued lost range that a merge discards makes no record, so the model takes
-its sequences out of ``LOST`` again.
+Discarded data makes no record, in a run as in a merge into the last gap. The
+model takes the sequences of a discarded lost range out of ``LOST`` and the
+messages of a discarded retransmission or snapshot packet out of
+``RECOVERED``, in the decision that discards them.
 
 With a pool of zero records every missing range is lost at once, as the
 specification states, and the model reads the pool size at the start of each
@@ -2496,8 +2497,7 @@ so it is checked by that test alone and is not in the table below.
      - A packet that fills a gap runs on above H
    * - ``fill_over_held``
      - M
-     - A packet covers held data or a queued lost range between the parts
-       that it fills
+     - A packet runs on through a held segment and replaces it
    * - ``snapshot_early``
      - M
      - A snapshot begins before any gap of the channel is past its line wait
