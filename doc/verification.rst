@@ -1274,6 +1274,35 @@ Tests
        both gaps.
      - ``fill_over_held``
      - a packet over the edges of two gaps
+   * - run_marked_segment
+     - Three A/B channels as fill_above_h with ``max_gap`` 3, three episodes
+       each. A sends [90, 100), [102, 104) and [110, 112), so that [104, 110)
+       is queued lost behind the held data of the gap [100, 102). On the
+       first channel A then sends [114, 116), which opens [112, 114), and B
+       sends [100, 114), which replaces the segment and fills both gaps. On
+       the second channel a further lost range [116, 120) and gap
+       [122, 124) follow, and B sends [100, 124) over two such segments. On
+       the third channel B sends [100, 116) over the segment behind the last
+       gap and above H, and A goes on at 116. Records as the model, nothing
+       lost, ``LOST`` and ``DUPLICATES`` 0 and ``GAPS`` 9, 15 and 6. A marker
+       of an expired gap in a replaced segment is not tested, because a gap
+       expires no later than every gap above it, apart from the 9 us window
+       of the timers.
+     - ``fill_over_held``, ``fill_above_h``, ``discard_lost``
+     - a run through a segment with a queued lost range
+   * - recovered_discard
+     - Two channels in retransmission recovery with a 20 us line wait, so
+       that no request is sent, and replies sent on their own. On the first
+       (8-byte big-endian per-message sequence), A sends [90, 100) and
+       [104, 106), a reply [102, 104) is held in the gap, and B sends
+       [100, 106) over it, three episodes. On the second (8-byte
+       little-endian per-packet sequence, ``max_gap`` 4), A sends 100, 102,
+       104, 106 and 108, a reply 109 is held behind the fourth gap, A 112
+       merges [110, 112) into it and discards 108 and 109, and B sends every
+       missing sequence, three episodes. No recovered message, ``RECOVERED``, ``LOST`` and
+       ``DUPLICATES`` 0, and ``GAPS`` 3 and 15.
+     - ``fill_over_held``, ``gap_merge``
+     - ``RECOVERED`` of discarded replies
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -1824,7 +1853,7 @@ request and reply loss and the bytes of idle and partial beats, and
 ``+verilator+seed`` sets the random initial state of every flop and RAM row
 from it.
 
-The cases of 74 tests do not depend on the seed. They are run on every seed
+The cases of 76 tests do not depend on the seed. They are run on every seed
 all the same, because the handshakes and the initial state still change, and
 the summary lists them. A run whose case, apart from its test name, and seed
 are those of a CI run or of an earlier run of the target would repeat that

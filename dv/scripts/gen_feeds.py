@@ -228,7 +228,7 @@ def ip_value(text):
 #       marker CHANNEL FIRST COUNT FLAGS   a lost-range record with exactly these fields
 #       marker_flag CHANNEL FLAGS MIN      at least MIN lost-range records carry all of FLAGS
 #       no_marker_flag CHANNEL FLAGS       no lost-range record carries any of FLAGS
-#       recovered CHANNEL MIN       messages with the recovered flag, at least
+#       recovered CHANNEL MIN [MAX] messages with the recovered flag, at least MIN and at most MAX
 #       snapshot CHANNEL MIN        messages with the snapshot flag, at least
 #       counter CHANNEL INDEX MIN MAX      channel counter at the end of the run
 #       port_counter PORT INDEX MIN MAX    port counter at the end of the run
@@ -4030,8 +4030,9 @@ def t_gap_watermark_behind(case):
     case.param("exact", "410 411")
 
 
-def fill_channel(case, channel, ports):
+def fill_channel(case, channel, ports, **overrides):
     fill = dict(recovery=RECOVERY_LOST, join=1, line_wait=20, gap_bound=40, quota=128)
+    fill.update(overrides)
     case.channel(channel, "m64be", 0, **fill)
     for line, port in zip((LINE_A, LINE_B), ports):
         if port is not None:
@@ -4208,6 +4209,72 @@ def t_lost_merge_discard(case):
     case.param("cover", "gap_merge discard_lost")
 
 
+def t_run_marked_segment(case):
+    # b runs through held segments that hold a lost range queued for exceeding max_gap: over one
+    # segment up to the held data behind the second gap, over two segments up to the held data
+    # behind the third gap, and over one segment behind the last gap and above H
+    case.descriptor(0, "m64be")
+    episodes = (
+        (425, (0, 1), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_A, 20, 2), (LINE_A, 24, 2),
+                       (LINE_B, 10, 14)), 26, 3),
+        (426, (2, 3), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_A, 20, 2), (LINE_A, 24, 2),
+                       (LINE_A, 30, 2), (LINE_A, 34, 2), (LINE_B, 10, 24)), 36, 5),
+        (427, (4, 5), ((LINE_A, 0, 10), (LINE_A, 12, 2), (LINE_A, 20, 2), (LINE_B, 10, 16),
+                       (LINE_A, 26, 2)), 28, 2),
+    )
+    for channel, ports, steps, width, gaps in episodes:
+        fill_channel(case, channel, ports, max_gap=3)
+        fill_episodes(case, channel, ports, steps, width)
+        case.check("counter", channel, 4, 0, 0)
+        case.check("counter", channel, 5, 3 * gaps, 3 * gaps)
+    case.param("exact", "425 426 427")
+    case.param("cover", "fill_over_held fill_above_h discard_lost")
+
+
+def t_recovered_discard(case):
+    # replies held behind a gap are discarded by a b packet that runs through them, and by a
+    # fifth gap that merges into the fourth
+    case.descriptor(0, "m64be")
+    case.descriptor(1, "p64le")
+    setups = ((428, 0, (0, 1, 2), 90), (429, 1, (4, 5, 6), 100))
+    for channel, desc, ports, first in setups:
+        fmt = "m64be" if desc == 0 else "p64le"
+        case.channel(channel, fmt, desc, recovery=RECOVERY_RETRANS, line_wait=20, gap_bound=40,
+                     max_gap=4, first_seq=first, quota=128)
+        for line, port in zip((LINE_A, LINE_B, LINE_RETRANS), ports):
+            case.key(channel, line, port)
+        case.check("lost", channel, 0)
+        case.check("counter", channel, 4, 0, 0)
+        case.check("counter", channel, 6, 0, 0)
+        case.check("counter", channel, 7, 0, 0)
+        case.check("recovered", channel, 0, 0)
+
+    # [90, 100), [104, 106) held behind [100, 104), reply [102, 104), then b [100, 106)
+    seq = 90
+    for episode in range(3):
+        cycle = 200 + 1500 * episode
+        for k, (line, offset, count) in enumerate(((LINE_A, 0, 10), (LINE_A, 14, 2),
+                                                   (LINE_RETRANS, 12, 2), (LINE_B, 10, 6))):
+            case.packet((0, 1, 2)[line], cycle + 100 * k, 428, line, seq + offset, count)
+        seq += 16
+    case.check("counter", 428, 5, 3, 3)
+
+    # four one-sequence gaps, reply 109 held behind the fourth, 112 merges [110, 112) into it and
+    # discards 108 and 109, then b fills every gap
+    seq = 100
+    for episode in range(3):
+        cycle = 5000 + 2000 * episode
+        steps = [(LINE_A, offset) for offset in (0, 2, 4, 6, 8)]
+        steps += [(LINE_RETRANS, 9), (LINE_A, 12)]
+        steps += [(LINE_B, offset) for offset in (1, 3, 5, 7, 8, 9, 10, 11)]
+        for k, (line, offset) in enumerate(steps):
+            case.packet((4, 5, 6)[line], cycle + 100 * k, 429, line, seq + offset)
+        seq += 13
+    case.check("counter", 429, 5, 15, 15)
+    case.param("exact", "428 429")
+    case.param("cover", "fill_over_held gap_merge discard_recovered")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -4271,6 +4338,7 @@ TESTS = {
     "session_slots": t_session_slots, "session_four_gaps": t_session_four_gaps,
     "line_rate_swaps": t_line_rate_swaps,
     "lost_merge_discard": t_lost_merge_discard, "snapshot_held_lost": t_snapshot_held_lost,
+    "run_marked_segment": t_run_marked_segment, "recovered_discard": t_recovered_discard,
 }
 
 

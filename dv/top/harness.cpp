@@ -3172,7 +3172,9 @@ void Bench::run_checks() {
       uint64_t messages = 0;
       for (auto& r : records_of(int(arg(1))))
         if (r.type == REC_MESSAGE && (r.flags & flag)) messages++;
-      if (messages < arg(2)) error("check%s: %" PRIu64 " messages", text.c_str(), messages);
+      uint64_t most = check.size() > 3 ? arg(3) : ~0ull;
+      if (messages < arg(2) || messages > most)
+        error("check%s: %" PRIu64 " messages", text.c_str(), messages);
     } else if (kind == "counter") {
       uint32_t addr = 0x40000 + 0x40 * uint32_t(arg(1)) + 8 * uint32_t(arg(2));
       uint64_t value = csr_read(addr);

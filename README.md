@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 128 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
+| `make test` | every unit testbench on seed 1 and the 130 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit, without the known failures, which stop before their data is written |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -97,7 +97,7 @@ hours or needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
-| `make regress`, `make regress-top` | the unit testbenches and then the 128 top-level tests on seeds 2 and 3, or the top-level tests alone |
+| `make regress`, `make regress-top` | the unit testbenches and then the 130 top-level tests on seeds 2 and 3, or the top-level tests alone |
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
