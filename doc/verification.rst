@@ -146,20 +146,21 @@ held behind it, the gap is extended over the packet and H moves to the
 packet's end. This is not counted in ``GAPS``, and the channel stays exact. A
 packet that reveals a missing range opens its gap first and then extends it.
 
-A packet that overlaps an open gap and runs on into a later gap or above H
-fills every gap it covers, and H moves to its end. Only delivered, held and
-lost sequences are duplicates (Trimming, and ``DUPLICATES`` under Channel
-counters), so the packet is not clipped to the first gap it meets. The model
-holds it once, as one part for each run of its sequences that lie in gaps or
-above H, and releases the parts in sequence order. Its sequences inside held
-data or a queued lost range stay with those. The specification does not say
-which copy a message carries when a held packet and the later one both cover
-it, so either is accepted. Nor does it say whether such a packet counts in
-``DELIVERED`` or ``HELD``, so a test in which one occurs compares only the sum
-of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model.
+A packet that overlaps an open gap and covers the whole held segment behind
+it runs on as Trimming gives it. The model keeps one range of the packet, from
+the first gap it overlaps through every segment that it covers whole, into the
+next gap or above H, and stops at the first segment that it covers in part.
+The segments inside the kept range are discarded with their held packets,
+markers and queued lost ranges, the gaps that the range covers whole close,
+and the packet is delivered or held once. Every message of the channel then
+has one expected copy. The specification does not say whether such a packet
+counts in ``DELIVERED`` or ``HELD``, so a test in which one occurs compares
+only the sum of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model.
 
-A queued lost range that a merge discards makes no record, so the model takes
-its sequences out of ``LOST`` again.
+Discarded data makes no record, in a run as in a merge into the last gap. The
+model takes the sequences of a discarded lost range out of ``LOST`` and the
+messages of a discarded retransmission or snapshot packet out of
+``RECOVERED``, in the decision that discards them.
 
 With a pool of zero records every missing range is lost at once, as the
 specification states, and the model reads the pool size at the start of each
@@ -1343,6 +1344,35 @@ Tests
        both gaps.
      - ``fill_over_held``
      - a packet over the edges of two gaps
+   * - run_marked_segment
+     - Three A/B channels as fill_above_h with ``max_gap`` 3, three episodes
+       each. A sends [90, 100), [102, 104) and [110, 112), so that [104, 110)
+       is queued lost behind the held data of the gap [100, 102). On the
+       first channel A then sends [114, 116), which opens [112, 114), and B
+       sends [100, 114), which replaces the segment and fills both gaps. On
+       the second channel a further lost range [116, 120) and gap
+       [122, 124) follow, and B sends [100, 124) over two such segments. On
+       the third channel B sends [100, 116) over the segment behind the last
+       gap and above H, and A goes on at 116. Records as the model, nothing
+       lost, ``LOST`` and ``DUPLICATES`` 0 and ``GAPS`` 9, 15 and 6. A marker
+       of an expired gap in a replaced segment is not tested, because a gap
+       expires no later than every gap above it, apart from the 9 us window
+       of the timers.
+     - ``fill_over_held``, ``fill_above_h``, ``discard_lost``
+     - a run through a segment with a queued lost range
+   * - recovered_discard
+     - Two channels in retransmission recovery with a 20 us line wait, so
+       that no request is sent, and replies sent on their own. On the first
+       (8-byte big-endian per-message sequence), A sends [90, 100) and
+       [104, 106), a reply [102, 104) is held in the gap, and B sends
+       [100, 106) over it, three episodes. On the second (8-byte
+       little-endian per-packet sequence, ``max_gap`` 4), A sends 100, 102,
+       104, 106 and 108, a reply 109 is held behind the fourth gap, A 112
+       merges [110, 112) into it and discards 108 and 109, and B sends every
+       missing sequence, three episodes. No recovered message, ``RECOVERED``, ``LOST`` and
+       ``DUPLICATES`` 0, and ``GAPS`` 3 and 15.
+     - ``fill_over_held``, ``gap_merge``
+     - ``RECOVERED`` of discarded replies
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -1893,7 +1923,7 @@ request and reply loss and the bytes of idle and partial beats, and
 ``+verilator+seed`` sets the random initial state of every flop and RAM row
 from it.
 
-The cases of 74 tests do not depend on the seed. They are run on every seed
+The cases of 76 tests do not depend on the seed. They are run on every seed
 all the same, because the handshakes and the initial state still change, and
 the summary lists them. A run whose case, apart from its test name, and seed
 are those of a CI run or of an earlier run of the target would repeat that
@@ -2570,8 +2600,7 @@ in the table below.
      - A packet that fills a gap runs on above H
    * - ``fill_over_held``
      - M
-     - A packet covers held data or a queued lost range between the parts
-       that it fills
+     - A packet runs on through a held segment and replaces it
    * - ``snapshot_early``
      - M
      - A snapshot begins before any gap of the channel is past its line wait
