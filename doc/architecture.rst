@@ -595,8 +595,9 @@ Updates arrive from the intake queue one per cycle and pass three stages.
        names the record whose timer fields are read from the RAM, the parent
        of a split or the record of a change.
    * - 1
-     - Bounds and request fields are written to the builder's record RAMs. The
-       parent's timer fields are forwarded (below). The target place of an open
+     - Bounds and request fields are written to the builder's record RAMs. An
+       open or a split also writes the record's first cursor with its request
+       fields (see Request cursor). The parent's timer fields are forwarded (below). The target place of an open
        (from its line-wait deadline) or a split (from the parent's deadline) is
        computed against the wheel time, together with whether the parent's
        deadline has passed by the next cycle and whether the parent is armed.
@@ -733,7 +734,8 @@ builder read.
    * - ``BUILD_FETCH``
      - 1
      - The record's bounds, request fields and cursor arrive, and the session
-       registers are captured.
+       registers are captured. The cursor comes from the request fields while
+       the record's flag in ``unwritten_r`` is set.
    * - ``BUILD_PREP``, ``BUILD_SPAN``
      - 2
      - The start sequence, the remaining span and the cursor after a full
@@ -744,7 +746,9 @@ builder read.
      - 1
      - Token, count, acknowledgement, requeue and cursor write. A
        retransmission job whose bounds were written since the cycle of its
-       read is requeued instead of ending, so the next pass sees them. The IHL
+       read is requeued instead of ending, so the next pass sees them. A job
+       whose record took on a new gap since then is requeued without a
+       request or a cursor write (see Request cursor). The IHL
        is taken from the row, giving the IPv4 header end, the UDP offset and
        the UDP length.
    * - ``BUILD_SCAN``
@@ -793,6 +797,62 @@ worst setup slack of +269.0 ps, on the 64-bit add of the cursor after a full
 request in ``BUILD_SPAN`` (32 logic levels). Its paths into the cursor RAM
 have +1,085.9 ps. In ``make synth-rcv`` with the port budgets the same add has
 +185.9 ps.
+
+Request cursor
+~~~~~~~~~~~~~~
+
+The cursor of a record is the first sequence that its round has not yet
+requested. The builder keeps it in ``u_cursor_ram`` and writes it in
+``BUILD_DECIDE`` of every pass that is not dropped, with the sequence after
+the request, or with the pass's own start sequence when it sends nothing. A pass
+that starts a round (restart flag set) begins at the gap's start, and a cursor
+below the start is raised to it. The cursor therefore matters only to a pass
+that continues a round, to a round resumed by a raised end, and to the upper
+part of a split.
+
+A record that takes on a gap by an open or a split has no cursor of its own,
+and its word in ``u_cursor_ram`` still holds the cursor of its previous gap or,
+before its first gap, the RAM's power-up contents. The update therefore writes
+a first cursor into the request fields (``rec_info_t.cursor``) and sets the
+record's flag in ``unwritten_r``. While the flag is set, ``BUILD_FETCH`` takes
+the first cursor, and the builder's first cursor write for the record clears
+the flag. A take-on and a cursor write of the same record in one cycle leave the
+flag set, because that write comes from a pass of the previous gap. The flags
+are set by reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Take-on
+     - First cursor
+   * - Open
+     - The gap's start.
+   * - Upper part of a split
+     - The upper part's end.
+   * - Merge, or a change of bounds
+     - None. The surviving record keeps its gap and its cursor.
+   * - Reuse of a closed record
+     - As for the open or split that reuses it.
+
+The upper part of a split needs no copy of the lower part's cursor. It joins
+the lower part's round from its own start when that round has not built its
+last request, and it gets its own decision when the split meets the lower
+part's expiry. In both cases the restart flag hides the first cursor. Otherwise
+the lower part's round has built its last request, which covered the upper part
+up to its end, so a raised end of the upper part is requested from the old end.
+A split that meets the builder's last request of the lower part sees the want
+flag still set and joins the round. Two splits in a row need no forwarding,
+because each first cursor comes from its own update.
+
+A record can close and take on a new gap while a pass of its previous gap is
+between its RAM read and ``BUILD_DECIDE``. An info write to the record from the
+cycle of the read on sets ``retaken_r``. The pass then sends nothing and writes
+neither the cursor nor the want and pending flags. Unless the record is invalid
+or unwanted, its job is requeued. A round of the new gap that started in the
+meantime found the job pending and added no job of its own, so the requeued job
+serves it. ``a_cursor_of_gap`` checks that every pass that reads
+``u_cursor_ram`` without a restart reads a word written during the record's
+current gap.
 
 Recovery engine clock
 ---------------------
@@ -967,7 +1027,7 @@ themselves.
      - 256 x 74 and 256 x 97 bits
      - ``dfh_rcv``
    * - Gap bounds and request fields
-     - 256 x 128 and 256 x 150 bits
+     - 256 x 128 and 256 x 214 bits
      - ``dfh_rcv``
    * - Queue tails and append counts
      - 512 x 30 bits

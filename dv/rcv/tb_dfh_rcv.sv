@@ -448,6 +448,15 @@ module tb_dfh_rcv;
     return record;
   endfunction
 
+  // the record that the next open or split takes
+  function automatic void take_next(int record);
+    int found[$];
+    found = free_records.find_first_index(item) with (item == record);
+    if (found.size() == 0) $fatal(1, "record %0d is not free", record);
+    free_records.delete(found[0]);
+    free_records.push_front(record);
+  endfunction
+
   // expected expiries, checked against the record's own clock
   longint events_checked;
   longint stale_events;
@@ -901,6 +910,7 @@ module tb_dfh_rcv;
   longint rounds_joined;
   longint passes_moved;
   longint kick_walk_waits;
+  longint reuse_races;
   int picked_stage;
   always @(posedge clk) begin
     if (dut.u_wheel.u_walk.pick) picked_stage <= int'(dut.u_wheel.u_walk.stage_r);
@@ -924,6 +934,9 @@ module tb_dfh_rcv;
     if (rst_n && (dut.u_build.state_r == dut.u_build.BUILD_DECIDE) && dut.u_build.moved &&
         dut.u_build.o_requeue_valid)
       passes_moved++;
+    if (rst_n && dut.u_build.take && dut.u_wheel.u_update.s2_close &&
+        (dut.u_wheel.u_update.s2_record_r == dut.u_build.i_job))
+      reuse_races++;
   end
 
   // backpressure
@@ -1523,6 +1536,7 @@ module tb_dfh_rcv;
     rounds_resumed = 0;
     rounds_joined = 0;
     passes_moved = 0;
+    reuse_races = 0;
     open_gap_checks = 0;
     last_update_cycle = 0;
     split_frames = 0;
@@ -1592,6 +1606,180 @@ module tb_dfh_rcv;
     for (int s = 0; s < NUM_SESSIONS; s++) begin
       for (int word = 0; word < 6; word++) reg_check('h20 * s + 4 * word, session_word(s, word));
     end
+
+    // The upper part of a split whose lower part has built its last request starts with nothing
+    // to ask for, and a raised end of it is requested at once from the old end. Its record may
+    // never have been used, or may come from a gap far away. Session 12 has no token to give,
+    // so its gaps keep a request pass in the builder.
+    make_session(11, 1'b0, 30, 0, 64, 0, 0, 1'b0);
+    make_session(12, 1'b0, 30, 2, 64, 60_000, 1, 1'b0);
+    make_session(13, 1'b0, 30, 2, 64, 0, 0, 1'b0);
+    program_session(11);
+    program_session(12);
+    program_session(13);
+    begin
+      int parent;
+      int upper;
+      int middle;
+      int far;
+      int attempts;
+      longint base;
+
+      // a record never used before
+      requested.delete();
+      parent = open_gap(450, 101, 140, 13, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[parent].frames == 0) @(posedge clk);
+      wait_us(1);
+      upper = split_gap(parent, 120, 121);
+      wait_us(5);
+      attempts = records[upper].attempts;
+      change_gap(upper, 121, 141);
+      wait_us(3);
+      check_covered(450, 101, 141, "raised end of a new record");
+      if (records[upper].attempts != attempts) $fatal(1, "raised end requested from the start");
+      close_gap(parent);
+      close_gap(upper);
+
+      // a record that served a gap near 1,000,000
+      far = open_gap(451, 1_000_000, 1_000_002, 13, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[far].frames == 0) @(posedge clk);
+      wait_us(1);
+      close_gap(far);
+      requested.delete();
+      parent = open_gap(450, 201, 240, 13, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[parent].frames == 0) @(posedge clk);
+      wait_us(1);
+      take_next(far);
+      upper = split_gap(parent, 220, 221);
+      wait_us(5);
+      attempts = records[upper].attempts;
+      change_gap(upper, 221, 241);
+      wait_us(3);
+      check_covered(450, 201, 241, "raised end of a reused record");
+      if (records[upper].attempts != attempts) $fatal(1, "raised end requested from the start");
+      close_gap(parent);
+      close_gap(upper);
+
+      // without retries the raised end is asked for before the retry limit
+      far = open_gap(451, 1_000_100, 1_000_102, 11, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[far].frames == 0) @(posedge clk);
+      wait_us(1);
+      close_gap(far);
+      requested.delete();
+      parent = open_gap(450, 301, 340, 11, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[parent].frames == 0) @(posedge clk);
+      wait_us(1);
+      take_next(far);
+      upper = split_gap(parent, 320, 321);
+      wait_us(5);
+      change_gap(upper, 321, 341);
+      while (!records[parent].final_seen || !records[upper].final_seen) @(posedge clk);
+      check_covered(450, 301, 341, "raised end without retries");
+      wait_quiet(100);
+
+      // replies that raise the start, split and raise the upper start ask for nothing, although
+      // the upper record last served a gap that ended inside the new one
+      far = open_gap(452, 1140, 1143, 13, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[far].frames == 0) @(posedge clk);
+      wait_us(1);
+      close_gap(far);
+      parent = open_gap(450, 1128, 1144, 13, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[parent].frames == 0) @(posedge clk);
+      wait_us(1);
+      change_gap(parent, 1129, 1144);
+      wait_us(1);
+      take_next(far);
+      upper = split_gap(parent, 1130, 1131);
+      wait_us(3);
+      change_gap(upper, 1132, 1144);
+      wait_us(10);
+      if ((records[parent].frames != 1) || (records[upper].frames != 0)) begin
+        $fatal(1, "requests after replies to a whole gap");
+      end
+      close_gap(parent);
+      close_gap(upper);
+
+      // two splits in a row, the second of the new upper part into a reused record
+      far = open_gap(451, 1_000_200, 1_000_202, 13, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[far].frames == 0) @(posedge clk);
+      wait_us(1);
+      close_gap(far);
+      requested.delete();
+      parent = open_gap(450, 401, 440, 13, RECOVERY_RETRANS, 1, 300, 1'b0);
+      while (records[parent].frames == 0) @(posedge clk);
+      wait_us(1);
+      middle = split_gap(parent, 410, 411);
+      take_next(far);
+      upper = split_gap(middle, 420, 421);
+      wait_us(3);
+      attempts = records[upper].attempts;
+      change_gap(upper, 421, 441);
+      wait_us(3);
+      check_covered(450, 401, 441, "raised end after two splits");
+      if (records[upper].attempts != attempts) $fatal(1, "raised end requested from the start");
+      close_gap(parent);
+      close_gap(middle);
+      close_gap(upper);
+
+      // a split at every cycle around the lower part's only request, into the record of the
+      // previous round, whose cursor lies above the new gap
+      far = -1;
+      for (int lead = 0; lead < 32; lead++) begin
+        logic [31:0] deadline;
+        base = 7_000_000 - 1000 * lead;
+        requested.delete();
+        parent = open_gap(453, base, base + 30, 13, RECOVERY_RETRANS, 2, 400, 1'b0);
+        repeat (16) @(posedge clk);
+        deadline = dut.u_wheel.shadow_r[parent].timer.deadline;
+        while (now_us != deadline) @(posedge clk);
+        repeat (lead) @(posedge clk);
+        if (far >= 0) take_next(far);
+        upper = split_gap(parent, base + 12, base + 14);
+        while (dut.u_wheel.rec_want_r[parent] || dut.u_wheel.rec_want_r[upper] ||
+               (records[parent].frames == 0)) begin
+          @(posedge clk);
+        end
+        // a request of the lower part can be built before the split and seen after it
+        if (records[upper].attempts < records[parent].attempts) begin
+          records[upper].attempts = records[parent].attempts;
+        end
+        wait_us(1);
+        change_gap(upper, base + 14, base + 31);
+        wait_us(3);
+        check_covered(453, base, base + 12, "lower part of a split around its request");
+        check_covered(453, base + 14, base + 31, "upper part of a split around its request");
+        close_gap(parent);
+        close_gap(upper);
+        far = parent;
+      end
+
+      // A record closes in the cycle in which the builder takes its pass, and takes on the upper
+      // part of a split whose end is raised, before the pass ends.
+      for (int lead = 0; lead < 10; lead++) begin
+        base = 8_000_000 + 1000 * lead;
+        requested.delete();
+        parent = open_gap(454, base, base + 30, 13, RECOVERY_RETRANS, 1, 400, 1'b0);
+        far = open_gap(455, 9_000_000 + 1000 * lead, 9_000_020 + 1000 * lead, 12,
+                       RECOVERY_RETRANS, 1, 400, 1'b0);
+        while ((records[parent].frames == 0) || dut.u_wheel.rec_want_r[parent]) @(posedge clk);
+        while (!(dut.u_build.take && (int'(dut.u_build.i_job) == far))) @(posedge clk);
+        repeat (lead) @(posedge clk);
+        close_gap(far);
+        take_next(far);
+        upper = split_gap(parent, base + 10, base + 11);
+        attempts = records[upper].attempts;
+        change_gap(upper, base + 11, base + 31);
+        wait_us(3);
+        check_covered(454, base, base + 31, "raised end of a record taken during a pass");
+        if (records[upper].attempts != attempts) $fatal(1, "raised end requested from the start");
+        close_gap(parent);
+        close_gap(upper);
+      end
+      wait_quiet(100);
+      if (reuse_races == 0) $fatal(1, "no record closed in the cycle of its pass");
+    end
+    default_sessions();
+    cases["split_cursor"]++;
 
     // many deadlines in one slot, half closed at the line wait, the rest at the bound
     for (int index = 0; index < 96; index++) begin

@@ -78,9 +78,20 @@ module dfh_rcv
   rec_info_t info_rd;
   logic bounds_wr_en;
   logic info_wr_en;
+  rec_info_t info_wr_data;
 
   assign bounds_wr_en = upd_valid && (upd.op != GUPD_CLOSE);
   assign info_wr_en   = upd_valid && ((upd.op == GUPD_OPEN) || (upd.op == GUPD_SPLIT));
+
+  // The upper part of a split starts at its end. A lower part that had not built its last request
+  // makes it join the round from its own start, and otherwise the lower part asked for all of it.
+  assign info_wr_data = '{
+          cursor: (upd.op == GUPD_SPLIT) ? upd.end_seq : upd.start,
+          session_id: upd.session_id,
+          reply_port: upd.reply_port,
+          mode: upd.mode,
+          session: upd.session
+      };
 
   dfh_ram_1r1w #(
       .DEPTH(NUM_GAP_RECORDS),
@@ -105,7 +116,7 @@ module dfh_rcv
       .i_clk     (i_clk),
       .i_wr_en   (info_wr_en),
       .i_wr_addr (upd.record),
-      .i_wr_data ({upd.session_id, upd.reply_port, upd.mode, upd.session}),
+      .i_wr_data (info_wr_data),
       .i_wr_lanes(1'b1),
       .i_rd_en   (rec_rd_en),
       .i_rd_addr (rec_rd_addr),
@@ -251,6 +262,7 @@ module dfh_rcv
       .i_bounds        (bounds_rd),
       .i_info          (info_rd),
       .i_bounds_write  (bounds_wr_en),
+      .i_info_write    (info_wr_en),
       .i_bounds_record (upd.record),
       .o_tpl_rd_en     (tpl_rd_en),
       .o_tpl_rd_session(tpl_rd_session),

@@ -22,12 +22,13 @@ module dfh_rcv_build
     input logic [NUM_GAP_RECORDS-1:0] i_rec_want,
     input logic [NUM_GAP_RECORDS-1:0] i_rec_restart,
 
-    // record rams, and the bounds writes of updates
+    // record rams, and the writes of updates, which take on a gap with an info write
     output logic                        o_rec_rd_en,
     output logic        [GAP_REC_W-1:0] o_rec_rd_addr,
     input  rec_bounds_t                 i_bounds,
     input  rec_info_t                   i_info,
     input  logic                        i_bounds_write,
+    input  logic                        i_info_write,
     input  logic        [GAP_REC_W-1:0] i_bounds_record,
 
     // template ram
@@ -74,7 +75,10 @@ module dfh_rcv_build
   build_e state_r;
   logic [GAP_REC_W-1:0] record_r;
   rec_bounds_t bounds_r;
+  // the cursor of the row goes to cursor_r
+  /* verilator lint_off UNUSEDSIGNAL */
   rec_info_t info_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   // reserved bits and the timer fields of the session are not read here
   /* verilator lint_off UNUSEDSIGNAL */
   session_cfg_t cfg_r;
@@ -102,6 +106,8 @@ module dfh_rcv_build
   logic cursor_wr_en;
   logic [SEQ_W-1:0] cursor_wr_data;
   logic [SEQ_W-1:0] cursor_rd_data;
+  logic [NUM_GAP_RECORDS-1:0] unwritten_r;
+  logic retaken_r;
 
   dfh_ram_1r1w #(
       .DEPTH(NUM_GAP_RECORDS),
@@ -117,6 +123,29 @@ module dfh_rcv_build
       .i_rd_addr (i_job),
       .o_rd_data (cursor_rd_data)
   );
+
+  // A record that takes on a gap reads its cursor from the info ram until the builder writes the
+  // cursor ram for it. The take-on wins over a write in the same cycle, which is from a pass of
+  // the record's previous gap.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unwritten_r <= '1;
+    end else begin
+      if (cursor_wr_en) unwritten_r[record_r] <= 1'b0;
+      if (i_info_write) unwritten_r[i_bounds_record] <= 1'b1;
+    end
+  end
+
+  // a take-on from the cycle of the read on leaves the pass with rows of the previous gap
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retaken_r <= 1'b0;
+    end else if (take) begin
+      retaken_r <= i_info_write && (i_bounds_record == i_job);
+    end else if (i_info_write && (i_bounds_record == record_r)) begin
+      retaken_r <= 1'b1;
+    end
+  end
 
   // Token buckets keep the time of their last token instead of counting ticks, so they need no
   // clock while they are full or the engine is stopped. A stop of two laps fills them all.
@@ -198,7 +227,7 @@ module dfh_rcv_build
     short_span = (remaining_r < SEQ_W'(max_count_r));
     count = short_span ? 32'(remaining_r) : max_count_r;
     drop = !i_rec_valid[record_r] || !i_rec_want[record_r];
-    finish = !drop && (!cfg_r.enable || !more_r);
+    finish = !drop && (retaken_r || !cfg_r.enable || !more_r);
     defer = !drop && !finish && !token_ok;
     send = (state_r == BUILD_DECIDE) && !drop && !finish && token_ok;
   end
@@ -231,18 +260,20 @@ module dfh_rcv_build
       o_job_ack.valid = 1'b1;
       if (drop) begin
         o_job_ack.clear_pending = 1'b1;
-      end else if (finish && !i_rec_restart[record_r] && !moved) begin
-        o_job_ack.clear_pending = 1'b1;
-        o_job_ack.clear_want = 1'b1;
-      end else if (finish || defer) begin
-        // an expiry or new bounds since the fetch ask for another pass, so the job goes round again
+      end else if (retaken_r) begin
+        // the job stays pending for the new gap, whose round it may already serve
         o_requeue_valid = 1'b1;
-        cursor_wr_en = 1'b1;
-        cursor_wr_data = seq_r;
       end else begin
         cursor_wr_en = 1'b1;
-        if (((info_r.mode != RECOVERY_SNAPSHOT) && (remaining_r > SEQ_W'(count))) ||
-            i_rec_restart[record_r] || moved) begin
+        if (finish || defer) cursor_wr_data = seq_r;
+        if (finish && !i_rec_restart[record_r] && !moved) begin
+          o_job_ack.clear_pending = 1'b1;
+          o_job_ack.clear_want = 1'b1;
+        end else if (finish || defer) begin
+          // an expiry or new bounds since the fetch ask for another pass
+          o_requeue_valid = 1'b1;
+        end else if (((info_r.mode != RECOVERY_SNAPSHOT) && (remaining_r > SEQ_W'(count))) ||
+                     i_rec_restart[record_r] || moved) begin
           o_requeue_valid = 1'b1;
         end else begin
           o_job_ack.clear_pending = 1'b1;
@@ -624,7 +655,7 @@ module dfh_rcv_build
       BUILD_FETCH: begin
         bounds_r <= i_bounds;
         info_r <= i_info;
-        cursor_r <= cursor_rd_data;
+        cursor_r <= unwritten_r[record_r] ? i_info.cursor : cursor_rd_data;
         restart_r <= i_rec_restart[record_r];
         cfg_r <= i_sessions[i_info.session];
       end
@@ -729,6 +760,36 @@ module dfh_rcv_build
   endproperty
   a_beat_room :
   assert property (p_beat_room);
+
+  // a cursor read from the ram was written for the record's current gap
+  int unsigned gap_count_r[NUM_GAP_RECORDS];
+  int unsigned cursor_gap_r[NUM_GAP_RECORDS];
+  int unsigned read_gap_r;
+  logic read_ram_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int record = 0; record < NUM_GAP_RECORDS; record++) begin
+        gap_count_r[record]  <= 1;
+        cursor_gap_r[record] <= 0;
+      end
+    end else begin
+      if (cursor_wr_en) cursor_gap_r[record_r] <= gap_count_r[record_r];
+      if (i_info_write) gap_count_r[i_bounds_record] <= gap_count_r[i_bounds_record] + 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) read_gap_r <= cursor_gap_r[i_job];
+    if (state_r == BUILD_FETCH) read_ram_r <= !unwritten_r[record_r];
+  end
+
+  property p_cursor_of_gap;
+    @(posedge i_clk) disable iff (!i_rst_n) ((state_r == BUILD_DECIDE) && !drop && !retaken_r &&
+        !restart_r && read_ram_r) |-> (read_gap_r == gap_count_r[record_r]);
+  endproperty
+  a_cursor_of_gap :
+  assert property (p_cursor_of_gap);
 
   // the row read for a beat is the session's own
   property p_row_held;

@@ -109,8 +109,10 @@ package dfh_rcv_pkg;
     logic [TICK_W-1:0]       bound_at;
   } upd_entry_t;
 
-  // per-record fields that only the request builder reads
+  // per-record fields that only the request builder reads, written when the record takes on a gap
   typedef struct packed {
+    // the cursor until the builder first writes its own
+    logic [SEQ_W-1:0]        cursor;
     logic [SESSION_ID_W-1:0] session_id;
     logic [15:0]             reply_port;
     recovery_mode_e          mode;
