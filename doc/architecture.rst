@@ -838,11 +838,17 @@ The upper part of a split needs no copy of the lower part's cursor. It joins
 the lower part's round from its own start when that round has not built its
 last request, and it gets its own decision when the split meets the lower
 part's expiry. In both cases the restart flag hides the first cursor. Otherwise
-the lower part's round has built its last request, which covered the upper part
-up to its end, so a raised end of the upper part is requested from the old end.
-A split that meets the builder's last request of the lower part sees the want
-flag still set and joins the round. Two splits in a row need no forwarding,
-because each first cursor comes from its own update.
+the lower part's round had built its last request when the split arrived, and
+that request reached the old end, so a raised end of the upper part is
+requested from there. A split that meets the builder's last request of the
+lower part sees the want flag still set and joins the round. Two splits in a
+row need no forwarding, because each first cursor comes from its own update.
+
+The exception is a hold of the intake read that falls between a split and the
+change that comes with it. When the hold lasts long enough for a pass to read
+the lowered end and end the round, the split finds the want flag clear. Its
+upper part is then not requested before its next retry, and not at all when no
+retry is left.
 
 A record can close and take on a new gap while a pass of its previous gap is
 between its RAM read and ``BUILD_DECIDE``. An info write to the record from the

@@ -1759,8 +1759,16 @@ module tb_dfh_rcv;
         base = 8_000_000 + 1000 * lead;
         requested.delete();
         parent = open_gap(454, base, base + 30, 13, RECOVERY_RETRANS, 1, 400, 1'b0);
-        far = open_gap(455, 9_000_000 + 1000 * lead, 9_000_020 + 1000 * lead, 12,
-                       RECOVERY_RETRANS, 1, 400, 1'b0);
+        far = open_gap(
+            455,
+            9_000_000 + 1000 * lead,
+            9_000_020 + 1000 * lead,
+            12,
+            RECOVERY_RETRANS,
+            1,
+            400,
+            1'b0
+        );
         while ((records[parent].frames == 0) || dut.u_wheel.rec_want_r[parent]) @(posedge clk);
         while (!(dut.u_build.take && (int'(dut.u_build.i_job) == far))) @(posedge clk);
         repeat (lead) @(posedge clk);

@@ -81,10 +81,11 @@ module dfh_rcv
   rec_info_t info_wr_data;
 
   assign bounds_wr_en = upd_valid && (upd.op != GUPD_CLOSE);
-  assign info_wr_en   = upd_valid && ((upd.op == GUPD_OPEN) || (upd.op == GUPD_SPLIT));
+  assign info_wr_en = upd_valid && ((upd.op == GUPD_OPEN) || (upd.op == GUPD_SPLIT));
 
-  // The upper part of a split starts at its end. A lower part that had not built its last request
-  // makes it join the round from its own start, and otherwise the lower part asked for all of it.
+  // The first cursor of a split's upper part is its end. A round of the lower part that has not
+  // built its last request makes the upper part join from its own start, and an ended one has
+  // asked for all of it.
   assign info_wr_data = '{
           cursor: (upd.op == GUPD_SPLIT) ? upd.end_seq : upd.start,
           session_id: upd.session_id,
