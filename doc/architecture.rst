@@ -630,7 +630,11 @@ nothing to send otherwise. A split whose parent's expiry is not in flight and
 whose parent's round still runs sets the want and restart flags of the new
 record, which is then requested from its start. The change that comes with a
 split only lowers the parent's end, so a split right behind a change that
-started a job for its parent starts none. These jobs pass a queue of
+started a job for its parent starts none. A hold of the queue read between the
+change and the split can let a pass of the parent read the lowered end and end
+the round before the split arrives. The split therefore also joins when the
+parent's want flag was set at the change, or its restart flag was set in any
+cycle since (``round_seen_r``), or is set at the split. These jobs pass a queue of
 ``KICK_DEPTH`` (8) entries ahead of the walker's jobs, because stage 2 cannot
 stall and a requeue of the builder takes the job queue first. The queue read is
 held while five jobs wait, so the updates in stage 1 and stage 2 and the one
@@ -838,17 +842,12 @@ The upper part of a split needs no copy of the lower part's cursor. It joins
 the lower part's round from its own start when that round has not built its
 last request, and it gets its own decision when the split meets the lower
 part's expiry. In both cases the restart flag hides the first cursor. Otherwise
-the lower part's round had built its last request when the split arrived, and
-that request reached the old end, so a raised end of the upper part is
-requested from there. A split that meets the builder's last request of the
-lower part sees the want flag still set and joins the round. Two splits in a
-row need no forwarding, because each first cursor comes from its own update.
-
-The exception is a hold of the intake read that falls between a split and the
-change that comes with it. When the hold lasts long enough for a pass to read
-the lowered end and end the round, the split finds the want flag clear. Its
-upper part is then not requested before its next retry, and not at all when no
-retry is left.
+no round of the lower part ran from the change that comes with the split on,
+so its last request was built from bounds that still reached the old end, and
+a raised end of the upper part is requested from there. A split that meets the
+builder's last request of the lower part sees the want flag still set and
+joins the round. Two splits in a row need no forwarding, because each first
+cursor comes from its own update.
 
 A record can close and take on a new gap while a pass of its previous gap is
 between its RAM read and ``BUILD_DECIDE``. An info write to the record from the

@@ -426,12 +426,17 @@ module tb_dfh_rcv;
 
   // the lower part keeps the record, the upper part [middle, end) takes a new one
   function automatic int split_gap(int parent, longint lower_end, longint middle);
-    int record;
     longint upper_end;
     if (free_records.size() == 0) return -1;
-    record = free_records.pop_front();
     upper_end = records[parent].end_seq;
     change_gap(parent, records[parent].start, lower_end);
+    return split_upper(parent, middle, upper_end);
+  endfunction
+
+  // the split update alone, behind a change of the parent that lowered its end
+  function automatic int split_upper(int parent, longint middle, longint upper_end);
+    int record;
+    record = free_records.pop_front();
     records[record] = records[parent];
     take_record(record, middle, upper_end);
     records[record].burst_next = upper_end;
@@ -1611,9 +1616,11 @@ module tb_dfh_rcv;
     // to ask for, and a raised end of it is requested at once from the old end. Its record may
     // never have been used, or may come from a gap far away. Session 12 has no token to give,
     // so its gaps keep a request pass in the builder.
+    make_session(10, 1'b0, 10, 0, 5, 0, 0, 1'b0);
     make_session(11, 1'b0, 30, 0, 64, 0, 0, 1'b0);
     make_session(12, 1'b0, 30, 2, 64, 60_000, 1, 1'b0);
     make_session(13, 1'b0, 30, 2, 64, 0, 0, 1'b0);
+    program_session(10);
     program_session(11);
     program_session(12);
     program_session(13);
@@ -1785,8 +1792,31 @@ module tb_dfh_rcv;
       end
       wait_quiet(100);
       if (reuse_races == 0) $fatal(1, "no record closed in the cycle of its pass");
+
+      // A split that reaches the engine well after the change that lowers its parent's end, at
+      // every cycle of the start of the parent's round of five-sequence requests. Without
+      // retries the upper part must still be requested.
+      for (int lead = 0; lead < 24; lead++) begin
+        logic [31:0] deadline;
+        base = 3_000_000 + 1000 * lead;
+        requested.delete();
+        parent = open_gap(456, base, base + 30, 10, RECOVERY_RETRANS, 2, 300, 1'b0);
+        repeat (16) @(posedge clk);
+        deadline = dut.u_wheel.shadow_r[parent].timer.deadline;
+        while (now_us != deadline) @(posedge clk);
+        repeat (lead) @(posedge clk);
+        change_gap(parent, base, base + 12);
+        repeat (100) @(posedge clk);
+        upper = split_upper(parent, base + 14, base + 30);
+        while (!records[parent].final_seen || !records[upper].final_seen) @(posedge clk);
+        check_covered(456, base, base + 12, "lower part of a late split");
+        check_covered(456, base + 14, base + 30, "upper part of a late split");
+        wait_quiet(100);
+      end
     end
+    // the token checks count frames under the session settings from here on
     default_sessions();
+    for (int s = 0; s < NUM_SESSIONS; s++) session_frames[s].delete();
     cases["split_cursor"]++;
 
     // many deadlines in one slot, half closed at the line wait, the rest at the bound

@@ -192,6 +192,7 @@ module dfh_rcv_wheel
       .i_op_insert    (op_insert),
       .i_rec_valid    (rec_valid_r),
       .i_rec_want     (rec_want_r),
+      .i_rec_restart  (rec_restart_r),
       .i_armed        (armed),
       .i_walk_expiring(walk_expiring),
       .i_walk_record  (walk_record),

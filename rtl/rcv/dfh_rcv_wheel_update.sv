@@ -40,6 +40,7 @@ module dfh_rcv_wheel_update
 
     input logic [RECORDS-1:0] i_rec_valid,
     input logic [RECORDS-1:0] i_rec_want,
+    input logic [RECORDS-1:0] i_rec_restart,
     input logic [RECORDS-1:0] i_armed,
     input logic               i_walk_expiring,
     input logic [  REC_W-1:0] i_walk_record,
@@ -174,7 +175,9 @@ module dfh_rcv_wheel_update
   logic parent_in_flight;
   logic resume;
   logic join_round;
+  logic parent_round;
   logic resumed_r;
+  logic round_seen_r;
   logic [REC_W-1:0] resumed_record_r;
 
   assign s2_open = s2_valid_r && (s2_op_r == GUPD_OPEN);
@@ -227,8 +230,24 @@ module dfh_rcv_wheel_update
     if (s2_valid_r) resumed_record_r <= s2_record_r;
   end
 
+  // A hold of the queue read can let a pass of the parent's round read the lowered end before the
+  // split arrives. A round that ran at the change, or that an expiry started since, therefore
+  // counts even when it has ended.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      round_seen_r <= 1'b0;
+    end else if (s2_valid_r) begin
+      round_seen_r <= s2_change && i_rec_want[s2_record_r];
+    end else if (i_rec_restart[resumed_record_r]) begin
+      round_seen_r <= 1'b1;
+    end
+  end
+
+  assign parent_round = (i_rec_want[s2_parent_r] &&
+      !(resumed_r && (resumed_record_r == s2_parent_r))) || i_rec_restart[s2_parent_r] ||
+      (round_seen_r && (resumed_record_r == s2_parent_r));
   assign join_round = s2_split && !parent_in_flight && (s2_mode_r == RECOVERY_RETRANS) &&
-      i_rec_want[s2_parent_r] && !(resumed_r && (resumed_record_r == s2_parent_r));
+      parent_round;
 
   assign o_kick = resume || join_round;
   assign o_kick_restart = join_round;
