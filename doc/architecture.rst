@@ -633,12 +633,13 @@ split only lowers the parent's end, so a split right behind a change that
 started a job for its parent starts none. A hold of the queue read between the
 change and the split can let a pass of the parent read the lowered end and end
 the round before the split arrives. The split therefore also joins when the
-parent's want flag was set at the change, or its restart flag was set in any
-cycle since (``round_seen_r``), or is set at the split. These jobs pass a queue of
-``KICK_DEPTH`` (8) entries ahead of the walker's jobs, because stage 2 cannot
-stall and a requeue of the builder takes the job queue first. The queue read is
-held while five jobs wait, so the updates in stage 1 and stage 2 and the one
-read in that cycle still fit with one entry to spare (``a_kick_margin``).
+parent's want flag was set at the change or its restart flag was set in any
+cycle since (``round_seen_r``), and when the restart flag is set at the split.
+These jobs pass a queue of ``KICK_DEPTH`` (8) entries ahead of the walker's
+jobs, because stage 2 cannot stall and a requeue of the builder takes the job
+queue first. The queue read is held while five jobs wait, so the updates in
+stage 1 and stage 2 and the one read in that cycle still fit with one entry to
+spare (``a_kick_margin``).
 
 The wheel time moves only while the walker is free and neither stage 1 nor
 stage 2 holds an insert, so a place registered in stage 1 is still correct in

@@ -626,10 +626,10 @@ engine). Sequences added to a retransmission gap after its line wait are
 requested in the round under way, also when its requests wait for the request
 port or for a token, or have all been built. A raised end is requested from the
 first sequence not yet requested. The upper part of a split is requested from
-its own start when the lower part's round had not built its last request when
-the change that comes with the split was applied, or was started again before
-the split was applied, so it can repeat sequences that the round requested
-before the split. Otherwise the round's requests reached the upper part's end,
+its own start when the lower part's round had not built its last request by
+the time the change that comes with the split was applied, or was started
+again before the split was applied, so it can repeat sequences that the round
+requested before the split. Otherwise the round's requests reached the upper part's end,
 and a raised end of the upper part is requested from there. A gap in
 snapshot mode with ``snapshot_request`` set gets one request at its line wait,
 for ``min(end - start, max_count)`` sequences from its start. The upper part
