@@ -55,7 +55,6 @@ type
     count: 0..NUM_NODES;
     head: node_t;
     tail: node_t;
-    marked: boolean;        -- the segment holds a marker
     lost: lost_t;           -- sequences of the markers in the segment
   end;
 
@@ -203,7 +202,6 @@ begin
   g.count := 0;
   undefine g.head;
   undefine g.tail;
-  g.marked := false;
   g.lost := 0;
 end;
 
@@ -223,7 +221,6 @@ begin
   endif;
   r.gaps[g].count := r.gaps[g].count + 1;
   if it.kind = MARKER then
-    r.gaps[g].marked := true;
     r.gaps[g].lost := r.gaps[g].lost + it.hi - it.lo;
   endif;
 end;
@@ -262,7 +259,6 @@ begin
     endif;
     r.gaps[target].tail := r.gaps[source].tail;
     r.gaps[target].count := r.gaps[target].count + r.gaps[source].count;
-    r.gaps[target].marked := r.gaps[target].marked | r.gaps[source].marked;
     r.gaps[target].lost := r.gaps[target].lost + r.gaps[source].lost;
   endif;
   segment_clear(r.gaps[source]);
@@ -396,7 +392,7 @@ begin
   -- a split needs a record of its own
   if bottom & e < r.gaps[j].hi & r.gap_count = MAX_GAPS then return; endif;
 
-  -- run through every segment covered whole and holding no marker
+  -- run through every segment covered whole
   k := j;
   running := true;
   through := false;
@@ -412,7 +408,7 @@ begin
         else
           seg_end := r.h;
         endif;
-        if RUN_ON & e >= seg_end & !r.gaps[i].marked then
+        if RUN_ON & e >= seg_end then
           through := true;
           if !(i + 1 < r.gap_count & e > r.gaps[i + 1].lo) then running := false; endif;
         else
@@ -581,8 +577,7 @@ begin
 end;
 
 -- the trimming rule sequence by sequence. From the first message in a gap, every message
--- in a gap or above H is kept up to a held segment that the packet covers only in part or
--- that holds a marker
+-- in a gap or above H is kept up to a held segment that the packet covers only in part
 function in_gap(r: row_t; m: index_t): boolean;
 var result: boolean;
 begin
@@ -609,7 +604,7 @@ begin
   else
     seg_end := r.h;
   endif;
-  return seg_end <= e & !r.gaps[owner].marked;
+  return seg_end <= e;
 end;
 
 procedure check_fill(b: row_t; a: row_t; s: index_t; e: seq_t);
@@ -929,14 +924,12 @@ var ok: boolean;
 var n: node_t;
 var next_lo: seq_t;
 var seg_end: seq_t;
-var marked: boolean;
 var lost: lost_t;
 begin
   ok := true;
   for g: gap_t do
     if ok & g < r.gap_count then
       next_lo := r.gaps[g].hi;
-      marked := false;
       lost := 0;
       if g + 1 < r.gap_count then
         seg_end := r.gaps[g + 1].lo;
@@ -964,7 +957,6 @@ begin
             else
               next_lo := nodes[n].item.hi;
               if nodes[n].item.kind = MARKER then
-                marked := true;
                 lost := lost + nodes[n].item.hi - nodes[n].item.lo;
               endif;
             endif;
@@ -974,7 +966,7 @@ begin
       if ok & r.gaps[g].count > 0 then
         ok := n = r.gaps[g].tail;
       endif;
-      ok := ok & next_lo = seg_end & marked = r.gaps[g].marked & lost = r.gaps[g].lost;
+      ok := ok & next_lo = seg_end & lost = r.gaps[g].lost;
     endif;
   endfor;
   return ok;

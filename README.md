@@ -168,7 +168,7 @@ Every figure is from this build, with the make target that measured it.
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset on the netlist of an earlier build (1,338,745 cells). Not run on this build | `make gls-reset` |
 | `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on an earlier netlist (117,447 cells). Not run on this build | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW on an earlier build, with no output load. Not run on this build | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
-| Protocol models, no error found | gap recovery and channel pipeline | no error: gap recovery 1,168,268 states in 53 s, channel pipeline 4,093,389 states in 150 s. The channel-pipeline model follows the trimming rule over two gaps | `make model` |
+| Protocol models, no error found | gap recovery and channel pipeline | no error: gap recovery 1,168,268 states in 40 s, channel pipeline 4,093,389 states in 150 s, on three threads. The channel-pipeline model follows the trimming rule over two gaps, with runs over held markers | `make model` |
 | CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 17 min 42 s, every target passed (`test` 633 s, `mutants` 1,058 s, `elab` 420 s, `formal` 343 s, `lint` 191 s, `coverage` 4 s of wall time), beside a layout. Not run on two cores on this build, where an earlier build took 40 min 57 s | `.ci/run` |
 
 ## Known issues
