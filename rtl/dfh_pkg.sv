@@ -470,6 +470,13 @@ package dfh_pkg;
     logic [SEQ_W-1:0] lost;
   } cnt_event_t;
 
+  // sequences and messages taken out of a channel's counters when release trims them away
+  typedef struct packed {
+    logic [CHANNEL_W-1:0] channel;
+    logic [SEQ_W-1:0] lost;
+    logic [COUNT_W-1:0] recovered;
+  } cnt_fix_t;
+
   // channel status returned for a status read event
   typedef struct packed {
     logic [CHANNEL_W-1:0] channel;

@@ -245,6 +245,9 @@ module dfh_top
   logic           [  CHANNEL_W-1:0]                        halt_channel;
   logic                                                    quiesced_valid;
   logic           [  CHANNEL_W-1:0]                        quiesced_channel;
+  logic                                                    fix_valid;
+  cnt_fix_t                                                fix;
+  logic                                                    fix_room;
 
   logic           [NUM_CLASSES-1:0][                  7:0] class_share;
   logic                                                    dma_valid;
@@ -549,7 +552,10 @@ module dfh_top
       .i_dma_ready       (dma_ready),
       .o_dma             (dma_beat),
       .o_quiesced_valid  (quiesced_valid),
-      .o_quiesced_channel(quiesced_channel)
+      .o_quiesced_channel(quiesced_channel),
+      .o_fix_valid       (fix_valid),
+      .o_fix             (fix),
+      .i_fix_room        (fix_room)
   );
 
   // a beat offered to a stopped dma unit waits for the cycle its valid wakes the unit
@@ -662,6 +668,9 @@ module dfh_top
       .i_cnt_valid       (cnt_valid),
       .i_cnt             (cnt),
       .i_port_cnt_inc    (port_cnt_inc),
+      .i_fix_valid       (fix_valid),
+      .i_fix             (fix),
+      .o_fix_room        (fix_room),
       .o_class_share     (class_share),
       .o_ring_cfg        (ring_cfg),
       .o_ring_irq_ack    (ring_irq_ack),

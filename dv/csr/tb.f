@@ -1,5 +1,6 @@
 rtl/dfh_pkg.sv
 rtl/common/dfh_ram_1r1w.sv
+rtl/common/dfh_fifo.sv
 rtl/common/dfh_clk_gate.sv
 rtl/csr/dfh_csr_pkg.sv
 rtl/csr/dfh_csr_chan_cnt.sv

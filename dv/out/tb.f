@@ -9,6 +9,7 @@ rtl/out/dfh_out_sched.sv
 rtl/out/dfh_out_track.sv
 rtl/out/dfh_out_stage.sv
 rtl/out/dfh_out_relrow.sv
+rtl/out/dfh_out_trim.sv
 rtl/out/dfh_out_rows.sv
 rtl/out/dfh_out_walk.sv
 rtl/out/dfh_out_emit.sv

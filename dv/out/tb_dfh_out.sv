@@ -30,6 +30,9 @@ module tb_dfh_out;
   localparam int RELROW_DELAY = 5;
   localparam int MIN_BACKLOG_PCT = 78;
   localparam int CROSS_DELAY = 400;
+  // the correction fifo of dfh_csr and the places it keeps free for corrections on their way
+  localparam int FIX_DEPTH = 12;
+  localparam int FIX_SLACK = 8;
 
   // payload shapes
   localparam int SHAPE_MIXED = 0;
@@ -106,6 +109,9 @@ module tb_dfh_out;
   item_header_t relrow_header;
   logic [ROW_W-1:0] relrow_data;
   logic relrow_last;
+  logic fix_valid;
+  cnt_fix_t fix;
+  logic fix_room = 1'b1;
 
   dfh_out u_dut (
       .i_clk             (clk),
@@ -141,7 +147,10 @@ module tb_dfh_out;
       .i_dma_ready       (dma_ready),
       .o_dma             (dma),
       .o_quiesced_valid  (quiesced_valid),
-      .o_quiesced_channel(quiesced_channel)
+      .o_quiesced_channel(quiesced_channel),
+      .o_fix_valid       (fix_valid),
+      .o_fix             (fix),
+      .i_fix_room        (fix_room)
   );
 
   initial clk = 1'b0;
@@ -189,6 +198,17 @@ module tb_dfh_out;
   longint release_quiesces;
   longint trims_planned;
   longint all_below_planned;
+
+  // counter corrections, and the correction fifo of dfh_csr as dfh_out sees it
+  cnt_fix_t expect_fix[CHANNELS][$];
+  int fix_fill;
+  bit fix_arrived;
+  int fix_drain_pct;
+  longint fixes_checked;
+  longint marker_trims_planned;
+  longint marker_below_planned;
+  longint fix_room_low;
+  bit trim_often;
 
   // stimulus and expectations
   dlv_entry_t send_queue[$];
@@ -705,7 +725,7 @@ module tb_dfh_out;
     int count;
     longint unsigned next = channel_next[index];
     longint unsigned start = next;
-    int choice = trim ? pick(0, 99) : 100;
+    int choice = !trim ? 100 : trim_often ? pick(0, 29) : pick(0, 99);
     make_payload(element.payload, framing, messages, shape);
     skip  = (messages > 1 && chance(20)) ? pick(0, messages - 1) : 0;
     count = messages - skip;
@@ -751,6 +771,14 @@ module tb_dfh_out;
       model_packet(index, view, element.payload, records);
       channel_next[index] = start + longint'(count);
     end
+
+    // messages of a recovered packet that the trim drops leave RECOVERED
+    if (start < next && element.header.flags[FLAG_RECOVERED]) begin
+      cnt_fix_t correction = '0;
+      correction.channel = CHANNEL_W'(channel_number[index]);
+      correction.recovered = COUNT_W'((start + longint'(count) > next) ? next - start : count);
+      expect_fix[index].push_back(correction);
+    end
     release_queue[index].push_back(element);
     expect_records(index, records, 1'b0);
   endfunction
@@ -775,10 +803,37 @@ module tb_dfh_out;
       content.count = chance(85) ? SEQ_W'(pick(1, 50)) : (random64() >> 20);
     end
     content.seq = channel_next[index];
-    channel_next[index] = content.seq + content.count;
     line_port = {content.port, content.line};
-    model_marker(index, content.session_start, content.flags, line_port, content.seq,
-                 content.timestamp, content.count, records);
+    if (content.session_start) begin
+      channel_next[index] = content.seq + content.count;
+      model_marker(index, 1'b1, content.flags, line_port, content.seq, content.timestamp,
+                   content.count, records);
+    end else begin
+      // a lost range placed below the next sequence leaves from there, and its part below
+      // leaves LOST
+      longint unsigned next = channel_next[index];
+      longint unsigned from;
+      longint unsigned upto;
+      int choice = trim_often ? pick(0, 29) : pick(0, 99);
+      if (choice < 15 && content.count > 1 && content.count <= 50 && next > content.count) begin
+        content.seq = next - longint'(pick(1, int'(content.count) - 1));
+        marker_trims_planned++;
+      end else if (choice < 25 && next > content.count + 8) begin
+        content.seq = next - content.count - longint'(pick(0, 8));
+        marker_below_planned++;
+      end
+      upto = content.seq + content.count;
+      from = (upto <= next) ? upto : ((content.seq < next) ? next : content.seq);
+      if (from != content.seq) begin
+        cnt_fix_t correction = '0;
+        correction.channel = CHANNEL_W'(channel_number[index]);
+        correction.lost = from - content.seq;
+        expect_fix[index].push_back(correction);
+      end
+      if (upto > next) channel_next[index] = upto;
+      model_marker(index, 1'b0, content.flags, line_port, from, content.timestamp, upto - from,
+                   records);
+    end
     element.entry = release_common(index, chance(50) ? ELEM_GAP : ELEM_CTRL);
     element.entry.content = content;
     release_queue[index].push_back(element);
@@ -870,7 +925,10 @@ module tb_dfh_out;
       for (int out = 0; out < OUTPUTS; out++) begin
         expect_channel[out][i].delete();
       end
+      expect_fix[i].delete();
     end
+    fix_fill = 0;
+    fix_arrived = 1'b0;
     relrow_queue.delete();
     forced_pop = -1;
     latency_armed = 1'b0;
@@ -892,6 +950,7 @@ module tb_dfh_out;
     if (relrow_queue.size() != 0) return 1'b0;
     for (int i = 0; i < CHANNELS; i++) begin
       if (release_queue[i].size() != 0) return 1'b0;
+      if (expect_fix[i].size() != 0) return 1'b0;
       for (int out = 0; out < OUTPUTS; out++) begin
         if (expect_channel[out][i].size() != 0) return 1'b0;
       end
@@ -1126,6 +1185,9 @@ module tb_dfh_out;
   longint cover_release_wait;
   longint cover_trim_straddle;
   longint cover_trim_below;
+  longint cover_marker_straddle;
+  longint cover_marker_below;
+  longint cover_marker_forward;
   longint cover_back_to_back;
   longint cover_release_quiesce;
   longint cross_checked;
@@ -1158,6 +1220,16 @@ module tb_dfh_out;
       if (u_dut.cand_select && u_dut.u_relrow.straddle && !u_dut.u_relrow.all_below)
         cover_trim_straddle++;
       if (u_dut.cand_select && previous_cand_select) cover_back_to_back++;
+      if (u_dut.u_relrow.write_valid_r && u_dut.u_relrow.write_marker_r) begin
+        if (u_dut.u_relrow.mark_below) begin
+          cover_marker_below++;
+        end else if (u_dut.u_relrow.mark_straddle) begin
+          cover_marker_straddle++;
+        end
+        if (u_dut.u_relrow.forward_valid_r
+            && (u_dut.u_relrow.forward_channel_r == u_dut.u_relrow.write_channel_r))
+          cover_marker_forward++;
+      end
       if (u_dut.u_track.i_leave && !u_dut.u_track.i_leave_release && previous_direct_arrive
           && (u_dut.u_track.i_leave_channel == previous_direct_channel)
           && u_dut.u_track.popped_busy_nxt[previous_direct_channel])
@@ -1256,6 +1328,28 @@ module tb_dfh_out;
         check_quiesce(int'(quiesced_channel));
         last_progress = cycle;
       end
+
+      // corrections in the channel's release order, into a fifo that never overflows
+      if (fix_arrived) fix_fill++;
+      fix_arrived = fix_valid;
+      if (fix_valid) begin
+        int index = channel_index.exists(int'(fix.channel)) ? channel_index[int'(fix.channel)] : -1;
+        if (index < 0 || expect_fix[index].size() == 0) begin
+          $fatal(1, "correction for channel %0d, none expected", fix.channel);
+        end
+        if (fix !== expect_fix[index][0]) begin
+          $fatal(1, "channel %0d correction lost %0d recovered %0d, expected %0d and %0d",
+                 fix.channel, fix.lost, fix.recovered, expect_fix[index][0].lost,
+                 expect_fix[index][0].recovered);
+        end
+        void'(expect_fix[index].pop_front());
+        fixes_checked++;
+      end
+      if (fix_fill > FIX_DEPTH) begin
+        $fatal(1, "%0d corrections in a fifo of %0d", fix_fill, FIX_DEPTH);
+      end
+      if (fix_fill > 0 && chance(fix_drain_pct)) fix_fill--;
+      if (fix_fill > FIX_DEPTH - FIX_SLACK) fix_room_low++;
       if (out_tvalid && out_tready) begin
         if (rate_phase) begin
           if (rate_beats == 0) rate_first = cycle;
@@ -1477,6 +1571,7 @@ module tb_dfh_out;
     end
 
     out_tready <= outputs_blocked ? 1'b0 : chance(tready_pct);
+    fix_room <= (fix_fill <= FIX_DEPTH - FIX_SLACK);
     dma_ready  <= outputs_blocked ? 1'b0 : chance(dma_ready_pct);
   endfunction
 
@@ -1622,6 +1717,7 @@ module tb_dfh_out;
       send_pct = pick(30, 100);
       pop_pct = (round % 3 == 0) ? 100 : pick(20, 100);
       relrow_pct = (round % 3 == 0) ? 100 : pick(30, 100);
+      fix_drain_pct = (round % 3 == 0) ? 100 : pick(5, 100);
       for (int c = 0; c < NUM_CLASSES; c++) begin
         class_share[c] <= 8'(pick(0, 40));
       end
@@ -1630,6 +1726,34 @@ module tb_dfh_out;
     drain();
     tready_pct = 100;
     dma_ready_pct = 100;
+    fix_drain_pct = 100;
+  endtask
+
+  // Lost ranges and held packets of one channel below its next sequence, back to back, while
+  // the correction fifo drains slowly. Each trims against the one before it.
+  task automatic trim_trial();
+    int index = pick_release_channel(-1);
+    drain();
+    eager_pop[index] = 1'b1;
+    trim_often = 1'b1;
+    pop_pct = 100;
+    relrow_pct = 100;
+    fix_drain_pct = pick(2, 30);
+    if (!channel_session[index]) begin
+      release_marker(index);
+    end
+    for (int n = 0; n < 40; n++) begin
+      if (chance(50)) begin
+        release_marker(index);
+      end else begin
+        release_packet(index, SHAPE_TINY);
+      end
+      if (chance(30)) step();
+    end
+    drain();
+    trim_often = 1'b0;
+    eager_pop[index] = 1'b0;
+    fix_drain_pct = 100;
   endtask
 
   function automatic int pick_release_channel(int avoid);
@@ -2029,6 +2153,8 @@ module tb_dfh_out;
     forced_pop = -1;
     pop_pct = 100;
     relrow_pct = 100;
+    fix_drain_pct = 100;
+    trim_often = 1'b0;
     next_cell = '0;
     for (int i = 0; i < CHANNELS; i++) begin
       channel_release[i] = 1'b0;
@@ -2099,6 +2225,9 @@ module tb_dfh_out;
 
     // release stream beside direct delivery
     release_phase(10);
+    for (int round = 0; round < 6; round++) begin
+      trim_trial();
+    end
     for (int round = 0; round < 4; round++) begin
       wait_rule_trial();
       arrive_leave_trial();
@@ -2128,6 +2257,14 @@ module tb_dfh_out;
         direct_during_flight, room_refusals, cross_checked, cover_arrive_leave);
     $display("tb_dfh_out: cover same-channel arrival and leave, direct %0d, popped %0d",
              cover_direct_cancel, cover_popped_cancel);
+    $display(
+        "tb_dfh_out: cover marker trim %0d (%0d planned), marker below %0d (%0d planned), marker after marker %0d, %0d corrections, room low %0d cycles",
+        cover_marker_straddle, marker_trims_planned, cover_marker_below, marker_below_planned,
+        cover_marker_forward, fixes_checked, fix_room_low);
+    if (cover_marker_straddle == 0 || cover_marker_below == 0 || cover_marker_forward == 0
+        || fixes_checked == 0 || fix_room_low == 0) begin
+      $fatal(1, "coverage hole in the release trim");
+    end
     if (cover_direct_wait == 0 || cover_release_wait == 0 || cover_trim_straddle == 0
         || cover_trim_below == 0 || cover_back_to_back == 0 || cover_release_quiesce == 0
         || direct_during_flight == 0 || room_refusals == 0 || cross_checked == 0

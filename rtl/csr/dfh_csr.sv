@@ -75,6 +75,11 @@ module dfh_csr
     input cnt_event_t                                        i_cnt,
     input logic       [NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0] i_port_cnt_inc,
 
+    // counter corrections from dfh_out
+    input  logic     i_fix_valid,
+    input  cnt_fix_t i_fix,
+    output logic     o_fix_room,
+
     // settings and status of other units
     output logic         [NUM_CLASSES-1:0][7:0] o_class_share,
     output ring_cfg_t    [  NUM_RINGS-1:0]      o_ring_cfg,
@@ -101,6 +106,7 @@ module dfh_csr
   localparam int TABLE_WORD_W = $bits(o_tbl_word);
   localparam int TABLE_FIELD_W = 1 + CHANNEL_W + TABLE_WORD_W;
   localparam int RCV_ADDR_W = $bits(o_rcv_reg_addr);
+  localparam int FIX_COUNT_W = $clog2(FIX_DEPTH + 1);
 
   // front stage
   logic                           aw_held_r;
@@ -164,6 +170,19 @@ module dfh_csr
   logic                           counter_read_ready;
   logic                           counter_read_done;
   logic       [ 2*CSR_DATA_W-1:0] counter_read_value;
+  logic                           fix_in_valid_r;
+  cnt_fix_t                       fix_in_r;
+  fix_update_t                    fix_push;
+  logic                           fix_ready;
+  logic                           fix_valid;
+  fix_update_t                    fix_head;
+  logic                           fix_take;
+  logic       [FIX_COUNT_W-1:0] fix_count;
+  logic       [FIX_COUNT_W-1:0] fix_count_nxt;
+  logic                           fix_room_r;
+  logic                           cnt_valid;
+  cnt_event_t                     cnt;
+  logic                           cnt_recovered_negative;
 
   logic                           walk_done;
   logic                           init_done;
@@ -228,7 +247,8 @@ module dfh_csr
   // in flight, and in the cycle of an event input. The counters run for their own events and slots.
   assign regs_clk_en = aw_held_r || w_held_r || ar_held_r || engine_busy || global_busy ||
       rings_busy || tbl_busy || rcv_busy || i_dma_error || i_halt_valid || !i_gating || !i_rst_n;
-  assign count_clk_en = i_cnt_valid || counter_read_valid || count_busy || !i_gating || !i_rst_n;
+  assign count_clk_en = i_cnt_valid || i_fix_valid || fix_in_valid_r || fix_valid ||
+      counter_read_valid || count_busy || !i_gating || !i_rst_n;
   assign port_count_clk_en = (i_port_cnt_inc != '0) || port_count_busy || !i_gating || !i_rst_n;
 
   assign o_regs_active = regs_clk_en;
@@ -426,11 +446,68 @@ module dfh_csr
       .o_busy        (port_count_busy)
   );
 
+  // corrections, registered where they arrive and taken out as negative counts
+  always_ff @(posedge count_clk) begin
+    if (!i_rst_n) begin
+      fix_in_valid_r <= 1'b0;
+    end else begin
+      fix_in_valid_r <= i_fix_valid;
+    end
+  end
+
+  always_ff @(posedge count_clk) begin
+    if (i_fix_valid) begin
+      fix_in_r <= i_fix;
+    end
+  end
+
+  always_comb begin
+    fix_push = '0;
+    fix_push.update.channel = fix_in_r.channel;
+    fix_push.update.recovered = -fix_in_r.recovered;
+    fix_push.update.lost = -fix_in_r.lost;
+    fix_push.recovered_negative = (fix_in_r.recovered != '0);
+  end
+
+  dfh_fifo #(
+      .WIDTH($bits(fix_update_t)),
+      .DEPTH(FIX_DEPTH)
+  ) u_fix_fifo (
+      .i_clk       (count_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(fix_in_valid_r),
+      .o_push_ready(fix_ready),
+      .i_push_data (fix_push),
+      .o_pop_valid (fix_valid),
+      .i_pop_ready (fix_take),
+      .o_pop_data  (fix_head),
+      .o_count     (fix_count)
+  );
+
+  assign fix_count_nxt = fix_count + FIX_COUNT_W'(fix_in_valid_r) - FIX_COUNT_W'(fix_take);
+
+  always_ff @(posedge count_clk) begin
+    if (!i_rst_n) begin
+      fix_room_r <= 1'b1;
+    end else begin
+      fix_room_r <= (fix_count_nxt <= FIX_COUNT_W'(FIX_DEPTH - FIX_SLACK));
+    end
+  end
+
+  assign o_fix_room = fix_room_r;
+
+  // the channel pipeline keeps its slot, a correction takes the next free one
+  assign fix_take = fix_valid && walk_done && !i_cnt_valid;
+  assign cnt_valid = i_cnt_valid || fix_take;
+  assign cnt = i_cnt_valid ? i_cnt : fix_head.update;
+  assign cnt_recovered_negative = fix_take && fix_head.recovered_negative;
+
   dfh_csr_chan_cnt u_chan_cnt (
       .i_clk         (count_clk),
       .i_rst_n       (i_rst_n),
-      .i_cnt_valid   (i_cnt_valid),
-      .i_cnt         (i_cnt),
+      .i_cnt_valid   (cnt_valid),
+      .i_cnt         (cnt),
+      .i_cnt_recovered_negative(cnt_recovered_negative),
       .i_read_valid  (counter_read_valid),
       .o_read_ready  (counter_read_ready),
       .i_read_channel(rd_access.index),
@@ -470,10 +547,17 @@ module dfh_csr
   assert property (p_answers_clocked);
 
   property p_counts_clocked;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cnt_valid |-> count_clk_en;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_cnt_valid || i_fix_valid) |-> count_clk_en;
   endproperty
   a_counts_clocked :
   assert property (p_counts_clocked);
+
+  // dfh_out holds its corrections back while the room is low, so the fifo never overflows
+  property p_fix_fifo_room;
+    @(posedge i_clk) disable iff (!i_rst_n) fix_in_valid_r |-> fix_ready;
+  endproperty
+  a_fix_fifo_room :
+  assert property (p_fix_fifo_room);
 
   property p_port_counts_clocked;
     @(posedge i_clk) disable iff (!i_rst_n) (i_port_cnt_inc != '0) |-> port_count_clk_en;

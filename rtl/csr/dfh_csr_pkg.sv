@@ -5,6 +5,18 @@ package dfh_csr_pkg;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
+  // Counter corrections from dfh_out wait for a slot without a channel pipeline update. The room
+  // falls while FIX_SLACK places are left, because dfh_out sees it two cycles late and a release
+  // reaches the fifo six cycles after its selection, so eight can be on their way.
+  localparam int FIX_DEPTH = 12;
+  localparam int FIX_SLACK = 8;
+
+  // a correction as the counter row takes it
+  typedef struct packed {
+    cnt_event_t update;
+    logic recovered_negative;
+  } fix_update_t;
+
   // address regions
   typedef enum logic [3:0] {
     REGION_UNMAPPED = 4'd0,

@@ -52,7 +52,12 @@ module dfh_out
 
     // a quiesce item has left
     output logic                 o_quiesced_valid,
-    output logic [CHANNEL_W-1:0] o_quiesced_channel
+    output logic [CHANNEL_W-1:0] o_quiesced_channel,
+
+    // counter corrections for data that release trims away
+    output logic     o_fix_valid,
+    output cnt_fix_t o_fix,
+    input  logic     i_fix_room
 );
 
   import dfh_out_pkg::*;
@@ -103,7 +108,9 @@ module dfh_out
   logic [COUNT_W-1:0] cand_head_skip;
   logic [SEQ_W-1:0] cand_count;
   logic [SEQ_W-1:0] cand_end;
+  logic [COUNT_W-1:0] cand_drop;
   logic cand_select;
+  logic fix_room_r;
 
   // selected entry
   dlv_entry_t selected_live;
@@ -118,7 +125,10 @@ module dfh_out
   logic sel_valid_r;
   logic sel_release_r;
   logic sel_held_r;
+  logic sel_marker_r;
+  logic [COUNT_W-1:0] sel_drop_r;
   logic snapshot_select;
+  logic marker_select;
   logic [CHANNEL_W-1:0] sel_channel_r;
   logic [SEQ_W-1:0] sel_seq_r;
   logic [SEQ_W-1:0] sel_count_r;
@@ -127,6 +137,14 @@ module dfh_out
   logic entry_valid;
   walk_entry_t entry;
   logic entry_pop;
+  logic entry_marker;
+  logic walk_valid;
+  walk_entry_t walk_entry;
+  logic trim_valid;
+  logic [SEQ_W-1:0] trim_seq;
+  logic [SEQ_W-1:0] trim_count;
+  logic [SEQ_W-1:0] mark_from;
+  logic [SEQ_W-1:0] mark_end;
   // occupancy of the entry and read fifos is not needed, only their ready
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(ENTRY_FIFO_DEPTH+1)-1:0] entry_count;
@@ -277,20 +295,53 @@ module dfh_out
       .o_cand_head_skip(cand_head_skip),
       .o_cand_count    (cand_count),
       .o_cand_end      (cand_end),
+      .o_cand_drop     (cand_drop),
       .i_cand_select   (cand_select),
       .i_sel_valid     (sel_valid_r),
       .i_sel_held      (sel_held_r),
+      .i_sel_marker    (sel_marker_r),
       .i_sel_channel   (sel_channel_r),
       .i_sel_seq       (sel_seq_r),
       .i_sel_count     (sel_count_r),
-      .i_sel_end       (sel_end_r)
+      .i_sel_end       (sel_end_r),
+      .o_mark_from     (mark_from),
+      .o_mark_end      (mark_end)
   );
+
+  // trimmed markers and counter corrections
+  dfh_out_trim u_trim (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sel_valid  (sel_valid_r),
+      .i_sel_marker (sel_marker_r),
+      .i_sel_channel(sel_channel_r),
+      .i_sel_seq    (sel_seq_r),
+      .i_sel_drop   (sel_drop_r),
+      .i_mark_from  (mark_from),
+      .i_mark_end   (mark_end),
+      .o_trim_valid (trim_valid),
+      .o_trim_seq   (trim_seq),
+      .o_trim_count (trim_count),
+      .i_trim_pop   (entry_pop && entry_marker),
+      .o_fix_valid  (o_fix_valid),
+      .o_fix        (o_fix)
+  );
+
+  // Every release selection can make a correction, so none is selected while dfh_csr lacks room
+  // for the corrections that can be on their way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_room_r <= 1'b1;
+    end else begin
+      fix_room_r <= i_fix_room;
+    end
+  end
 
   // a held packet leaves when the release row port presents its first cell
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       rel_rows[c] = (stage_head[c].elem_kind == ELEM_HELD);
-      rel_ready[c] = stage_valid[c] && !stage_waiting[c]
+      rel_ready[c] = stage_valid[c] && !stage_waiting[c] && fix_room_r
           && (!rel_rows[c] || (cand_valid && (cand_cell == stage_head[c].first_cell)));
     end
   end
@@ -377,6 +428,10 @@ module dfh_out
   assign snapshot_select = (select_release ? cand_select : (selected_live.kind == ITEM_PACKET))
       && selected.entry.flags[FLAG_SNAPSHOT];
 
+  // a released lost range is trimmed like a packet, a session start sets the next sequence
+  assign marker_select = select_release && (selected_rel.elem_kind != ELEM_HELD)
+      && (selected_rel.content.kind == ITEM_MARKER) && !selected_rel.content.session_start;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sel_valid_r <= 1'b0;
@@ -389,6 +444,8 @@ module dfh_out
     if (select) begin
       sel_release_r <= select_release;
       sel_held_r    <= cand_select;
+      sel_marker_r  <= marker_select;
+      sel_drop_r    <= (cand_select && cand_header.flags[FLAG_RECOVERED]) ? cand_drop : '0;
       sel_channel_r <= selected.entry.channel;
       sel_seq_r     <= selected.entry.seq;
       sel_count_r   <= selected.entry.count;
@@ -448,12 +505,25 @@ module dfh_out
       .o_window     (window)
   );
 
+  // a released marker waits at the walk for its trimmed range
+  assign entry_marker = entry.from_release && (entry.entry.kind == ITEM_MARKER)
+      && !entry.entry.session_start;
+  assign walk_valid = entry_valid && (!entry_marker || trim_valid);
+
+  always_comb begin
+    walk_entry = entry;
+    if (entry_marker) begin
+      walk_entry.entry.seq   = trim_seq;
+      walk_entry.entry.count = trim_count;
+    end
+  end
+
   // message walk
   dfh_out_walk u_walk (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_entry_valid(entry_valid),
-      .i_entry      (entry),
+      .i_entry_valid(walk_valid),
+      .i_entry      (walk_entry),
       .o_entry_pop  (entry_pop),
       .i_window     (window),
       .i_wr_row     (wr_row),

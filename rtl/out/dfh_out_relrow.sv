@@ -27,15 +27,21 @@ module dfh_out_relrow
     output logic         [COUNT_W-1:0] o_cand_head_skip,
     output logic         [  SEQ_W-1:0] o_cand_count,
     output logic         [  SEQ_W-1:0] o_cand_end,
+    output logic         [COUNT_W-1:0] o_cand_drop,
     input  logic                       i_cand_select,
 
     // entries selected in the previous cycle move the next sequence of their channel
     input logic                 i_sel_valid,
     input logic                 i_sel_held,
+    input logic                 i_sel_marker,
     input logic [CHANNEL_W-1:0] i_sel_channel,
     input logic [    SEQ_W-1:0] i_sel_seq,
     input logic [    SEQ_W-1:0] i_sel_count,
-    input logic [    SEQ_W-1:0] i_sel_end
+    input logic [    SEQ_W-1:0] i_sel_end,
+
+    // released marker trimmed against the next sequence, three cycles after its selection
+    output logic [SEQ_W-1:0] o_mark_from,
+    output logic [SEQ_W-1:0] o_mark_end
 );
 
   localparam int SLOT_W = $clog2(RELROW_SLOTS);
@@ -86,15 +92,26 @@ module dfh_out_relrow
   logic [32:0] push_low;
   logic [31:0] push_high_next;
   logic [32:0] sel_low;
+  logic [31:0] sel_high;
+  logic [31:0] sel_high_carry;
+  logic marker_read;
   logic write_valid_r;
   logic write_held_r;
+  logic write_marker_r;
   logic [CHANNEL_W-1:0] write_channel_r;
+  logic [SEQ_W-1:0] write_seq_r;
   logic [31:0] write_low_r;
   logic write_carry_r;
-  logic [31:0] write_seq_high_r;
-  logic [31:0] write_count_high_r;
+  logic [31:0] write_high_r;
+  logic [31:0] write_high_carry_r;
   logic [SEQ_W-1:0] write_end_r;
+  logic [SEQ_W-1:0] sum_end;
   logic [SEQ_W-1:0] write_value;
+  logic [SEQ_W-1:0] mark_next;
+  logic mark_below;
+  logic mark_straddle;
+  logic [SEQ_W-1:0] mark_from_r;
+  logic [SEQ_W-1:0] mark_end_r;
   logic cand_blocked;
   logic [SEQ_W-1:0] table_data;
   logic forward_valid_r;
@@ -143,7 +160,10 @@ module dfh_out_relrow
     end
   end
 
-  assign push = input_valid && (!valid_r[RELROW_SLOTS-1] || i_row_take);
+  // A selected marker reads the next sequence of its channel in the cycle after its selection,
+  // and the row push waits that cycle because the table has one read port.
+  assign marker_read = i_sel_valid && i_sel_marker;
+  assign push = input_valid && (!valid_r[RELROW_SLOTS-1] || i_row_take) && !marker_read;
 
   // the end of the packet is added in halves that run side by side
   assign push_low = {1'b0, input_head.header.seq[31:0]} + 33'(input_head.header.count);
@@ -165,6 +185,8 @@ module dfh_out_relrow
   // added in two halves over the two cycles after its selection, and a held packet of the
   // channel waits for it. the end of a held packet comes from its trim and is forwarded
   assign sel_low = {1'b0, i_sel_seq[31:0]} + {1'b0, i_sel_count[31:0]};
+  assign sel_high = i_sel_seq[63:32] + i_sel_count[63:32];
+  assign sel_high_carry = i_sel_seq[63:32] + i_sel_count[63:32] + 32'd1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,17 +199,47 @@ module dfh_out_relrow
   always_ff @(posedge i_clk) begin
     if (i_sel_valid) begin
       write_held_r       <= i_sel_held;
+      write_marker_r     <= i_sel_marker;
       write_channel_r    <= i_sel_channel;
+      write_seq_r        <= i_sel_seq;
       write_low_r        <= sel_low[31:0];
       write_carry_r      <= sel_low[32];
-      write_seq_high_r   <= i_sel_seq[63:32];
-      write_count_high_r <= i_sel_count[63:32];
+      write_high_r       <= sel_high;
+      write_high_carry_r <= sel_high_carry;
       write_end_r        <= i_sel_end;
     end
   end
 
-  assign write_value = write_held_r ? write_end_r
-      : {write_seq_high_r + write_count_high_r + 32'(write_carry_r), write_low_r};
+  assign sum_end = {write_carry_r ? write_high_carry_r : write_high_r, write_low_r};
+
+  // A marker below the next sequence leaves it where it is, and one that straddles it starts
+  // there. The selection one cycle ahead was not yet in the table when it was read.
+  assign mark_next = (forward_valid_r && (forward_channel_r == write_channel_r)) ? forward_value_r
+      : table_data;
+  assign mark_below = (mark_next[63:32] > sum_end[63:32])
+      || ((mark_next[63:32] == sum_end[63:32]) && (mark_next[31:0] >= sum_end[31:0]));
+  assign mark_straddle = (mark_next[63:32] > write_seq_r[63:32])
+      || ((mark_next[63:32] == write_seq_r[63:32]) && (mark_next[31:0] > write_seq_r[31:0]));
+
+  always_comb begin
+    if (write_held_r) begin
+      write_value = write_end_r;
+    end else if (write_marker_r && mark_below) begin
+      write_value = mark_next;
+    end else begin
+      write_value = sum_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_valid_r && write_marker_r) begin
+      mark_from_r <= mark_below ? sum_end : (mark_straddle ? mark_next : write_seq_r);
+      mark_end_r  <= sum_end;
+    end
+  end
+
+  assign o_mark_from = mark_from_r;
+  assign o_mark_end  = mark_end_r;
 
   dfh_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
@@ -199,8 +251,8 @@ module dfh_out_relrow
       .i_wr_addr (write_channel_r),
       .i_wr_data (write_value),
       .i_wr_lanes(1'b1),
-      .i_rd_en   (push),
-      .i_rd_addr (input_head.header.channel),
+      .i_rd_en   (push || marker_read),
+      .i_rd_addr (marker_read ? i_sel_channel : input_head.header.channel),
       .o_rd_data (table_data)
   );
 
@@ -276,14 +328,17 @@ module dfh_out_relrow
     o_cand_head_skip = o_cand_header.head_skip;
     o_cand_count     = SEQ_W'(o_cand_header.count);
     o_cand_end       = slot_r[cand_slot].end_seq;
+    o_cand_drop      = '0;
     if (!o_cand_header.flags[FLAG_SNAPSHOT]) begin
       if (all_below) begin
         o_cand_count = '0;
         o_cand_end   = cand_next;
+        o_cand_drop  = o_cand_header.count;
       end else if (straddle) begin
         o_cand_seq       = cand_next;
         o_cand_head_skip = o_cand_header.head_skip + COUNT_W'(extra);
         o_cand_count     = SEQ_W'(o_cand_header.count - COUNT_W'(extra));
+        o_cand_drop      = COUNT_W'(extra);
       end
     end
   end
@@ -381,6 +436,14 @@ module dfh_out_relrow
   endproperty
   a_snapshot_untrimmed :
   assert property (p_snapshot_untrimmed);
+
+  // a marker never moves the next sequence of its channel back
+  property p_marker_next_kept;
+    @(posedge i_clk) disable iff (!i_rst_n) (write_valid_r && write_marker_r)
+        |-> (write_value >= mark_next);
+  endproperty
+  a_marker_next_kept :
+  assert property (p_marker_next_kept);
 
   property p_trim_in_range;
     @(posedge i_clk) disable iff (!i_rst_n)
