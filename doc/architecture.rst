@@ -88,6 +88,26 @@ in the port packet queues, and a port whose FIFO fills drops whole frames as
 ``OVERFLOW``. Decisions return to the ports without flow control, because every
 decision frees or consumes an entry of the port's own queue.
 
+Counter path
+------------
+
+``dfh_seq`` sends one counter row update per decision, and
+``dfh_csr_chan_cnt`` adds it to the channel's row in a read-modify-write of
+three stages with forwarding. A register read takes a cycle without an update.
+The release trim of ``dfh_out`` sends corrections of its own, which take the
+trimmed sequences of a lost range out of ``LOST`` and the dropped messages of a
+recovered held packet out of ``RECOVERED``. A correction leaves ``dfh_out`` five
+cycles after the selection of its element. ``dfh_csr`` registers it, negates it
+and queues it in a FIFO of 12 entries, whose head takes the counter slot of a
+cycle without an update from ``dfh_seq``, ahead of a register read.
+``dfh_csr_chan_cnt`` fills the upper bits of the ``RECOVERED`` increment from
+``i_cnt_recovered_negative``, because the 16-bit recovered field cannot carry a
+negative count. The room flag ``o_fix_room`` is a flop that is set while 4 or
+fewer entries are used. ``dfh_out`` registers it and selects no release element
+while it is clear, because up to eight corrections can be between a selection
+and the FIFO. The corrections drain in the cycles without a decision, and the
+port arbiter leaves one such cycle in eight unless an event takes it.
+
 Gap path
 --------
 
@@ -382,11 +402,18 @@ and one states (``DIRECT_ZERO`` and ``DIRECT_ONE``, ``POPPED_ZERO`` and
 its channel that are older than the element, in the same sequence, and steps it
 down on each direct leave of the channel.
 
-A released packet or message below the channel's next sequence is trimmed or
-dropped at release, which is how snapshot-covered data leaves. Every selected entry moves the channel's next sequence except a quiesce
+A released packet, message or lost range below the channel's next sequence is
+trimmed or dropped at release, which is how snapshot-covered data leaves. Every selected entry moves the channel's next sequence except a quiesce
 and a snapshot packet, direct or held, whose sequences are those of the snapshot
 line. ``dfh_out`` leaves both out of the selections that it passes to
-``dfh_out_relrow``. A discarded packet never reaches ``dfh_out``, because
+``dfh_out_relrow``. A held packet is trimmed as a candidate, before its
+selection. A released marker that is not a session start reads the
+next-sequence table in the cycle after its selection, and the row push waits
+that cycle for the read port. The marker is trimmed in the write stage of
+``dfh_out_relrow``, with the selection one cycle ahead forwarded, and a marker
+wholly below leaves the next sequence as it was. ``dfh_out_trim`` subtracts the
+bounds in halves over the next two cycles and holds the trimmed range until the
+walk takes the marker, which waits for it at the walk. A discarded packet never reaches ``dfh_out``, because
 ``dfh_buf`` frees its cells without reading them out.
 
 ``dfh_buf`` grants a port's hold stream for a whole packet and takes the
@@ -871,7 +898,8 @@ in each cycle with a request or busy.
        ``dfh_dma``.
      - 2
    * - ``u_count_gate`` of ``dfh_csr``
-     - The counter event flop of ``dfh_seq``, the engine state and the counter
+     - The counter event flop of ``dfh_seq``, the correction flop of
+       ``dfh_out``, the correction FIFO, the engine state and the counter
        pipeline valids.
      - 1
    * - ``u_port_count_gate`` of ``dfh_csr``

@@ -940,6 +940,16 @@ with the held data, it makes no record, and the decision of that merge takes
 its sequences out of ``LOST`` again. Once ``CH_COMMAND_STATUS`` shows a
 quiesce done, every read sees the ``LOST`` of the ranges that the quiesce made.
 
+The part of a lost range that release trims at C (see Snapshot recovery)
+leaves ``LOST`` when the range is released, and the messages that the trim
+drops from a released retransmission-line packet leave ``RECOVERED`` then.
+These corrections are not updates of a decision, so the rule above does not
+cover them. A read and a correction are in free order, and a read before the
+correction returns the higher value, so ``LOST`` and ``RECOVERED`` can fall. A
+correction is applied in the first cycle, at least 7 cycles after the release,
+in which the channel pipeline sends no counter update and no earlier correction
+waits.
+
 .. list-table::
    :header-rows: 1
 
@@ -1220,11 +1230,15 @@ E nothing else changes. Otherwise, behind the end packet's own messages:
 #. E becomes the start of the first remaining gap, or the larger of H and C when
    no gap remains, and H becomes the larger of H and C.
 
+The range ``[E, C)`` takes the first gap's record, or a control element when
+the first gap straddles C or no gap is open. With no control element free, the
+end packet is dropped and the snapshot stays in progress.
+
 Released messages below C are dropped, and a released packet that straddles C
-leaves from its first message at C. The lost range takes the first gap's
-record, or a control element when the first gap straddles C or no gap is open.
-With no control element free, the end packet is dropped and the snapshot stays
-in progress.
+leaves from its first message at C. A released lost range, whether queued
+behind a gap or made by a gap that expired, is trimmed at C in the same way. A
+range that ends at or below C makes no record, and one that straddles C leaves
+as ``[C, end)``.
 
 A session restart, a quiesce and a reset-state command end a snapshot in
 progress. A snapshot-line packet dropped for lack of room changes nothing, and

@@ -144,8 +144,8 @@ set budgets [list \
   dfh_out $gates {i_port_data i_port_last i_port_tag i_port_valid i_rel o_relrow_ready} \
   dfh_out $half_glue {i_dma_ready} \
   dfh_out $beyond_flop {\
-    i_relrow_cell i_relrow_data i_relrow_header i_relrow_last o_direct_busy o_dlv_stall o_dma \
-    o_quiesced_channel o_quiesced_valid o_rel_room \
+    i_fix_room i_relrow_cell i_relrow_data i_relrow_header i_relrow_last o_direct_busy \
+    o_dlv_stall o_dma o_fix o_fix_valid o_quiesced_channel o_quiesced_valid o_rel_room \
   } \
   dfh_dma $flop {\
     i_axi_awready i_axi_bid i_axi_bresp i_axi_bvalid i_axi_wready i_beat i_irq_ack i_ring_cfg \
@@ -158,11 +158,11 @@ set budgets [list \
   dfh_csr $flop {\
     i_cnt i_cnt_valid i_csr_araddr i_csr_arprot i_csr_arvalid i_csr_awaddr i_csr_awprot \
     i_csr_awvalid i_csr_bready i_csr_rready i_csr_wdata i_csr_wstrb i_csr_wvalid i_dma_error \
-    i_free_records i_halt_channel i_halt_valid i_lkp_cmd_ready i_lkp_entries i_lkp_reply \
-    i_lkp_reply_valid i_pmu_status i_port_cnt_inc i_quiesced_channel i_quiesced_valid \
-    i_rcv_reg_rdata i_rcv_reg_rvalid i_ring_status i_status i_status_valid i_tbl_rdata \
-    i_tbl_rvalid o_csr_arready o_csr_awready o_csr_bresp o_csr_bvalid o_csr_rdata o_csr_rresp \
-    o_csr_rvalid o_csr_wready o_init_done o_irq \
+    i_fix i_fix_valid i_free_records i_halt_channel i_halt_valid i_lkp_cmd_ready i_lkp_entries \
+    i_lkp_reply i_lkp_reply_valid i_pmu_status i_port_cnt_inc i_quiesced_channel \
+    i_quiesced_valid i_rcv_reg_rdata i_rcv_reg_rvalid i_ring_status i_status i_status_valid \
+    i_tbl_rdata i_tbl_rvalid o_csr_arready o_csr_awready o_csr_bresp o_csr_bvalid o_csr_rdata \
+    o_csr_rresp o_csr_rvalid o_csr_wready o_fix_room o_init_done o_irq \
   } \
   dfh_csr $flop_glue {i_units_init_done o_regs_active} \
   dfh_csr $reset {i_rst_n} \
@@ -196,21 +196,21 @@ set budgets [list \
   dfh_rx_sum $reset {i_rst_n} \
   dfh_rx_sum $beyond_gates {i_accept i_row_grant} \
   dfh_rx_sum $beyond_flop {i_sum_ready o_commit_ptr o_row_req o_sum_valid} \
-  dfh_csr_chan_cnt $flop {\
-    i_cnt i_cnt_valid i_read_channel i_read_counter i_read_valid o_read_ready o_read_value \
-  } \
+  dfh_csr_chan_cnt $flop {i_read_channel i_read_counter i_read_valid o_read_ready o_read_value} \
+  dfh_csr_chan_cnt $gates {i_cnt i_cnt_recovered_negative i_cnt_valid} \
   dfh_csr_chan_cnt $reset {i_rst_n} \
   dfh_csr_chan_cnt $beyond_flop {o_read_done o_walk_done} \
   dfh_out_relrow $flop {\
-    i_sel_channel i_sel_count i_sel_end i_sel_held i_sel_seq i_sel_valid o_cand_end \
+    i_sel_channel i_sel_count i_sel_end i_sel_held i_sel_marker i_sel_seq i_sel_valid o_cand_end \
   } \
   dfh_out_relrow $reset {i_rst_n} \
-  dfh_out_relrow $gates {o_cand_count o_cand_head_skip o_cand_seq} \
+  dfh_out_relrow $gates {o_cand_count o_cand_drop o_cand_head_skip o_cand_seq} \
   dfh_out_relrow $gates_glue {i_relrow_valid o_relrow_ready} \
   dfh_out_relrow $half_glue {i_cand_select} \
   dfh_out_relrow $beyond_gates {i_row_take} \
   dfh_out_relrow $beyond_flop {\
-    i_relrow_cell i_relrow_data i_relrow_header i_relrow_last o_row_data o_row_last o_row_valid \
+    i_relrow_cell i_relrow_data i_relrow_header i_relrow_last o_mark_end o_mark_from o_row_data \
+    o_row_last o_row_valid \
   } \
   dfh_dma_admit $flop {i_beat i_ring_cfg i_ring_gen i_stage_free o_row_data} \
   dfh_dma_admit $flop_glue {i_ring_active i_ring_restart} \

@@ -115,6 +115,9 @@ module tb_dfh_csr;
   logic         [  CHANNEL_W-1:0]                        halt_channel;
   logic                                                  cnt_valid;
   cnt_event_t                                            cnt;
+  logic                                                  fix_valid;
+  cnt_fix_t                                              fix;
+  logic                                                  fix_room;
   logic         [  NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0] port_inc;
   logic         [NUM_CLASSES-1:0][                  7:0] class_share;
   ring_cfg_t    [  NUM_RINGS-1:0]                        ring_cfg;
@@ -183,6 +186,9 @@ module tb_dfh_csr;
       .i_cnt_valid       (cnt_valid),
       .i_cnt             (cnt),
       .i_port_cnt_inc    (port_inc),
+      .i_fix_valid       (fix_valid),
+      .i_fix             (fix),
+      .o_fix_room        (fix_room),
       .o_class_share     (class_share),
       .o_ring_cfg        (ring_cfg),
       .o_ring_irq_ack    (ring_irq_ack),
@@ -522,6 +528,55 @@ module tb_dfh_csr;
         end
       end
     end
+  end
+
+  // Corrections as dfh_out sends them: a release is selected only while the room, registered,
+  // is high, and its correction arrives five cycles later.
+  bit fix_on = 0;
+  int fix_density = 50;
+  bit fix_room_r = 1'b1;
+  cnt_fix_t fix_line[$];
+  int fix_delay[$];
+  longint fixes_sent = 0;
+  longint fix_room_low = 0;
+  longint fix_beside_update = 0;
+
+  always @(negedge clk) begin
+    fix_valid = 1'b0;
+    fix = cnt_fix_t'({$urandom, $urandom, $urandom});
+    if (fix_line.size() != 0 && fix_delay[0] == 0) begin
+      fix_valid = 1'b1;
+      fix = fix_line.pop_front();
+      void'(fix_delay.pop_front());
+    end
+    foreach (fix_delay[i]) fix_delay[i]--;
+    if (fix_on && rst_n && init_done && fix_room_r && chance(fix_density)) begin
+      cnt_fix_t item = '0;
+      item.channel = CHANNEL_W'(cnt_channels[$urandom%cnt_channels.size()]);
+      case ($urandom % 4)
+        0: item.lost = {32'd0, $urandom};
+        1: item.recovered = COUNT_W'($urandom);
+        2: begin
+          item.lost = 64'(urange(1, 50));
+          item.recovered = 16'hFFFF;
+        end
+        default: item.lost = {$urandom % 4, $urandom};
+      endcase
+      fix_line.push_back(item);
+      fix_delay.push_back(4);
+    end
+  end
+
+  always @(posedge clk) begin
+    fix_room_r <= fix_room;
+    if (rst_n && !fix_room) fix_room_low++;
+    if (rst_n && fix_valid) begin
+      touched[fix.channel] = 1'b1;
+      m_count[fix.channel][6] -= 64'(fix.recovered);
+      m_count[fix.channel][7] -= fix.lost;
+      fixes_sent++;
+    end
+    if (rst_n && dut.fix_valid && cnt_valid) fix_beside_update++;
   end
 
   always @(posedge clk) begin
@@ -1901,6 +1956,37 @@ module tb_dfh_csr;
     check_all_counters();
   endtask
 
+  // Corrections beside an update stream that leaves one cycle in eight free, with the counter
+  // clock gated. They are read back once the stream has stopped and the fifo has drained.
+  task automatic test_counter_fixes();
+    longint sent_before = fixes_sent;
+    cnt_channels = '{5, 6, 200, 511};
+    foreach (touched[c]) touched[c] = 0;
+    gating = 1'b1;
+    cnt_same = 50;
+    for (int round = 0; round < 3; round++) begin
+      cnt_density = (round == 2) ? 60 : 100;
+      fix_density = (round == 0) ? 100 : 30;
+      cnt_on = 1;
+      fix_on = 1;
+      step(1500);
+      fix_on = 0;
+      step(8);
+      cnt_on = 0;
+      for (int t = 0; fix_line.size() != 0 || dut.fix_valid || dut.fix_in_valid_r; t++) begin
+        step();
+        if (t > 100) $fatal(1, "counter corrections not applied after %0d idle cycles", t);
+      end
+      step(8);
+      check_all_counters();
+    end
+    $display("tb_dfh_csr: %0d corrections, room low in %0d cycles, %0d waited beside an update",
+             fixes_sent - sent_before, fix_room_low, fix_beside_update);
+    if (fix_room_low == 0 || fix_beside_update == 0) begin
+      $fatal(1, "coverage hole in the counter corrections");
+    end
+  endtask
+
   // random mix of every kind of access, serial, with counters running
   task automatic random_phase(int count);
     cnt_channels = '{0, 1, 2, 300};
@@ -2246,6 +2332,7 @@ module tb_dfh_csr;
     test_rings();
     test_port_counters();
     test_counters();
+    test_counter_fixes();
     test_gating();
     random_phase(1500);
     gating_toggle = 1;

@@ -775,7 +775,7 @@ module tb_dfh_out;
     // messages of a recovered packet that the trim drops leave RECOVERED
     if (start < next && element.header.flags[FLAG_RECOVERED]) begin
       cnt_fix_t correction = '0;
-      correction.channel = CHANNEL_W'(channel_number[index]);
+      correction.channel   = CHANNEL_W'(channel_number[index]);
       correction.recovered = COUNT_W'((start + longint'(count) > next) ? next - start : count);
       expect_fix[index].push_back(correction);
     end
@@ -803,7 +803,7 @@ module tb_dfh_out;
       content.count = chance(85) ? SEQ_W'(pick(1, 50)) : (random64() >> 20);
     end
     content.seq = channel_next[index];
-    line_port = {content.port, content.line};
+    line_port   = {content.port, content.line};
     if (content.session_start) begin
       channel_next[index] = content.seq + content.count;
       model_marker(index, 1'b1, content.flags, line_port, content.seq, content.timestamp,
@@ -1571,7 +1571,7 @@ module tb_dfh_out;
     end
 
     out_tready <= outputs_blocked ? 1'b0 : chance(tready_pct);
-    fix_room <= (fix_fill <= FIX_DEPTH - FIX_SLACK);
+    fix_room   <= (fix_fill <= FIX_DEPTH - FIX_SLACK);
     dma_ready  <= outputs_blocked ? 1'b0 : chance(dma_ready_pct);
   endfunction
 

@@ -109,84 +109,84 @@ module dfh_csr
   localparam int FIX_COUNT_W = $clog2(FIX_DEPTH + 1);
 
   // front stage
-  logic                           aw_held_r;
-  logic       [   CSR_ADDR_W-1:0] aw_addr_r;
-  logic                           w_held_r;
-  logic       [   CSR_DATA_W-1:0] w_data_r;
-  logic       [              3:0] w_strb_r;
-  logic                           ar_held_r;
-  logic       [   CSR_ADDR_W-1:0] ar_addr_r;
-  logic                           bvalid;
-  logic                           rvalid;
-  logic                           front_clk;
+  logic                            aw_held_r;
+  logic        [   CSR_ADDR_W-1:0] aw_addr_r;
+  logic                            w_held_r;
+  logic        [   CSR_DATA_W-1:0] w_data_r;
+  logic        [              3:0] w_strb_r;
+  logic                            ar_held_r;
+  logic        [   CSR_ADDR_W-1:0] ar_addr_r;
+  logic                            bvalid;
+  logic                            rvalid;
+  logic                            front_clk;
 
   // clock gates
-  logic                           regs_clk_en;
-  logic                           count_clk_en;
-  logic                           port_count_clk_en;
-  logic                           regs_clk;
-  logic                           count_clk;
-  logic                           port_count_clk;
-  logic                           engine_busy;
-  logic                           global_busy;
-  logic                           rings_busy;
-  logic                           tbl_busy;
-  logic                           rcv_busy;
-  logic                           count_busy;
-  logic                           port_count_busy;
+  logic                            regs_clk_en;
+  logic                            count_clk_en;
+  logic                            port_count_clk_en;
+  logic                            regs_clk;
+  logic                            count_clk;
+  logic                            port_count_clk;
+  logic                            engine_busy;
+  logic                            global_busy;
+  logic                            rings_busy;
+  logic                            tbl_busy;
+  logic                            rcv_busy;
+  logic                            count_busy;
+  logic                            port_count_busy;
 
   // engine and register blocks
-  access_t                        wr_access;
-  access_t                        rd_access;
-  logic                           global_write;
-  logic                           global_write_busy;
-  logic                           global_read_take;
-  logic       [   CSR_DATA_W-1:0] global_rdata;
-  logic                           ring_write;
-  logic       [   CSR_DATA_W-1:0] ring_rdata;
-  logic       [   CSR_DATA_W-1:0] port_cnt_rdata;
-  logic                           global_irq;
+  access_t                         wr_access;
+  access_t                         rd_access;
+  logic                            global_write;
+  logic                            global_write_busy;
+  logic                            global_read_take;
+  logic        [   CSR_DATA_W-1:0] global_rdata;
+  logic                            ring_write;
+  logic        [   CSR_DATA_W-1:0] ring_rdata;
+  logic        [   CSR_DATA_W-1:0] port_cnt_rdata;
+  logic                            global_irq;
 
   // bridges
-  logic                           tbl_read_request;
-  logic                           tbl_write_request;
-  logic                           tbl_write_done;
-  logic                           tbl_read_done;
-  logic       [TABLE_FIELD_W-1:0] tbl_read_fields;
-  logic       [TABLE_FIELD_W-1:0] tbl_write_fields;
-  logic       [TABLE_FIELD_W-1:0] tbl_fields;
-  logic                           rcv_read_request;
-  logic                           rcv_write_request;
-  logic                           rcv_write_done;
-  logic                           rcv_read_done;
-  logic       [   RCV_ADDR_W-1:0] rcv_read_addr;
-  logic       [   RCV_ADDR_W-1:0] rcv_write_addr;
+  logic                            tbl_read_request;
+  logic                            tbl_write_request;
+  logic                            tbl_write_done;
+  logic                            tbl_read_done;
+  logic        [TABLE_FIELD_W-1:0] tbl_read_fields;
+  logic        [TABLE_FIELD_W-1:0] tbl_write_fields;
+  logic        [TABLE_FIELD_W-1:0] tbl_fields;
+  logic                            rcv_read_request;
+  logic                            rcv_write_request;
+  logic                            rcv_write_done;
+  logic                            rcv_read_done;
+  logic        [   RCV_ADDR_W-1:0] rcv_read_addr;
+  logic        [   RCV_ADDR_W-1:0] rcv_write_addr;
 
   // events and counters
-  logic                           ch_event_valid;
-  seq_event_t                     ch_event;
-  logic                           ch_event_sent;
-  logic                           counter_read_valid;
-  logic                           counter_read_ready;
-  logic                           counter_read_done;
-  logic       [ 2*CSR_DATA_W-1:0] counter_read_value;
-  logic                           fix_in_valid_r;
-  cnt_fix_t                       fix_in_r;
-  fix_update_t                    fix_push;
-  logic                           fix_ready;
-  logic                           fix_valid;
-  fix_update_t                    fix_head;
-  logic                           fix_take;
-  logic       [FIX_COUNT_W-1:0] fix_count;
-  logic       [FIX_COUNT_W-1:0] fix_count_nxt;
-  logic                           fix_room_r;
-  logic                           cnt_valid;
-  cnt_event_t                     cnt;
-  logic                           cnt_recovered_negative;
+  logic                            ch_event_valid;
+  seq_event_t                      ch_event;
+  logic                            ch_event_sent;
+  logic                            counter_read_valid;
+  logic                            counter_read_ready;
+  logic                            counter_read_done;
+  logic        [ 2*CSR_DATA_W-1:0] counter_read_value;
+  logic                            fix_in_valid_r;
+  cnt_fix_t                        fix_in_r;
+  fix_update_t                     fix_push;
+  logic                            fix_ready;
+  logic                            fix_valid;
+  fix_update_t                     fix_head;
+  logic                            fix_take;
+  logic        [  FIX_COUNT_W-1:0] fix_count;
+  logic        [  FIX_COUNT_W-1:0] fix_count_nxt;
+  logic                            fix_room_r;
+  logic                            cnt_valid;
+  cnt_event_t                      cnt;
+  logic                            cnt_recovered_negative;
 
-  logic                           walk_done;
-  logic                           init_done;
-  logic                           unused_fields;
+  logic                            walk_done;
+  logic                            init_done;
+  logic                            unused_fields;
 
   assign init_done = walk_done && i_units_init_done;
   assign o_init_done = init_done;
@@ -503,19 +503,19 @@ module dfh_csr
   assign cnt_recovered_negative = fix_take && fix_head.recovered_negative;
 
   dfh_csr_chan_cnt u_chan_cnt (
-      .i_clk         (count_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cnt_valid   (cnt_valid),
-      .i_cnt         (cnt),
+      .i_clk                   (count_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_cnt_valid             (cnt_valid),
+      .i_cnt                   (cnt),
       .i_cnt_recovered_negative(cnt_recovered_negative),
-      .i_read_valid  (counter_read_valid),
-      .o_read_ready  (counter_read_ready),
-      .i_read_channel(rd_access.index),
-      .i_read_counter(rd_access.word[COUNTER_INDEX_W:1]),
-      .o_read_done   (counter_read_done),
-      .o_read_value  (counter_read_value),
-      .o_walk_done   (walk_done),
-      .o_busy        (count_busy)
+      .i_read_valid            (counter_read_valid),
+      .o_read_ready            (counter_read_ready),
+      .i_read_channel          (rd_access.index),
+      .i_read_counter          (rd_access.word[COUNTER_INDEX_W:1]),
+      .o_read_done             (counter_read_done),
+      .o_read_value            (counter_read_value),
+      .o_walk_done             (walk_done),
+      .o_busy                  (count_busy)
   );
 
   // protection bits are ignored, and the engine alone uses the access flags

@@ -110,7 +110,7 @@ module dfh_csr_chan_cnt
 
   always_comb begin
     in_slot = '{valid: 1'b0, update: 1'b0, channel: i_read_channel, counter: i_read_counter};
-    in_cnt  = i_cnt;
+    in_cnt = i_cnt;
     in_negative = i_cnt_recovered_negative;
     if (i_cnt_valid && walk_done_r) begin
       in_slot.valid   = 1'b1;

@@ -28,84 +28,85 @@ module dfh_out_trim
 );
 
   localparam int TRIM_DEPTH = ENTRY_FIFO_DEPTH;
+  localparam int TRIM_FILL_W = $clog2(TRIM_DEPTH + 1);
 
   typedef struct packed {
     logic [SEQ_W-1:0] seq;
     logic [SEQ_W-1:0] count;
   } trim_t;
 
-  // selection, then the table read
-  logic                 read_valid_r;
-  logic                 read_marker_r;
-  logic [CHANNEL_W-1:0] read_channel_r;
-  logic [    SEQ_W-1:0] read_seq_r;
-  logic [  COUNT_W-1:0] read_drop_r;
+  // selections as the next-sequence table is written, then with the trimmed bounds
+  logic                       write_valid_r;
+  logic                       write_marker_r;
+  logic     [  CHANNEL_W-1:0] write_channel_r;
+  logic     [      SEQ_W-1:0] write_seq_r;
+  logic     [    COUNT_W-1:0] write_drop_r;
 
-  logic                 bound_valid_r;
-  logic                 bound_marker_r;
-  logic [CHANNEL_W-1:0] bound_channel_r;
-  logic [    SEQ_W-1:0] bound_seq_r;
-  logic [  COUNT_W-1:0] bound_drop_r;
-  logic [         32:0] bound_lost_low;
-  logic [         32:0] bound_count_low;
-  logic                 bound_trimmed;
+  logic                       bound_valid_r;
+  logic                       bound_marker_r;
+  logic     [  CHANNEL_W-1:0] bound_channel_r;
+  logic     [      SEQ_W-1:0] bound_seq_r;
+  logic     [    COUNT_W-1:0] bound_drop_r;
+  logic     [           32:0] bound_lost_low;
+  logic     [           32:0] bound_count_low;
+  logic                       bound_trimmed;
 
   // differences, in halves over two cycles
-  logic                 diff_fix_r;
-  logic                 diff_marker_r;
-  logic [CHANNEL_W-1:0] diff_channel_r;
-  logic [  COUNT_W-1:0] diff_drop_r;
-  logic [    SEQ_W-1:0] diff_from_r;
-  logic [         31:0] diff_seq_high_r;
-  logic [         31:0] diff_end_high_r;
-  logic [         31:0] diff_lost_low_r;
-  logic                 diff_lost_borrow_r;
-  logic [         31:0] diff_count_low_r;
-  logic                 diff_count_borrow_r;
-  logic [    SEQ_W-1:0] diff_lost;
-  logic [    SEQ_W-1:0] diff_count;
+  logic                       diff_fix_r;
+  logic                       diff_marker_r;
+  logic     [  CHANNEL_W-1:0] diff_channel_r;
+  logic     [    COUNT_W-1:0] diff_drop_r;
+  logic     [      SEQ_W-1:0] diff_from_r;
+  logic     [           31:0] diff_seq_high_r;
+  logic     [           31:0] diff_end_high_r;
+  logic     [           31:0] diff_lost_low_r;
+  logic                       diff_lost_borrow_r;
+  logic     [           31:0] diff_count_low_r;
+  logic                       diff_count_borrow_r;
+  logic     [      SEQ_W-1:0] diff_lost;
+  logic     [      SEQ_W-1:0] diff_count;
 
-  logic                 trim_ready;
-  trim_t                trim_push;
-  trim_t                trim_head;
+  logic                       trim_ready;
+  trim_t                      trim_push;
+  trim_t                      trim_head;
   // the fifo cannot overflow, so only its ready is checked
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(TRIM_DEPTH+1)-1:0] trim_fill;
+  logic     [TRIM_FILL_W-1:0] trim_fill;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                 fix_valid_r;
-  cnt_fix_t             fix_r;
+  logic                       fix_valid_r;
+  cnt_fix_t                   fix_r;
 
   // only markers and trimmed recovered packets go on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_valid_r  <= 1'b0;
+      write_valid_r <= 1'b0;
       bound_valid_r <= 1'b0;
     end else begin
-      read_valid_r  <= i_sel_valid && (i_sel_marker || (i_sel_drop != '0));
-      bound_valid_r <= read_valid_r;
+      write_valid_r <= i_sel_valid && (i_sel_marker || (i_sel_drop != '0));
+      bound_valid_r <= write_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_sel_valid) begin
-      read_marker_r  <= i_sel_marker;
-      read_channel_r <= i_sel_channel;
-      read_seq_r     <= i_sel_seq;
-      read_drop_r    <= i_sel_drop;
+      write_marker_r  <= i_sel_marker;
+      write_channel_r <= i_sel_channel;
+      write_seq_r     <= i_sel_seq;
+      write_drop_r    <= i_sel_drop;
     end
-    if (read_valid_r) begin
-      bound_marker_r  <= read_marker_r;
-      bound_channel_r <= read_channel_r;
-      bound_seq_r     <= read_seq_r;
-      bound_drop_r    <= read_drop_r;
+    if (write_valid_r) begin
+      bound_marker_r  <= write_marker_r;
+      bound_channel_r <= write_channel_r;
+      bound_seq_r     <= write_seq_r;
+      bound_drop_r    <= write_drop_r;
     end
   end
 
   // low halves
-  assign bound_lost_low = {1'b0, i_mark_from[31:0]} - {1'b0, bound_seq_r[31:0]};
+  assign bound_lost_low  = {1'b0, i_mark_from[31:0]} - {1'b0, bound_seq_r[31:0]};
   assign bound_count_low = {1'b0, i_mark_end[31:0]} - {1'b0, i_mark_from[31:0]};
-  assign bound_trimmed = (i_mark_from != bound_seq_r);
+  assign bound_trimmed   = (i_mark_from != bound_seq_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
