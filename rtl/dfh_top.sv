@@ -248,6 +248,8 @@ module dfh_top
   logic                                                    fix_valid;
   cnt_fix_t                                                fix;
   logic                                                    fix_room;
+  logic                                                    fix_busy;
+  logic                                                    release_staged;
 
   logic           [NUM_CLASSES-1:0][                  7:0] class_share;
   logic                                                    dma_valid;
@@ -555,7 +557,9 @@ module dfh_top
       .o_quiesced_channel(quiesced_channel),
       .o_fix_valid       (fix_valid),
       .o_fix             (fix),
-      .i_fix_room        (fix_room)
+      .i_fix_room        (fix_room),
+      .o_fix_busy        (fix_busy),
+      .o_release_staged  (release_staged)
   );
 
   // a beat offered to a stopped dma unit waits for the cycle its valid wakes the unit
@@ -671,6 +675,7 @@ module dfh_top
       .i_fix_valid       (fix_valid),
       .i_fix             (fix),
       .o_fix_room        (fix_room),
+      .i_fix_busy        (fix_busy),
       .o_class_share     (class_share),
       .o_ring_cfg        (ring_cfg),
       .o_ring_irq_ack    (ring_irq_ack),
@@ -737,7 +742,7 @@ module dfh_top
     unit_busy[UNIT_RCV] = rcv_busy;
     unit_req[UNIT_OUT] = seq_dlv_valid || (dlv_valid != '0) || rel_valid || relrow_valid;
     unit_busy[UNIT_OUT] = o_out_tvalid || dma_valid || out_stall || quiesced_valid ||
-        (direct_busy != '0);
+        (direct_busy != '0) || release_staged || fix_busy;
     unit_req[UNIT_DMA] = (dma_valid && dma_ready) || i_axi_bvalid || (ring_irq_ack != '0) ||
         quiesced_valid;
     unit_busy[UNIT_DMA] = dma_busy;
@@ -784,6 +789,14 @@ module dfh_top
   endproperty
   a_buf_gated_quiet :
   assert property (p_buf_gated_quiet);
+
+  // a stopped dfh_out holds no release selection or counter correction
+  property p_out_gated_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) !unit_clk_en[UNIT_OUT] |-> !release_staged && !fix_busy
+        && !fix_valid;
+  endproperty
+  a_out_gated_quiet :
+  assert property (p_out_gated_quiet);
 `endif
 
   // power manager and clock gates

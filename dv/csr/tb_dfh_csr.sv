@@ -118,6 +118,7 @@ module tb_dfh_csr;
   logic                                                  fix_valid;
   cnt_fix_t                                              fix;
   logic                                                  fix_room;
+  logic                                                  fix_busy = 1'b0;
   logic         [  NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0] port_inc;
   logic         [NUM_CLASSES-1:0][                  7:0] class_share;
   ring_cfg_t    [  NUM_RINGS-1:0]                        ring_cfg;
@@ -189,6 +190,7 @@ module tb_dfh_csr;
       .i_fix_valid       (fix_valid),
       .i_fix             (fix),
       .o_fix_room        (fix_room),
+      .i_fix_busy        (fix_busy),
       .o_class_share     (class_share),
       .o_ring_cfg        (ring_cfg),
       .o_ring_irq_ack    (ring_irq_ack),
@@ -247,6 +249,7 @@ module tb_dfh_csr;
   logic [31:0] m_ch_command;
   logic m_ch_busy;
   logic m_ch_done;
+  logic m_ch_settle;
 
   logic [63:0] m_ring_base[NUM_RINGS];
   logic [4:0] m_ring_size[NUM_RINGS];
@@ -291,6 +294,7 @@ module tb_dfh_csr;
     m_ch_command = '0;
     m_ch_busy = 1'b0;
     m_ch_done = 1'b0;
+    m_ch_settle = 1'b0;
     for (int r = 0; r < NUM_RINGS; r++) begin
       m_ring_base[r] = '0;
       m_ring_size[r] = '0;
@@ -531,8 +535,12 @@ module tb_dfh_csr;
   end
 
   // Corrections as dfh_out sends them: a release is selected only while the room, registered,
-  // is high, and its correction arrives five cycles later.
+  // is high, and its correction arrives five cycles later. The busy flag is raised from the
+  // selection until the correction is sent. The model takes a correction at its selection, so a
+  // read after a quiesce is done must see it. With fix_late set, a few corrections at a time
+  // arrive up to eight cycles later, so that only the busy flag orders them before a quiesce.
   bit fix_on = 0;
+  bit fix_late = 0;
   int fix_density = 50;
   bit fix_room_r = 1'b1;
   cnt_fix_t fix_line[$];
@@ -544,13 +552,14 @@ module tb_dfh_csr;
   always @(negedge clk) begin
     fix_valid = 1'b0;
     fix = cnt_fix_t'({$urandom, $urandom, $urandom});
-    if (fix_line.size() != 0 && fix_delay[0] == 0) begin
+    if (fix_line.size() != 0 && fix_delay[0] <= 0) begin
       fix_valid = 1'b1;
       fix = fix_line.pop_front();
       void'(fix_delay.pop_front());
     end
     foreach (fix_delay[i]) fix_delay[i]--;
-    if (fix_on && rst_n && init_done && fix_room_r && chance(fix_density)) begin
+    if (fix_on && rst_n && init_done && fix_room_r && chance(fix_density) &&
+        !(fix_late && fix_line.size() >= 3)) begin
       cnt_fix_t item = '0;
       item.channel = CHANNEL_W'(cnt_channels[$urandom%cnt_channels.size()]);
       case ($urandom % 4)
@@ -563,19 +572,18 @@ module tb_dfh_csr;
         default: item.lost = {$urandom % 4, $urandom};
       endcase
       fix_line.push_back(item);
-      fix_delay.push_back(4);
+      fix_delay.push_back(fix_late ? 4 + urange(0, 8) : 4);
+      touched[item.channel] = 1'b1;
+      m_count[item.channel][6] -= 64'(item.recovered);
+      m_count[item.channel][7] -= item.lost;
     end
+    fix_busy = fix_valid || (fix_line.size() != 0);
   end
 
   always @(posedge clk) begin
     fix_room_r <= fix_room;
     if (rst_n && !fix_room) fix_room_low++;
-    if (rst_n && fix_valid) begin
-      touched[fix.channel] = 1'b1;
-      m_count[fix.channel][6] -= 64'(fix.recovered);
-      m_count[fix.channel][7] -= fix.lost;
-      fixes_sent++;
-    end
+    if (rst_n && fix_valid) fixes_sent++;
     if (rst_n && dut.fix_valid && cnt_valid) fix_beside_update++;
   end
 
@@ -801,6 +809,36 @@ module tb_dfh_csr;
     end
   end
 
+  // Corrections sent and not yet applied. Each is applied in the first cycle, two after it is
+  // sent, without a counter event and with no earlier correction waiting. A quiesce is done
+  // after its report once the busy flag of the cycle before is low and none is pending.
+  longint unsigned fix_pending[$];
+  bit fix_busy_before = 0;
+  int settle_with_pending = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fix_pending.delete();
+      fix_busy_before = 0;
+    end else begin
+      if (m_ch_settle && !fix_busy_before && fix_pending.size() == 0) begin
+        m_ch_settle = 1'b0;
+        m_ch_busy = 1'b0;
+        m_ch_done = 1'b1;
+      end
+      if (m_ch_busy && !m_ch_settle && (m_ch_command[17:16] == 2'd1) && quiesced_valid &&
+          (quiesced_channel == m_ch_command[8:0]) && quiesce_pending) begin
+        m_ch_settle = 1'b1;
+        if (fix_busy || fix_pending.size() != 0) settle_with_pending++;
+      end
+      if (fix_pending.size() != 0 && fix_pending[0] <= cycle && !cnt_valid && init_done) begin
+        void'(fix_pending.pop_front());
+      end
+      if (fix_valid) fix_pending.push_back(cycle + 2);
+      fix_busy_before = fix_busy;
+    end
+  end
+
   // lookup engine
 
   int lkp_ready_percent = 50;
@@ -857,11 +895,6 @@ module tb_dfh_csr;
     if (rst_n && m_ch_busy) begin
       if ((m_ch_command[17:16] == 2'd2) && event_valid && event_ready &&
           (event_out.kind == EVENT_CHANNEL_RESET)) begin
-        m_ch_busy = 1'b0;
-        m_ch_done = 1'b1;
-      end
-      if ((m_ch_command[17:16] == 2'd1) && quiesced_valid &&
-          (quiesced_channel == m_ch_command[8:0]) && quiesce_pending) begin
         m_ch_busy = 1'b0;
         m_ch_done = 1'b1;
       end
@@ -1987,6 +2020,65 @@ module tb_dfh_csr;
     end
   endtask
 
+  // A quiesce reported while corrections wait beside an update stream shows done only once every
+  // correction sent before done is applied, so the counter reads after done see them all. Every
+  // other run sends late corrections up to the report and reads at once, with few updates, so
+  // that the reads find free slots before the last corrections arrive.
+  task automatic test_quiesce_fixes();
+    int settled_before = settle_with_pending;
+    quiesce_auto = 0;
+    gating = 1'b1;
+    cnt_same = 50;
+    for (int i = 0; i < 16; i++) begin
+      int channel = urange(0, NUM_CHANNELS - 1);
+      int neighbour = (channel + 1) % NUM_CHANNELS;
+      int quiesces = quiesce_events;
+      logic [31:0] value;
+      bit late = (i % 2 == 0);
+      cnt_channels = '{channel, neighbour, 200};
+      cnt_density = late ? 30 : (i % 4 == 3) ? 60 : 100;
+      fix_density = late ? 60 : (i % 4 == 1) ? 100 : 30;
+      cnt_on = 1;
+      fix_on = 1;
+      fix_late = late;
+      channel_command(1, channel);
+      while (quiesce_events == quiesces) step();
+      step(urange(0, 150));
+      quiesce_release = 1;
+      if (late) begin
+        prompt = 1;
+        do @(posedge clk); while (!(quiesced_valid && (quiesced_channel == CHANNEL_W'(channel))));
+        step();
+      end else begin
+        step(urange(0, 20));
+      end
+      fix_on = 0;
+      for (int t = 0;; t++) begin
+        read_value(A_CH_COMMAND_STATUS, value);
+        if (value[1]) break;
+        if (t > 200) $fatal(1, "quiesce of channel %0d not done after %0d reads", channel, t);
+      end
+      if (m_ch_busy) $fatal(1, "quiesce done before its corrections were applied");
+      for (int k = 7; k >= 6; k--) begin
+        foreach (cnt_channels[j]) begin
+          logic [19:0] low = 20'h40000 + 20'(cnt_channels[j] * 'h40 + k * 8);
+          model_access(low, 0, 0, 0);
+          model_access(low + 4, 0, 0, 0);
+        end
+      end
+      cnt_on = 0;
+      prompt = 0;
+      fix_late = 0;
+      step(8);
+    end
+    quiesce_auto = 1;
+    $display("tb_dfh_csr: %0d of 16 quiesces reported with corrections in flight",
+             settle_with_pending - settled_before);
+    if (settle_with_pending - settled_before < 8) begin
+      $fatal(1, "coverage hole in quiesces with corrections in flight");
+    end
+  endtask
+
   // random mix of every kind of access, serial, with counters running
   task automatic random_phase(int count);
     cnt_channels = '{0, 1, 2, 300};
@@ -2333,6 +2425,7 @@ module tb_dfh_csr;
     test_port_counters();
     test_counters();
     test_counter_fixes();
+    test_quiesce_fixes();
     test_gating();
     random_phase(1500);
     gating_toggle = 1;

@@ -112,6 +112,8 @@ module tb_dfh_out;
   logic fix_valid;
   cnt_fix_t fix;
   logic fix_room = 1'b1;
+  logic fix_busy;
+  logic release_staged;
 
   dfh_out u_dut (
       .i_clk             (clk),
@@ -150,7 +152,9 @@ module tb_dfh_out;
       .o_quiesced_channel(quiesced_channel),
       .o_fix_valid       (fix_valid),
       .o_fix             (fix),
-      .i_fix_room        (fix_room)
+      .i_fix_room        (fix_room),
+      .o_fix_busy        (fix_busy),
+      .o_release_staged  (release_staged)
   );
 
   initial clk = 1'b0;
@@ -209,6 +213,7 @@ module tb_dfh_out;
   longint marker_below_planned;
   longint fix_room_low;
   bit trim_often;
+  logic [4:0] fix_busy_history;
 
   // stimulus and expectations
   dlv_entry_t send_queue[$];
@@ -1327,6 +1332,17 @@ module tb_dfh_out;
       if (quiesced_valid) begin
         check_quiesce(int'(quiesced_channel));
         last_progress = cycle;
+      end
+
+      // dfh_csr waits on the busy flag one cycle late, so it must cover a correction from the
+      // cycle after its selection to the cycle it is sent
+      fix_busy_history = {fix_busy_history[3:0], fix_busy};
+      if (fix_valid && (fix_busy_history != '1)) begin
+        $fatal(1, "correction for channel %0d sent with busy history %b", fix.channel,
+               fix_busy_history);
+      end
+      if (u_dut.select_release && !release_staged) begin
+        $fatal(1, "release selected with no element staged");
       end
 
       // corrections in the channel's release order, into a fifo that never overflows

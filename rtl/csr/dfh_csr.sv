@@ -79,6 +79,7 @@ module dfh_csr
     input  logic     i_fix_valid,
     input  cnt_fix_t i_fix,
     output logic     o_fix_room,
+    input  logic     i_fix_busy,
 
     // settings and status of other units
     output logic         [NUM_CLASSES-1:0][7:0] o_class_share,
@@ -180,6 +181,8 @@ module dfh_csr
   logic        [  FIX_COUNT_W-1:0] fix_count;
   logic        [  FIX_COUNT_W-1:0] fix_count_nxt;
   logic                            fix_room_r;
+  logic                            fix_busy_r;
+  logic                            fix_idle;
   logic                            cnt_valid;
   cnt_event_t                      cnt;
   logic                            cnt_recovered_negative;
@@ -406,6 +409,7 @@ module dfh_csr
       .i_ch_event_sent   (ch_event_sent),
       .i_quiesced_valid  (i_quiesced_valid),
       .i_quiesced_channel(i_quiesced_channel),
+      .i_fix_idle        (fix_idle),
       .i_halt_valid      (i_halt_valid),
       .i_halt_channel    (i_halt_channel),
       .i_dma_error       (i_dma_error),
@@ -496,6 +500,19 @@ module dfh_csr
 
   assign o_fix_room = fix_room_r;
 
+  // A quiesce is done only once no correction of any channel is on its way to the rows. The busy
+  // flag of dfh_out is registered on the register file clock, which runs while a command is in
+  // flight, because the counter clock need not run for it.
+  always_ff @(posedge regs_clk) begin
+    if (!i_rst_n) begin
+      fix_busy_r <= 1'b0;
+    end else begin
+      fix_busy_r <= i_fix_busy;
+    end
+  end
+
+  assign fix_idle = !fix_busy_r && !fix_in_valid_r && !fix_valid;
+
   // the channel pipeline keeps its slot, a correction takes the next free one
   assign fix_take = fix_valid && walk_done && !i_cnt_valid;
   assign cnt_valid = i_cnt_valid || fix_take;
@@ -551,6 +568,21 @@ module dfh_csr
   endproperty
   a_counts_clocked :
   assert property (p_counts_clocked);
+
+  // no correction arrives, waits or moves while the counter clock is stopped
+  property p_fixes_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) !count_clk_en |-> !i_fix_valid && !fix_in_valid_r
+        && !fix_valid;
+  endproperty
+  a_fixes_clocked :
+  assert property (p_fixes_clocked);
+
+  // dfh_out flags every correction from the cycle after its selection until it is sent
+  property p_fix_announced;
+    @(posedge i_clk) disable iff (!i_rst_n) i_fix_valid |-> i_fix_busy;
+  endproperty
+  a_fix_announced :
+  assert property (p_fix_announced);
 
   // dfh_out holds its corrections back while the room is low, so the fifo never overflows
   property p_fix_fifo_room;

@@ -32,6 +32,9 @@ module dfh_csr_global
     input  logic                       i_quiesced_valid,
     input  logic       [CHANNEL_W-1:0] i_quiesced_channel,
 
+    // no counter correction between dfh_out and the counter rows
+    input logic i_fix_idle,
+
     input logic                 i_halt_valid,
     input logic [CHANNEL_W-1:0] i_halt_channel,
     input logic                 i_dma_error,
@@ -87,9 +90,10 @@ module dfh_csr_global
   } lkp_state_e;
 
   typedef enum logic [1:0] {
-    CH_IDLE  = 2'd0,
-    CH_SEND  = 2'd1,
-    CH_DRAIN = 2'd2
+    CH_IDLE   = 2'd0,
+    CH_SEND   = 2'd1,
+    CH_DRAIN  = 2'd2,
+    CH_SETTLE = 2'd3
   } ch_state_e;
 
   // register fields
@@ -336,6 +340,13 @@ module dfh_csr_global
         end
         CH_DRAIN: begin
           if (i_quiesced_valid && (i_quiesced_channel == ch_command_r.channel)) begin
+            ch_state_r <= CH_SETTLE;
+          end
+        end
+        // The idle flag lags dfh_out by a cycle, so it is first looked at in the cycle after the
+        // report, when every correction selected before the quiesce shows in it.
+        CH_SETTLE: begin
+          if (i_fix_idle) begin
             ch_state_r <= CH_IDLE;
             ch_done_r  <= 1'b1;
           end

@@ -57,7 +57,9 @@ module dfh_out
     // counter corrections for data that release trims away
     output logic     o_fix_valid,
     output cnt_fix_t o_fix,
-    input  logic     i_fix_room
+    input  logic     i_fix_room,
+    output logic     o_fix_busy,
+    output logic     o_release_staged
 );
 
   import dfh_out_pkg::*;
@@ -111,6 +113,7 @@ module dfh_out
   logic [COUNT_W-1:0] cand_drop;
   logic cand_select;
   logic fix_room_r;
+  logic trim_busy;
 
   // selected entry
   dlv_entry_t selected_live;
@@ -324,7 +327,8 @@ module dfh_out
       .o_trim_count (trim_count),
       .i_trim_pop   (entry_pop && entry_marker),
       .o_fix_valid  (o_fix_valid),
-      .o_fix        (o_fix)
+      .o_fix        (o_fix),
+      .o_busy       (trim_busy)
   );
 
   // Every release selection can make a correction, so none is selected while dfh_csr lacks room
@@ -336,6 +340,11 @@ module dfh_out
       fix_room_r <= i_fix_room;
     end
   end
+
+  // A release selection can make a correction, so a staged element keeps the clock running for
+  // the cycle after it, and the trim stages for the cycles after that.
+  assign o_fix_busy = (sel_valid_r && sel_release_r) || trim_busy;
+  assign o_release_staged = (stage_valid != '0);
 
   // a held packet leaves when the release row port presents its first cell
   always_comb begin

@@ -24,7 +24,9 @@ module dfh_out_trim
 
     // counter corrections
     output logic     o_fix_valid,
-    output cnt_fix_t o_fix
+    output cnt_fix_t o_fix,
+
+    output logic o_busy
 );
 
   localparam int TRIM_DEPTH = ENTRY_FIFO_DEPTH;
@@ -179,6 +181,8 @@ module dfh_out_trim
 
   assign o_fix_valid = fix_valid_r;
   assign o_fix = fix_r;
+
+  assign o_busy = write_valid_r || bound_valid_r || diff_fix_r || diff_marker_r || fix_valid_r;
 
 `ifndef SYNTHESIS
   // every marker in the entry fifo has room for its trim
