@@ -108,6 +108,24 @@ while it is clear, because up to eight corrections can be between a selection
 and the FIFO. The corrections drain in the cycles without a decision, and the
 port arbiter leaves one such cycle in eight unless an event takes it.
 
+``o_fix_busy`` of ``dfh_out`` is set from the cycle after a release selection
+until the trim stages are empty, so it covers every correction from the cycle
+after its selection to the cycle in which it is sent. ``dfh_csr`` registers it
+on the register file clock, and a quiesce whose report has arrived shows done
+only in a cycle in which that flop, the correction input register and the FIFO
+are all empty. Because the flop lags ``dfh_out`` by a cycle, the check starts
+in the cycle after the report, by which time every correction selected before
+the quiesce is in one of the three or already applied. The condition is
+block-wide, which keeps it to three flops at the cost of a later done while
+other channels send corrections. A read that takes a counter slot after that
+cycle sees every such correction, from the row or by forwarding.
+
+The same flag and ``o_release_staged``, which is set while a release element
+waits in the staging FIFOs, keep the clock of ``dfh_out`` running (see Clock
+enables), so that no correction stops part way. ``a_out_gated_quiet`` in
+``dfh_top`` and ``a_fixes_clocked`` in ``dfh_csr`` check that no correction is
+in flight while its clock is stopped.
+
 Gap path
 --------
 

@@ -944,11 +944,13 @@ The part of a lost range that release trims at C (see Snapshot recovery)
 leaves ``LOST`` when the range is released, and the messages that the trim
 drops from a released retransmission-line packet leave ``RECOVERED`` then.
 These corrections are not updates of a decision, so the rule above does not
-cover them. A read and a correction are in free order, and a read before the
-correction returns the higher value, so ``LOST`` and ``RECOVERED`` can fall. A
-correction is applied in the first cycle, at least 7 cycles after the release,
-in which the channel pipeline sends no counter update and no earlier correction
-waits.
+cover them. A correction is applied in the first cycle, at least 7 cycles after
+the release, in which the channel pipeline sends no counter update and no
+earlier correction waits. Reads and corrections are in free order, and a read
+before a correction returns the higher value, so ``LOST`` and ``RECOVERED`` can
+fall. Every correction of a release made before a quiesce completes is applied
+before ``CH_COMMAND_STATUS`` shows the quiesce done, so every read after done
+sees it.
 
 .. list-table::
    :header-rows: 1
@@ -1262,7 +1264,10 @@ holds, and completes once every record of the channel decided before it has
 left the block. A record for a ring has left once the write response for its
 last slot has been received, or once it was dropped or discarded. The quiesce
 also waits for the write responses of records of other channels decided before
-it, but never for records that a full ring owes. The modes can then be
+it, but never for records that a full ring owes. It then waits until no counter
+correction of any channel is on its way from ``dfh_out`` to the counters, so
+corrections of other channels that follow each other without a gap can delay
+it. The modes can then be
 changed, and setting ``enable`` resumes the channel with its sequence state. The reset-state command ends the
 session first, as a session change does: every open gap becomes a lost range
 with the session-end flag, in order, and the held data behind the gaps is
@@ -1359,7 +1364,8 @@ the clock stops.
      - A port, ``dfh_seq``, ``dfh_gap`` or ``dfh_buf`` recently active.
      - A delivery-order entry, a delivered row, a release entry or row.
      - A record in progress, its own stall, a quiesce report, a direct
-       delivery outstanding.
+       delivery outstanding, a release element staged, a release selected in
+       the cycle before or a counter correction being formed.
    * - ``dfh_dma``
      - 15
      - A message beat offered, the register file clocked.
@@ -1434,9 +1440,9 @@ access. ``i_test_mode`` or ``i_rst_n`` low opens all three.
        flight, a channel event waiting for ``dfh_hdr``, a ring interrupt
        acknowledgement, or a DMA write error or channel halt arriving.
    * - Channel counters
-     - A counter event from ``dfh_seq``, a counter read waiting for its
-       slot, an update or read in the counter pipeline, or the
-       initialization walk.
+     - A counter event from ``dfh_seq``, a counter correction arriving from
+       ``dfh_out`` or queued, a counter read waiting for its slot, an update
+       or read in the counter pipeline, or the initialization walk.
    * - Port counters
      - A counter pulse from any port, or a registered pulse not yet added.
 

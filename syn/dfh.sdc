@@ -143,6 +143,7 @@ set budgets [list \
   dfh_out $reset {i_rst_n} \
   dfh_out $gates {i_port_data i_port_last i_port_tag i_port_valid i_rel o_relrow_ready} \
   dfh_out $half_glue {i_dma_ready} \
+  dfh_out $beyond_gates {o_fix_busy o_release_staged} \
   dfh_out $beyond_flop {\
     i_fix_room i_relrow_cell i_relrow_data i_relrow_header i_relrow_last o_direct_busy \
     o_dlv_stall o_dma o_fix o_fix_valid o_quiesced_channel o_quiesced_valid o_rel_room \
@@ -165,6 +166,7 @@ set budgets [list \
     o_csr_rresp o_csr_rvalid o_csr_wready o_fix_room o_init_done o_irq \
   } \
   dfh_csr $flop_glue {i_units_init_done o_regs_active} \
+  dfh_csr $gates {i_fix_busy} \
   dfh_csr $reset {i_rst_n} \
   dfh_csr $beyond_gates {i_event_ready i_rcv_reg_ready i_tbl_ready} \
   dfh_csr $beyond_flop {\
