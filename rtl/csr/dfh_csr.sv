@@ -75,6 +75,12 @@ module dfh_csr
     input cnt_event_t                                        i_cnt,
     input logic       [NUM_PORTS-1:0][NUM_PORT_COUNTERS-1:0] i_port_cnt_inc,
 
+    // counter corrections from dfh_out
+    input  logic     i_fix_valid,
+    input  cnt_fix_t i_fix,
+    output logic     o_fix_room,
+    input  logic     i_fix_busy,
+
     // settings and status of other units
     output logic         [NUM_CLASSES-1:0][7:0] o_class_share,
     output ring_cfg_t    [  NUM_RINGS-1:0]      o_ring_cfg,
@@ -101,73 +107,89 @@ module dfh_csr
   localparam int TABLE_WORD_W = $bits(o_tbl_word);
   localparam int TABLE_FIELD_W = 1 + CHANNEL_W + TABLE_WORD_W;
   localparam int RCV_ADDR_W = $bits(o_rcv_reg_addr);
+  localparam int FIX_COUNT_W = $clog2(FIX_DEPTH + 1);
 
   // front stage
-  logic                           aw_held_r;
-  logic       [   CSR_ADDR_W-1:0] aw_addr_r;
-  logic                           w_held_r;
-  logic       [   CSR_DATA_W-1:0] w_data_r;
-  logic       [              3:0] w_strb_r;
-  logic                           ar_held_r;
-  logic       [   CSR_ADDR_W-1:0] ar_addr_r;
-  logic                           bvalid;
-  logic                           rvalid;
-  logic                           front_clk;
+  logic                            aw_held_r;
+  logic        [   CSR_ADDR_W-1:0] aw_addr_r;
+  logic                            w_held_r;
+  logic        [   CSR_DATA_W-1:0] w_data_r;
+  logic        [              3:0] w_strb_r;
+  logic                            ar_held_r;
+  logic        [   CSR_ADDR_W-1:0] ar_addr_r;
+  logic                            bvalid;
+  logic                            rvalid;
+  logic                            front_clk;
 
   // clock gates
-  logic                           regs_clk_en;
-  logic                           count_clk_en;
-  logic                           port_count_clk_en;
-  logic                           regs_clk;
-  logic                           count_clk;
-  logic                           port_count_clk;
-  logic                           engine_busy;
-  logic                           global_busy;
-  logic                           rings_busy;
-  logic                           tbl_busy;
-  logic                           rcv_busy;
-  logic                           count_busy;
-  logic                           port_count_busy;
+  logic                            regs_clk_en;
+  logic                            count_clk_en;
+  logic                            port_count_clk_en;
+  logic                            regs_clk;
+  logic                            count_clk;
+  logic                            port_count_clk;
+  logic                            engine_busy;
+  logic                            global_busy;
+  logic                            rings_busy;
+  logic                            tbl_busy;
+  logic                            rcv_busy;
+  logic                            count_busy;
+  logic                            port_count_busy;
 
   // engine and register blocks
-  access_t                        wr_access;
-  access_t                        rd_access;
-  logic                           global_write;
-  logic                           global_write_busy;
-  logic                           global_read_take;
-  logic       [   CSR_DATA_W-1:0] global_rdata;
-  logic                           ring_write;
-  logic       [   CSR_DATA_W-1:0] ring_rdata;
-  logic       [   CSR_DATA_W-1:0] port_cnt_rdata;
-  logic                           global_irq;
+  access_t                         wr_access;
+  access_t                         rd_access;
+  logic                            global_write;
+  logic                            global_write_busy;
+  logic                            global_read_take;
+  logic        [   CSR_DATA_W-1:0] global_rdata;
+  logic                            ring_write;
+  logic        [   CSR_DATA_W-1:0] ring_rdata;
+  logic        [   CSR_DATA_W-1:0] port_cnt_rdata;
+  logic                            global_irq;
 
   // bridges
-  logic                           tbl_read_request;
-  logic                           tbl_write_request;
-  logic                           tbl_write_done;
-  logic                           tbl_read_done;
-  logic       [TABLE_FIELD_W-1:0] tbl_read_fields;
-  logic       [TABLE_FIELD_W-1:0] tbl_write_fields;
-  logic       [TABLE_FIELD_W-1:0] tbl_fields;
-  logic                           rcv_read_request;
-  logic                           rcv_write_request;
-  logic                           rcv_write_done;
-  logic                           rcv_read_done;
-  logic       [   RCV_ADDR_W-1:0] rcv_read_addr;
-  logic       [   RCV_ADDR_W-1:0] rcv_write_addr;
+  logic                            tbl_read_request;
+  logic                            tbl_write_request;
+  logic                            tbl_write_done;
+  logic                            tbl_read_done;
+  logic        [TABLE_FIELD_W-1:0] tbl_read_fields;
+  logic        [TABLE_FIELD_W-1:0] tbl_write_fields;
+  logic        [TABLE_FIELD_W-1:0] tbl_fields;
+  logic                            rcv_read_request;
+  logic                            rcv_write_request;
+  logic                            rcv_write_done;
+  logic                            rcv_read_done;
+  logic        [   RCV_ADDR_W-1:0] rcv_read_addr;
+  logic        [   RCV_ADDR_W-1:0] rcv_write_addr;
 
   // events and counters
-  logic                           ch_event_valid;
-  seq_event_t                     ch_event;
-  logic                           ch_event_sent;
-  logic                           counter_read_valid;
-  logic                           counter_read_ready;
-  logic                           counter_read_done;
-  logic       [ 2*CSR_DATA_W-1:0] counter_read_value;
+  logic                            ch_event_valid;
+  seq_event_t                      ch_event;
+  logic                            ch_event_sent;
+  logic                            counter_read_valid;
+  logic                            counter_read_ready;
+  logic                            counter_read_done;
+  logic        [ 2*CSR_DATA_W-1:0] counter_read_value;
+  logic                            fix_in_valid_r;
+  cnt_fix_t                        fix_in_r;
+  fix_update_t                     fix_push;
+  logic                            fix_ready;
+  logic                            fix_valid;
+  fix_update_t                     fix_head;
+  logic                            fix_take;
+  logic        [  FIX_COUNT_W-1:0] fix_count;
+  logic        [  FIX_COUNT_W-1:0] fix_count_nxt;
+  logic                            fix_room_r;
+  logic                            fix_busy_r;
+  logic                            fix_idle;
+  logic                            cnt_valid;
+  cnt_event_t                      cnt;
+  logic                            cnt_recovered_negative;
 
-  logic                           walk_done;
-  logic                           init_done;
-  logic                           unused_fields;
+  logic                            walk_done;
+  logic                            init_done;
+  logic                            unused_fields;
 
   assign init_done = walk_done && i_units_init_done;
   assign o_init_done = init_done;
@@ -228,7 +250,8 @@ module dfh_csr
   // in flight, and in the cycle of an event input. The counters run for their own events and slots.
   assign regs_clk_en = aw_held_r || w_held_r || ar_held_r || engine_busy || global_busy ||
       rings_busy || tbl_busy || rcv_busy || i_dma_error || i_halt_valid || !i_gating || !i_rst_n;
-  assign count_clk_en = i_cnt_valid || counter_read_valid || count_busy || !i_gating || !i_rst_n;
+  assign count_clk_en = i_cnt_valid || i_fix_valid || fix_in_valid_r || fix_valid ||
+      counter_read_valid || count_busy || !i_gating || !i_rst_n;
   assign port_count_clk_en = (i_port_cnt_inc != '0) || port_count_busy || !i_gating || !i_rst_n;
 
   assign o_regs_active = regs_clk_en;
@@ -386,6 +409,7 @@ module dfh_csr
       .i_ch_event_sent   (ch_event_sent),
       .i_quiesced_valid  (i_quiesced_valid),
       .i_quiesced_channel(i_quiesced_channel),
+      .i_fix_idle        (fix_idle),
       .i_halt_valid      (i_halt_valid),
       .i_halt_channel    (i_halt_channel),
       .i_dma_error       (i_dma_error),
@@ -426,19 +450,89 @@ module dfh_csr
       .o_busy        (port_count_busy)
   );
 
+  // corrections, registered where they arrive and taken out as negative counts
+  always_ff @(posedge count_clk) begin
+    if (!i_rst_n) begin
+      fix_in_valid_r <= 1'b0;
+    end else begin
+      fix_in_valid_r <= i_fix_valid;
+    end
+  end
+
+  always_ff @(posedge count_clk) begin
+    if (i_fix_valid) begin
+      fix_in_r <= i_fix;
+    end
+  end
+
+  always_comb begin
+    fix_push = '0;
+    fix_push.update.channel = fix_in_r.channel;
+    fix_push.update.recovered = -fix_in_r.recovered;
+    fix_push.update.lost = -fix_in_r.lost;
+    fix_push.recovered_negative = (fix_in_r.recovered != '0);
+  end
+
+  dfh_fifo #(
+      .WIDTH($bits(fix_update_t)),
+      .DEPTH(FIX_DEPTH)
+  ) u_fix_fifo (
+      .i_clk       (count_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(fix_in_valid_r),
+      .o_push_ready(fix_ready),
+      .i_push_data (fix_push),
+      .o_pop_valid (fix_valid),
+      .i_pop_ready (fix_take),
+      .o_pop_data  (fix_head),
+      .o_count     (fix_count)
+  );
+
+  assign fix_count_nxt = fix_count + FIX_COUNT_W'(fix_in_valid_r) - FIX_COUNT_W'(fix_take);
+
+  always_ff @(posedge count_clk) begin
+    if (!i_rst_n) begin
+      fix_room_r <= 1'b1;
+    end else begin
+      fix_room_r <= (fix_count_nxt <= FIX_COUNT_W'(FIX_DEPTH - FIX_SLACK));
+    end
+  end
+
+  assign o_fix_room = fix_room_r;
+
+  // A quiesce is done only once no correction of any channel is on its way to the rows. The busy
+  // flag of dfh_out is registered on the register file clock, which runs while a command is in
+  // flight, because the counter clock need not run for it.
+  always_ff @(posedge regs_clk) begin
+    if (!i_rst_n) begin
+      fix_busy_r <= 1'b0;
+    end else begin
+      fix_busy_r <= i_fix_busy;
+    end
+  end
+
+  assign fix_idle = !fix_busy_r && !fix_in_valid_r && !fix_valid;
+
+  // the channel pipeline keeps its slot, a correction takes the next free one
+  assign fix_take = fix_valid && walk_done && !i_cnt_valid;
+  assign cnt_valid = i_cnt_valid || fix_take;
+  assign cnt = i_cnt_valid ? i_cnt : fix_head.update;
+  assign cnt_recovered_negative = fix_take && fix_head.recovered_negative;
+
   dfh_csr_chan_cnt u_chan_cnt (
-      .i_clk         (count_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cnt_valid   (i_cnt_valid),
-      .i_cnt         (i_cnt),
-      .i_read_valid  (counter_read_valid),
-      .o_read_ready  (counter_read_ready),
-      .i_read_channel(rd_access.index),
-      .i_read_counter(rd_access.word[COUNTER_INDEX_W:1]),
-      .o_read_done   (counter_read_done),
-      .o_read_value  (counter_read_value),
-      .o_walk_done   (walk_done),
-      .o_busy        (count_busy)
+      .i_clk                   (count_clk),
+      .i_rst_n                 (i_rst_n),
+      .i_cnt_valid             (cnt_valid),
+      .i_cnt                   (cnt),
+      .i_cnt_recovered_negative(cnt_recovered_negative),
+      .i_read_valid            (counter_read_valid),
+      .o_read_ready            (counter_read_ready),
+      .i_read_channel          (rd_access.index),
+      .i_read_counter          (rd_access.word[COUNTER_INDEX_W:1]),
+      .o_read_done             (counter_read_done),
+      .o_read_value            (counter_read_value),
+      .o_walk_done             (walk_done),
+      .o_busy                  (count_busy)
   );
 
   // protection bits are ignored, and the engine alone uses the access flags
@@ -470,10 +564,32 @@ module dfh_csr
   assert property (p_answers_clocked);
 
   property p_counts_clocked;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cnt_valid |-> count_clk_en;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_cnt_valid || i_fix_valid) |-> count_clk_en;
   endproperty
   a_counts_clocked :
   assert property (p_counts_clocked);
+
+  // no correction arrives, waits or moves while the counter clock is stopped
+  property p_fixes_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n) !count_clk_en |-> !i_fix_valid && !fix_in_valid_r
+        && !fix_valid;
+  endproperty
+  a_fixes_clocked :
+  assert property (p_fixes_clocked);
+
+  // dfh_out flags every correction from the cycle after its selection until it is sent
+  property p_fix_announced;
+    @(posedge i_clk) disable iff (!i_rst_n) i_fix_valid |-> i_fix_busy;
+  endproperty
+  a_fix_announced :
+  assert property (p_fix_announced);
+
+  // dfh_out holds its corrections back while the room is low, so the fifo never overflows
+  property p_fix_fifo_room;
+    @(posedge i_clk) disable iff (!i_rst_n) fix_in_valid_r |-> fix_ready;
+  endproperty
+  a_fix_fifo_room :
+  assert property (p_fix_fifo_room);
 
   property p_port_counts_clocked;
     @(posedge i_clk) disable iff (!i_rst_n) (i_port_cnt_inc != '0) |-> port_count_clk_en;
