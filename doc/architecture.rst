@@ -99,10 +99,9 @@ trimmed sequences of a lost range out of ``LOST`` and the dropped messages of a
 recovered held packet out of ``RECOVERED``. A correction leaves ``dfh_out`` five
 cycles after the selection of its element. ``dfh_csr`` registers it, negates it
 and queues it in a FIFO of 12 entries, whose head takes the counter slot of a
-cycle without an update from ``dfh_seq``, ahead of a register read.
-``dfh_csr_chan_cnt`` fills the upper bits of the ``RECOVERED`` increment from
-``i_cnt_recovered_negative``, because the 16-bit recovered field cannot carry a
-negative count. The room flag ``o_fix_room`` is a flop that is set while 4 or
+cycle without an update from ``dfh_seq``, ahead of a register read. The
+recovered field of a row update is a signed change, so a correction travels as
+an ordinary update. The room flag ``o_fix_room`` is a flop that is set while 4 or
 fewer entries are used. ``dfh_out`` registers it and selects no release element
 while it is clear, because up to eight corrections can be between a selection
 and the FIFO. The corrections drain in the cycles without a decision, and the

@@ -199,7 +199,7 @@ set budgets [list \
   dfh_rx_sum $beyond_gates {i_accept i_row_grant} \
   dfh_rx_sum $beyond_flop {i_sum_ready o_commit_ptr o_row_req o_sum_valid} \
   dfh_csr_chan_cnt $flop {i_read_channel i_read_counter i_read_valid o_read_ready o_read_value} \
-  dfh_csr_chan_cnt $gates {i_cnt i_cnt_recovered_negative i_cnt_valid} \
+  dfh_csr_chan_cnt $gates {i_cnt i_cnt_valid} \
   dfh_csr_chan_cnt $reset {i_rst_n} \
   dfh_csr_chan_cnt $beyond_flop {o_read_done o_walk_done} \
   dfh_out_relrow $flop {\

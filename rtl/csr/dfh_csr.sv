@@ -173,10 +173,10 @@ module dfh_csr
   logic        [ 2*CSR_DATA_W-1:0] counter_read_value;
   logic                            fix_in_valid_r;
   cnt_fix_t                        fix_in_r;
-  fix_update_t                     fix_push;
+  cnt_event_t                      fix_push;
   logic                            fix_ready;
   logic                            fix_valid;
-  fix_update_t                     fix_head;
+  cnt_event_t                      fix_head;
   logic                            fix_take;
   logic        [  FIX_COUNT_W-1:0] fix_count;
   logic        [  FIX_COUNT_W-1:0] fix_count_nxt;
@@ -185,7 +185,6 @@ module dfh_csr
   logic                            fix_idle;
   logic                            cnt_valid;
   cnt_event_t                      cnt;
-  logic                            cnt_recovered_negative;
 
   logic                            walk_done;
   logic                            init_done;
@@ -467,14 +466,13 @@ module dfh_csr
 
   always_comb begin
     fix_push = '0;
-    fix_push.update.channel = fix_in_r.channel;
-    fix_push.update.recovered = -fix_in_r.recovered;
-    fix_push.update.lost = -fix_in_r.lost;
-    fix_push.recovered_negative = (fix_in_r.recovered != '0);
+    fix_push.channel = fix_in_r.channel;
+    fix_push.recovered = -RECOVERED_CHANGE_W'(fix_in_r.recovered);
+    fix_push.lost = -fix_in_r.lost;
   end
 
   dfh_fifo #(
-      .WIDTH($bits(fix_update_t)),
+      .WIDTH($bits(cnt_event_t)),
       .DEPTH(FIX_DEPTH)
   ) u_fix_fifo (
       .i_clk       (count_clk),
@@ -516,15 +514,13 @@ module dfh_csr
   // the channel pipeline keeps its slot, a correction takes the next free one
   assign fix_take = fix_valid && walk_done && !i_cnt_valid;
   assign cnt_valid = i_cnt_valid || fix_take;
-  assign cnt = i_cnt_valid ? i_cnt : fix_head.update;
-  assign cnt_recovered_negative = fix_take && fix_head.recovered_negative;
+  assign cnt = i_cnt_valid ? i_cnt : fix_head;
 
   dfh_csr_chan_cnt u_chan_cnt (
       .i_clk                   (count_clk),
       .i_rst_n                 (i_rst_n),
       .i_cnt_valid             (cnt_valid),
       .i_cnt                   (cnt),
-      .i_cnt_recovered_negative(cnt_recovered_negative),
       .i_read_valid            (counter_read_valid),
       .o_read_ready            (counter_read_ready),
       .i_read_channel          (rd_access.index),

@@ -9,7 +9,6 @@ module dfh_csr_chan_cnt
 
     input logic       i_cnt_valid,
     input cnt_event_t i_cnt,
-    input logic       i_cnt_recovered_negative,
 
     input  logic                       i_read_valid,
     output logic                       o_read_ready,
@@ -36,8 +35,7 @@ module dfh_csr_chan_cnt
     logic [COUNTER_INDEX_W-1:0] counter;
   } slot_t;
 
-  // a negative recovered count comes in two's complement, so its upper bits are ones
-  function automatic row_t increments(input cnt_event_t cnt, input logic recovered_negative);
+  function automatic row_t increments(input cnt_event_t cnt);
     row_t row;
     logic unused_channel;
     unused_channel = ^cnt.channel;
@@ -45,7 +43,7 @@ module dfh_csr_chan_cnt
     row[32'(CH_CNT_PACKETS_A)+32'(cnt.line)] = COUNTER_W'(cnt.packet);
     row[CH_CNT_DUPLICATES] = COUNTER_W'(cnt.duplicate);
     row[CH_CNT_GAPS] = COUNTER_W'(cnt.gap);
-    row[CH_CNT_RECOVERED] = {{(COUNTER_W - COUNT_W) {recovered_negative}}, cnt.recovered};
+    row[CH_CNT_RECOVERED] = COUNTER_W'(cnt.recovered);
     row[CH_CNT_LOST] = cnt.lost;
     return row;
   endfunction
@@ -55,12 +53,10 @@ module dfh_csr_chan_cnt
 
   slot_t                         in_slot;
   cnt_event_t                    in_cnt;
-  logic                          in_negative;
   logic                          read_take;
 
   slot_t                         p1_slot_r;
   cnt_event_t                    p1_cnt_r;
-  logic                          p1_negative_r;
   logic       [             3:1] p1_match_r;
   row_t                          p1_inc;
   row_t                          ram_row;
@@ -110,8 +106,7 @@ module dfh_csr_chan_cnt
 
   always_comb begin
     in_slot = '{valid: 1'b0, update: 1'b0, channel: i_read_channel, counter: i_read_counter};
-    in_cnt = i_cnt;
-    in_negative = i_cnt_recovered_negative;
+    in_cnt  = i_cnt;
     if (i_cnt_valid && walk_done_r) begin
       in_slot.valid   = 1'b1;
       in_slot.update  = 1'b1;
@@ -119,7 +114,6 @@ module dfh_csr_chan_cnt
     end else if (read_take) begin
       in_slot.valid = 1'b1;
       in_cnt = '0;
-      in_negative = 1'b0;
     end
   end
 
@@ -132,14 +126,13 @@ module dfh_csr_chan_cnt
       p1_slot_r <= in_slot;
     end
     p1_cnt_r <= in_cnt;
-    p1_negative_r <= in_negative;
     p1_match_r[1] <= p1_slot_r.update && (p1_slot_r.channel == in_slot.channel);
     p1_match_r[2] <= p2_slot_r.update && (p2_slot_r.channel == in_slot.channel);
     p1_match_r[3] <= p3_slot_r.update && (p3_slot_r.channel == in_slot.channel);
   end
 
   // low halves, with the newest forwarded value
-  assign p1_inc = increments(p1_cnt_r, p1_negative_r);
+  assign p1_inc = increments(p1_cnt_r);
 
   always_comb begin
     for (int k = 0; k < ROW_COUNTERS; k++) begin

@@ -11,12 +11,6 @@ package dfh_csr_pkg;
   localparam int FIX_DEPTH = 12;
   localparam int FIX_SLACK = 8;
 
-  // a correction as the counter row takes it
-  typedef struct packed {
-    cnt_event_t update;
-    logic recovered_negative;
-  } fix_update_t;
-
   // address regions
   typedef enum logic [3:0] {
     REGION_UNMAPPED = 4'd0,
