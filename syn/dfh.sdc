@@ -228,7 +228,8 @@ set budgets [list \
     o_spare_valid \
   } \
   dfh_rcv_wheel_update $flop {\
-    i_armed i_now_us i_rec_valid i_rec_want i_valid i_walk_expiring i_walk_record i_wheel \
+    i_armed i_now_us i_rec_restart i_rec_valid i_rec_want i_valid i_walk_expiring i_walk_record \
+    i_wheel \
     o_timer_rd_addr o_timer_rd_en \
   } \
   dfh_rcv_wheel_update $flop_glue {i_step} \
