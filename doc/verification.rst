@@ -2489,14 +2489,7 @@ the testbench (T) and printed on the ``cover:`` line of each top-level log.
 testbench counts but that is missing here is noted in ``cover_points.txt``
 and does not fail the check. ``make coverage`` leaves out the tests listed in
 ``dv/known_failures.txt``, because such a test stops at its first error before
-its coverage data and its ``cover:`` line are written. The cover points
-``lost_trimmed`` (a queued lost range released below E, whose part below E
-leaves ``LOST``), ``recovered_trimmed`` (a held retransmission packet released
-below E, whose trimmed messages leave ``RECOVERED``) and ``ring_full_snapshot``
-(a snapshot message dropped by a full ring) are reached only by
-``snapshot_held_lost``, the snapshot_trim tests and ``ring_owed_snapshot``,
-which fail on this build, so they are checked by those tests alone and are not
-in the table below.
+its coverage data and its ``cover:`` line are written.
 
 .. list-table::
    :name: cover-points
@@ -2508,6 +2501,15 @@ in the table below.
    * - ``session``
      - M
      - A channel starts its first session
+   * - ``lost_trimmed``
+     - M
+     - A queued lost range is released below E, and its part below E leaves ``LOST``
+   * - ``recovered_trimmed``
+     - M
+     - A held retransmission packet is released below E, and its trimmed messages leave ``RECOVERED``
+   * - ``ring_full_snapshot``
+     - M
+     - A full ring drops a snapshot message
    * - ``restart``
      - M
      - A session-ID change restarts a channel

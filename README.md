@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 130 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
+| `make test` | every unit testbench on seed 1 and the 139 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit, without the known failures, which stop before their data is written |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -97,7 +97,7 @@ hours or needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
-| `make regress`, `make regress-top` | the unit testbenches and then the 130 top-level tests on seeds 2 and 3, or the top-level tests alone |
+| `make regress`, `make regress-top` | the unit testbenches and then the 139 top-level tests on seeds 2 and 3, or the top-level tests alone |
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
@@ -175,15 +175,6 @@ Every figure is from this build, with the make target that measured it.
 
 - ABC maps without a delay target, because `syn/abc.script` sets none and
   Yosys passes its `-D` only to its built-in scripts.
-- `snapshot_held_lost` fails (listed in `dv/known_failures.txt`). In snapshot
-  recovery, a lost range queued behind a gap is written whole after the
-  snapshot-covered range of the end flag (as [3, 6) after [0, 5)), so two
-  records cover [3, 5), and `LOST` counts that overlap twice (8 where the
-  model expects 6). The assertion `a_record_in_sequence` of `dfh_out_emit`
-  stops the run. The release path trims a released packet at C but not a
-  released lost range, and the end flag adds `C - E` to `LOST` without taking
-  out the part below C of the ranges queued behind the gaps it closes. Not
-  mended in this build.
 - The take nets of `dfh_seq` into `dfh_gap` and `dfh_buf` cannot be timed by
   port budgets in the runs of the units alone, because each unit run carries
   the full setup uncertainty and their two ends need more than 2,084 ps
