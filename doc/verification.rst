@@ -717,6 +717,30 @@ Tests
        ``DROPPED`` counts include the snapshot messages.
      - ``ring_full``, ``ring_full_snapshot``
      - dropped snapshot message adds nothing to the owed range
+   * - ring_snapshot_owed
+     - A ring-only channel with a 64-slot ring whose consumer is held. A
+       two-slot message is dropped with one slot left, two sequences are lost
+       on the line, and the four messages of a snapshot are dropped too. Once
+       the consumer moves, the owed ranges cover only live sequences.
+     - ``ring_full``, ``ring_full_snapshot``
+     - owed range of a full ring beside dropped snapshot messages
+   * - gap_random
+     - Ten per-message channels, half in retransmission and half in mark-lost
+       recovery, with loss on one or both lines, stretches wider than
+       ``max_gap``, bursts that merge a fifth gap, reordering, duplicates,
+       lossy requests and replies, and line B cut into packets of up to eight
+       messages apart from line A. A quarter of them have a quota of 8 cells.
+       Every record and counter as the model.
+     - ``gap_merge``, ``discard_lost``
+     - runs and merges over held data under random loss
+   * - snapshot_random
+     - Six snapshot channels, each also writing a 64-slot ring whose consumer
+       is held until a final drain. Three episodes each open a gap that both
+       lines miss, queue a range wider than ``max_gap`` behind it and run a
+       snapshot whose C lies anywhere from inside the gap to past H. Every
+       record, ring and counter as the model.
+     - ``snapshot_covered``, ``lost_trimmed``, ``ring_full_snapshot``
+     - snapshot ends over queued lost ranges, with full rings
    * - dma
      - Three rings of 4 KiB to 64 KiB, one shared by two channels, random
        AXI backpressure and latency, count and time interrupt moderation. The
