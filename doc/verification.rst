@@ -2621,6 +2621,9 @@ its coverage data and its ``cover:`` line are written.
    * - ``discard_lost``
      - M
      - A queued lost range is discarded and taken out of ``LOST``
+   * - ``discard_recovered``
+     - M
+     - A held retransmission packet is discarded and its messages taken out of ``RECOVERED``
    * - ``fill_above_h``
      - M
      - A packet that fills a gap runs on above H
