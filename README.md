@@ -205,7 +205,10 @@ Every figure is from this build, with the make target that measured it.
   build.
 - The channel-pipeline model is too small to reach the case of its rule
   `NEW_MARKER` (two wide lost ranges meeting at the tail of a queue), which
-  `make test-gap` and two top-level tests cover.
+  `make test-gap` and two top-level tests cover. Nor does it reach a run
+  over a range marked lost at once for exceeding `max_gap`, which needs at
+  least four messages in one packet. It reaches a run over a gap marker, and
+  the top-level test `run_marked_segment` covers the other case.
 - Verilator reports circular logic (UNOPTFLAT) in four netlist builds. The
   warnings are false loops, because Yosys finds no combinational loop in the
   `dfh_seq`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit (`make
