@@ -201,6 +201,26 @@ Every figure is from this build, with the make target that measured it.
   55,000 instances does not fit in 24 GB, and no unit other than `dfh_hdr`
   and `dfh_pmu` is laid out whole (`dfh_lkp`, `dfh_csr` and `dfh_rx` whole
   failed once each on earlier builds).
+- The upper part of a split takes its own end as its first request cursor.
+  When the lower part's end was lowered before the split and the upper part is
+  later raised by a discard of its held data, the raised end is requested from
+  that lowered end and can repeat a sequence that was asked for before. This
+  was found by reasoning and is not tested. A build pass that decides in the
+  cycle in which its record closes can still send one request for the closed
+  gap.
+- A quiesce shows done only when no counter correction of any channel is on
+  its way to the counter RAM, so corrections of other channels sent back to
+  back can delay it without bound. The time at which a correction of `LOST` or
+  `RECOVERED` from the release trim lands is not bounded at the ports, so a
+  read before a quiesce is done can see those counters before the correction.
+- `doc/interface.rst` does not state whether a packet that is refused for room
+  still discards the held segments that its run covers, or whether the cells
+  so freed count toward its room. The top-level model keeps the refusal and
+  compares such a channel only against the invariants.
+- The top-level harness keeps no copy of a B packet that line policy refused,
+  so its invariant check can name a delivered copy as unknown when the block's
+  gaps differ from the model's. The random tests keep quota-limited channels
+  in first-arrival mode to avoid it.
 - `make gls-reset`, `make gls-replay` and `make power` were not run on this
   build.
 - The channel-pipeline model is too small to reach the case of its rule
