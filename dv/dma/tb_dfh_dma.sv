@@ -726,7 +726,9 @@ module tb_dfh_dma;
         m.count   = 0;
         m.msg_len = 0;
       end else begin
-        m.flags = 8'($urandom_range(15));
+        // a snapshot message owes nothing when dropped, so the random messages of the channel's
+        // own sequence space leave the snapshot flag clear
+        m.flags = 8'($urandom_range(7) << 1);
         m.count = 1;
       end
       next_seq[channel] += m.count;
