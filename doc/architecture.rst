@@ -1411,29 +1411,27 @@ and capacitance. The reports are written into ``build/synth`` or
 The table gives the figures of this build, each from ``make synth-<unit>``
 with the port budgets of ``syn/dfh.sdc`` and the 260 ps setup uncertainty:
 cells as Yosys counts them before buffering, and the worst setup slack of any
-path, ports included, with that path. The rows of ``dfh_rx``, ``dfh_lkp`` and
-``dfh_csr`` come from an earlier run, because neither their RTL nor their
-budget rows have changed since.
+path, ports included, with that path.
 
 Every unit that passes has its worst path at a port. The worst path of
 ``dfh_rx`` runs from ``i_hold_ready`` into the output count of ``u_drain``
 (+38.9 ps, 5 levels), and its clock gates have +436.4 ps behind the clock
 enable of ``dfh_pmu``. ``dfh_lkp`` has +74.3 ps from ``o_init_done`` to
-``o_cmd_ready``, ``dfh_csr`` +63.3 ps from the state of its table bridge to
-``o_tbl_valid``, ``dfh_pmu`` +24.7 ps from ``i_unit_busy[0]`` to
+``o_cmd_ready``, ``dfh_csr`` +68.4 ps from the state of its recovery register
+bridge to ``o_rcv_reg_valid``, ``dfh_pmu`` +24.7 ps from ``i_unit_busy[0]`` to
 ``o_unit_recent[0]`` (2 levels) and ``dfh_hdr`` +21.5 ps from ``i_rcv_event``
 into the read address of its channel RAM (``u_chan_ram``, 4 levels).
-``dfh_dma`` has +16.3 ps from ``i_ring_cfg`` into ``u_admit.space_r`` (34
-levels), and +48.2 ps at ``o_busy``. The worst path of ``dfh_out`` ends at
-``o_rel_room`` (+125.0 ps), and its worst flop path runs from ``i_port_tag``
-into ``sel_count_r`` (+235.7 ps).
+``dfh_dma`` has +52.9 ps from ``i_ring_cfg`` to ``o_busy`` (13 levels), and
++78.9 ps into ``u_admit.space_r`` (35 levels). The worst path of ``dfh_out``
+runs from ``i_port_tag`` into the entries of ``u_read_fifo`` (+120.3 ps, 24
+levels).
 
 ``dfh_rcv`` registers its gap updates at the port, so the deadline adds and the
 lane packing of the intake start from flops. Its worst path runs from the event
-count to ``o_event_valid`` (+41.6 ps, 1 level). The request builder keeps its
+count to ``o_event_valid`` (+41.8 ps, 1 level). The request builder keeps its
 checksums as carry-save pairs, and its worst flop path is the 64-bit add of the
 cursor after a full request (``u_build.max_count_r`` into ``limit_r``,
-+185.9 ps).
++274.6 ps).
 
 ``dfh_seq`` fails on its take outputs only (see the nets above). Every other
 path has at least +13.2 ps (``o_init_done``). The decision loop (``u_loop``)
@@ -1479,24 +1477,24 @@ cell take. Its release row header passes with the budget above.
      - -182.1
      - ``u_cmd.step_r`` to ``o_busy``
    * - ``dfh_out``
-     - 225,799
-     - +125.0
-     - ``o_rel_room``
+     - 232,164
+     - +120.3
+     - ``i_port_tag`` to ``u_read_fifo``
    * - ``dfh_dma``
-     - 123,035
-     - +16.3
-     - ``i_ring_cfg`` to ``u_admit.space_r``
+     - 122,029
+     - +52.9
+     - ``i_ring_cfg`` to ``o_busy``
    * - ``dfh_csr``
-     - 51,867
-     - +63.3
-     - table bridge state to ``o_tbl_valid``
+     - 57,721
+     - +68.4
+     - recovery bridge state to ``o_rcv_reg_valid``
    * - ``dfh_buf``
      - 119,297
      - -610.0
      - ``i_written_cell`` to ``o_written``
    * - ``dfh_rcv``
-     - 166,815
-     - +41.6
+     - 171,178
+     - +41.8
      - event count to ``o_event_valid``
    * - ``dfh_pmu``
      - 4,031
