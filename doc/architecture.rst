@@ -1776,25 +1776,31 @@ attempt with the hold margin of the config, with its worst setup path from the
 walk done flop to its port and its worst hold path into the write data of the
 counter RAM (``u_rows``).
 
-On the RTL and budgets of this build ``dfh_pmu`` and ``dfh_hdr`` were laid out
-whole, and ``dfh_rcv_wheel_update``, ``dfh_buf_alloc`` and ``dfh_out_relrow``
-alone, as the first rows of the table give. All five pass, two of them at the
-second attempt. The first attempt at ``dfh_rcv_wheel_update``
-stopped in pin placement, because its 1,532 pins need more than the 1,520
-positions that 40% utilization gives the core edge, and the second passes at
-30%. The first attempt at ``dfh_out_relrow`` had half the period outside
+On the RTL and budgets of this build ``dfh_dma_admit``,
+``dfh_rcv_wheel_update`` and ``dfh_out_relrow`` were laid out again, as the
+first rows of the table give. RELROW_PARA The first attempt at
+``dfh_rcv_wheel_update`` missed setup by -620.6 ps from its new
+``i_rec_restart`` input to ``o_kick``, because no row of the SDC named that
+input, so it had half the period outside. The restart flags are flops of
+``dfh_rcv_wheel``, and with the flop row the second attempt passes. The first
+attempt at ``dfh_dma_admit`` stopped in global routing with congestion at 40%
+utilization, and the second passes at 30%, with 19.0 GB at the peak of its
+router. ``dfh_hdr``, ``dfh_buf_alloc`` and ``dfh_pmu`` keep their layouts of
+the build before, because their netlists did not change. ``dfh_csr_chan_cnt``
+changed, because its counter update now carries a signed recovered change, and
+was not laid out again. The build before laid out ``dfh_pmu`` and ``dfh_hdr``
+whole, and ``dfh_rcv_wheel_update`` at its second attempt, after the first
+stopped in pin placement (1,532 pins for the 1,520 positions of the core edge
+at 40%). Its first attempt at ``dfh_out_relrow`` had half the period outside
 ``o_cand_count``, ``o_cand_head_skip`` and ``o_cand_seq`` and missed setup by
--445.0 ps from ``i_sel_channel`` through the trim to ``o_cand_count``. These
-fields are trimmed against the selection flops of ``dfh_out`` in about
-1,230 ps and pass through a field select into those flops, so the far end fits
-in 780 ps and the SDC gives ``dfh_out_relrow`` the long end. With that share,
-and the release row header timed as an input flop, the second attempt passes.
+-445.0 ps. These fields are trimmed against the selection flops of ``dfh_out``
+in about 1,230 ps and pass through a field select into those flops, so the far
+end fits in 780 ps and the SDC gives ``dfh_out_relrow`` the long end.
 
-Not laid out on this RTL are ``dfh_dma_admit``, whose RTL changed in the build
-before, ``dfh_gap_cmd`` and ``dfh_seq_loop``, each of which failed twice on
-earlier builds (below), and ``dfh_seq``, ``dfh_gap``, ``dfh_buf``, ``dfh_out``,
-``dfh_rcv`` and ``dfh_dma`` whole, whose routers need more memory than the
-machine has.
+Not laid out on this RTL are ``dfh_gap_cmd`` and ``dfh_seq_loop``, each of
+which failed twice on earlier builds (below), and ``dfh_seq``, ``dfh_gap``,
+``dfh_buf``, ``dfh_out``, ``dfh_rcv`` and ``dfh_dma`` whole, whose routers need
+more memory than the machine has.
 
 ``dfh_pmu`` and ``dfh_hdr`` were laid out whole on earlier builds and passed.
 Of the units whose router needs more than the machine, the sub-modules that
@@ -1860,7 +1866,39 @@ of the smaller layouts suggest.
      - Cells
      - Peak memory, wall time
      - Target
-   * - ``dfh_pmu``, port budgets of this build
+   * - ``dfh_dma_admit`` (``dfh_dma``), port budgets of this build, second attempt
+     - routed, passes
+     - +139.2 (WC)
+     - +10.3 (BC)
+     - 0
+     - 46,901 and 2 macros
+     - 19.0 GB, 203.2 min
+     - ``make pnr UNIT=dma PNR_TOP=dfh_dma_admit CORE_UTILIZATION=30``
+   * - ``dfh_dma_admit``, port budgets of this build, first attempt
+     - global routing, congested
+     - not timed
+     - not timed
+     - not routed
+     - not recorded
+     - not recorded
+     - ``make pnr UNIT=dma PNR_TOP=dfh_dma_admit``
+   * - ``dfh_rcv_wheel_update`` (``dfh_rcv``), port budgets of this build, second attempt
+     - routed, passes
+     - +95.4 (WC)
+     - +16.6 (BC)
+     - 0
+     - 7,407
+     - 2.5 GB, 48.8 min
+     - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update CORE_UTILIZATION=30``
+   * - ``dfh_rcv_wheel_update``, port budgets of this build without the restart row, first attempt
+     - routed, setup fails
+     - -620.6 (WC)
+     - +19.2 (BC)
+     - 0
+     - 7,601
+     - 2.6 GB, 31.7 min
+     - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update CORE_UTILIZATION=30``
+RELROW_TABLE   * - ``dfh_pmu``, port budgets of the build before
      - routed, passes
      - +99.1 (WC)
      - +24.0 (BC)
@@ -1876,7 +1914,7 @@ of the smaller layouts suggest.
      - 26,831 and 2 macros
      - 11.0 GB, 64.2 min
      - ``make pnr UNIT=hdr``
-   * - ``dfh_rcv_wheel_update`` (``dfh_rcv``), port budgets, second attempt
+   * - ``dfh_rcv_wheel_update`` (``dfh_rcv``), build before, second attempt
      - routed, passes
      - +211.7 (WC)
      - +16.3 (BC)
@@ -1884,7 +1922,7 @@ of the smaller layouts suggest.
      - 6,314
      - 3.5 GB, 10.3 min
      - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update CORE_UTILIZATION=30``
-   * - ``dfh_rcv_wheel_update``, port budgets, first attempt
+   * - ``dfh_rcv_wheel_update``, build before, first attempt
      - pin placement, stopped
      - not timed
      - not timed
@@ -1900,7 +1938,7 @@ of the smaller layouts suggest.
      - 10,031 and 8 macros
      - 5.1 GB, 20.5 min
      - ``make pnr UNIT=buf PNR_TOP=dfh_buf_alloc``
-   * - ``dfh_out_relrow`` (``dfh_out``), port budgets, second attempt
+   * - ``dfh_out_relrow`` (``dfh_out``), build before, second attempt
      - routed, passes
      - +16.0 (WC)
      - +13.7 (BC)
@@ -1908,7 +1946,7 @@ of the smaller layouts suggest.
      - 21,748 and 1 macro
      - 8.1 GB, 33.9 min
      - ``make pnr UNIT=out PNR_TOP=dfh_out_relrow``
-   * - ``dfh_out_relrow``, port budgets, first attempt
+   * - ``dfh_out_relrow``, build before, first attempt
      - routed, setup fails
      - -445.0 (WC)
      - +13.5 (BC)

@@ -150,11 +150,11 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes on every seed | 127 of 128 pass on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run`. `snapshot_held_lost` fails (see Known issues). On seeds 2 and 3 (`make regress-top`) 248 of 250 runs pass, the other two being `snapshot_held_lost`, and 3 tests per seed are the same run as another | `make test`, `make regress-top` |
+| Top-level tests | every test passes on every seed | 139 of 139 pass on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run`. Seeds 2 and 3 were not run on this build (see Known issues) | `make test`, `make regress-top` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
 | Unit testbenches | every case passes | 11 of 11 on seed 1, and 22 of 22 on seeds 2 and 3 | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
 | Port order lateness that the records show, top-level tests | at most 0 cycles past the due cycle | -7 cycles at most on seeds 1, 2 and 3, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it | `make -f dv/top/top.mk test-top`, `make regress-top` |
-| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.9% over the block with the 127 top-level tests that pass (the known failure stops before its data is written), each branch point counted once, 49 of 49 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
+| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.9% over the block, each branch point counted once, 53 of 53 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 206 drawn, 28 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180), 1 waived (M107), none surviving. 22 of the dropped rows came back as M185 to M206 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
@@ -162,14 +162,14 @@ Every figure is from this build, with the make target that measured it.
 | Cells per unit, before buffering | none | from `make synth` of this build: `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,273, `dfh_seq` 162,681, `dfh_gap` 119,025, `dfh_buf` 119,297, `dfh_rcv` 166,815, `dfh_out` 225,799, `dfh_dma` 123,035, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of units by sub-module (`make synth-split`), for several units from earlier RTL | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.6 ps, `dfh_out` +125.0 ps, `dfh_dma` +16.3 ps, `dfh_csr` +63.3 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_seq` -100.7 ps, only at its take outputs (every other path at least +13.2 ps, the decision loop +130.7 ps), `dfh_gap` -182.1 ps at `o_busy` and -109.6 ps behind `i_ctrl_take`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written` and -28.8 ps behind `i_cell_take`. These are the nets of the known issues that no budget can time | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +51.7 ps worst, no path with negative slack. The worst path runs from the take outcome of the `dfh_seq` decision loop (`u_loop.take_outcome_r`) into the control-element bitmap of `dfh_gap` (34 levels), and `dfh_seq` has +130.3 ps in place. 1,439,301 cells before buffering, 7.7 GB peak, 35.5 minutes with every unit netlist kept, beside two layouts and a CI run | `make synth` |
-| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets, on this build: `dfh_hdr` +198.9 ps setup and +15.7 ps hold (26,831 cells, 2 macros, 11.0 GB), `dfh_buf_alloc` +46.5 ps and +17.9 ps (10,031 cells, 8 macros, 5.1 GB), `dfh_rcv_wheel_update` +211.7 ps and +16.3 ps at 30% utilization (6,314 cells, 3.5 GB), `dfh_out_relrow` +16.0 ps and +13.7 ps at its second attempt (21,748 cells, 1 macro, 8.1 GB), after the first missed setup by -445.0 ps with half the period outside its trimmed fields, and `dfh_pmu` +99.1 ps and +24.0 ps (6,806 cells, 3.7 GB). `dfh_rx_store` +266.4 ps and +15.6 ps (6,490 cells) and `dfh_csr_chan_cnt` +281.4 ps and +4.1 ps (11,285 cells, 1 macro) are of this RTL from the build before, with the budgets of their ports unchanged since. All without DRC violation. `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
+| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets, on this build: `dfh_dma_admit` +139.2 ps setup and +10.3 ps hold at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB)RELROW_ROW. The netlists of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) are unchanged since their layouts of the build before, and `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. `dfh_csr_chan_cnt` changed and was not laid out again (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | `dfh_seq` (`inorder`), `dfh_gap` and `dfh_buf` (`gap_lossy_fixed`) and `dfh_out` (`inorder`) on the netlists of this build, each log equal to the RTL run line for line. The other units passed on the netlists of earlier builds, and `dfh_hdr`, `dfh_rcv` and `dfh_dma` have changed since | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_gap`, `dfh_buf` or `dfh_out` of this build, nor in `dfh_rx`, `dfh_rcv` or `dfh_dma` of earlier builds | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset on the netlist of an earlier build (1,338,745 cells). Not run on this build | `make gls-reset` |
 | `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on an earlier netlist (117,447 cells). Not run on this build | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW on an earlier build, with no output load. Not run on this build | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | no error: gap recovery 1,168,268 states in 40 s, channel pipeline 4,093,389 states in 150 s, on three threads. The channel-pipeline model follows the trimming rule over two gaps, with runs over held markers | `make model` |
-| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 17 min 42 s, every target passed (`test` 633 s, `mutants` 1,058 s, `elab` 420 s, `formal` 343 s, `lint` 191 s, `coverage` 4 s of wall time), beside a layout. Not run on two cores on this build, where an earlier build took 40 min 57 s | `.ci/run` |
+| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 29 min 1 s, every target passed (`test` 1,727 s, `mutants` 1,577 s, `elab` 1,268 s, `formal` 737 s, `lint` 455 s, `coverage` 10 s of wall time), beside a layout, a synthesis and netlist runs. Not run on two cores on this build, where an earlier build took 40 min 57 s | `.ci/run` |
 
 ## Known issues
 
@@ -189,18 +189,23 @@ Every figure is from this build, with the make target that measured it.
   takes. Each needs a register at a unit boundary, with takes offered so that
   a take seen a cycle late cannot be offered twice. This is the second
   attempt at these constraints.
-- Layouts on this build were made for `dfh_hdr`, `dfh_buf_alloc`,
-  `dfh_rcv_wheel_update`, `dfh_out_relrow` and `dfh_pmu`, and all pass. `dfh_dma_admit`,
-  whose RTL changed in the build before, was not laid out again, so its last
-  layout is of earlier RTL and constraints. `dfh_gap_cmd` and `dfh_seq_loop`
-  failed twice on earlier builds and were not tried again, so the worst paths
-  of `dfh_gap` and `dfh_seq` have no layout. `dfh_seq_loop` alone also misses
-  its own budgets at `o_first_seq` and `o_next_outcome`, whose far ends are
-  flops of `dfh_seq_write` and `dfh_seq_output`. The detailed router needs
-  about 2.1 GB plus 0.37 MB per placed instance, so a layout above about
-  55,000 instances does not fit in 24 GB, and no unit other than `dfh_hdr`
-  and `dfh_pmu` is laid out whole (`dfh_lkp`, `dfh_csr` and `dfh_rx` whole
-  failed once each on earlier builds).
+- Layouts of this build: `dfh_rcv_wheel_update` and `dfh_dma_admit` were
+  laid out again and pass, each at its second attempt. The first attempt at
+  `dfh_rcv_wheel_update` missed setup by -620.6 ps because its new restart
+  input had no budget row, and the first attempt at `dfh_dma_admit` stopped in
+  global routing with congestion at 40% utilization. `dfh_out_relrow` RELROW_STATUS
+  `dfh_csr_chan_cnt`, whose counter update now takes a signed recovered change,
+  was not laid out again, so its layout is of earlier RTL. `dfh_hdr`,
+  `dfh_buf_alloc` and `dfh_pmu` keep the layouts of the build before, because
+  their netlists did not change. `dfh_gap_cmd` and `dfh_seq_loop` failed twice
+  on earlier builds and were not tried again, so the worst paths of `dfh_gap`
+  and `dfh_seq` have no layout. `dfh_seq_loop` alone also misses its own
+  budgets at `o_first_seq` and `o_next_outcome`, whose far ends are flops of
+  `dfh_seq_write` and `dfh_seq_output`. The detailed router needs about 2.1 GB
+  plus 0.37 MB per placed instance, so a layout above about 55,000 instances
+  does not fit in 24 GB, and no unit other than `dfh_hdr` and `dfh_pmu` is
+  laid out whole (`dfh_lkp`, `dfh_csr` and `dfh_rx` whole failed once each on
+  earlier builds).
 - The upper part of a split takes its own end as its first request cursor.
   When the lower part's end was lowered before the split and the upper part is
   later raised by a discard of its held data, the raised end is requested from
