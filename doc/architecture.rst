@@ -1503,20 +1503,20 @@ cell take. Its release row header passes with the budget above.
 
 ``make synth`` times the whole block as one netlist in the same flow, with the
 delays of the ports of ``dfh_top`` and none of the unit budgets. On the RTL of
-this build it gave 1,439,301 cells before buffering and 193,485 buffers added
-by ``repair_design``, and it passes with +51.7 ps worst and 0.0 ps total
+this build it gave 1,461,421 cells before buffering and 197,949 buffers added
+by ``repair_design``, and it passes with +69.7 ps worst and 0.0 ps total
 negative slack. Each unit's row below is taken in place, with its neighbours
 instead of port delays, so a path between units counts for the unit that holds
 its endpoint.
 
 The worst path is the control take. It runs from the outcome flops of the
 decision loop of ``dfh_seq`` (``u_seq/u_loop.take_outcome_r[13]``) into the
-control pool of ``dfh_gap`` (``u_gap/u_ctrl_pool.free_r[0]``) at 34 levels.
-Every clock-gate enable has +981.5 ps, and the worst output port +1,086.8 ps
-(``o_csr_rvalid``). The run kept every unit netlist from the runs of the units
-alone on the same RTL and took 35.5 minutes of wall time, 34 min 24 s of them
-for the timing of the block at a peak of 7.7 GB, beside two layouts, a CI run
-and netlist builds.
+control pool of ``dfh_gap`` (``u_gap/u_ctrl_pool.free_r[0]``) at 38 levels.
+Every clock-gate enable has +981.5 ps, and the worst output port +1,066.4 ps
+(``o_csr_rvalid``). The run kept every unit netlist from earlier runs on the
+same RTL and took 41.2 minutes of wall time, 35 min 44 s of them for the
+timing of the block at a peak of 7.8 GB, beside a layout, a CI run and netlist
+builds.
 
 .. list-table::
    :header-rows: 1
@@ -1528,25 +1528,25 @@ and netlist builds.
    * - ``u_lkp``
      - +1,138.3
    * - ``u_hdr``
-     - +1,503.2
+     - +1,512.5
    * - ``u_seq``
-     - +130.3
+     - +102.0
    * - ``u_gap``
-     - +51.7
+     - +69.7
    * - ``u_buf``
-     - +205.1
+     - +205.7
    * - ``u_rcv``
-     - +185.9
+     - +95.3
    * - ``u_out``
-     - +246.0
+     - +229.1
    * - ``u_dma``
-     - +257.1
+     - +314.8
    * - ``u_csr``
-     - +378.6
+     - +181.8
    * - ``u_pmu``
-     - +296.3
+     - +347.2
    * - top glue
-     - +566.8
+     - +651.9
 
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range

@@ -161,7 +161,7 @@ Every figure is from this build, with the make target that measured it.
 | Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
 | Cells per unit, before buffering | none | from `make synth` of this build: `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,273, `dfh_seq` 162,681, `dfh_gap` 119,025, `dfh_buf` 119,297, `dfh_rcv` 166,815, `dfh_out` 225,799, `dfh_dma` 123,035, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of units by sub-module (`make synth-split`), for several units from earlier RTL | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.6 ps, `dfh_out` +125.0 ps, `dfh_dma` +16.3 ps, `dfh_csr` +63.3 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_seq` -100.7 ps, only at its take outputs (every other path at least +13.2 ps, the decision loop +130.7 ps), `dfh_gap` -182.1 ps at `o_busy` and -109.6 ps behind `i_ctrl_take`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written` and -28.8 ps behind `i_cell_take`. These are the nets of the known issues that no budget can time | `make synth-<unit>` |
-| Whole block as one netlist, same corner | at least 0 ps | +51.7 ps worst, no path with negative slack. The worst path runs from the take outcome of the `dfh_seq` decision loop (`u_loop.take_outcome_r`) into the control-element bitmap of `dfh_gap` (34 levels), and `dfh_seq` has +130.3 ps in place. 1,439,301 cells before buffering, 7.7 GB peak, 35.5 minutes with every unit netlist kept, beside two layouts and a CI run | `make synth` |
+| Whole block as one netlist, same corner | at least 0 ps | +69.7 ps worst, no path with negative slack. The worst path runs from the take outcome of the `dfh_seq` decision loop (`u_loop.take_outcome_r`) into the control-element bitmap of `dfh_gap` (38 levels), and `dfh_seq` has +102.0 ps in place. 1,461,421 cells before buffering, 7.8 GB peak, 41.2 minutes with the netlists of the units kept from their own runs, beside a layout, a CI run and netlist runs | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets, on this build: `dfh_dma_admit` +139.2 ps setup and +10.3 ps hold at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB)RELROW_ROW. The netlists of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) are unchanged since their layouts of the build before, and `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. `dfh_csr_chan_cnt` changed and was not laid out again (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | `dfh_seq` (`inorder`), `dfh_gap` and `dfh_buf` (`gap_lossy_fixed`) and `dfh_out` (`inorder`) on the netlists of this build, each log equal to the RTL run line for line. The other units passed on the netlists of earlier builds, and `dfh_hdr`, `dfh_rcv` and `dfh_dma` have changed since | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_gap`, `dfh_buf` or `dfh_out` of this build, nor in `dfh_rx`, `dfh_rcv` or `dfh_dma` of earlier builds | `make gls-loops-<unit>` |
