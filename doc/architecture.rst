@@ -1434,8 +1434,8 @@ cursor after a full request (``u_build.max_count_r`` into ``limit_r``,
 +274.6 ps).
 
 ``dfh_seq`` fails on its take outputs only (see the nets above). Every other
-path has at least +13.2 ps (``o_init_done``). The decision loop (``u_loop``)
-has +130.7 ps, the row flops +130.3 ps and stage 0 (``u_read``) +21.8 ps. The
+path has at least +15.7 ps (``o_init_done``). The decision loop (``u_loop``)
+has +104.1 ps, the row flops +102.0 ps and stage 0 (``u_read``) +21.8 ps. The
 end sequence is added in stage 1, because its carry chain behind the port
 delay failed by -16.1 ps when it was added in stage 0. The reports name flops
 by their output nets, so the row flops of the loop appear as ``s3_view`` and
@@ -1469,8 +1469,8 @@ cell take. Its release row header passes with the budget above.
      - +21.5
      - ``i_rcv_event`` to the ``u_chan_ram`` read address
    * - ``dfh_seq``
-     - 162,681
-     - -100.7
+     - 169,225
+     - -68.9
      - ``o_ctrl_take``
    * - ``dfh_gap``
      - 119,025
@@ -1778,7 +1778,8 @@ counter RAM (``u_rows``).
 
 On the RTL and budgets of this build ``dfh_dma_admit``,
 ``dfh_rcv_wheel_update`` and ``dfh_out_relrow`` were laid out again, as the
-first rows of the table give. RELROW_PARA The first attempt at
+first rows of the table give. All three pass, ``dfh_out_relrow`` at its first
+attempt and the other two at their second. The first attempt at
 ``dfh_rcv_wheel_update`` missed setup by -620.6 ps from its new
 ``i_rec_restart`` input to ``o_kick``, because no row of the SDC named that
 input, so it had half the period outside. The restart flags are flops of
@@ -1898,7 +1899,15 @@ of the smaller layouts suggest.
      - 7,601
      - 2.6 GB, 31.7 min
      - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update CORE_UTILIZATION=30``
-RELROW_TABLE   * - ``dfh_pmu``, port budgets of the build before
+   * - ``dfh_out_relrow`` (``dfh_out``), port budgets of this build
+     - routed, passes
+     - +28.8 (WC)
+     - +15.5 (BC)
+     - 0
+     - 23,624 and 1 macro
+     - 7.9 GB, 90.7 min
+     - ``make pnr UNIT=out PNR_TOP=dfh_out_relrow``
+   * - ``dfh_pmu``, port budgets of the build before
      - routed, passes
      - +99.1 (WC)
      - +24.0 (BC)

@@ -150,7 +150,7 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes on every seed | 139 of 139 pass on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run`. Seeds 2 and 3 were not run on this build (see Known issues) | `make test`, `make regress-top` |
+| Top-level tests | every test passes on every seed | 139 of 139 pass on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run`. On seeds 2 and 3 (`make regress-top`) 272 of 272 runs pass, and 3 tests per seed are the same run as another | `make test`, `make regress-top` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
 | Unit testbenches | every case passes | 11 of 11 on seed 1, and 22 of 22 on seeds 2 and 3 | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
 | Port order lateness that the records show, top-level tests | at most 0 cycles past the due cycle | -7 cycles at most on seeds 1, 2 and 3, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it | `make -f dv/top/top.mk test-top`, `make regress-top` |
@@ -160,11 +160,11 @@ Every figure is from this build, with the make target that measured it.
 | Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
 | Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
 | Cells per unit, before buffering | none | from `make synth` of this build: `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,273, `dfh_seq` 162,681, `dfh_gap` 119,025, `dfh_buf` 119,297, `dfh_rcv` 166,815, `dfh_out` 225,799, `dfh_dma` 123,035, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of units by sub-module (`make synth-split`), for several units from earlier RTL | `make synth` |
-| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.6 ps, `dfh_out` +125.0 ps, `dfh_dma` +16.3 ps, `dfh_csr` +63.3 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_seq` -100.7 ps, only at its take outputs (every other path at least +13.2 ps, the decision loop +130.7 ps), `dfh_gap` -182.1 ps at `o_busy` and -109.6 ps behind `i_ctrl_take`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written` and -28.8 ps behind `i_cell_take`. These are the nets of the known issues that no budget can time | `make synth-<unit>` |
+| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.8 ps, `dfh_out` +120.3 ps, `dfh_dma` +52.9 ps, `dfh_csr` +68.4 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_gap` -182.1 ps at `o_busy`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written`, the nets of the known issues that no budget can time. `dfh_seq` -68.9 ps, only at its take outputs (every other path at least +15.7 ps, the decision loop +104.1 ps) | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +69.7 ps worst, no path with negative slack. The worst path runs from the take outcome of the `dfh_seq` decision loop (`u_loop.take_outcome_r`) into the control-element bitmap of `dfh_gap` (38 levels), and `dfh_seq` has +102.0 ps in place. 1,461,421 cells before buffering, 7.8 GB peak, 41.2 minutes with the netlists of the units kept from their own runs, beside a layout, a CI run and netlist runs | `make synth` |
-| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets, on this build: `dfh_dma_admit` +139.2 ps setup and +10.3 ps hold at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB)RELROW_ROW. The netlists of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) are unchanged since their layouts of the build before, and `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. `dfh_csr_chan_cnt` changed and was not laid out again (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
-| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | `dfh_seq` (`inorder`), `dfh_gap` and `dfh_buf` (`gap_lossy_fixed`) and `dfh_out` (`inorder`) on the netlists of this build, each log equal to the RTL run line for line. The other units passed on the netlists of earlier builds, and `dfh_hdr`, `dfh_rcv` and `dfh_dma` have changed since | `make gls-<unit>` |
-| Combinational loops in a unit netlist, bit by bit | none | none in `dfh_seq`, `dfh_gap`, `dfh_buf` or `dfh_out` of this build, nor in `dfh_rx`, `dfh_rcv` or `dfh_dma` of earlier builds | `make gls-loops-<unit>` |
+| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets, on this build: `dfh_dma_admit` +139.2 ps setup and +10.3 ps hold at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB), and `dfh_out_relrow` +28.8 ps and +15.5 ps at its first attempt (23,624 cells, 1 macro, 7.9 GB). The netlists of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) are unchanged since their layouts of the build before, and `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. `dfh_csr_chan_cnt` changed and was not laid out again (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
+| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | `dfh_seq` (`inorder`) and `dfh_csr` (`csr`) passed on the netlists of this build. `dfh_gap` and `dfh_buf` passed on netlists that have not changed since. `dfh_out`, `dfh_rcv` and `dfh_dma` changed and were not run on this build (see Known issues). The other units passed on the netlists of earlier builds | `make gls-<unit>` |
+| Combinational loops in a unit netlist, bit by bit | none | none in `dfh_gap` or `dfh_buf`, whose netlists have not changed since, nor in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma` of earlier builds. Not run on the netlists of this build | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset on the netlist of an earlier build (1,338,745 cells). Not run on this build | `make gls-reset` |
 | `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on an earlier netlist (117,447 cells). Not run on this build | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW on an earlier build, with no output load. Not run on this build | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
@@ -180,8 +180,10 @@ Every figure is from this build, with the make target that measured it.
   the full setup uncertainty and their two ends need more than 2,084 ps
   together (`o_rec_take` 1,714 ps and 399 ps, `o_cell_take` 1,651 ps and
   460 ps, `o_ctrl_take` 1,705 ps and 581 ps, `o_ctrl_second_take` 1,740 ps and
-  495 ps). Their budgets split each miss evenly, so `make synth-seq`,
-  `make synth-gap` and `make synth-buf` fail at them by 13 ps to 110 ps.
+  495 ps, measured on the build before). Their budgets split each miss
+  evenly, so `make synth-seq` fails at them by up to -68.9 ps on this build,
+  and `make synth-gap` and `make synth-buf` failed at them by up to -109.6 ps
+  on their unchanged netlists.
   The whole block meets timing on them. The same holds for the written poll
   from `dfh_gap` through `dfh_buf` back into `dfh_gap` (-610.0 ps in
   `dfh_buf` alone), `o_busy` of `dfh_gap` into `dfh_pmu` (-182.1 ps in
@@ -193,7 +195,8 @@ Every figure is from this build, with the make target that measured it.
   laid out again and pass, each at its second attempt. The first attempt at
   `dfh_rcv_wheel_update` missed setup by -620.6 ps because its new restart
   input had no budget row, and the first attempt at `dfh_dma_admit` stopped in
-  global routing with congestion at 40% utilization. `dfh_out_relrow` RELROW_STATUS
+  global routing with congestion at 40% utilization. `dfh_out_relrow` passes at
+  its first attempt.
   `dfh_csr_chan_cnt`, whose counter update now takes a signed recovered change,
   was not laid out again, so its layout is of earlier RTL. `dfh_hdr`,
   `dfh_buf_alloc` and `dfh_pmu` keep the layouts of the build before, because
@@ -226,8 +229,11 @@ Every figure is from this build, with the make target that measured it.
   so its invariant check can name a delivered copy as unknown when the block's
   gaps differ from the model's. The random tests keep quota-limited channels
   in first-arrival mode to avoid it.
-- `make gls-reset`, `make gls-replay` and `make power` were not run on this
-  build.
+- Not run on this build: `make gls-reset`, `make gls-replay`, `make power`,
+  `make gls-out`, `make gls-rcv`, `make gls-dma` and `make gls-loops-<unit>`,
+  whose netlists changed. `dfh_csr_chan_cnt` changed, because its counter
+  update now carries a signed recovered change, and was not laid out again, so
+  its layout of +281.4 ps and +4.1 ps is of earlier RTL.
 - The channel-pipeline model is too small to reach the case of its rule
   `NEW_MARKER` (two wide lost ranges meeting at the tail of a queue), which
   `make test-gap` and two top-level tests cover. Nor does it reach a run
