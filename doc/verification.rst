@@ -1964,17 +1964,16 @@ written to ``build/top/seeds/SEED/logs``. ``make regress`` runs the unit
 testbenches on the same seeds and then this target, and fails when either
 fails.
 
-The release runs of the 128 top-level tests on the RTL of this build were made
-with ``TOP_JOBS=3`` and without coverage. ``make regress`` passed the unit
-testbenches in 22 of 22 runs on seeds 2 and 3. ``make regress-top`` passed 248
-of the 250 top-level runs and failed the other two, which are
-``snapshot_held_lost`` on both seeds, a known failure (see Tests), so the
-target passed. Three tests per seed were reported as the same as another run,
-and the largest port order lateness was -7 cycles. The whole run took 16
-minutes of wall time beside a CI run.
+The release runs of the 139 top-level tests on the RTL of this build were made
+with ``TOP_JOBS=3`` and coverage on. ``make test-units SEEDS="2 3"
+COVERAGE=0`` passed the unit testbenches in 22 of 22 runs, and ``make
+regress-top`` passed 272 of 272 top-level runs on seeds 2 and 3. Three tests
+per seed were reported as the same as another run, and the largest port order
+lateness was -7 cycles. The top-level runs took 26.7 minutes of wall time
+beside a layout, a synthesis and netlist runs.
 
-The table gives the top-level runs of the RTL before the timing changes of
-this build, which had 127 tests and no known failure. Seeds 2 and 3 were run by
+The table gives the top-level runs of an earlier build, which had 127 tests
+and no known failure. Seeds 2 and 3 were run by
 ``make regress``, whose unit testbenches passed 11 of 11 on each seed, and
 seed 4 by ``make -f dv/top/top.mk regress-top TOP_SEEDS=4``.
 
