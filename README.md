@@ -221,10 +221,6 @@ Every figure is from this build, with the make target that measured it.
   back can delay it without bound. The time at which a correction of `LOST` or
   `RECOVERED` from the release trim lands is not bounded at the ports, so a
   read before a quiesce is done can see those counters before the correction.
-- `doc/interface.rst` does not state whether a packet that is refused for room
-  still discards the held segments that its run covers, or whether the cells
-  so freed count toward its room. The top-level model keeps the refusal and
-  compares such a channel only against the invariants.
 - The top-level harness keeps no copy of a B packet that line policy refused,
   so its invariant check can name a delivered copy as unknown when the block's
   gaps differ from the model's. The random tests keep quota-limited channels
