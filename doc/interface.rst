@@ -1116,7 +1116,8 @@ a duplicate is delivered directly.
 A packet is held only while the channel's held cells plus its own cells stay
 within ``quota_cells`` and the block's held cells plus its own stay within
 ``WATERMARK``. Room is counted before a run (see Trimming) discards anything,
-and a refused packet discards no held data. A held packet takes ``ceil((32 + payload_len) / 256)`` cells. A
+and a refused packet discards no held data, except where its range is merged
+into the last gap as described below. A held packet takes ``ceil((32 + payload_len) / 256)`` cells. A
 packet that may not be held, because of these limits or because no cell is
 free, is dropped and counted in ``DROPPED``, and H moves to the packet's end
 with ``[H, e)`` covered as follows. With ``s <= H``, the channel's last gap is
