@@ -222,6 +222,7 @@ module tb_dfh_seq;
   longint refused_extends;
   longint refused_opens;
   longint refused_merges;
+  longint refused_runs;
   longint timer_markers;
   longint stale_timers;
   longint snapshot_waits;
@@ -574,6 +575,7 @@ module tb_dfh_seq;
     bit gap_found;
     bit in_gap;
     bit extended;
+    bit run_refused;
     bit markers_made;
     bit kept;
     int closed;
@@ -924,11 +926,15 @@ module tb_dfh_seq;
         for (int k = st.open - 1; k >= 0; k--)
         if ((first < st.gaps[k].stop) && (last > st.gaps[k].start)) target = k;
       end
+      // a run past H that can be neither delivered nor held is refused as from H on
+      run_refused = (target >= 0) && runs_through(st, target, last) && (last > st.high) &&
+          !can_hold && !((target == 0) && (first <= st.gaps[0].start) && queue_empty);
+      if (run_refused) refused_runs++;
       if ((last <= st.frontier) || ((target < 0) && (last <= st.high))) begin
         d.value.reason = DROP_DUPLICATE;
         c.value.duplicate = 1;
         duplicates++;
-      end else if ((target >= 0) && runs_through(st, target, last)) begin
+      end else if ((target >= 0) && !run_refused && runs_through(st, target, last)) begin
         model_gap_t g;
         int far_gap;
         bit far_front;
@@ -1013,7 +1019,7 @@ module tb_dfh_seq;
           removed = (far_close ? far_gap + 1 : far_gap) - low;
           for (int k = 0; k < removed; k++) remove_gap(st, low);
         end
-      end else if (target >= 0) begin
+      end else if ((target >= 0) && !run_refused) begin
         model_gap_t g;
         bit front;
         bit back;
@@ -2625,6 +2631,163 @@ module tb_dfh_seq;
              recovered_sum[channel], lost, recovered);
   endtask
 
+  // two gaps [100,102) and [104,106) with [102,104) and [106,108) held at a quota of two, H 108
+  task automatic held_at_quota(int channel);
+    set_gap_channel(channel, 0, 90, 1000, 2);
+    send(channel, LINE_A, 90, 10);
+    send(channel, LINE_A, 102, 2);
+    send(channel, LINE_A, 106, 2);
+    check_state(channel, 100, 108, 2);
+  endtask
+
+  // the refusal counts before a case, and the path that its refusal took
+  longint refusals_before[3];
+
+  function automatic void mark_refusals();
+    refusals_before = '{refused_extends, refused_opens, refused_merges};
+  endfunction
+
+  function automatic void expect_refusals(int extended, int opened, int merged, string what);
+    longint taken[3];
+    taken = '{refused_extends - refusals_before[0], refused_opens - refusals_before[1],
+              refused_merges - refusals_before[2]};
+    if ((taken[0] != extended) || (taken[1] != opened) || (taken[2] != merged))
+      $fatal(1, "%s: refusals extended %0d opened %0d merged %0d, expected %0d %0d %0d", what,
+             taken[0], taken[1], taken[2], extended, opened, merged);
+  endfunction
+
+  // at the quota, over the second gap and its held segment, a third gap opens over [108,110)
+  task automatic refused_third_gap(int channel);
+    longint unsigned lost;
+    longint unsigned recovered;
+    held_at_quota(channel);
+    lost = lost_sum[channel];
+    recovered = recovered_sum[channel];
+    mark_refusals();
+    send(channel, LINE_B, 104, 6);
+    check_state(channel, 100, 110, 3);
+    expect_refusals(0, 1, 0, "third gap");
+    send(channel, LINE_A, 100, 2);
+    check_state(channel, 104, 110, 2);
+    timer(channel, 0, 0, EXPIRE_LINE_WAIT);
+    check_state(channel, 108, 110, 1);
+    timer(channel, 0, 0, EXPIRE_LINE_WAIT);
+    check_state(channel, 110, 110, 0);
+    expect_counts(channel, lost + 4, recovered, "both gaps lost");
+  endtask
+
+  // no cell, the last gap ends at H with nothing held behind it and is extended
+  task automatic refused_extend(int channel);
+    set_gap_channel(channel, 0, 100, 1000);
+    send(channel, LINE_A, 100, 10);
+    send(channel, LINE_A, 112, 2);
+    heartbeat(channel, LINE_A, 118);
+    check_state(channel, 110, 118, 2);
+    mark_refusals();
+    set_offers(0, 100, 100);
+    send(channel, LINE_B, 116, 4);
+    check_state(channel, 110, 120, 2);
+    set_offers(100, 100, 100);
+    expect_refusals(1, 0, 0, "last gap extended");
+    send(channel, LINE_A, 110, 2);
+    send(channel, LINE_A, 114, 6);
+    check_state(channel, 120, 120, 0);
+  endtask
+
+  // no cell and four gaps open, the last gap takes [H, e) and its held segment is discarded
+  task automatic refused_four_gaps(int channel);
+    set_gap_channel(channel, 0, 100, 1000);
+    send(channel, LINE_A, 100, 10);
+    for (int index = 0; index < 4; index++) send(channel, LINE_A, 111 + 2 * index, 1);
+    check_state(channel, 110, 118, 4);
+    mark_refusals();
+    set_offers(0, 100, 100);
+    send(channel, LINE_B, 116, 4);
+    check_state(channel, 110, 120, 4);
+    set_offers(100, 100, 100);
+    expect_refusals(0, 0, 1, "merge at four gaps");
+    for (int index = 0; index < 3; index++) send(channel, LINE_A, 110 + 2 * index, 1);
+    check_state(channel, 116, 120, 1);
+    send(channel, LINE_A, 116, 4);
+    check_state(channel, 120, 120, 0);
+  endtask
+
+  // at the quota with no record free, the same merge
+  task automatic refused_no_record(int channel);
+    longint unsigned lost;
+    longint unsigned recovered;
+    held_at_quota(channel);
+    lost = lost_sum[channel];
+    recovered = recovered_sum[channel];
+    mark_refusals();
+    set_offers(100, 0, 100);
+    send(channel, LINE_B, 104, 6);
+    check_state(channel, 100, 110, 2);
+    set_offers(100, 100, 100);
+    expect_refusals(0, 0, 1, "merge without a record");
+    send(channel, LINE_A, 100, 2);
+    check_state(channel, 104, 110, 1);
+    timer(channel, 0, 0, EXPIRE_LINE_WAIT);
+    check_state(channel, 110, 110, 0);
+    expect_counts(channel, lost + 6, recovered, "merged gap lost");
+  endtask
+
+  // a refused run that ends at H changes nothing
+  task automatic refused_up_to_high(int channel);
+    held_at_quota(channel);
+    mark_refusals();
+    send(channel, LINE_B, 104, 4);
+    check_state(channel, 100, 108, 2);
+    expect_refusals(0, 0, 0, "run up to H");
+    send(channel, LINE_A, 100, 2);
+    check_state(channel, 104, 108, 1);
+    timer(channel, 0, 0, EXPIRE_LINE_WAIT);
+    check_state(channel, 108, 108, 0);
+  endtask
+
+  // no cell, from inside the first gap through both segments, max_gap not applied to [118,121)
+  task automatic refused_two_segments(int channel);
+    set_gap_channel(channel, 0, 100, 2);
+    send(channel, LINE_A, 100, 10);
+    send(channel, LINE_A, 112, 2);
+    send(channel, LINE_A, 116, 2);
+    check_state(channel, 110, 118, 2);
+    mark_refusals();
+    set_offers(0, 100, 100);
+    send(channel, LINE_B, 111, 10);
+    check_state(channel, 110, 121, 3);
+    set_offers(100, 100, 100);
+    expect_refusals(0, 1, 0, "through two segments");
+    send(channel, LINE_A, 110, 2);
+    send(channel, LINE_A, 114, 2);
+    check_state(channel, 118, 121, 1);
+    send(channel, LINE_A, 118, 3);
+    check_state(channel, 121, 121, 0);
+  endtask
+
+  // runs through a gap and held data that are refused for room, past H and up to it
+  task automatic test_gap_refused_runs();
+    longint runs_before;
+    longint refused_before;
+    set_offers(100, 100, 100);
+    pop_pct = 0;
+    fixed_len = 100;
+    runs_before = runs;
+    refused_before = refused_runs;
+    refused_third_gap(100);
+    refused_extend(101);
+    refused_four_gaps(102);
+    refused_no_record(103);
+    refused_up_to_high(104);
+    refused_two_segments(105);
+    if (refused_runs - refused_before != 5)
+      $fatal(1, "%0d refused runs past H, expected 5", refused_runs - refused_before);
+    if (runs != runs_before) $fatal(1, "%0d runs taken, expected none", runs - runs_before);
+    pop_pct   = 50;
+    fixed_len = 0;
+    drain();
+  endtask
+
   // runs and merges that discard held segments with lost ranges, markers and reply packets
   task automatic test_gap_discards();
     longint runs_before;
@@ -3129,6 +3292,7 @@ module tb_dfh_seq;
     do_reset(2);
     test_gap_rows();
     test_gap_runs();
+    test_gap_refused_runs();
     test_gap_last_pop();
     test_gap_limits();
     test_gap_sessions();
@@ -3160,8 +3324,8 @@ module tb_dfh_seq;
              line_drops, restarts, halts, skews);
     $display("holds %0d opens %0d fills %0d %0d %0d %0d merges %0d queued lost %0d no room %0d",
              holds, opens, fills[3], fills[2], fills[1], fills[0], merges, queued_lost, no_room);
-    $display("refused at H, last gap extended %0d, gap opened %0d, merged %0d", refused_extends,
-             refused_opens, refused_merges);
+    $display("refused at H, last gap extended %0d, gap opened %0d, merged %0d, runs past H %0d",
+             refused_extends, refused_opens, refused_merges, refused_runs);
     $display("lost ranges behind a queued session start %0d", start_lost);
     $display("runs through a gap and held data %0d, marked segments they discarded %0d", runs,
              marked_runs);
@@ -3176,7 +3340,7 @@ module tb_dfh_seq;
     if ((trims == 0) || (restarts == 0) || (stale_drops == 0) || (skews == 0) || (markers == 0) ||
         (holds == 0) || (merges == 0) || (queued_lost == 0) || (start_lost == 0) ||
         (no_room == 0) || (timer_markers == 0) || (stale_timers == 0) || (fills[0] == 0) ||
-        (runs == 0) || (marked_runs == 0) ||
+        (runs == 0) || (marked_runs == 0) || (refused_runs == 0) ||
         (snapshot_waits == 0) ||
         (snap_session == 0) || (snap_early == 0) || (snap_stale == 0) || (snap_inactive == 0) ||
         (snap_cover_stale == 0) || (snap_delivered == 0) || (snap_held == 0) ||

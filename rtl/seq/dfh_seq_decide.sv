@@ -124,6 +124,7 @@ module dfh_seq_decide
   logic                                              ctrl_left;
   logic         [          CTRL_W-1:0]               ctrl_lost;
   logic                                              queue_empty_work;
+  logic                                              run_direct;
   logic         [           SEQ_W-1:0]               s_point;
   logic         [           SEQ_W-1:0]               e_point;
 
@@ -358,6 +359,7 @@ module dfh_seq_decide
 `endif
 
     queue_empty_work = queue_empty && !start_queued;
+    run_direct = (target == '0) && (fill == FILL_CLOSE) && queue_empty_work;
     // a queued session start has the first control element, so its lost range takes the second
     ctrl_left = start_queued ? i_ctrl_second_valid : i_ctrl_valid;
     ctrl_lost = start_queued ? i_ctrl_second : i_ctrl;
@@ -468,11 +470,13 @@ module dfh_seq_decide
         end else if (!relevant || (!(start ? 1'b0 : (overlap != '0)) && !end_above_high)) begin
           verdict.reason = DROP_DUPLICATE;
 
-        end else if (!start && run) begin
+        end else if (!start && run && (run_direct || can_hold || !end_above_high)) begin
 
           // Through a gap and the segments that it covers whole. The packet takes the
           // place of those segments, the gaps it covers close, and the far gap is trimmed or
           // closed. The segments are merged into the target's and discarded in one step.
+          // A run past H that can be neither delivered nor held falls through to the branch
+          // from H on, so that its refusal covers [H, e) like any other.
           verdict.kept = 1'b1;
           verdict.kept_start = (fill == FILL_CLOSE) ? steps.gaps[target].start : s_point;
           verdict.kept_end = e_point;
@@ -481,7 +485,7 @@ module dfh_seq_decide
               verdict.kept_end = steps.gaps[gap].end_seq;
             end
           end
-          if ((target == '0) && (fill == FILL_CLOSE) && queue_empty_work) begin
+          if (run_direct) begin
             verdict.deliver = 1'b1;
           end else if (can_hold) begin
             verdict.hold = 1'b1;
@@ -638,7 +642,7 @@ module dfh_seq_decide
             end
           end
 
-        end else if (!start && (overlap != '0)) begin
+        end else if (!start && (overlap != '0) && !run) begin
 
           // inside an open gap
           verdict.kept = 1'b1;
@@ -829,7 +833,7 @@ module dfh_seq_decide
 
         end else if (!above_high) begin
 
-          // from the high mark on, at the frontier or behind the last held segment
+          // from the high mark on, or a refused run past it
           verdict.kept = 1'b1;
           verdict.kept_start = steps.high_mark;
           verdict.kept_end = e_point;
