@@ -931,6 +931,10 @@ bool Model::timing_near(int channel, uint64_t first, uint64_t end) {
   return false;
 }
 
+unsigned Model::cells_of(const Packet& packet) {
+  return unsigned((32 + packet.payload.size() + 255) / 256);
+}
+
 bool Model::room(int channel, const ChannelConfig& config, unsigned cells) {
   ChannelState& st = state[channel];
   bool fits = st.held_cells + cells <= config.quota_cells && cells_held_ + cells <= watermark_ &&
@@ -956,6 +960,18 @@ bool Model::room(int channel, const ChannelConfig& config, unsigned cells) {
   return fits;
 }
 
+// room once the held packets from a sequence on are discarded
+bool Model::fits_without(int channel, const ChannelConfig& config, unsigned cells,
+                         uint64_t from) const {
+  const ChannelState& st = state[channel];
+  unsigned discarded = 0;
+  for (auto it = st.held.lower_bound(from); it != st.held.end(); ++it)
+    if (!it->second.lost) discarded += it->second.cells;
+  unsigned channel_cells = st.held_cells - discarded + cells;
+  unsigned block_cells = cells_held_ - discarded + cells;
+  return channel_cells <= config.quota_cells && block_cells <= watermark_ && block_cells <= 8192;
+}
+
 // the block may still be releasing, and then appends the packet, which needs room
 void Model::direct_after_release(const Packet& packet, const ChannelConfig& config) {
   ChannelState& st = state[packet.channel];
@@ -971,11 +987,10 @@ void Model::direct_after_release(const Packet& packet, const ChannelConfig& conf
                 DUPLICATES_ANY | GAP_ONE);
 }
 
-bool Model::hold(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
-                 uint64_t first, uint64_t count, uint64_t skip) {
+void Model::hold(const Packet& packet, const Descriptor& desc, uint64_t first, uint64_t count,
+                 uint64_t skip) {
   ChannelState& st = state[packet.channel];
-  unsigned cells = unsigned((32 + packet.payload.size() + 255) / 256);
-  if (!room(packet.channel, config, cells)) return false;
+  unsigned cells = cells_of(packet);
   Held item;
   item.start = first + skip;
   item.end = first + count;
@@ -990,7 +1005,6 @@ bool Model::hold(const Packet& packet, const ChannelConfig& config, const Descri
   if (packet.line == LINE_RETRANS || packet.line == LINE_SNAPSHOT)
     channel_counter[packet.channel][CH_RECOVERED] += count - skip;
   cover["held"]++;
-  return true;
 }
 
 void Model::queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags,
@@ -1143,14 +1157,14 @@ void Model::release(int channel) {
 }
 
 bool Model::open_missing(const Packet& packet, const ChannelConfig& config, uint64_t first,
-                         uint64_t end) {
+                         uint64_t end, bool limited) {
   int channel = packet.channel;
   ChannelState& st = state[channel];
   uint64_t width = end - first;
   uint64_t* counters = channel_counter[channel];
 
   // too wide, lost at once, behind the last gap while one is open
-  if (width > config.max_gap || (st.gaps.empty() && records_used_ >= gap_records_)) {
+  if ((limited && width > config.max_gap) || (st.gaps.empty() && records_used_ >= gap_records_)) {
     if (st.gaps.empty() && st.held.empty()) {
       mark_lost(packet, config, first, end, 0);
       counters[CH_LOST] += width;
@@ -1223,7 +1237,7 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
   if (heartbeat) {
     if (first > st.high_mark) {
       cover["heartbeat_gap"]++;
-      if (open_missing(packet, config, st.high_mark, first)) {
+      if (open_missing(packet, config, st.high_mark, first, true)) {
         counters[CH_GAPS]++;
         release(channel);
       }
@@ -1245,13 +1259,35 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
       counters[CH_DUPLICATES]++;
       return CNT_DROPPED;
     }
-    if (first > st.high_mark) {
-      // a packet dropped for lack of a control element leaves GAPS as it was
-      if (!open_missing(packet, config, st.high_mark, first)) return CNT_DROPPED;
+    bool reveals = first > st.high_mark;
+    bool lost_at_once = reveals && (first - st.high_mark > config.max_gap ||
+                                    (st.gaps.empty() && records_used_ >= gap_records_));
+    bool direct = st.gaps.empty() && st.held.empty() && (!reveals || lost_at_once);
+
+    // Room is counted before the missing range below the packet is opened or merged. The
+    // interface fixes that order only for a run, so a packet that fits once its merge has
+    // discarded the last gap's held segment may be held or refused.
+    if (!direct) {
+      unsigned cells = cells_of(packet);
+      bool fits = room(channel, config, cells);
+      bool merges = reveals && !lost_at_once && !st.gaps.empty() &&
+                    (st.gaps.size() >= 4 || records_used_ >= gap_records_);
+      if (!fits && merges && fits_without(channel, config, cells, st.gaps.back().end))
+        set_inexact(channel, "a packet that fits only once its merge has discarded held data",
+                    DUPLICATES_ANY);
+      if (!fits) {
+        refuse_above(packet, config, first, end);
+        return CNT_DROPPED;
+      }
+    }
+
+    // a packet dropped for lack of a control element leaves GAPS as it was
+    if (reveals) {
+      if (!open_missing(packet, config, st.high_mark, first, true)) return CNT_DROPPED;
       counters[CH_GAPS]++;
     }
     uint64_t start = std::max(first, st.high_mark);
-    if (st.gaps.empty() && st.held.empty()) {
+    if (direct) {
       if (start > first) cover["trim"]++;
       if (packet.line == LINE_RETRANS) cover["recovered"]++;
       direct_after_release(packet, config);
@@ -1261,12 +1297,9 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
       st.high_mark = end;
       return CNT_DELIVERED;
     }
-    if (hold(packet, config, desc, first, end - first, start - first)) {
-      st.high_mark = end;
-      return CNT_HELD;
-    }
-    refuse_above(packet, config, end);
-    return CNT_DROPPED;
+    hold(packet, desc, first, end - first, start - first);
+    st.high_mark = end;
+    return CNT_HELD;
   }
 
   Gap& gap = st.gaps[index];
@@ -1294,7 +1327,8 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
     cover["split_no_record"]++;
     return CNT_DROPPED;
   }
-  if (!hold(packet, config, desc, first, stop - first, start - first)) return CNT_DROPPED;
+  if (!room(channel, config, cells_of(packet))) return CNT_DROPPED;
+  hold(packet, desc, first, stop - first, start - first);
   if (split) {
     Gap upper = gap;
     upper.start = stop;
@@ -1314,25 +1348,37 @@ int Model::sequence_gaps(const Packet& packet, const ChannelConfig& config, cons
   return CNT_HELD;
 }
 
-// the range of a packet that may not be held stays inside a gap. Only a last gap that ends at H
-// with nothing held behind it takes the range in one known way, and otherwise the model cannot
-// tell which gap and timer the block gives it. A channel that already depends on timing may have
-// other gaps in the block, so every refusal keeps its slack.
-void Model::refuse_above(const Packet& packet, const ChannelConfig& config, uint64_t end) {
+// H moves to the end of a refused packet. Above H the missing range is counted and its gap or
+// merge also takes the packet. At or below H the last gap takes [H, e) when it ends at H, and
+// otherwise [H, e) is covered as a missing range without max_gap. A channel that already depends
+// on timing may have other gaps in the block, so each refusal keeps its slack.
+void Model::refuse_above(const Packet& packet, const ChannelConfig& config, uint64_t first,
+                         uint64_t end) {
   int channel = packet.channel;
   ChannelState& st = state[channel];
-  bool extends = !st.gaps.empty() && st.gaps.back().end == st.high_mark &&
-                 st.held.lower_bound(st.gaps.back().end) == st.held.end();
-  if (!extends || inexact.count(channel))
+  if (inexact.count(channel))
     set_inexact(channel, "a packet refused for room", DUPLICATES_ANY | GAP_ONE);
-  if (extends) {
-    missing_history[channel].push_back({st.gaps.back().end, end});
+
+  if (first > st.high_mark) {
+    if (first - st.high_mark > config.max_gap ||
+        (st.gaps.empty() && records_used_ >= gap_records_)) {
+      cover["no_room_kept"]++;
+      return;
+    }
+    channel_counter[channel][CH_GAPS]++;
+    open_missing(packet, config, st.high_mark, end, false);
+    cover["no_room_gap"]++;
+    return;
+  }
+  if (end <= st.high_mark) return;
+  if (!st.gaps.empty() && st.gaps.back().end == st.high_mark) {
+    missing_history[channel].push_back({st.high_mark, end});
     st.gaps.back().end = end;
     st.high_mark = end;
     cover["no_room_extend"]++;
-  } else {
-    open_missing(packet, config, st.high_mark, end);
+    return;
   }
+  if (open_missing(packet, config, st.high_mark, end, false)) cover["no_room_cover"]++;
 }
 
 // A packet that covers the held segment behind the gap it overlaps runs on into the next gap, or
@@ -1356,23 +1402,23 @@ int Model::fill_gaps(const Packet& packet, const ChannelConfig& config, const De
     replaced_end = segment_end;
     kept_end = last ? end : std::min(end, st.gaps[i + 1].end);
   }
-  bool replaces = st.held.lower_bound(st.gaps[index].end) != st.held.lower_bound(replaced_end);
-  if (replaces) cover["fill_over_held"]++;
+  bool recovered = packet.line == LINE_RETRANS || packet.line == LINE_SNAPSHOT;
+  bool direct = kept_start == st.frontier &&
+                st.held.lower_bound(0) == st.held.lower_bound(kept_start);
+  unsigned cells = cells_of(packet);
+
+  // room is counted with the replaced segments still held, and a refusal keeps them
+  if (!direct && !room(channel, config, cells)) {
+    cover["no_room_run"]++;
+    refuse_above(packet, config, first, end);
+    return CNT_DROPPED;
+  }
+  if (st.held.lower_bound(st.gaps[index].end) != st.held.lower_bound(replaced_end))
+    cover["fill_over_held"]++;
   if (kept_end > st.high_mark) cover["fill_above_h"]++;
 
   // the interface does not say whether such a packet counts as delivered or held
   port_counters_inexact = true;
-
-  bool recovered = packet.line == LINE_RETRANS || packet.line == LINE_SNAPSHOT;
-  bool direct = kept_start == st.frontier &&
-                st.held.lower_bound(0) == st.held.lower_bound(kept_start);
-  unsigned cells = unsigned((32 + packet.payload.size() + 255) / 256);
-  if (!direct && !room(channel, config, cells)) {
-    if (replaces)
-      set_inexact(channel, "a run refused for room over held data", DUPLICATES_ANY | GAPS_ANY);
-    if (end > st.high_mark) refuse_above(packet, config, end);
-    return CNT_DROPPED;
-  }
   discard_behind(channel, st.gaps[index].end, replaced_end);
 
   // gaps under the kept range

@@ -351,15 +351,18 @@ class Model {
   int snapshot_packet(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
                       uint64_t first, uint64_t end);
   bool open_missing(const Packet& packet, const ChannelConfig& config, uint64_t first,
-                    uint64_t end);
+                    uint64_t end, bool limited);
   bool timing_near(int channel, uint64_t first, uint64_t end);
+  static unsigned cells_of(const Packet& packet);
   bool room(int channel, const ChannelConfig& config, unsigned cells);
+  bool fits_without(int channel, const ChannelConfig& config, unsigned cells, uint64_t from) const;
   void direct_after_release(const Packet& packet, const ChannelConfig& config);
-  bool hold(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
-            uint64_t first, uint64_t count, uint64_t skip);
+  void hold(const Packet& packet, const Descriptor& desc, uint64_t first, uint64_t count,
+            uint64_t skip);
   int fill_gaps(const Packet& packet, const ChannelConfig& config, const Descriptor& desc,
                 uint64_t first, uint64_t end, size_t index);
-  void refuse_above(const Packet& packet, const ChannelConfig& config, uint64_t end);
+  void refuse_above(const Packet& packet, const ChannelConfig& config, uint64_t first,
+                    uint64_t end);
   void queue_lost(const Packet& packet, uint64_t first, uint64_t end, uint8_t flags, bool control,
                   bool origin_free, uint8_t flags_free);
   void gap_to_marker(int channel, size_t index, uint8_t flags, uint8_t flags_free,

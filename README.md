@@ -358,8 +358,8 @@ Every figure is from this build, with the make target that measured it.
   exceeds `max_gap`, or when no gap is open and no record is free, so its
   range lies in no gap until a later packet or heartbeat of the channel
   reveals it. The architecture (Errors and limits) keeps a refused range
-  inside a gap. The model marks the channel timing dependent in both cases,
-  so the top-level tests check only the invariants there.
+  inside a gap. The top-level model follows the interface in both cases and
+  compares such a channel exactly.
 - The latency of 29 to 30 cycles holds when the first length field lies in the
   payload's first 64 bytes and no message is trimmed. Each further row or
   trimmed message adds a cycle.
