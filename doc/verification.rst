@@ -138,13 +138,22 @@ expiry, so the block can write the records of an expired gap, and the
 testbench can consume them, before the model makes them. A ``CONSUMER`` past
 the model's reserved count therefore leaves the ring empty in the model.
 
-A packet that would pass the quota or the watermark is dropped as
-``DROPPED``. The specification does not say what happens to its range, so the
-model follows the Drabant-FH architecture (Errors and limits), in which the
-range stays inside a gap. When the channel's last gap ends at H with nothing
-held behind it, the gap is extended over the packet and H moves to the
-packet's end. This is not counted in ``GAPS``, and the channel stays exact. A
-packet that reveals a missing range opens its gap first and then extends it.
+A packet that would pass the quota or the watermark, or finds no free cell, is
+dropped as ``DROPPED``, and the model covers its range as the specification
+gives it (Decisions). Room is counted before a run discards anything, and a
+refused run keeps every held segment that it covers. For a packet that starts
+at or below H, the last gap is extended over ``[H, e)`` when it ends at H.
+Otherwise ``[H, e)`` is covered as a missing range without ``max_gap`` and
+without a count in ``GAPS`` (a new gap timed from the refusal, a merge into the
+last gap that discards its held segment, or a queued lost range). For a packet
+that starts above H, the missing range counts in ``GAPS`` and its gap or merge
+also takes the packet's range, except that H is kept when the range is wider
+than ``max_gap`` or when no gap is open and no record is free.
+
+The specification counts room before a discard only for a run. A packet above
+H that merges into the last gap and fits only once that gap's held segment is
+discarded may therefore be held or refused, and its channel is checked as a
+timing-dependent one.
 
 A packet that overlaps an open gap and covers the whole held segment behind
 it runs on as Trimming gives it. The model keeps one range of the packet, from
@@ -154,8 +163,9 @@ The segments inside the kept range are discarded with their held packets,
 markers and queued lost ranges, the gaps that the range covers whole close,
 and the packet is delivered or held once. Every message of the channel then
 has one expected copy. The specification does not say whether such a packet
-counts in ``DELIVERED`` or ``HELD``, so a test in which one occurs compares
-only the sum of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model.
+counts in ``DELIVERED`` or ``HELD``, so a test in which one is taken compares
+only the sum of ``DELIVERED``, ``HELD`` and ``DROPPED`` with the model. A
+refused run counts in ``DROPPED`` and leaves the port counters exact.
 
 Discarded data makes no record, in a run as in a merge into the last gap. The
 model takes the sequences of a discarded lost range out of ``LOST`` and the
@@ -198,8 +208,6 @@ marked timing dependent when one of these happens:
      - 2 us (``param release_margin_ns``)
    * - A direct delivery after a release, when the block could still be popping and the packet would not fit the quota if appended
      - 2 us
-   * - A packet refused for room while data is held behind the channel's last gap, because the gap that takes its range and its timer are not fixed
-     - none
    * - Two packets of the channel with different first sequences on two ports within 16 cycles, both new, one revealing a missing range or the channel holding a gap or data
      - 16 cycles
    * - A snapshot begin flag while the channel's only gaps are within 1 us before to 8 us after their line wait
@@ -232,7 +240,8 @@ when one becomes timing dependent.
      - Model
      - Model, within one per packet that met a gap near its timer or came
        within 16 cycles of another on a second port. After a hold or direct
-       delivery near the quota, a refusal for room, a snapshot near a line
+       delivery near the quota, a refusal for room on a timing-dependent
+       channel, a hold that a merge's discard decides, a snapshot near a line
        wait, or a gap opened or merged near another gap's timer, only the
        upper bound below.
    * - ``GAPS``
@@ -1033,8 +1042,8 @@ Tests
        holds two while a packet of 404 is refused. E, H, the open gaps, free
        gap records and the channel and port counters are compared with the
        model after each step, and every channel is exact.
-     - refusals for the watermark, gaps extended over the refused packet,
-       holds up to the watermark
+     - refusals for the watermark, gaps opened over the refused packet
+       (``no_room_gap``), holds up to the watermark
      - global watermark, DR-6
    * - gap_watermark_behind
      - ``WATERMARK`` is 4 and channel 410 holds all of it. Channel 411 opens
@@ -1397,6 +1406,36 @@ Tests
        ``DUPLICATES`` 0, and ``GAPS`` 3 and 15.
      - ``fill_over_held``, ``gap_merge``
      - ``RECOVERED`` of discarded replies
+   * - refused_run_above
+     - An A/B channel as fill_above_h with a quota of two cells, three
+       episodes. A sends [90, 100), [102, 104) and [106, 108), which fill the
+       quota behind the gaps [100, 102) and [104, 106). B sends [104, 110),
+       which would run over the second gap and its held segment to above H and
+       is refused, and [100, 102) 3,000 cycles later. 500 cycles after the
+       refusal the channel status must read E 100, H 110 and three open gaps.
+       [104, 106) and [108, 110) must each leave as a lost range without flags
+       at its line wait, with ``GAPS`` 2 and ``LOST`` 4 per episode,
+       ``DUPLICATES`` 0 and the B packet in ``DROPPED``. Listed in
+       ``dv/known_failures.txt`` on this build.
+     - ``no_room_run``, ``no_room_cover``
+     - refused run above H
+   * - refused_run_edges
+     - Four A/B channels as refused_run_above, three episodes each, each
+       with its quota full when B's run is refused. A run over the last gap
+       [104, 108), which a heartbeat opened, extends it to [104, 110). A run
+       over the fourth gap [106, 107) and its held packet merges [108, 110)
+       into that gap and discards the packet. A run from the second of three
+       gaps through two held segments opens [106, 108), timed from the
+       refusal. A run that ends exactly at H changes nothing. The status read
+       500 cycles after the refusal must give E 100 with H 110 and two gaps,
+       H 110 and four gaps, H 108 and four gaps, and H 108 and two gaps. Every
+       remaining gap leaves as a lost range without flags at its line wait,
+       ``GAPS`` is 2, 4, 3 and 2 per episode, and the port counters are exact.
+       Listed in ``dv/known_failures.txt`` on this build.
+     - ``no_room_run``, ``no_room_extend``, ``no_room_cover``,
+       ``gap_merge``, ``discard``
+     - range of a refused run at the last gap, at four gaps, through held
+       segments and at H
    * - pmu_resume
      - Eight ports at line rate with 60-byte frames, 2,500 idle cycles with
        ``PMU_IDLE`` 64, then 600 frames per port at line rate.
@@ -2614,6 +2653,21 @@ its coverage data and its ``cover:`` line are written.
    * - ``no_room``
      - M
      - A packet does not fit the quota or the watermark
+   * - ``no_room_run``
+     - M
+     - A run is refused for room
+   * - ``no_room_extend``
+     - M
+     - The last gap, which ends at H, is extended over a refused packet
+   * - ``no_room_cover``
+     - M
+     - ``[H, e)`` of a refused packet at or below H is covered as a missing range
+   * - ``no_room_gap``
+     - M
+     - A refused packet above H counts its missing range, whose gap or merge takes the packet too
+   * - ``no_room_kept``
+     - M
+     - A refused packet above H keeps H, because its range is wider than ``max_gap`` or finds no gap
    * - ``discard``
      - M
      - Held data behind a new lost range is discarded

@@ -4228,7 +4228,7 @@ def t_gap_watermark(case):
     case.check("port_counter", 4, 14, 3, 3)
     case.check("requests_valid")
     case.param("exact", " ".join(str(ch) for ch in channels))
-    case.param("cover", "no_room no_room_extend held")
+    case.param("cover", "no_room no_room_gap held")
 
 
 def t_gap_watermark_behind(case):
@@ -4259,15 +4259,15 @@ def t_gap_watermark_behind(case):
     case.param("exact", "410 411")
 
 
-def fill_channel(case, channel, ports, **overrides):
+def fill_channel(case, channel, ports, lost=0, **overrides):
     fill = dict(recovery=RECOVERY_LOST, join=1, line_wait=20, gap_bound=40, quota=128)
     fill.update(overrides)
     case.channel(channel, "m64be", 0, **fill)
     for line, port in zip((LINE_A, LINE_B), ports):
         if port is not None:
             case.key(channel, line, port)
-    case.check("lost", channel, 0)
-    case.check("counter", channel, 7, 0, 0)
+    case.check("lost", channel, lost)
+    case.check("counter", channel, 7, lost, lost)
 
 
 def fill_episodes(case, channel, ports, steps, width, episodes=3):
@@ -4768,6 +4768,102 @@ def t_recovered_discard(case):
     case.param("cover", "fill_over_held gap_merge discard_recovered")
 
 
+def refused_episodes(case, channel, ports, steps, width, status, markers, period=15000,
+                     episodes=3):
+    # each step is (cycle, line, first offset, count), a count of zero giving a heartbeat with
+    # that next expected offset, and each episode starts width sequences above the last
+    seq = 90
+    for episode in range(episodes):
+        base = 200 + period * episode + ports[0]
+        for cycle, line, offset, count in steps:
+            port = ports[0] if line == LINE_A else ports[1]
+            if count:
+                case.packet(port, base + cycle, channel, line, seq + offset, count)
+            else:
+                case.packet(port, base + cycle, channel, line, seq + offset, heartbeat=True)
+
+        # E, H and the open gaps after the refusal, read from one status snapshot
+        cycle, frontier, high, gaps = status
+        address = 0x20000 + 0x20 * channel
+        case.event(base + cycle, "expect", "0x%05x" % address, seq + frontier)
+        case.event(base + cycle, "expect", "0x%05x" % (address + 8), seq + high)
+        case.event(base + cycle, "expect", "0x%05x" % (address + 12), 0)
+        case.event(base + cycle, "expect_mask", "0x%05x" % (address + 28), gaps, 7)
+        for offset, count in markers:
+            case.check("marker", channel, seq + offset, count, 0)
+        seq += width
+
+    # the read keeps the run going past the bound of every gap left open in the block
+    case.event(200 + period * episodes + 45 * US, "read", "0x10")
+
+
+def refused_ports(case, ports, episodes, delivered_a, held_a, dropped_a, delivered_b):
+    # one refused b packet per episode
+    port_a, port_b = ports
+    case.check("port_counter", port_a, 12, episodes * delivered_a, episodes * delivered_a)
+    case.check("port_counter", port_a, 13, episodes * held_a, episodes * held_a)
+    case.check("port_counter", port_a, 14, episodes * dropped_a, episodes * dropped_a)
+    case.check("port_counter", port_b, 12, episodes * delivered_b, episodes * delivered_b)
+    case.check("port_counter", port_b, 13, 0, 0)
+    case.check("port_counter", port_b, 14, episodes, episodes)
+
+
+def t_refused_run_above(case):
+    # A sends [90, 100), [102, 104) and [106, 108), which fill the quota of two cells behind the
+    # gaps [100, 102) and [104, 106). B [104, 110) would run over the second gap and its segment
+    # to above H and is refused, so [108, 110) opens a third gap without counting in GAPS. B
+    # [100, 102) comes 3,000 cycles later, and both upper gaps are lost at their line wait.
+    case.descriptor(0, "m64be")
+    case.sizes = (4, 20)
+    channel, ports = 456, (0, 1)
+    fill_channel(case, channel, ports, lost=12, quota=2)
+    steps = ((0, LINE_A, 0, 10), (100, LINE_A, 12, 2), (200, LINE_A, 16, 2),
+             (300, LINE_B, 14, 6), (3300, LINE_B, 10, 2))
+    refused_episodes(case, channel, ports, steps, 20, (800, 10, 20, 3), ((14, 2), (18, 2)))
+    case.check("counter", channel, 4, 0, 0)
+    case.check("counter", channel, 5, 6, 6)
+    refused_ports(case, ports, 3, 1, 2, 0, 1)
+    case.param("exact", channel)
+    case.param("cover", "no_room_run no_room_cover")
+
+
+def t_refused_run_edges(case):
+    # refused b runs, each on its own channel with the quota full:
+    #   457  over the last gap [104, 108), which a heartbeat opened and which ends at H, so the
+    #        gap grows to [104, 110)
+    #   458  over the fourth gap [106, 107) and its segment, so [108, 110) merges into that gap
+    #        and the held packet 107 is discarded
+    #   459  from the second of three gaps through two held segments, so [106, 108) opens a
+    #        fourth gap timed from the refusal
+    #   460  ending exactly at H, which changes nothing
+    case.descriptor(0, "m64be")
+    case.sizes = (4, 20)
+    channels = (
+        (457, (0, 1), 1, ((0, LINE_A, 0, 10), (100, LINE_A, 12, 2), (200, LINE_A, 18, 0),
+                          (300, LINE_B, 14, 6), (3300, LINE_B, 10, 2)),
+         20, (800, 10, 20, 2), ((14, 6),), 2, (1, 1, 1, 1)),
+        (458, (2, 3), 4, ((0, LINE_A, 0, 10), (100, LINE_A, 11, 1), (200, LINE_A, 13, 1),
+                          (300, LINE_A, 15, 1), (400, LINE_A, 17, 1), (500, LINE_B, 16, 4),
+                          (3500, LINE_B, 10, 1), (4500, LINE_B, 12, 1), (5500, LINE_B, 14, 1)),
+         20, (1000, 10, 20, 4), ((16, 4),), 4, (1, 4, 0, 3)),
+        (459, (4, 5), 3, ((0, LINE_A, 0, 10), (100, LINE_A, 11, 1), (200, LINE_A, 13, 1),
+                          (300, LINE_A, 15, 1), (400, LINE_B, 12, 6), (3400, LINE_B, 10, 1)),
+         18, (900, 10, 18, 4), ((12, 1), (14, 1), (16, 2)), 3, (1, 3, 0, 1)),
+        (460, (6, 7), 2, ((0, LINE_A, 0, 10), (100, LINE_A, 12, 2), (200, LINE_A, 16, 2),
+                          (300, LINE_B, 14, 4), (3300, LINE_B, 10, 2)),
+         18, (800, 10, 18, 2), ((14, 2),), 2, (1, 2, 0, 1)),
+    )
+    for channel, ports, quota, steps, width, status, markers, gaps, port_counts in channels:
+        lost = 3 * sum(count for _, count in markers)
+        fill_channel(case, channel, ports, lost=lost, quota=quota)
+        refused_episodes(case, channel, ports, steps, width, status, markers)
+        case.check("counter", channel, 4, 0, 0)
+        case.check("counter", channel, 5, 3 * gaps, 3 * gaps)
+        refused_ports(case, ports, 3, *port_counts)
+    case.param("exact", " ".join(str(channel) for channel, *_ in channels))
+    case.param("cover", "no_room_run no_room_extend no_room_cover gap_merge discard")
+
+
 TESTS = {
     "inorder": t_inorder, "ab_skew": t_ab_skew, "ab_consecutive": t_ab_consecutive,
     "dup_trim": t_dup_trim, "lines": t_lines, "heartbeat": t_heartbeat, "numbering": t_numbering,
@@ -4837,6 +4933,7 @@ TESTS = {
     "gap_random": t_gap_random, "snapshot_random": t_snapshot_random,
     "ring_snapshot_owed": t_ring_snapshot_owed,
     "run_marked_segment": t_run_marked_segment, "recovered_discard": t_recovered_discard,
+    "refused_run_above": t_refused_run_above, "refused_run_edges": t_refused_run_edges,
 }
 
 

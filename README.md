@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 139 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
+| `make test` | every unit testbench on seed 1 and the 141 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit, without the known failures, which stop before their data is written |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
