@@ -86,7 +86,7 @@ result line in `build/ci/`.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top and on each unit, slang on the top |
-| `make test` | every unit testbench on seed 1 and the 139 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
+| `make test` | every unit testbench on seed 1 and the 141 top-level tests, with assertions and coverage on. A test listed in `dv/known_failures.txt` still runs and is reported, and does not fail the target |
 | `make coverage` | the line, branch and cover-point counts of those runs, at least 90% per unit, without the known failures, which stop before their data is written |
 | `make elab` | Yosys elaboration of the whole design, which must find no latch, loop, undriven or multiply driven net |
 | `make formal` | the nine SymbiYosys proofs |
@@ -358,8 +358,8 @@ Every figure is from this build, with the make target that measured it.
   exceeds `max_gap`, or when no gap is open and no record is free, so its
   range lies in no gap until a later packet or heartbeat of the channel
   reveals it. The architecture (Errors and limits) keeps a refused range
-  inside a gap. The model marks the channel timing dependent in both cases,
-  so the top-level tests check only the invariants there.
+  inside a gap. The top-level model follows the interface in both cases and
+  compares such a channel exactly.
 - The latency of 29 to 30 cycles holds when the first length field lies in the
   payload's first 64 bytes and no message is trimmed. Each further row or
   trimmed message adds a cycle.
