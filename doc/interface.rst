@@ -1117,19 +1117,20 @@ A packet is held only while the channel's held cells plus its own cells stay
 within ``quota_cells`` and the block's held cells plus its own stay within
 ``WATERMARK``. Room is counted before a run (see Trimming) discards anything,
 and a refused packet discards no held data, except where its range is merged
-into the last gap as described below. A held packet takes ``ceil((32 + payload_len) / 256)`` cells. A
-packet that may not be held, because of these limits or because no cell is
-free, is dropped and counted in ``DROPPED``, and H moves to the packet's end
-with ``[H, e)`` covered as follows. With ``s <= H``, the channel's last gap is
-extended over ``[H, e)`` when that gap ends at H with nothing held behind it.
-Otherwise ``[H, e)`` is covered as a missing range would be (a new gap, a merge
-into the last gap, or a queued lost range when no gap is open and no record is
-free), except that ``max_gap`` is not applied and ``GAPS`` is not counted. With
-``s > H``, ``[H, s)`` is a missing range counted in ``GAPS``, and ``[H, e)`` is
-covered as that range would be. A refused packet is dropped with H kept, and
-``GAPS`` not counted, when ``s > H`` and ``s - H`` exceeds ``max_gap``, when
-``s > H`` and no gap is open and no record is free, or when its queued lost
-range finds no control element free.
+into the last gap as described below. A held packet takes
+``ceil((32 + payload_len) / 256)`` cells. A packet that may not be held,
+because of these limits or because no cell is free, is dropped and counted in
+``DROPPED``, and H moves to the packet's end with ``[H, e)`` covered as
+follows. With ``s <= H``, the channel's last gap is extended over ``[H, e)``
+when that gap ends at H with nothing held behind it. Otherwise ``[H, e)`` is
+covered as a missing range would be (a new gap, a merge into the last gap, or a
+queued lost range when no gap is open and no record is free), except that
+``max_gap`` is not applied and ``GAPS`` is not counted. With ``s > H``,
+``[H, s)`` is a missing range counted in ``GAPS``, and ``[H, e)`` is covered as
+that range would be. A refused packet is dropped with H kept, and ``GAPS`` not
+counted, when ``s > H`` and ``s - H`` exceeds ``max_gap``, when ``s > H`` and
+no gap is open and no record is free, or when its queued lost range finds no
+control element free.
 
 A lost range that cannot leave at once because the channel's release queue is
 not empty or a gap is open is a control element behind the last open gap's
