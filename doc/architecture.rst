@@ -1753,9 +1753,10 @@ steps that hardly use threads (placement, macro placement) vary with the load.
 
 Every layout below was run with ``make pnr`` at six router threads, except
 the earlier row of ``dfh_buf_alloc``, at three, and the first attempt at
-``dfh_out_relrow`` of this build, at four (``NUM_CORES=4``). The wall time is the sum of the
-flow's step times, and the peak memory is that of its largest step. The
-layouts of this build ran up to three at a time beside syntheses and
+``dfh_out_relrow`` of the build before, at four (``NUM_CORES=4``). The wall
+time is the sum of the flow's step times, and the peak memory is that of its
+largest step. The layout of this build ran beside a synthesis and netlist
+runs, those of the build before up to three at a time beside syntheses and
 simulations, and the earlier ones up to two at a time at load averages of 10 to
 33 on eight cores, so the wall times are longer than those of the machine
 alone. A layout passes
@@ -1776,10 +1777,14 @@ attempt with the hold margin of the config, with its worst setup path from the
 walk done flop to its port and its worst hold path into the write data of the
 counter RAM (``u_rows``).
 
-On the RTL and budgets of this build ``dfh_dma_admit``,
-``dfh_rcv_wheel_update`` and ``dfh_out_relrow`` were laid out again, as the
-first rows of the table give. All three pass, ``dfh_out_relrow`` at its first
-attempt and the other two at their second. The first attempt at
+On the RTL and budgets of this build ``dfh_csr_chan_cnt`` was laid out again,
+because its counter update now carries a signed change of ``RECOVERED``. It
+passes at its first attempt, with its worst setup path from the slot flops of
+its last stage (``p3_slot_r``) to ``o_read_done`` and its worst hold path into
+the write data of the counter RAM. ``dfh_dma_admit``, ``dfh_rcv_wheel_update``
+and ``dfh_out_relrow`` were laid out on the build before, whose RTL of those
+modules this build keeps, as the next rows of the table give. All three pass,
+``dfh_out_relrow`` at its first attempt and the other two at their second. The first attempt at
 ``dfh_rcv_wheel_update`` missed setup by -620.6 ps from its new
 ``i_rec_restart`` input to ``o_kick``, because no row of the SDC named that
 input, so it had half the period outside. The restart flags are flops of
@@ -1787,9 +1792,7 @@ input, so it had half the period outside. The restart flags are flops of
 attempt at ``dfh_dma_admit`` stopped in global routing with congestion at 40%
 utilization, and the second passes at 30%, with 19.0 GB at the peak of its
 router. ``dfh_hdr``, ``dfh_buf_alloc`` and ``dfh_pmu`` keep their layouts of
-the build before, because their netlists did not change. ``dfh_csr_chan_cnt``
-changed, because its counter update now carries a signed recovered change, and
-was not laid out again. The build before laid out ``dfh_pmu`` and ``dfh_hdr``
+earlier builds, because their netlists did not change. The build before that laid out ``dfh_pmu`` and ``dfh_hdr``
 whole, and ``dfh_rcv_wheel_update`` at its second attempt, after the first
 stopped in pin placement (1,532 pins for the 1,520 positions of the core edge
 at 40%). Its first attempt at ``dfh_out_relrow`` had half the period outside
@@ -1799,7 +1802,10 @@ in about 1,230 ps and pass through a field select into those flops, so the far
 end fits in 780 ps and the SDC gives ``dfh_out_relrow`` the long end.
 
 Not laid out on this RTL are ``dfh_gap_cmd`` and ``dfh_seq_loop``, each of
-which failed twice on earlier builds (below), and ``dfh_seq``, ``dfh_gap``,
+which failed twice on earlier builds (below), ``dfh_seq_output`` (about 53,500
+cells with its copy of the decision, beyond the router's reach), so the
+refusal of a run that this build changed in ``dfh_seq_decide`` has no layout,
+and ``dfh_seq``, ``dfh_gap``,
 ``dfh_buf``, ``dfh_out``, ``dfh_rcv`` and ``dfh_dma`` whole, whose routers need
 more memory than the machine has.
 
@@ -1867,7 +1873,15 @@ of the smaller layouts suggest.
      - Cells
      - Peak memory, wall time
      - Target
-   * - ``dfh_dma_admit`` (``dfh_dma``), port budgets of this build, second attempt
+   * - ``dfh_csr_chan_cnt`` (``dfh_csr``), port budgets of this build
+     - routed, passes
+     - +286.6 (WC)
+     - +7.2 (BC)
+     - 0
+     - 11,561 and 1 macro
+     - 6.9 GB, 15.7 min
+     - ``make pnr UNIT=csr PNR_TOP=dfh_csr_chan_cnt``
+   * - ``dfh_dma_admit`` (``dfh_dma``), port budgets of the build before, second attempt
      - routed, passes
      - +139.2 (WC)
      - +10.3 (BC)
@@ -1875,7 +1889,7 @@ of the smaller layouts suggest.
      - 46,901 and 2 macros
      - 19.0 GB, 203.2 min
      - ``make pnr UNIT=dma PNR_TOP=dfh_dma_admit CORE_UTILIZATION=30``
-   * - ``dfh_dma_admit``, port budgets of this build, first attempt
+   * - ``dfh_dma_admit``, port budgets of the build before, first attempt
      - global routing, congested
      - not timed
      - not timed
@@ -1883,7 +1897,7 @@ of the smaller layouts suggest.
      - not recorded
      - not recorded
      - ``make pnr UNIT=dma PNR_TOP=dfh_dma_admit``
-   * - ``dfh_rcv_wheel_update`` (``dfh_rcv``), port budgets of this build, second attempt
+   * - ``dfh_rcv_wheel_update`` (``dfh_rcv``), port budgets of the build before, second attempt
      - routed, passes
      - +95.4 (WC)
      - +16.6 (BC)
@@ -1891,7 +1905,7 @@ of the smaller layouts suggest.
      - 7,407
      - 2.5 GB, 48.8 min
      - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update CORE_UTILIZATION=30``
-   * - ``dfh_rcv_wheel_update``, port budgets of this build without the restart row, first attempt
+   * - ``dfh_rcv_wheel_update``, port budgets of the build before without the restart row, first attempt
      - routed, setup fails
      - -620.6 (WC)
      - +19.2 (BC)
@@ -1899,7 +1913,7 @@ of the smaller layouts suggest.
      - 7,601
      - 2.6 GB, 31.7 min
      - ``make pnr UNIT=rcv PNR_TOP=dfh_rcv_wheel_update CORE_UTILIZATION=30``
-   * - ``dfh_out_relrow`` (``dfh_out``), port budgets of this build
+   * - ``dfh_out_relrow`` (``dfh_out``), port budgets of the build before
      - routed, passes
      - +28.8 (WC)
      - +15.5 (BC)
