@@ -1791,14 +1791,14 @@ Power results
 The figures below come from
 ``make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"`` on the
 unit netlists of ``make synth`` of this RTL and the glue synthesized by the
-run. The run took 15 minutes, the build of the workload driver and both
+run. The run took 20 minutes, the build of the workload driver and both
 simulations included, with two OpenSTA runs side by side and at most 3.6 GB
-each (the part with the eight ports). Figures are in mW at the ASAP7
-slow corner. The switching of a net between units is counted with its driver,
-so the glue holds the clock gates of the central units with their clock nets,
-the recovery time base and the request and wake logic between the units. The
-RAM share is that of the macros in the full-load dynamic power, and leakage is
-less the sleeping banks.
+each (the part with the eight ports), beside netlist runs. Figures are in mW
+at the ASAP7 slow corner. The switching of a net between units is counted with
+its driver, so the glue holds the clock gates of the central units with their
+clock nets, the recovery time base and the request and wake logic between the
+units. The RAM share is that of the macros in the full-load dynamic power, and
+leakage is less the sleeping banks.
 
 .. list-table::
    :header-rows: 1
@@ -1809,42 +1809,42 @@ less the sleeping banks.
      - Leakage, full load
      - Leakage, session closed
      - RAM share
-   * - ``dfh_dma``
-     - 30.02
-     - 0.0000
-     - 0.52
-     - 0.56
-     - 61.4%
    * - ``dfh_seq``
-     - 29.43
-     - 0.0579
-     - 1.49
-     - 1.50
-     - 69.7%
+     - 40.05
+     - 0.0689
+     - 2.07
+     - 2.09
+     - 72.7%
+   * - ``dfh_dma``
+     - 34.65
+     - 0.0000
+     - 0.69
+     - 0.73
+     - 66.8%
    * - ``dfh_out``
-     - 14.54
-     - 0.0159
-     - 0.68
-     - 0.72
-     - 1.5%
+     - 17.52
+     - 0.0210
+     - 0.78
+     - 0.83
+     - 1.4%
    * - Glue
-     - 8.89
-     - 0.0544
+     - 9.89
+     - 0.0581
      - 0.00
      - 0.00
      - 0
+   * - ``dfh_csr``
+     - 7.69
+     - 0.0064
+     - 0.59
+     - 0.59
+     - 68.8%
    * - ``dfh_buf``
-     - 7.36
-     - 0.0125
+     - 7.44
+     - 0.0127
      - 7.72
      - 7.72
      - 2.2%
-   * - ``dfh_csr``
-     - 7.27
-     - 0.0063
-     - 0.58
-     - 0.58
-     - 72.7%
    * - ``dfh_lkp``
      - 7.02
      - 0.0161
@@ -1852,16 +1852,16 @@ less the sleeping banks.
      - 0.43
      - 35.4%
    * - ``dfh_gap``
-     - 6.74
-     - 0.0483
-     - 1.34
-     - 1.35
-     - 45.5%
+     - 6.99
+     - 0.0503
+     - 1.37
+     - 1.38
+     - 43.6%
    * - ``dfh_rx``, ports 0 and 1, each
      - 6.47 to 6.58
      - 0.0320
      - 0.41
-     - 0.42
+     - 0.42 to 0.43
      - 27.3% to 28.2%
    * - ``dfh_rx``, ports 2 to 7, each
      - 6.46 to 6.59
@@ -1876,10 +1876,10 @@ less the sleeping banks.
      - 0.29
      - 62.4%
    * - ``dfh_rcv``
-     - 4.33
+     - 4.39
      - 0.0001
-     - 0.69
-     - 0.71
+     - 0.75
+     - 0.77
      - 1.0%
    * - ``dfh_pmu``
      - 0.18
@@ -1888,31 +1888,32 @@ less the sleeping banks.
      - 0.01
      - 0
    * - Block
-     - 172.79
-     - 0.332
-     - 17.01
-     - 17.29
-     - 39.1%
+     - 192.82
+     - 0.354
+     - 17.97
+     - 18.27
+     - 42.0%
 
-Dynamic power with the session closed is 0.19% of full-load dynamic power,
+Dynamic power with the session closed is 0.18% of full-load dynamic power,
 against the limit of 10%. Most of what remains is the work of the heartbeats
 in ports 0 and 1, ``dfh_seq`` and ``dfh_gap``, the clock gate latches and the
 time base in the glue, and the power manager.
 
 Every register and macro output took its activity from the trace. Of the
-233,407 register outputs, 5,248 bits of unpacked arrays took the mean of their
+248,476 register outputs, 5,248 bits of unpacked arrays took the mean of their
 array (512 of ``u_store.row_r`` in each port, 1,152 of ``u_intake.side_r`` in
-``dfh_rcv``), and 845 took the busiest bit of their vector, where synthesis
-renumbered the bits, or the one bit of a one-bit vector. The rule for one-bit
-vectors applies only to a name with no index. A run before that correction of
-``syn/power.tcl`` gave 160 of the array bits the activity of bit 0 of their
-row, and gave 172.58 mW under full load and 0.326 mW with the session closed.
-185 register outputs with no RTL name (19 in each port, 12 in ``dfh_rcv``, 11
-in ``dfh_dma``, 8 in ``dfh_out``, 2 in ``dfh_gap``) took the mean traced
-activity of their clock net under full load.
-With the session closed, 137 of them sat on a clock that never ticked and were
-held still, and the 48 in ports 0 and 1, ``dfh_out`` and ``dfh_gap`` took the
-mean of their clock net. No register was left to OpenSTA's default.
+``dfh_rcv``), and 847 took the busiest bit of their vector, where synthesis
+renumbered the bits, or the one bit of a one-bit vector. 194 register outputs
+with no RTL name (19 in each port, 15 in ``dfh_rcv``, 11 in ``dfh_dma``, 10 in
+``dfh_out``, 4 in ``dfh_csr``, 2 in ``dfh_gap``) took the mean traced activity
+of their clock net under full load. With the session closed, 140 of them sat
+on a clock that never ticked and were held still, and the 54 in ports 0 and 1,
+``dfh_out``, ``dfh_csr`` and ``dfh_gap`` took the mean of their clock net. No
+register was left to OpenSTA's default. A run on an earlier build gave
+172.79 mW under full load and 0.332 mW with the session closed. Its netlists
+came from another machine, where ``make synth`` of the build before gave fewer
+cells for the same RTL (162,681 for ``dfh_seq`` where this machine gives
+169,225), and the difference was not analysed by unit.
 
 Buffer banks 2 to 7 were asleep in both windows, which removes 20.3 mW of
 leakage in each. Bank sleep does not change the dynamic figures, because a
