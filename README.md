@@ -162,7 +162,7 @@ Every figure is from this build, with the make target that measured it.
 | Cells per unit, before buffering | none | from `make synth` of this build: `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,273, `dfh_seq` 162,681, `dfh_gap` 119,025, `dfh_buf` 119,297, `dfh_rcv` 166,815, `dfh_out` 225,799, `dfh_dma` 123,035, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of units by sub-module (`make synth-split`), for several units from earlier RTL | `make synth` |
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.8 ps, `dfh_out` +120.3 ps, `dfh_dma` +52.9 ps, `dfh_csr` +68.4 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_gap` -182.1 ps at `o_busy`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written`, the nets of the known issues that no budget can time. `dfh_seq` -68.9 ps, only at its take outputs (every other path at least +15.7 ps, the decision loop +104.1 ps) | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +69.7 ps worst, no path with negative slack. The worst path runs from the take outcome of the `dfh_seq` decision loop (`u_loop.take_outcome_r`) into the control-element bitmap of `dfh_gap` (38 levels), and `dfh_seq` has +102.0 ps in place. 1,461,421 cells before buffering, 7.8 GB peak, 41.2 minutes with the netlists of the units kept from their own runs, beside a layout, a CI run and netlist runs | `make synth` |
-| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets, on this build: `dfh_dma_admit` +139.2 ps setup and +10.3 ps hold at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB), and `dfh_out_relrow` +28.8 ps and +15.5 ps at its first attempt (23,624 cells, 1 macro, 7.9 GB). The netlists of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) are unchanged since their layouts of the build before, and `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. `dfh_csr_chan_cnt` changed and was not laid out again (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
+| Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets: `dfh_csr_chan_cnt` +286.6 ps setup and +7.2 ps hold on this build, at its first attempt (11,561 cells, 1 macro, 6.9 GB, 15.7 min). On the build before, whose RTL of these modules this build keeps: `dfh_dma_admit` +139.2 ps and +10.3 ps at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB), and `dfh_out_relrow` +28.8 ps and +15.5 ps at its first attempt (23,624 cells, 1 macro, 7.9 GB). The RTL of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) is unchanged since their layouts of earlier builds, and that of `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. The decision of `dfh_seq`, changed on this build, has no layout (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | `dfh_seq` (`inorder`) and `dfh_csr` (`csr`) passed on the netlists of this build. `dfh_gap` and `dfh_buf` passed on netlists that have not changed since. `dfh_out`, `dfh_rcv` and `dfh_dma` changed and were not run on this build (see Known issues). The other units passed on the netlists of earlier builds | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_gap` or `dfh_buf`, whose netlists have not changed since, nor in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma` of earlier builds. Not run on the netlists of this build | `make gls-loops-<unit>` |
 | Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset on the netlist of an earlier build (1,338,745 cells). Not run on this build | `make gls-reset` |
@@ -191,24 +191,21 @@ Every figure is from this build, with the make target that measured it.
   takes. Each needs a register at a unit boundary, with takes offered so that
   a take seen a cycle late cannot be offered twice. This is the second
   attempt at these constraints.
-- Layouts of this build: `dfh_rcv_wheel_update` and `dfh_dma_admit` were
-  laid out again and pass, each at its second attempt. The first attempt at
-  `dfh_rcv_wheel_update` missed setup by -620.6 ps because its new restart
-  input had no budget row, and the first attempt at `dfh_dma_admit` stopped in
-  global routing with congestion at 40% utilization. `dfh_out_relrow` passes at
-  its first attempt.
-  `dfh_csr_chan_cnt`, whose counter update now takes a signed recovered change,
-  was not laid out again, so its layout is of earlier RTL. `dfh_hdr`,
-  `dfh_buf_alloc` and `dfh_pmu` keep the layouts of the build before, because
-  their netlists did not change. `dfh_gap_cmd` and `dfh_seq_loop` failed twice
-  on earlier builds and were not tried again, so the worst paths of `dfh_gap`
-  and `dfh_seq` have no layout. `dfh_seq_loop` alone also misses its own
-  budgets at `o_first_seq` and `o_next_outcome`, whose far ends are flops of
-  `dfh_seq_write` and `dfh_seq_output`. The detailed router needs about 2.1 GB
-  plus 0.37 MB per placed instance, so a layout above about 55,000 instances
-  does not fit in 24 GB, and no unit other than `dfh_hdr` and `dfh_pmu` is
-  laid out whole (`dfh_lkp`, `dfh_csr` and `dfh_rx` whole failed once each on
-  earlier builds).
+- Layouts: `dfh_csr_chan_cnt` was laid out on this build and passes at its
+  first attempt. `dfh_rcv_wheel_update` and `dfh_dma_admit` passed on the build
+  before at their second attempts, the first having missed setup by -620.6 ps
+  for a missing budget row and stopped in global routing with congestion at
+  40% utilization, and `dfh_out_relrow` passed at its first. `dfh_gap_cmd` and
+  `dfh_seq_loop` failed twice on earlier builds and were not tried again, so
+  the worst paths of `dfh_gap` and `dfh_seq` have no layout. The refusal of a
+  run, which this build changed in `dfh_seq_decide`, lies in `dfh_seq_loop` and
+  in `dfh_seq_output` (about 53,500 cells), and neither is laid out.
+  `dfh_seq_loop` alone also misses its own budgets at `o_first_seq` and
+  `o_next_outcome`, whose far ends are flops of `dfh_seq_write` and
+  `dfh_seq_output`. The detailed router needs about 2.1 GB plus 0.37 MB per
+  placed instance, so a layout above about 55,000 instances does not fit in
+  24 GB, and no unit other than `dfh_hdr` and `dfh_pmu` is laid out whole
+  (`dfh_lkp`, `dfh_csr` and `dfh_rx` whole failed once each on earlier builds).
 - The upper part of a split takes its own end as its first request cursor.
   When the lower part's end was lowered before the split and the upper part is
   later raised by a discard of its held data, the raised end is requested from
@@ -221,6 +218,23 @@ Every figure is from this build, with the make target that measured it.
   back can delay it without bound. The time at which a correction of `LOST` or
   `RECOVERED` from the release trim lands is not bounded at the ports, so a
   read before a quiesce is done can see those counters before the correction.
+- A packet that changes the session of a channel with four gaps open finds no
+  gap record for a missing range of its own, because the four closing updates
+  fill the decision's update slots. With `first_seq` 500, `max_gap` 300 and
+  four gaps open, a packet `[510, 511)` of a new session queues `[500, 510)`
+  as a lost range behind the session-end ranges and counts it in `LOST`, where
+  `doc/interface.rst` sequences the packet against the new state and opens a
+  gap `[500, 510)`. With the quota full as well, the packet is dropped with H
+  kept and `GAPS` not counted. This was found by a probe of the `dfh_seq` unit
+  testbench and is not mended or tested at the top level.
+- A session start or change that must queue its session-start record behind
+  held data and finds no control element free drops its packet for room, and
+  the session is neither established nor changed (unit case
+  `test_gap_sessions`). `doc/interface.rst` does not state this case.
+- `doc/interface.rst` does not say whether the room of a packet above H whose
+  missing range merges into the last gap is counted before or after that merge
+  discards the gap's held segment. The top-level model compares such a channel
+  only against the invariants, and no test reaches the case.
 - The top-level harness keeps no copy of a B packet that line policy refused,
   so its invariant check can name a delivered copy as unknown when the block's
   gaps differ from the model's. The random tests keep quota-limited channels
