@@ -1909,11 +1909,10 @@ with no RTL name (19 in each port, 15 in ``dfh_rcv``, 11 in ``dfh_dma``, 10 in
 of their clock net under full load. With the session closed, 140 of them sat
 on a clock that never ticked and were held still, and the 54 in ports 0 and 1,
 ``dfh_out``, ``dfh_csr`` and ``dfh_gap`` took the mean of their clock net. No
-register was left to OpenSTA's default. A run on an earlier build gave
-172.79 mW under full load and 0.332 mW with the session closed. Its netlists
-came from another machine, where ``make synth`` of the build before gave fewer
-cells for the same RTL (162,681 for ``dfh_seq`` where this machine gives
-169,225), and the difference was not analysed by unit.
+register was left to OpenSTA's default. A run on an earlier build, whose
+netlists of ``dfh_seq``, ``dfh_out``, ``dfh_rcv``, ``dfh_dma`` and ``dfh_csr``
+have changed since, gave 172.79 mW under full load and 0.332 mW with the
+session closed. The difference was not analysed by unit.
 
 Buffer banks 2 to 7 were asleep in both windows, which removes 20.3 mW of
 leakage in each. Bank sleep does not change the dynamic figures, because a
