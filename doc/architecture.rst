@@ -582,8 +582,8 @@ row. It holds no select by channel, and no carry chain follows the choice of
 gap, because the segment sums come from the row as read and the high word of
 the frontier is stepped from the row before the session checks end. In ``make
 synth-seq`` the longest path of the loop runs from the outcome flops of the row
-copy (``u_loop.outcome_r``) through the choice of gap into the lost tags of its
-row flops (``s3_view``), with +130.3 ps. The unit has six stages (0 to 5), and
+copy (``u_loop.outcome_r``) through the choice of gap and the select of the
+branch into its row flops (``s3_view``), with +12.4 ps at 20 levels. The unit has six stages (0 to 5), and
 a decision leaves it six cycles after its packet enters.
 
 The selects of the decision have thousands of loads each, so the decision logic
@@ -1433,9 +1433,16 @@ checksums as carry-save pairs, and its worst flop path is the 64-bit add of the
 cursor after a full request (``u_build.max_count_r`` into ``limit_r``,
 +274.6 ps).
 
-``dfh_seq`` fails on its take outputs only (see the nets above). Every other
-path has at least +15.7 ps (``o_init_done``). The decision loop (``u_loop``)
-has +104.1 ps, the row flops +102.0 ps and stage 0 (``u_read``) +21.8 ps. The
+``dfh_seq`` fails on its take outputs only (see the nets above), by up to
+-112.1 ps at ``o_ctrl_take``. Every other path has at least +12.4 ps. The row
+flops of the decision loop have +12.4 ps, the rest of the loop (``u_loop``)
++19.4 ps, ``o_init_done`` +15.7 ps and stage 0 (``u_read``) +35.5 ps. The
+loop had +104.1 ps and its row flops +102.0 ps before a run that ends above H
+and is refused for room was sent to the branch for packets from H on. The
+select of every later branch of the decision now depends on the room of the
+packet and on the pop of the queue. A formulation that builds the refusal once
+ahead of the branches and selects it in both places gave the loop +16.6 ps
+with about 9,000 more cells and was not kept. The
 end sequence is added in stage 1, because its carry chain behind the port
 delay failed by -16.1 ps when it was added in stage 0. The reports name flops
 by their output nets, so the row flops of the loop appear as ``s3_view`` and
@@ -1469,8 +1476,8 @@ cell take. Its release row header passes with the budget above.
      - +21.5
      - ``i_rcv_event`` to the ``u_chan_ram`` read address
    * - ``dfh_seq``
-     - 169,225
-     - -68.9
+     - 170,232
+     - -112.1
      - ``o_ctrl_take``
    * - ``dfh_gap``
      - 119,025
@@ -1503,20 +1510,23 @@ cell take. Its release row header passes with the budget above.
 
 ``make synth`` times the whole block as one netlist in the same flow, with the
 delays of the ports of ``dfh_top`` and none of the unit budgets. On the RTL of
-this build it gave 1,461,421 cells before buffering and 197,949 buffers added
-by ``repair_design``, and it passes with +69.7 ps worst and 0.0 ps total
+this build it gave 1,462,428 cells before buffering and 198,091 buffers added
+by ``repair_design``, and it passes with +12.4 ps worst and 0.0 ps total
 negative slack. Each unit's row below is taken in place, with its neighbours
 instead of port delays, so a path between units counts for the unit that holds
 its endpoint.
 
-The worst path is the control take. It runs from the outcome flops of the
-decision loop of ``dfh_seq`` (``u_seq/u_loop.take_outcome_r[13]``) into the
-control pool of ``dfh_gap`` (``u_gap/u_ctrl_pool.free_r[0]``) at 38 levels.
-Every clock-gate enable has +981.5 ps, and the worst output port +1,066.4 ps
+The worst path is the decision loop of ``dfh_seq``, as in ``make
+synth-seq``, from ``u_seq/u_loop.outcome_r[14]`` into the row flops
+(``u_seq/s3_view``) at 20 levels. The control take from the outcome flops of
+the loop (``u_seq/u_loop.take_outcome_r[13]``) into the control pool of
+``dfh_gap`` (``u_gap/u_ctrl_pool.free_r[0]``) has +40.3 ps, where it had
++69.7 ps and was the worst path before the refusal change above. Every
+clock-gate enable has +981.5 ps, and the worst output port +1,066.4 ps
 (``o_csr_rvalid``). The run kept every unit netlist from earlier runs on the
-same RTL and took 41.2 minutes of wall time, 35 min 44 s of them for the
-timing of the block at a peak of 7.8 GB, beside a layout, a CI run and netlist
-builds.
+same RTL, that of ``dfh_seq`` from ``make synth-seq``, and took 21.1 minutes
+of wall time, 19 min 57 s of them for the timing of the block at a peak of
+7.9 GB, beside netlist runs.
 
 .. list-table::
    :header-rows: 1
@@ -1528,13 +1538,13 @@ builds.
    * - ``u_lkp``
      - +1,138.3
    * - ``u_hdr``
-     - +1,512.5
+     - +1,527.9
    * - ``u_seq``
-     - +102.0
+     - +12.4
    * - ``u_gap``
-     - +69.7
+     - +40.3
    * - ``u_buf``
-     - +205.7
+     - +253.9
    * - ``u_rcv``
      - +95.3
    * - ``u_out``
@@ -1544,9 +1554,9 @@ builds.
    * - ``u_csr``
      - +181.8
    * - ``u_pmu``
-     - +347.2
+     - +320.0
    * - top glue
-     - +651.9
+     - +699.9
 
 The count of a ring-overflow marker in ``dfh_dma`` is subtracted in two 32-bit
 halves. The lower half and its borrow are taken from the read data of the range

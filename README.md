@@ -159,9 +159,9 @@ Every figure is from this build, with the make target that measured it.
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
 | Elaboration of the whole design in Yosys | no latch outside the clock gate, no loop, undriven or multiply driven net | passed | `make elab` |
-| Cells per unit, before buffering | none | from `make synth` of this build: `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,273, `dfh_seq` 162,681, `dfh_gap` 119,025, `dfh_buf` 119,297, `dfh_rcv` 166,815, `dfh_out` 225,799, `dfh_dma` 123,035, `dfh_csr` 51,867, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of units by sub-module (`make synth-split`), for several units from earlier RTL | `make synth` |
-| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.8 ps, `dfh_out` +120.3 ps, `dfh_dma` +52.9 ps, `dfh_csr` +68.4 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_gap` -182.1 ps at `o_busy`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written`, the nets of the known issues that no budget can time. `dfh_seq` -68.9 ps, only at its take outputs (every other path at least +15.7 ps, the decision loop +104.1 ps) | `make synth-<unit>` |
-| Whole block as one netlist, same corner | at least 0 ps | +69.7 ps worst, no path with negative slack. The worst path runs from the take outcome of the `dfh_seq` decision loop (`u_loop.take_outcome_r`) into the control-element bitmap of `dfh_gap` (38 levels), and `dfh_seq` has +102.0 ps in place. 1,461,421 cells before buffering, 7.8 GB peak, 41.2 minutes with the netlists of the units kept from their own runs, beside a layout, a CI run and netlist runs | `make synth` |
+| Cells per unit, before buffering | none | from `make synth` of this build: `dfh_rx` 50,805 per port, `dfh_lkp` 41,581, `dfh_hdr` 18,273, `dfh_seq` 170,232, `dfh_gap` 119,025, `dfh_buf` 119,297, `dfh_rcv` 171,178, `dfh_out` 232,164, `dfh_dma` 122,029, `dfh_csr` 57,721, `dfh_pmu` 4,031. `doc/architecture.rst` gives the cells of units by sub-module (`make synth-split`), for several units from earlier RTL | `make synth` |
+| Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.8 ps, `dfh_out` +120.3 ps, `dfh_dma` +52.9 ps, `dfh_csr` +68.4 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_gap` -182.1 ps at `o_busy`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written`, the nets of the known issues that no budget can time. `dfh_seq` -112.1 ps, only at its take outputs (every other path at least +12.4 ps, in the decision loop) | `make synth-<unit>` |
+| Whole block as one netlist, same corner | at least 0 ps | +12.4 ps worst, no path with negative slack. The worst path runs through the decision loop of `dfh_seq`, from its outcome flops (`u_loop.outcome_r`) into its row flops (20 levels), and the control take into `dfh_gap` has +40.3 ps. 1,462,428 cells before buffering, 7.9 GB peak, 21.1 minutes with the netlists of the units kept from their own runs, beside netlist runs | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets: `dfh_csr_chan_cnt` +286.6 ps setup and +7.2 ps hold on this build, at its first attempt (11,561 cells, 1 macro, 6.9 GB, 15.7 min). On the build before, whose RTL of these modules this build keeps: `dfh_dma_admit` +139.2 ps and +10.3 ps at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB), and `dfh_out_relrow` +28.8 ps and +15.5 ps at its first attempt (23,624 cells, 1 macro, 7.9 GB). The RTL of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) is unchanged since their layouts of earlier builds, and that of `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. The decision of `dfh_seq`, changed on this build, has no layout (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
 | Netlist of each unit under `dfh_top`, one top-level test | every unit passes | `dfh_seq` (`inorder`) and `dfh_csr` (`csr`) passed on the netlists of this build. `dfh_gap` and `dfh_buf` passed on netlists that have not changed since. `dfh_out`, `dfh_rcv` and `dfh_dma` changed and were not run on this build (see Known issues). The other units passed on the netlists of earlier builds | `make gls-<unit>` |
 | Combinational loops in a unit netlist, bit by bit | none | none in `dfh_gap` or `dfh_buf`, whose netlists have not changed since, nor in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma` of earlier builds. Not run on the netlists of this build | `make gls-loops-<unit>` |
@@ -181,7 +181,7 @@ Every figure is from this build, with the make target that measured it.
   together (`o_rec_take` 1,714 ps and 399 ps, `o_cell_take` 1,651 ps and
   460 ps, `o_ctrl_take` 1,705 ps and 581 ps, `o_ctrl_second_take` 1,740 ps and
   495 ps, measured on the build before). Their budgets split each miss
-  evenly, so `make synth-seq` fails at them by up to -68.9 ps on this build,
+  evenly, so `make synth-seq` fails at them by up to -112.1 ps on this build,
   and `make synth-gap` and `make synth-buf` failed at them by up to -109.6 ps
   on their unchanged netlists.
   The whole block meets timing on them. The same holds for the written poll
@@ -191,6 +191,12 @@ Every figure is from this build, with the make target that measured it.
   takes. Each needs a register at a unit boundary, with takes offered so that
   a take seen a cycle late cannot be offered twice. This is the second
   attempt at these constraints.
+- The decision loop of `dfh_seq` keeps +12.4 ps in `make synth` and in
+  `make synth-seq`, where it had +104.1 ps before a run that ends above H and
+  is refused for room took the branch for packets from H on. The select of
+  every later branch now depends on the room and on the pop of the queue. A
+  second formulation, with the refusal built once ahead of the branches, gave
+  +16.6 ps with about 9,000 more cells and was not kept.
 - Layouts: `dfh_csr_chan_cnt` was laid out on this build and passes at its
   first attempt. `dfh_rcv_wheel_update` and `dfh_dma_admit` passed on the build
   before at their second attempts, the first having missed setup by -620.6 ps
