@@ -4107,16 +4107,12 @@ The control outputs are ``o_out_tvalid``, ``o_req_tvalid``,
 the 17 bits of ``o_irq``.
 
 ``make gls-reset`` passes on the stitched netlist of the ``make synth`` run of
-this build, which holds the new ``dfh_seq`` and the glue that opens the gate
-of ``dfh_buf`` after a bank sleep. The netlist has 1,338,745 cells. Icarus
-compiled it in 183 s at a peak of 12.8 GB, and the run took 353 s at 4.8 GB.
-``STATUS`` bit 0 rose within 1,040 cycles after reset, and all 1,240 cycles
-after reset were checked with no unknown or unexpected control output. Icarus
-printed three notes that it does not support ``ifnone`` with an edge-sensitive
-path in the specify blocks of the platform's sequential cells, which a run
-without delays does not use. The run before, on the netlist before those two
-changes, gave the same cycle counts with a build of 616 s at 13.5 GB and a run
-of 844 s.
+this build (1,462,342 cells). Icarus compiled it in 230 s at a peak of
+14.7 GB, and the run took 397 s at 5.2 GB. ``STATUS`` bit 0 rose within 1,040
+cycles after reset, and all 1,240 cycles after reset were checked with no
+unknown or unexpected control output. Icarus printed three notes that it does
+not support ``ifnone`` with an edge-sensitive path in the specify blocks of
+the platform's sequential cells, which a run without delays does not use.
 
 Replay of ``dfh_seq``
 ~~~~~~~~~~~~~~~~~~~~~
@@ -4162,11 +4158,8 @@ the netlist starts it from a freshly initialized state table and the recording
 from the state that the earlier cases of the testbench left.
 
 On this build the replay passed on the ``dfh_seq`` netlist of ``make
-synth-seq`` (117,447 cells). Both resets left every control output known, the
-initialization walk ended 512 cycles after the first reset as it does in the
-RTL, and all 3,000 cycles after the reset in mid-traffic matched the
-recording. The target took 63 minutes of wall time at a load average of 23 to
-32. The Verilator build of the recording took 366 s, the Icarus compile 103 s
-and the netlist run 3,273 s, and no process passed 1.3 GB. The netlist of an
-earlier build (107,687 cells) passed the same replay, then part of ``make
-gls``, in about 40 minutes.
+synth-seq`` (170,232 cells), which ``make synth`` kept. Both resets left every
+control output known, the initialization walk ended 512 cycles after the first
+reset as it does in the RTL, and all 3,000 cycles after the reset in
+mid-traffic matched the recording. The target took 44 minutes of wall time,
+beside a power run and other netlist builds, and no process passed 1.9 GB.
