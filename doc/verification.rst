@@ -2003,13 +2003,12 @@ written to ``build/top/seeds/SEED/logs``. ``make regress`` runs the unit
 testbenches on the same seeds and then this target, and fails when either
 fails.
 
-The release runs of the 139 top-level tests on the RTL of this build were made
-with ``TOP_JOBS=3`` and coverage on. ``make test-units SEEDS="2 3"
-COVERAGE=0`` passed the unit testbenches in 22 of 22 runs, and ``make
-regress-top`` passed 272 of 272 top-level runs on seeds 2 and 3. Three tests
-per seed were reported as the same as another run, and the largest port order
-lateness was -7 cycles. The top-level runs took 26.7 minutes of wall time
-beside a layout, a synthesis and netlist runs.
+The release runs of the 141 top-level tests on the RTL of this build were made
+by ``make regress TOP_JOBS=4``. Its unit half passed the unit testbenches in
+22 of 22 runs, and its top-level half passed 276 of 276 runs on seeds 2 and 3.
+Three tests per seed were reported as the same as another run, and the largest
+port order lateness was -7 cycles. The target took 22.5 minutes of wall time
+beside netlist runs and a CI run.
 
 The table gives the top-level runs of an earlier build, which had 127 tests
 and no known failure. Seeds 2 and 3 were run by

@@ -97,7 +97,7 @@ hours or needs the OpenROAD flow.
 
 | Target | What it runs |
 |---|---|
-| `make regress`, `make regress-top` | the unit testbenches and then the 139 top-level tests on seeds 2 and 3, or the top-level tests alone |
+| `make regress`, `make regress-top` | the unit testbenches and then the 141 top-level tests on seeds 2 and 3, or the top-level tests alone |
 | `make mutants-equiv`, `make mutants-m107` | the equivalence proofs of the mutant rows marked equivalent, and of M107 over `dfh_seq` |
 | `make model` | the Murphi protocol models with rumur |
 | `make synth`, `make synth-<unit>` | synthesis and timing of the block or of one unit |
@@ -150,11 +150,11 @@ Every figure is from this build, with the make target that measured it.
 | Lookup fill with the A, B and reply keys of 512 channels | all 1,536 insert | all insert | `make test-lkp` |
 | 256 gap records on one deadline | every expiry within its bound | all within (`dfh_rcv` case `one_deadline_256`, test `gap_pool_deadline`) | `make test-rcv`, `make test` |
 | Ring interrupt by time, `IRQ_TIME` 2 us | 768 cycles, the test allows 100 more | 771 to 801 cycles (test `dma`) | `make test` |
-| Top-level tests | every test passes on every seed | 139 of 139 pass on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run`. On seeds 2 and 3 (`make regress-top`) 272 of 272 runs pass, and 3 tests per seed are the same run as another | `make test`, `make regress-top` |
+| Top-level tests | every test passes on every seed | 141 of 141 pass on the seeds of `dv/top/tests.txt`, with coverage in `.ci/run`. On seeds 2 and 3 (`make regress-top`) 276 of 276 runs pass, and 3 tests per seed are the same run as another | `make test`, `make regress-top` |
 | Request frames decoded by tshark | IPv4 and UDP checksums valid | valid in every frame of the 28 tests that check them (`requests_valid`) | `make test` |
 | Unit testbenches | every case passes | 11 of 11 on seed 1, and 22 of 22 on seeds 2 and 3 | `make test`, `make test-units SEEDS="2 3" COVERAGE=0` (the unit half of `make regress`) |
 | Port order lateness that the records show, top-level tests | at most 0 cycles past the due cycle | -7 cycles at most on seeds 1, 2 and 3, so a packet with none of its port waiting was passed only by packets that ended 1 cycle after it | `make -f dv/top/top.mk test-top`, `make regress-top` |
-| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.9% over the block, each branch point counted once, 53 of 53 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
+| Line and branch coverage per unit | at least 90% of each, every cover point of the test plan | at least 99.1% of lines and 96.9% of branches in every unit, 99.7% and 98.9% over the block, each branch point counted once, 58 of 58 cover points. `dfh_gap_pick`, measured in the `dfh_gap` unit runs only, 100% of both | `make coverage` |
 | Mutant rows | every live row killed, proved equivalent or waived, at most two waived | 206 drawn, 28 dropped because their lines are gone, 178 live: 174 killed, 3 proved equivalent by eqy (M041, M143, M180), 1 waived (M107), none surviving. 22 of the dropped rows came back as M185 to M206 on the lines that now do their job | `make mutants`, `make mutants-equiv` |
 | Formal proofs | every proof passes | 9 of 9, none bounded in depth | `make formal` |
 | Lint, Verilator `-Wall` on the top and each unit, slang on the top | no warning without a waiver and its reason | passed, one waiver (`UNUSEDPARAM` on `rtl/dfh_pkg.sv`) | `make lint` |
@@ -163,13 +163,13 @@ Every figure is from this build, with the make target that measured it.
 | Worst setup slack of each unit alone at 384 MHz, slow corner, before placement, with the port budgets of `syn/dfh.sdc` | at least 0 ps | `dfh_rx` +38.9 ps, `dfh_lkp` +74.3 ps, `dfh_hdr` +21.5 ps, `dfh_rcv` +41.8 ps, `dfh_out` +120.3 ps, `dfh_dma` +52.9 ps, `dfh_csr` +68.4 ps, `dfh_pmu` +24.7 ps. Failed: `dfh_gap` -182.1 ps at `o_busy`, `dfh_buf` -610.0 ps on the written poll from `i_written_cell` to `o_written`, the nets of the known issues that no budget can time. `dfh_seq` -112.1 ps, only at its take outputs (every other path at least +12.4 ps, in the decision loop) | `make synth-<unit>` |
 | Whole block as one netlist, same corner | at least 0 ps | +12.4 ps worst, no path with negative slack. The worst path runs through the decision loop of `dfh_seq`, from its outcome flops (`u_loop.outcome_r`) into its row flops (20 levels), and the control take into `dfh_gap` has +40.3 ps. 1,462,428 cells before buffering, 7.9 GB peak, 21.1 minutes with the netlists of the units kept from their own runs, beside netlist runs | `make synth` |
 | Layout, stock OpenROAD flow | every net routed, no DRC violation, no negative setup (WC) or hold (BC) slack | With the port budgets: `dfh_csr_chan_cnt` +286.6 ps setup and +7.2 ps hold on this build, at its first attempt (11,561 cells, 1 macro, 6.9 GB, 15.7 min). On the build before, whose RTL of these modules this build keeps: `dfh_dma_admit` +139.2 ps and +10.3 ps at 30% utilization, its second attempt (46,901 cells, 2 macros, 19.0 GB, 203 min), `dfh_rcv_wheel_update` +95.4 ps and +16.6 ps at 30% utilization, its second attempt (7,407 cells, 2.5 GB), and `dfh_out_relrow` +28.8 ps and +15.5 ps at its first attempt (23,624 cells, 1 macro, 7.9 GB). The RTL of `dfh_hdr` (+198.9 ps and +15.7 ps, 26,831 cells, 2 macros), `dfh_buf_alloc` (+46.5 ps and +17.9 ps, 10,031 cells, 8 macros) and `dfh_pmu` (+99.1 ps and +24.0 ps, 6,806 cells) is unchanged since their layouts of earlier builds, and that of `dfh_rx_store` (+266.4 ps and +15.6 ps, 6,490 cells) since an earlier one. All without DRC violation. The decision of `dfh_seq`, changed on this build, has no layout (see Known issues). `doc/architecture.rst` gives every attempt | `make pnr UNIT=<unit>`, `make pnr UNIT=<unit> PNR_TOP=<module>` |
-| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | `dfh_seq` (`inorder`) and `dfh_csr` (`csr`) passed on the netlists of this build. `dfh_gap` and `dfh_buf` passed on netlists that have not changed since. `dfh_out`, `dfh_rcv` and `dfh_dma` changed and were not run on this build (see Known issues). The other units passed on the netlists of earlier builds | `make gls-<unit>` |
-| Combinational loops in a unit netlist, bit by bit | none | none in `dfh_gap` or `dfh_buf`, whose netlists have not changed since, nor in `dfh_seq`, `dfh_out`, `dfh_rx`, `dfh_rcv` or `dfh_dma` of earlier builds. Not run on the netlists of this build | `make gls-loops-<unit>` |
-| Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset on the netlist of an earlier build (1,338,745 cells). Not run on this build | `make gls-reset` |
-| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on an earlier netlist (117,447 cells). Not run on this build | `make gls-replay` |
-| Dynamic power, session closed over full load, slow corner | at most 10% | 0.19%, 0.332 mW over 172.79 mW on an earlier build, with no output load. Not run on this build | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
+| Netlist of each unit under `dfh_top`, one top-level test | every unit passes | all eleven passed on the netlists of this build | `make gls-<unit>` |
+| Combinational loops in a unit netlist, bit by bit | none | none in any of the eleven unit netlists of this build | `make gls-loops-<unit>` |
+| Whole-block netlist from X in Icarus | control outputs known after reset | every control output known and idle in the 1,240 cycles after reset on the netlist of this build (1,462,342 cells) | `make gls-reset` |
+| `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist of this build (170,232 cells), 3,000 cycles compared | `make gls-replay` |
+| Dynamic power, session closed over full load, slow corner | at most 10% | 0.18%, 0.354 mW over 192.82 mW, with no output load | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | no error: gap recovery 1,168,268 states in 40 s, channel pipeline 4,093,389 states in 150 s, on three threads. The channel-pipeline model follows the trimming rule over two gaps, with runs over held markers | `make model` |
-| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 29 min 1 s, every target passed (`test` 1,727 s, `mutants` 1,577 s, `elab` 1,268 s, `formal` 737 s, `lint` 455 s, `coverage` 10 s of wall time), beside a layout, a synthesis and netlist runs. Not run on two cores on this build, where an earlier build took 40 min 57 s | `.ci/run` |
+| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 18 min 56 s, every target passed (`mutants` 1,132 s, `test` 846 s, `elab` 625 s, `formal` 463 s, `lint` 255 s, `coverage` 5 s of wall time), beside netlist runs and `make regress`. Not run on two cores on this build, where an earlier build took 40 min 57 s | `.ci/run` |
 
 ## Known issues
 
@@ -245,11 +245,6 @@ Every figure is from this build, with the make target that measured it.
   so its invariant check can name a delivered copy as unknown when the block's
   gaps differ from the model's. The random tests keep quota-limited channels
   in first-arrival mode to avoid it.
-- Not run on this build: `make gls-reset`, `make gls-replay`, `make power`,
-  `make gls-out`, `make gls-rcv`, `make gls-dma` and `make gls-loops-<unit>`,
-  whose netlists changed. `dfh_csr_chan_cnt` changed, because its counter
-  update now carries a signed recovered change, and was not laid out again, so
-  its layout of +281.4 ps and +4.1 ps is of earlier RTL.
 - The channel-pipeline model is too small to reach the case of its rule
   `NEW_MARKER` (two wide lost ranges meeting at the tail of a queue), which
   `make test-gap` and two top-level tests cover. Nor does it reach a run
@@ -385,6 +380,6 @@ Every figure is from this build, with the make target that measured it.
   trimmed message adds a cycle.
 - The port FIFO's packet-queue-full drop cannot happen, because the 256 rows
   run out before the 256 queue entries. The check is kept and asserted.
-- `.ci/run` took 40 min 57 s on two cores on the build before this one, against
+- `.ci/run` took 40 min 57 s on two cores on an earlier build, against
   the half hour CI aims at, mostly in the instrumented top-level runs and the
   mutant table. It was not timed on two cores on this build.
