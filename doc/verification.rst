@@ -3899,79 +3899,79 @@ A unit without a result line counts as failed.
    * - ``dfh_pmu``
      - ``pmu_resume``
      - 4,031
-     - 60 s
-     - 0.7 GB
-     - 10 s
+     - 71 s
+     - 0.9 GB
+     - 15 s
      - passed
    * - ``dfh_hdr``
      - ``inorder``
-     - 18,254
-     - 92 s
-     - 0.8 GB
-     - 18 s
+     - 18,273
+     - 79 s
+     - 1.0 GB
+     - 19 s
      - passed
    * - ``dfh_lkp``
      - ``inorder``
      - 41,581
-     - 131 s
+     - 143 s
      - 1.1 GB
-     - 17 s
+     - 21 s
      - passed
    * - ``dfh_rx``
      - ``inorder``
      - 50,805 per port
-     - 369 s
+     - 391 s
      - 4.7 GB
-     - 28 s
+     - 40 s
      - passed
    * - ``dfh_csr``
      - ``csr``
-     - 51,867
-     - 143 s
-     - 1.3 GB
-     - 7 s
+     - 57,721
+     - 167 s
+     - 1.5 GB
+     - 8 s
      - passed
    * - ``dfh_seq``
      - ``inorder``
-     - 162,681
-     - 439 s
-     - 3.6 GB
-     - 28 s
+     - 170,232
+     - 528 s
+     - 3.7 GB
+     - 32 s
      - passed
    * - ``dfh_dma``
      - ``dma``
-     - 118,309
-     - 346 s
-     - 2.5 GB
-     - 31 s
+     - 122,029
+     - 335 s
+     - 2.6 GB
+     - 38 s
      - passed
    * - ``dfh_buf``
      - ``gap_lossy_fixed``
      - 119,297
-     - 605 s
-     - 2.5 GB
-     - 59 s
+     - 1,119 s
+     - 2.6 GB
+     - 54 s
      - passed
    * - ``dfh_gap``
      - ``gap_lossy_fixed``
      - 119,025
-     - 571 s
+     - 602 s
      - 3.9 GB
-     - 48 s
+     - 47 s
      - passed
    * - ``dfh_rcv``
      - ``gap_lossy_fixed``
-     - 152,702
-     - 465 s
-     - 3.3 GB
-     - 48 s
+     - 171,178
+     - 638 s
+     - 3.5 GB
+     - 60 s
      - passed
    * - ``dfh_out``
      - ``inorder``
-     - 225,799
-     - 1,726 s
-     - 4.5 GB
-     - 30 s
+     - 232,164
+     - 1,594 s
+     - 4.6 GB
+     - 27 s
      - passed
 
 Build is the wall time of the Verilator build and Peak memory the largest
@@ -3979,39 +3979,32 @@ resident size of one process in it. Run includes generating the test's case.
 The cell counts are those of each unit's own netlist, and ``dfh_rx`` is built
 eight times, once per port.
 
-The rows of ``dfh_seq``, ``dfh_gap``, ``dfh_buf`` and ``dfh_out`` are of this
-build, on the netlists that ``make synth`` of this build timed, at a load
-average of 5 to 19 beside two layouts and the whole-block timing. The other
-rows are of earlier builds, and the units of ``dfh_hdr``, ``dfh_rcv`` and
-``dfh_dma`` have changed since their runs. The Verilator front end, which is
-single-threaded, took 1,614 s of the build of ``dfh_out``, 517 s of
-``dfh_buf``, 320 s of ``dfh_seq`` and 166 s of ``dfh_gap``, and the rest is
-the C++ compile at ``-O0``. No build came near 8 GB.
+Every row is of this build, on the netlists that ``make synth`` of this build
+timed, with the RTL of this build around them, beside a power run, the replay
+of ``dfh_seq``, ``make regress`` and a CI run. No build came near 8 GB.
 
-Each of these runs printed the same log as the RTL run of its test, line for
-line, with the same cycle counts and request times, apart from the folder
-named for the request capture. The request frames that the runs of
-``gap_lossy_fixed`` wrote are byte for byte those of the RTL run. For the
-runs on the current ``dfh_top`` the RTL runs of ``inorder``,
-``gap_lossy_fixed``, ``pmu_resume``, ``csr`` and ``dma`` were made on the same
-RTL. For this build the RTL runs of ``inorder`` and ``gap_lossy_fixed`` were
-made on the same RTL, and the request frames of ``gap_lossy_fixed`` from the
-``dfh_gap`` and ``dfh_buf`` netlists are byte for byte those of the RTL run.
+Each of these runs printed the same log as the RTL run of its test in the CI
+run of this build, line for line, with the same cycle counts and request
+times, apart from the folder named for the request capture. The ``dma`` run
+also named one cover point of the refusal for room by the name that an earlier
+version of the top-level model gave it, because its testbench was built before
+the model last changed.
 
-Verilator reports UNOPTFLAT warnings (circular logic) in four builds: one on
-the ``o_event`` port of the ``dfh_rcv`` netlist, one on the ``beat`` bus inside
-the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of ``dfh_top`` with the
-``dfh_dma`` netlist, and 364 in the ``dfh_seq`` netlist, on buses between its
-stages (``s2_prep``, ``u_output.out_prep``, ``u_write.cmd`` and others) and on
-single nets and cell pins along them. The ``dfh_out`` build reports none.
+Verilator reports UNOPTFLAT warnings (circular logic) in five builds: one on
+the ``table_wr_data`` bus inside the ``dfh_hdr`` netlist, two in the
+``dfh_rcv`` netlist (its ``o_event`` port and the ``info_wr_data`` bus), one on
+the ``beat`` bus inside the ``dfh_rx`` netlist, one on ``o_axi_wstrb`` of
+``dfh_top`` with the ``dfh_dma`` netlist, and 358 in the ``dfh_seq`` netlist, on
+buses between its stages and on single nets and cell pins along them. The
+other builds report none.
 
 All of them are false loops. Yosys finds no combinational loop, bit by bit, in
-the ``dfh_seq``, ``dfh_rx``, ``dfh_rcv`` and ``dfh_dma`` netlists (``make
-gls-loops-<unit>``, below), while Verilator orders each bus as one variable and
-these netlists compute or copy bits of a bus from other bits of it. For
-example, five gates compute bit 0 of ``s2_prep`` (``cover_lt[0]``) from its bit
-58 (``cover_seq[7]``), and the ``dfh_dma`` netlist assigns
-``o_axi_wstrb[3:1]`` from ``o_axi_wstrb[0]``.
+any unit netlist (``make gls-loops-<unit>``, below), while Verilator orders
+each bus as one variable and these netlists compute or copy bits of a bus from
+other bits of it. For example, an earlier netlist of ``dfh_seq`` computed bit 0
+of ``s2_prep`` (``cover_lt[0]``) from its bit 58 (``cover_seq[7]``) through
+five gates, and the ``dfh_dma`` netlist assigns ``o_axi_wstrb[3:1]`` from
+``o_axi_wstrb[0]``.
 
 Combinational loops in the unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -4035,45 +4028,62 @@ failed on the first and passed the other two.
      - Peak memory
      - Result
    * - ``dfh_seq``
-     - 162,681
-     - 33 s
+     - 170,232
+     - 39 s
      - 1.9 GB
      - no loop
-   * - ``dfh_gap``
-     - 119,025
-     - 26 s
-     - 1.4 GB
+   * - ``dfh_out``
+     - 232,164
+     - 50 s
+     - 2.3 GB
+     - no loop
+   * - ``dfh_rcv``
+     - 171,178
+     - 36 s
+     - 1.8 GB
+     - no loop
+   * - ``dfh_dma``
+     - 122,029
+     - 22 s
+     - 1.3 GB
      - no loop
    * - ``dfh_buf``
      - 119,297
+     - 26 s
+     - 1.2 GB
+     - no loop
+   * - ``dfh_gap``
+     - 119,025
      - 25 s
      - 1.3 GB
      - no loop
-   * - ``dfh_out``
-     - 225,799
-     - 44 s
-     - 2.4 GB
+   * - ``dfh_csr``
+     - 57,721
+     - 14 s
+     - 0.6 GB
      - no loop
    * - ``dfh_rx``
      - 50,805
-     - 25 s
+     - 8 s
      - 0.5 GB
      - no loop
-   * - ``dfh_dma``
-     - 118,309
-     - 139 s
-     - 1.2 GB
+   * - ``dfh_lkp``
+     - 41,581
+     - 10 s
+     - 0.5 GB
      - no loop
-   * - ``dfh_rcv``
-     - 152,702
-     - 83 s
-     - 1.7 GB
+   * - ``dfh_hdr``
+     - 18,273
+     - 4 s
+     - 0.2 GB
+     - no loop
+   * - ``dfh_pmu``
+     - 4,031
+     - 1 s
+     - 0.1 GB
      - no loop
 
-The rows of ``dfh_seq``, ``dfh_gap``, ``dfh_buf`` and ``dfh_out`` are of the
-netlists of this build. Those of ``dfh_rx``, ``dfh_dma`` and ``dfh_rcv`` are of
-earlier builds, and ``dfh_dma`` and ``dfh_rcv`` have changed since. The other
-four units were not checked.
+Every row is of the netlists of this build.
 
 Whole block from unknown state
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

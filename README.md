@@ -251,12 +251,12 @@ Every figure is from this build, with the make target that measured it.
   over a range marked lost at once for exceeding `max_gap`, which needs at
   least four messages in one packet. It reaches a run over a gap marker, and
   the top-level test `run_marked_segment` covers the other case.
-- Verilator reports circular logic (UNOPTFLAT) in four netlist builds. The
+- Verilator reports circular logic (UNOPTFLAT) in five netlist builds. The
   warnings are false loops, because Yosys finds no combinational loop in the
-  `dfh_seq`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit (`make
-  gls-loops-<unit>`), while Verilator orders each bus as one variable whose
-  bits are computed or copied from other bits of it. The builds still print
-  them (364 for `dfh_seq`).
+  `dfh_seq`, `dfh_hdr`, `dfh_rx`, `dfh_rcv` and `dfh_dma` netlists bit by bit
+  (`make gls-loops-<unit>`), while Verilator orders each bus as one variable
+  whose bits are computed or copied from other bits of it. The builds still
+  print them (358 for `dfh_seq`).
 - The power figure is the sum of parts with stubs, because `make power` on
   the whole netlist passed 10 GB and was stopped three times before its
   report, so the parts were never compared with it.
