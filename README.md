@@ -180,7 +180,7 @@ Every figure is from this build, with the make target that measured it.
   the full setup uncertainty and their two ends need more than 2,084 ps
   together (`o_rec_take` 1,714 ps and 399 ps, `o_cell_take` 1,651 ps and
   460 ps, `o_ctrl_take` 1,705 ps and 581 ps, `o_ctrl_second_take` 1,740 ps and
-  495 ps, measured on the build before). Their budgets split each miss
+  495 ps, measured on an earlier build). Their budgets split each miss
   evenly, so `make synth-seq` fails at them by up to -112.1 ps on this build,
   and `make synth-gap` and `make synth-buf` failed at them by up to -109.6 ps
   on their unchanged netlists.
