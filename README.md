@@ -169,7 +169,7 @@ Every figure is from this build, with the make target that measured it.
 | `dfh_seq` netlist from X in Icarus, replaying its unit testbench around a reset in mid-traffic | control outputs known after each reset, every compared output equal to the recording | passed on the netlist of this build (170,232 cells), 3,000 cycles compared | `make gls-replay` |
 | Dynamic power, session closed over full load, slow corner | at most 10% | 0.18%, 0.354 mW over 192.82 mW, with no output load | `make power POWER_PARTS="csr,lkp,pmu out rcv,hdr buf,dma gap,seq rx"` |
 | Protocol models, no error found | gap recovery and channel pipeline | no error: gap recovery 1,168,268 states in 40 s, channel pipeline 4,093,389 states in 150 s, on three threads. The channel-pipeline model follows the trimming rule over two gaps, with runs over held markers | `make model` |
-| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 18 min 56 s, every target passed (`mutants` 1,132 s, `test` 846 s, `elab` 625 s, `formal` 463 s, `lint` 255 s, `coverage` 5 s of wall time), beside netlist runs and `make regress`. Not run on two cores on this build, where an earlier build took 40 min 57 s | `.ci/run` |
+| CI in a fresh clone | aims at half an hour | on eight cores, empty HOME: 18 min 56 s, every target passed (`mutants` 1,132 s, `test` 846 s, `elab` 625 s, `formal` 463 s, `lint` 255 s, `coverage` 5 s of wall time), beside netlist runs and `make regress`. On two cores (`taskset -c 0,1`), alone: 44 min 22 s, every target passed (`test` 1,520 s, `mutants` 1,367 s, `elab` 239 s, `formal` 151 s, `lint` 36 s, `coverage` 11 s) | `.ci/run` |
 
 ## Known issues
 
@@ -380,6 +380,6 @@ Every figure is from this build, with the make target that measured it.
   trimmed message adds a cycle.
 - The port FIFO's packet-queue-full drop cannot happen, because the 256 rows
   run out before the 256 queue entries. The check is kept and asserted.
-- `.ci/run` took 40 min 57 s on two cores on an earlier build, against
-  the half hour CI aims at, mostly in the instrumented top-level runs and the
-  mutant table. It was not timed on two cores on this build.
+- `.ci/run` takes 44 min 22 s on two cores on this build, against the half
+  hour CI aims at, mostly in the instrumented top-level runs and the mutant
+  table.
