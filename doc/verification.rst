@@ -1327,7 +1327,6 @@ Tests
        snapshot-covered and the held packet is dropped whole. The queued
        range leaves as [5, 6) on the first channel and makes no record on
        the second. Every record as the model, and ``LOST`` reads 6 and 5.
-       Listed in ``dv/known_failures.txt`` on this build.
      - ``snapshot_covered``, ``lost_behind_gap``, ``lost_trimmed``
      - queued lost range passed by a snapshot end
    * - snapshot_trim_lost
@@ -1415,8 +1414,7 @@ Tests
        refusal the channel status must read E 100, H 110 and three open gaps.
        [104, 106) and [108, 110) must each leave as a lost range without flags
        at its line wait, with ``GAPS`` 2 and ``LOST`` 4 per episode,
-       ``DUPLICATES`` 0 and the B packet in ``DROPPED``. Listed in
-       ``dv/known_failures.txt`` on this build.
+       ``DUPLICATES`` 0 and the B packet in ``DROPPED``.
      - ``no_room_run``, ``no_room_cover``
      - refused run above H
    * - refused_run_edges
@@ -1431,7 +1429,6 @@ Tests
        H 110 and four gaps, H 108 and four gaps, and H 108 and two gaps. Every
        remaining gap leaves as a lost range without flags at its line wait,
        ``GAPS`` is 2, 4, 3 and 2 per episode, and the port counters are exact.
-       Listed in ``dv/known_failures.txt`` on this build.
      - ``no_room_run``, ``no_room_extend``, ``no_room_cover``,
        ``gap_merge``, ``discard``
      - range of a refused run at the last gap, at four gaps, through held
@@ -1522,8 +1519,7 @@ Tests
      - A session with a bucket of four tokens and one token per 40 us, every
        port, unit and group gated for 200 us, then four channels of that
        session open a gap each. All four requests must leave at the 5 us line
-       wait, because the bucket has filled while the block was idle. Listed
-       in ``dv/known_failures.txt`` on this build.
+       wait, because the bucket has filled while the block was idle.
      - tokens gained while gated, request time
      - power: token bucket while gated
    * - pmu_idle_ring
