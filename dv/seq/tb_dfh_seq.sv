@@ -575,6 +575,7 @@ module tb_dfh_seq;
     bit gap_found;
     bit in_gap;
     bit extended;
+    bit runs_on;
     bit run_refused;
     bit markers_made;
     bit kept;
@@ -927,14 +928,15 @@ module tb_dfh_seq;
         if ((first < st.gaps[k].stop) && (last > st.gaps[k].start)) target = k;
       end
       // a run past H that can be neither delivered nor held is refused as from H on
-      run_refused = (target >= 0) && runs_through(st, target, last) && (last > st.high) &&
+      runs_on = (target >= 0) && runs_through(st, target, last);
+      run_refused = runs_on && (last > st.high) &&
           !can_hold && !((target == 0) && (first <= st.gaps[0].start) && queue_empty);
       if (run_refused) refused_runs++;
       if ((last <= st.frontier) || ((target < 0) && (last <= st.high))) begin
         d.value.reason = DROP_DUPLICATE;
         c.value.duplicate = 1;
         duplicates++;
-      end else if ((target >= 0) && !run_refused && runs_through(st, target, last)) begin
+      end else if (runs_on && !run_refused) begin
         model_gap_t g;
         int far_gap;
         bit far_front;

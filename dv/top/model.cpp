@@ -935,10 +935,15 @@ unsigned Model::cells_of(const Packet& packet) {
   return unsigned((32 + packet.payload.size() + 255) / 256);
 }
 
+// the quota, the watermark and the buffer's 8,192 cells
+bool Model::within_limits(const ChannelConfig& config, unsigned channel_cells,
+                          unsigned block_cells) const {
+  return channel_cells <= config.quota_cells && block_cells <= watermark_ && block_cells <= 8192;
+}
+
 bool Model::room(int channel, const ChannelConfig& config, unsigned cells) {
   ChannelState& st = state[channel];
-  bool fits = st.held_cells + cells <= config.quota_cells && cells_held_ + cells <= watermark_ &&
-              cells_held_ + cells <= 8192;
+  bool fits = within_limits(config, st.held_cells + cells, cells_held_ + cells);
 
   // cells freed by a recent release may still be held in the block
   unsigned recent = 0, recent_total = 0;
@@ -967,9 +972,7 @@ bool Model::fits_without(int channel, const ChannelConfig& config, unsigned cell
   unsigned discarded = 0;
   for (auto it = st.held.lower_bound(from); it != st.held.end(); ++it)
     if (!it->second.lost) discarded += it->second.cells;
-  unsigned channel_cells = st.held_cells - discarded + cells;
-  unsigned block_cells = cells_held_ - discarded + cells;
-  return channel_cells <= config.quota_cells && block_cells <= watermark_ && block_cells <= 8192;
+  return within_limits(config, st.held_cells - discarded + cells, cells_held_ - discarded + cells);
 }
 
 // the block may still be releasing, and then appends the packet, which needs room
@@ -977,7 +980,7 @@ void Model::direct_after_release(const Packet& packet, const ChannelConfig& conf
   ChannelState& st = state[packet.channel];
   if (now_ns_ >= st.last_release_ns + release_margin_ns) return;
   port_counters_inexact = true;
-  unsigned cells = unsigned((32 + packet.payload.size() + 255) / 256);
+  unsigned cells = cells_of(packet);
   unsigned recent = 0;
   for (auto& f : freed_[packet.channel])
     if (f.first + release_margin_ns >= now_ns_) recent += f.second;

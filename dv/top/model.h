@@ -354,6 +354,8 @@ class Model {
                     uint64_t end, bool limited);
   bool timing_near(int channel, uint64_t first, uint64_t end);
   static unsigned cells_of(const Packet& packet);
+  bool within_limits(const ChannelConfig& config, unsigned channel_cells,
+                     unsigned block_cells) const;
   bool room(int channel, const ChannelConfig& config, unsigned cells);
   bool fits_without(int channel, const ChannelConfig& config, unsigned cells, uint64_t from) const;
   void direct_after_release(const Packet& packet, const ChannelConfig& config);
